@@ -1,0 +1,788 @@
+Chubut-RS interface specification
+=================================
+
+Chubut-RS takes soft symbols of interleaved Reed-Solomon frames on a 48-bit
+stream, decodes every codeword, and writes the message bytes of each word into
+a data slot in memory, followed by a 16-byte completion record in a ring. A
+separate 8-bit stream encodes messages with the same code profiles. Software
+sets up the profiles, the ring and the interrupt enables over APB. This
+document is what the block promises at its ports, and it is complete enough to
+write a testbench and a reference model from. The soft-decision pass itself is
+specified in ``soft_pass.rst``.
+
+All arithmetic is over GF(2^8) with a per-profile primitive field polynomial
+p(x) = x^8 + POLY. The primitive element is alpha = x (value 2). A profile
+defines an (n, k) code with generator
+g(x) = (x - alpha^FCR)(x - alpha^(FCR+1)) ... (x - alpha^(FCR+n-k-1)), and t =
+(n - k)/2. A codeword is sent highest-degree coefficient first, so the k
+message symbols come first and the n - k parity symbols last, as the Python
+packages galois and reedsolo produce them. A code with n < 255 is the
+length-255 cyclic code shortened by 255 - n leading zeros, which are never
+sent or stored.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk`` (320 MHz target), and one active-low asynchronous
+reset, ``rst_n``. The reset is the reset of the whole clock domain, so the AXI
+interconnect and the APB requester attached to the block must be reset with
+it. Inside the block the release of ``rst_n`` is synchronized, and the
+internal reset ends on the second rising edge of ``clk`` after ``rst_n`` rises.
+
+While ``rst_n`` is low or the internal reset is active:
+
+* ``s_axis_soft_tready``, ``s_axis_enc_tready``, ``m_axi_awvalid``,
+  ``m_axi_wvalid``, ``m_axi_bready``, ``m_axis_enc_tvalid``, ``pready``,
+  ``pslverr`` and ``irq`` are 0,
+* no transfer is accepted on any port.
+
+A reset clears every unit, the profile table, the ring pointers, the sequence
+counter and all statistics. Words in flight produce no completion. After the
+internal reset ends, an APB access is served normally. An access whose setup
+phase falls in the first cycle after ``rst_n`` rises is held with ``pready``
+low until the internal reset ends and then completes normally, so software
+needs no delay after reset. The two stream inputs stay not-ready until
+software sets ``CTRL.IN_EN`` or ``CTRL.ENC_EN``, both of which reset to 0.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``s_axis_soft_tvalid``, ``_tready``
+     - in, out
+     - 1
+     - soft input handshake
+   * - ``s_axis_soft_tdata``
+     - in
+     - 48
+     - eight 6-bit two's complement bit LLRs, bit b of the symbol in
+       tdata[6b+5:6b]
+   * - ``s_axis_soft_tuser``
+     - in
+     - 24
+     - frame fields, see below
+   * - ``s_axis_soft_tlast``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``s_axis_enc_tvalid``, ``_tready``
+     - in, out
+     - 1
+     - encoder input handshake
+   * - ``s_axis_enc_tdata``
+     - in
+     - 8
+     - message byte
+   * - ``s_axis_enc_tuser``
+     - in
+     - 4
+     - profile index, sampled on the first byte of a message
+   * - ``s_axis_enc_tlast``
+     - in
+     - 1
+     - last message byte
+   * - ``m_axis_enc_tvalid``, ``_tready``
+     - out, in
+     - 1
+     - encoder output handshake
+   * - ``m_axis_enc_tdata``
+     - out
+     - 8
+     - code byte
+   * - ``m_axis_enc_tlast``
+     - out
+     - 1
+     - last byte of a codeword
+   * - ``m_axi_aw*``
+     - out/in
+     - see AXI
+     - write address channel (``awid`` 4, ``awaddr`` 64, ``awlen`` 8,
+       ``awsize`` 3, ``awburst`` 2, ``awlock`` 1, ``awcache`` 4, ``awprot``
+       3, ``awqos`` 4, ``awvalid``, ``awready``)
+   * - ``m_axi_w*``
+     - out/in
+     - 128
+     - write data channel (``wdata`` 128, ``wstrb`` 16, ``wlast``,
+       ``wvalid``, ``wready``)
+   * - ``m_axi_b*``
+     - in/out
+     - 
+     - write response channel (``bid`` 4, ``bresp`` 2, ``bvalid``,
+       ``bready``)
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - APB data
+   * - ``pstrb``, ``pprot``
+     - in
+     - 4, 3
+     - APB4 strobes and protection (``pprot`` is ignored)
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, OR of ``IRQ_STATUS & IRQ_ENABLE``
+
+The block has no read channels on its AXI manager.
+
+Soft input stream
+-----------------
+
+Each beat carries one symbol as eight bit LLRs. An LLR is
+ln(P(bit = 0)/P(bit = 1)) in the units given in ``soft_pass.rst``, and the
+hard decision of a bit is 1 when its LLR is negative and 0 otherwise. Bit b of
+the symbol value is bit b of the hard symbol (bit 0 is the least significant).
+
+The fields of ``s_axis_soft_tuser`` are sampled on the start-of-frame beat and
+ignored on every other beat, except bit 23:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [15:0]
+     - TAG
+     - frame tag, echoed in every record of the frame
+   * - [17:16]
+     - COPY
+     - copy number of this frame, 0 to 3
+   * - [18]
+     - LAST_COPY
+     - this copy is the last one sent for the tag
+   * - [22:19]
+     - PROFILE
+     - profile index
+   * - [23]
+     - SOF
+     - start of frame
+
+A frame of a profile with depth D holds D codewords of n symbols, interleaved,
+so beat i of the frame is symbol i div D of codeword i mod D, and the frame is
+D x n beats long. Codeword c of the frame is called codeword index c in its
+records. For example, at RS(255,223) and D = 8 the frame has 2,040 beats, and
+beats 0 to 7 carry the first symbol of codewords 0 to 7.
+
+Frame rules:
+
+* A beat with SOF set opens a frame. A beat without SOF while no frame is
+  open is dropped and counted in ``BEATS_DROPPED``.
+* ``tlast`` on beat D x n closes the frame normally.
+* ``tlast`` on an earlier beat closes the frame short. A beat with SOF while a
+  frame is open closes the open frame short, and the SOF beat opens the next
+  frame. A short frame is counted in ``FRAMES_SHORT``.
+* A frame that reaches D x n beats without ``tlast`` is closed long there.
+  Later beats are dropped and counted in ``BEATS_DROPPED`` up to and including
+  the next ``tlast`` beat, and a SOF beat ends the dropping and opens a frame.
+  A long frame is counted in ``FRAMES_LONG``.
+* Every word of a short or long frame carries the length-error flag. Codeword
+  c of a short frame with B beats is complete when B > D(n - 1) + c. A
+  complete codeword is decoded normally. An incomplete codeword is never
+  decoded: it completes FAILED with path none and the length-error flag, and
+  its data slot holds the received hard decisions with zero symbols in the
+  missing positions. A frame that ends before every position is received
+  therefore never releases made-up data as OK.
+* If the profile named at SOF is being compiled, the SOF beat is held
+  (``tready`` low) until the compile ends, and the frame then follows the
+  profile's new state.
+* If the profile is not valid at SOF, the whole frame is dropped (up to its
+  ``tlast`` or the next SOF), counted in ``FRAMES_INVALID``, and
+  ``IRQ_STATUS.DROP`` is set. It produces no words.
+* The frame snapshots its compiled profile at SOF. A later rewrite or
+  recommit of that profile never changes a frame already accepted.
+* ``s_axis_soft_tready`` is low while ``CTRL.IN_EN`` is 0, during a flush,
+  and when the block is full. Clearing ``IN_EN`` inside a frame pauses the
+  frame, which continues when ``IN_EN`` is set again.
+
+Copies and combining
+--------------------
+
+A frame sent once is sent as COPY 0 with LAST_COPY set and is decoded as it
+is. A frame sent several times is sent as copies 0, 1, ... with LAST_COPY set
+on the last one, copy 0 first. The LLRs of the copies are added symbol by
+symbol and bit by bit in saturating 8-bit two's complement (range -128 to
+127), and the sum is decoded once. Every word of a combined frame carries the
+combined-copies flag.
+
+* Copy 0 of a tag that has no resident slot opens a slot. When all four slots
+  are busy, the oldest slot is first released as it stands.
+* Another copy of a resident tag is added when its copy number was not yet
+  seen and its profile equals the slot's. Otherwise it is dropped and counted
+  as a duplicate (``COPIES_DUPLICATE``) or a profile mismatch
+  (``COPIES_MISMATCH``).
+* A copy other than copy 0 whose tag has no resident slot is late. It is
+  dropped and counted in ``COPIES_LATE``, however long ago its frame was
+  released. Copy 0 of a tag among the last 16 released tags is also late.
+* A slot is released when a copy with LAST_COPY set or copy 3 is added, when
+  it is evicted, or when it has been resident for ``COMB_TIMEOUT`` cycles.
+* The order in which frames are released is the input order for everything
+  downstream. A single-copy frame is released when its last beat is in.
+
+Combining is not part of the current build: see the README's known issues.
+That build drops every frame that is not a single copy and counts it in
+``FRAMES_UNCOMBINED``.
+
+Decoding and outcome of a word
+------------------------------
+
+Every codeword that is released gets the next 32-bit sequence number, starting
+at 0 after reset, and produces exactly one completion record, in sequence
+order. The hard decoder computes the syndromes of the hard decisions, the
+error locator and evaluator, the error positions and values, applies them,
+and recomputes the syndromes of the corrected word. A hard result is final as
+OK when all of the following hold:
+
+* the locator degree is at most t,
+* the number of roots found at positions below n equals the locator degree,
+* the recomputed syndromes are all zero,
+* the miscorrection screen does not fire.
+
+The screen fires when a word has at least one correction and every corrected
+position has a reliability at or above ``SCREEN_THR``. The reliability of a
+position is the smallest magnitude of its eight LLRs (0 to 128). A word whose
+syndromes are zero has no corrections and is never screened.
+
+A word that is not final as OK escalates to a soft-decision engine when its
+profile's maximum list size is at least 1. A word whose profile has maximum
+list size 0 completes FAILED with path hard. The soft engine is not part of
+the current build, which completes every escalating word as if its profile
+had maximum list size 0 (see the README's known issues).
+
+A word that was poisoned by a memory parity error, or is incomplete, completes
+FAILED and is not escalated.
+
+Record fields
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [31:0]
+     - SEQ
+     - sequence number
+   * - [47:32]
+     - TAG
+     - frame tag
+   * - [50:48]
+     - CW
+     - codeword index in the frame
+   * - [55:52]
+     - PROFILE
+     - profile index
+   * - [57:56]
+     - STATUS
+     - 0 OK, 1 FAILED, 2 ABORTED
+   * - [59:58]
+     - PATH
+     - 0 hard, 1 soft, 2 bypass, 3 none
+   * - [70:64]
+     - FLAGS
+     - bit 64 screened, 65 retried, 66 poisoned, 67 timeout, 68 length
+       error, 69 bus error, 70 combined copies
+   * - [79:72]
+     - CORRECTED
+     - symbols in which the released word differs from the hard decisions,
+       0 unless STATUS is OK
+   * - [82:80]
+     - LIST
+     - list size reached, 0 on the hard path
+   * - [87:84]
+     - PASSES
+     - soft passes computed, 0 on the hard path
+   * - [95:88]
+     - K
+     - message bytes in the data slot (the profile's k)
+
+Every other bit is 0. The record is written as one 16-byte beat, with byte 0
+of the record (SEQ[7:0]) on ``wdata[7:0]``.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - case
+     - STATUS
+     - PATH
+     - flags
+   * - hard decoding final
+     - OK
+     - hard
+     -
+   * - hard failure, maximum list size 0 or no engine
+     - FAILED
+     - hard
+     - screened if the screen fired
+   * - soft result released
+     - OK
+     - soft
+     - screened if the screen fired
+   * - soft passes found no candidate
+     - FAILED
+     - soft
+     -
+   * - escalation queue full, overload policy bypass
+     - FAILED
+     - bypass
+     -
+   * - pass longer than ``WATCHDOG``
+     - FAILED
+     - soft
+     - timeout
+   * - incomplete codeword of a short frame
+     - FAILED
+     - none
+     - length error
+   * - second parity error on the same word
+     - FAILED
+     - as reached
+     - poisoned, retried
+   * - a data write of the word answered other than OKAY
+     - FAILED
+     - as reached
+     - bus error
+   * - not yet final when a flush is requested
+     - ABORTED
+     - none
+     -
+
+Data slots and the completion ring
+----------------------------------
+
+The ring has N = 2^``RING_LOG2`` entries (64 to 65,536). The word with
+sequence number s owns data slot s mod N at ``SLOT_BASE + 256 (s mod N)`` and
+completion entry s mod N at ``RING_BASE + 16 (s mod N)``.
+
+The data slot holds the k message symbols of the released word, byte 0 being
+the first message symbol sent. It is written as one INCR burst of ceil(k/16)
+16-byte beats (``awsize`` 4, ``awlen`` ceil(k/16) - 1), byte i of the slot on
+``wdata[8(i mod 16)+7:8(i mod 16)]`` of beat i div 16, with ``wstrb`` off past
+byte k - 1. A word that escalates is written twice, first with the hard
+decoder's output and then with the soft engine's result, and the second write
+is always issued after the first. The slot's final content is:
+
+* OK on the hard path: the corrected message,
+* OK on the soft path: the released candidate's message,
+* FAILED on the hard path: the hard decisions if the locator was rejected
+  (degree over t or a root count mismatch), else the corrected message,
+* FAILED on the soft path or bypass: the hard decisions,
+* FAILED because incomplete: the hard decisions, zeros where missing,
+* ABORTED: any of the above or the slot's old content.
+
+Every burst uses ``awid`` 0, ``awburst`` INCR, ``awlock`` 0, ``awcache``
+4'b0011, ``awprot`` 0 and ``awqos`` 0. W beats may be sent before, with or
+after their AW handshake, and the block accepts ``bresp`` in any order of
+cycles since it uses one ID. The record of a word is issued only after every
+data write of that word has been answered, and records are issued strictly in
+sequence order.
+
+Flow control. Software owns the consumer index ``CONS_IDX``, a free-running
+32-bit count of the records it has read. The block never issues a data or
+record write for sequence number s unless s - ``CONS_IDX`` < N in 32-bit
+unsigned arithmetic, so it never overwrites a slot or record that software has
+not consumed. A slow consumer backs up the block, which then stops the input,
+and nothing is dropped. ``PROD_IDX`` is the free-running count of records
+answered OKAY, and it advances after each record's response.
+
+Bus errors. A data write answered SLVERR or DECERR makes its word FAILED with
+the bus-error flag. A record write answered SLVERR or DECERR halts the output:
+``PROD_IDX`` stays at that record, ``STATUS.DMA_HALTED`` is set, the record's
+sequence number is kept in ``DMA_ERR_SEQ`` and ``IRQ_STATUS.DMA_ERROR`` is
+set. Only a flush restarts a halted output, and the flush issues that record
+again first.
+
+Flush
+-----
+
+Writing 1 to ``CTRL.FLUSH`` starts a flush. The soft input stops accepting
+beats. Every codeword already accepted and not yet released (in the frame
+buffer, in a partly received frame, or in a combining slot) is released in the
+usual order with the next sequence numbers and completes ABORTED with path
+none, its tag and codeword index, so software sees every accepted word. The
+soft engines and the escalation queue abort, and every word that has a
+sequence number and is not yet final completes ABORTED. A halted output
+restarts. Words that were final before the flush keep their outcome. When
+``PROD_IDX`` has reached the next sequence number, ``CTRL.FLUSH`` reads 0
+again, ``IRQ_STATUS.FLUSH_DONE`` is set and the input resumes. Writing 1 to
+``CTRL.FLUSH`` during a flush has no effect. Flush is not part of the current
+build: see the README's known issues.
+
+Encoder
+-------
+
+The encoder takes k message bytes on ``s_axis_enc`` and sends the n-byte
+systematic codeword (the k message bytes, then the n - k parity bytes, the
+remainders of m(x) x^(n-k) mod g(x), highest degree first) on ``m_axis_enc``
+with ``tlast`` on byte n. It runs at one output byte per cycle with no gap
+between codewords when both sides allow, and honours backpressure on both
+sides. Its input is not ready while the parity bytes are sent.
+
+* The profile in ``s_axis_enc_tuser`` is sampled on the first byte of a
+  message, and the encoder takes a snapshot of the compiled profile then. A
+  rewrite or recommit never changes a codeword already started.
+* If that profile is being compiled, the first byte is held (``tready`` low)
+  until the compile ends.
+* If the profile is not valid, the message is dropped up to and including its
+  ``tlast`` byte, ``ENC_INVALID`` counts it and ``IRQ_STATUS.DROP`` is set.
+* ``tlast`` before byte k ends the message early. The missing message bytes
+  are sent as zeros and the codeword is completed, so every output is a
+  codeword. ``ENC_LENGTH_ERRORS`` counts it.
+* A message without ``tlast`` on byte k is closed there. The codeword is
+  completed, and the following bytes up to and including the next ``tlast``
+  are dropped. ``ENC_LENGTH_ERRORS`` counts it.
+* ``s_axis_enc_tready`` is low while ``CTRL.ENC_EN`` is 0.
+
+Profiles
+--------
+
+The block holds 16 profiles. Software writes a profile's fields and then
+commits it by writing its index to ``PROFILE_COMMIT``. The profile compiler
+checks the fields, in the order of the table below, and either derives the
+profile's constants (field reduction constants, alpha^FCR, the roots
+alpha^(FCR+i) and the generator polynomial) or rejects it. While it works the
+profile is compiling, and then it is valid or invalid. A rejected profile is
+invalid until a later commit succeeds. A compile takes at most 300 cycles.
+
+.. list-table:: Compile rules, checked in this order
+   :header-rows: 1
+
+   * - reason code
+     - rule
+   * - 1
+     - 2 <= N (a code needs at least one parity pair)
+   * - 2
+     - N - K is even
+   * - 3
+     - 2 <= N - K <= 32 and K < N
+   * - 4
+     - K >= 1
+   * - 5
+     - 1 <= DEPTH <= 8
+   * - 6
+     - x^8 + POLY is primitive (POLY bit 0 set, and x has order 255)
+   * - 7
+     - MAX_LIST <= 4
+
+Reason 0 means the last commit succeeded. N is an 8-bit field, so N <= 255
+always holds.
+
+Register map
+------------
+
+Every register is 32 bits. Reserved bits read 0 and ignore writes. An access
+to an address that is not in the map, a write with ``pstrb`` other than
+4'b1111, and the specific cases named below answer with ``pslverr`` and change
+nothing. Writes to read-only registers are ignored without an error. Every
+access completes in two cycles (no wait states) outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43520100
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - [0] IN_EN, [1] ENC_EN, [4] FLUSH (write 1 starts, reads 1 while
+       flushing)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - [0] FLUSH_ACTIVE, [1] DMA_HALTED, [2] COMPILE_BUSY, [3] INPUT_IDLE (no
+       frame open at the soft input)
+   * - 0x00C
+     - SCREEN_THR
+     - RW
+     - 0x18
+     - [7:0] screen reliability threshold
+   * - 0x010
+     - WATCHDOG
+     - RW
+     - 0x4000
+     - [23:0] cycles allowed per soft pass
+   * - 0x014
+     - COMB_TIMEOUT
+     - RW
+     - 0x10000
+     - [23:0] combining residency limit in cycles
+   * - 0x018
+     - PROFILE_COMMIT
+     - RW
+     - 0
+     - write: [3:0] profile to compile, ``pslverr`` while a compile is
+       running. read: [3:0] last index committed, [8] BUSY
+   * - 0x020
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] RECORD, [1] FAILED, [2] DROP, [3] PARITY, [4] DMA_ERROR, [5]
+       COMPILE_DONE, [6] FLUSH_DONE
+   * - 0x024
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x030
+     - SLOT_BASE_LO
+     - RW
+     - 0
+     - [31:8] data slot base address bits [31:8], [7:0] read 0
+   * - 0x034
+     - SLOT_BASE_HI
+     - RW
+     - 0
+     - data slot base address bits [63:32]
+   * - 0x038
+     - RING_BASE_LO
+     - RW
+     - 0
+     - [31:4] completion ring base address bits [31:4], [3:0] read 0
+   * - 0x03C
+     - RING_BASE_HI
+     - RW
+     - 0
+     - completion ring base address bits [63:32]
+   * - 0x040
+     - RING_LOG2
+     - RW
+     - 6
+     - [4:0] log2 of the ring size, 6 to 16, ``pslverr`` for other values
+   * - 0x044
+     - PROD_IDX
+     - RO
+     - 0
+     - records answered OKAY
+   * - 0x048
+     - CONS_IDX
+     - RW
+     - 0
+     - records consumed by software
+   * - 0x04C
+     - DMA_ERR_SEQ
+     - RO
+     - 0
+     - sequence number of the record whose write failed
+   * - 0x07C
+     - STAT_CLEAR
+     - WO
+     - 
+     - write 1 to bit 0 clears every statistics counter
+   * - 0x080 to 0x0D4
+     - statistics
+     - RO
+     - 0
+     - see below
+   * - 0x400 + 0x20 p
+     - PCODE p
+     - RW
+     - 0
+     - [7:0] POLY, [15:8] FCR, [23:16] N, [31:24] K
+   * - 0x404 + 0x20 p
+     - PSOFT p
+     - RW
+     - 0
+     - [3:0] DEPTH, [18:8] BUDGET, [22:20] MAX_LIST, [24] STOP_RULE (0 rule A,
+       1 rule B), [25] OVERLOAD (0 stall, 1 bypass)
+   * - 0x408 + 0x20 p
+     - PSTATE p
+     - RO
+     - 0
+     - [1:0] STATE (0 invalid, 1 valid, 2 compiling), [7:4] REJECT reason of
+       the last commit
+
+Statistics counters are 32 bits and wrap. Each counts one event per cycle at
+most.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - counts
+   * - 0x080
+     - FRAMES_ACCEPTED
+     - frames opened with a valid profile
+   * - 0x084
+     - FRAMES_INVALID
+     - frames dropped for an invalid profile
+   * - 0x088
+     - FRAMES_SHORT
+     - frames closed short
+   * - 0x08C
+     - FRAMES_LONG
+     - frames closed long
+   * - 0x090
+     - BEATS_DROPPED
+     - beats dropped outside a frame or after a long close
+   * - 0x094
+     - COPIES_LATE
+     - late copies dropped
+   * - 0x098
+     - COPIES_DUPLICATE
+     - duplicate copies dropped
+   * - 0x09C
+     - COPIES_MISMATCH
+     - copies dropped for a profile mismatch
+   * - 0x0A0
+     - SLOTS_EVICTED
+     - combining slots evicted
+   * - 0x0A4
+     - SLOTS_TIMEOUT
+     - combining slots released by the timeout
+   * - 0x0A8
+     - WORDS_ENTERED
+     - sequence numbers given
+   * - 0x0AC
+     - WORDS_OK
+     - records written with STATUS OK
+   * - 0x0B0
+     - WORDS_FAILED
+     - records written with STATUS FAILED
+   * - 0x0B4
+     - WORDS_ABORTED
+     - records written with STATUS ABORTED
+   * - 0x0B8
+     - WORDS_ESCALATED
+     - words that escalated from the hard decoder
+   * - 0x0BC
+     - WORDS_SCREENED
+     - words escalated by the screen
+   * - 0x0C0
+     - PARITY_ERRORS
+     - memory parity errors seen
+   * - 0x0C4
+     - WORDS_POISONED
+     - words completed with the poisoned flag
+   * - 0x0C8
+     - FLUSH_WORDS
+     - words completed ABORTED by a flush
+   * - 0x0CC
+     - ENC_LENGTH_ERRORS
+     - encoder messages with a wrong length
+   * - 0x0D0
+     - ENC_INVALID
+     - encoder messages dropped for an invalid profile
+   * - 0x0D4
+     - FRAMES_UNCOMBINED
+     - multi-copy frames dropped by a build without combining
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A bit
+that is set by an event in the same cycle as software clears it stays set.
+``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - RECORD
+     - a record is answered OKAY
+   * - 1
+     - FAILED
+     - a record with STATUS FAILED is answered OKAY
+   * - 2
+     - DROP
+     - a frame, copy or encoder message is dropped
+   * - 3
+     - PARITY
+     - a memory parity error is seen
+   * - 4
+     - DMA_ERROR
+     - a record write fails and the output halts
+   * - 5
+     - COMPILE_DONE
+     - a compile ends, valid or rejected
+   * - 6
+     - FLUSH_DONE
+     - a flush ends
+
+Memory parity errors
+--------------------
+
+Every memory word carries parity. A parity error in the frame buffer or a
+combining slot reads the address again once, and a second error marks the
+word poisoned. A parity error in the hard word buffer makes the correction
+stream read the word again from the retention store, and the word carries the
+retried flag. A parity error in the retention store or an engine memory during
+a soft pass restarts the word once from the retention store (retried flag). A
+second parity error on the same word completes it FAILED with the poisoned
+and retried flags. Each parity error sets ``IRQ_STATUS.PARITY``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - profile rewrite while frames of that profile are in flight
+     - the fields change only the staging registers, frames in flight keep
+       their snapshot
+   * - recommit while frames or an encoder message use the profile
+     - frames and messages already started keep their snapshot. New frames
+       and messages wait at their first beat until the compile ends
+   * - commit while a compile runs
+     - ``pslverr``, nothing changes
+   * - APB access during a compile
+     - served normally. Writes to the compiling profile's registers change
+       only the staging values, which the next commit uses
+   * - ``CONS_IDX`` written while the block writes
+     - the block uses the new value from the next cycle on. A write already
+       issued stays issued
+   * - ``SLOT_BASE``, ``RING_BASE`` or ``RING_LOG2`` written with words in
+       flight
+     - the new value applies to every burst issued afterwards. Software
+       should change them only while ``PROD_IDX`` equals ``WORDS_ENTERED``
+       and the input is disabled
+   * - flush during traffic
+     - as described under Flush
+   * - ``IRQ_STATUS`` clear in the same cycle as a new event of that bit
+     - the bit stays set
+   * - ``STAT_CLEAR`` in the same cycle as an event
+     - the counter reads 0 afterwards
+   * - two data writes for one slot
+     - the later write is always the later burst on the bus, so memory holds
+       the later data once both are answered

@@ -1,0 +1,273 @@
+// Chubut-RS shared widths, structs and enums
+package cbt_pkg;
+
+  // Field and code limits
+  localparam int unsigned SYM_W        = 8;
+  localparam int unsigned N_MAX        = 255;
+  localparam int unsigned NK_MAX       = 32;
+  localparam int unsigned T_MAX        = 16;
+  localparam int unsigned DEPTH_MAX    = 8;
+  localparam int unsigned RED_CONSTS   = 7;
+  localparam int unsigned POS_W        = 8;
+  localparam int unsigned NK_W         = 6;
+  localparam int unsigned T_W          = 5;
+  localparam int unsigned DEPTH_W      = 4;
+  localparam int unsigned CW_IDX_W     = 3;
+
+  // Soft input and combined LLRs
+  localparam int unsigned BITS_PER_SYM = 8;
+  localparam int unsigned LLR_IN_W     = 6;
+  localparam int unsigned LLR_W        = 8;
+  localparam int unsigned REL_W        = 8;
+  localparam int unsigned SOFT_TDATA_W = BITS_PER_SYM * LLR_IN_W;
+  localparam int unsigned SOFT_TUSER_W = 24;
+  localparam int unsigned ENC_TUSER_W  = 4;
+  localparam int unsigned RET_SYM_W    = BITS_PER_SYM * LLR_W;
+
+  // Frames and tags
+  localparam int unsigned TAG_W        = 16;
+  localparam int unsigned COPY_W       = 2;
+  localparam int unsigned FRAME_SYMS   = 2048;
+  localparam int unsigned BEAT_IDX_W   = 11;
+  localparam int unsigned BEAT_CNT_W   = 12;
+
+  // Profiles
+  localparam int unsigned PROFILES     = 16;
+  localparam int unsigned PROF_IDX_W   = 4;
+  localparam int unsigned BUDGET_W     = 11;
+  localparam int unsigned LIST_W       = 3;
+  localparam int unsigned LIST_MAX     = 4;
+  localparam int unsigned PASS_W       = 4;
+
+  // Word tracking
+  localparam int unsigned SEQ_W        = 32;
+  localparam int unsigned ROB_DEPTH    = 64;
+  localparam int unsigned ROB_IDX_W    = 6;
+  localparam int unsigned RET_SLOTS    = 16;
+  localparam int unsigned RET_SLOT_W   = 4;
+  localparam int unsigned HARD_SLOTS   = 4;
+  localparam int unsigned HARD_SLOT_W  = 2;
+  localparam int unsigned HARD_BUF_W   = SYM_W + REL_W;
+
+  // Buses
+  localparam int unsigned AXI_ADDR_W   = 64;
+  localparam int unsigned AXI_DATA_W   = 128;
+  localparam int unsigned AXI_STRB_W   = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W     = 4;
+  localparam int unsigned APB_ADDR_W   = 12;
+  localparam int unsigned APB_DATA_W   = 32;
+  localparam int unsigned SLOT_BYTES   = 256;
+  localparam int unsigned RECORD_BYTES = 16;
+  localparam int unsigned RING_LOG2_MIN = 6;
+  localparam int unsigned RING_LOG2_MAX = 16;
+
+  // Soft input tuser fields
+  localparam int unsigned TUSER_TAG_LSB     = 0;
+  localparam int unsigned TUSER_COPY_LSB    = 16;
+  localparam int unsigned TUSER_LAST_COPY   = 18;
+  localparam int unsigned TUSER_PROFILE_LSB = 19;
+  localparam int unsigned TUSER_SOF         = 23;
+
+  typedef logic [SYM_W-1:0] gf_t;
+  typedef logic [RED_CONSTS-1:0][SYM_W-1:0] gf_red_t;
+  typedef logic signed [LLR_W-1:0] llr_t;
+  typedef logic [BITS_PER_SYM-1:0][LLR_W-1:0] sym_llr_t;
+
+  typedef enum logic [1:0] {
+    STATUS_OK      = 2'd0,
+    STATUS_FAILED  = 2'd1,
+    STATUS_ABORTED = 2'd2
+  } status_e;
+
+  typedef enum logic [1:0] {
+    PATH_HARD   = 2'd0,
+    PATH_SOFT   = 2'd1,
+    PATH_BYPASS = 2'd2,
+    PATH_NONE   = 2'd3
+  } path_e;
+
+  typedef enum logic [3:0] {
+    REJECT_NONE       = 4'd0,
+    REJECT_N_RANGE    = 4'd1,
+    REJECT_NK_ODD     = 4'd2,
+    REJECT_NK_RANGE   = 4'd3,
+    REJECT_K_ZERO     = 4'd4,
+    REJECT_DEPTH      = 4'd5,
+    REJECT_POLY       = 4'd6,
+    REJECT_LIST       = 4'd7
+  } reject_e;
+
+  typedef enum logic [1:0] {
+    PROF_INVALID   = 2'd0,
+    PROF_VALID     = 2'd1,
+    PROF_COMPILING = 2'd2
+  } prof_state_e;
+
+  typedef enum logic [1:0] {
+    ESC_LOCATOR = 2'd0,
+    ESC_RECHECK = 2'd1,
+    ESC_SCREEN  = 2'd2
+  } esc_reason_e;
+
+  // Profile fields as software writes them
+  typedef struct packed {
+    logic [SYM_W-1:0]    poly;
+    logic [SYM_W-1:0]    fcr;
+    logic [POS_W-1:0]    n;
+    logic [POS_W-1:0]    k;
+    logic [DEPTH_W-1:0]  depth;
+    logic [BUDGET_W-1:0] budget;
+    logic [LIST_W-1:0]   max_list;
+    logic                stop_rule;
+    logic                overload;
+  } prof_user_t;
+
+  // Compiled profile, snapshotted per frame
+  typedef struct packed {
+    prof_user_t                    user;
+    logic [PROF_IDX_W-1:0]         index;
+    gf_red_t                       red;
+    gf_t                           alpha_fcr;
+    gf_t                           alpha_1mfcr;
+    logic [NK_W-1:0]               nk;
+    logic [T_W-1:0]                t;
+    logic [NK_MAX-1:0][SYM_W-1:0]  roots;
+  } prof_snap_t;
+
+  typedef logic [NK_MAX-1:0][SYM_W-1:0] gen_poly_t;
+
+  typedef struct packed {
+    logic combined;
+    logic bus_error;
+    logic length_error;
+    logic timeout;
+    logic poisoned;
+    logic retried;
+    logic screened;
+  } rec_flags_t;
+
+  typedef struct packed {
+    prof_snap_t             prof;
+    logic [TAG_W-1:0]       tag;
+    logic [COPY_W-1:0]      copy;
+    logic                   last_copy;
+    logic [BEAT_CNT_W-1:0]  beats;
+    logic                   length_error;
+  } frame_desc_t;
+
+  // Header of a word leaving the combining unit
+  typedef struct packed {
+    prof_snap_t             prof;
+    logic [TAG_W-1:0]       tag;
+    logic [CW_IDX_W-1:0]    cw_index;
+    logic [COPY_W-1:0]      copies;
+    logic                   length_error;
+    logic                   incomplete;
+    logic                   poisoned;
+  } word_hdr_t;
+
+  // Header of a word after entry
+  typedef struct packed {
+    word_hdr_t               hdr;
+    logic [SEQ_W-1:0]        seq;
+    logic [ROB_IDX_W-1:0]    rob_idx;
+    logic [RET_SLOT_W-1:0]   ret_slot;
+    logic [HARD_SLOT_W-1:0]  hard_slot;
+  } word_ctx_t;
+
+  // Error positions (stream index, ascending) and values
+  typedef struct packed {
+    logic                          accepted;
+    logic [T_W-1:0]                count;
+    logic [T_MAX-1:0][POS_W-1:0]   index;
+    logic [T_MAX-1:0][SYM_W-1:0]   value;
+  } err_list_t;
+
+  typedef struct packed {
+    logic [SYM_W-1:0] hard;
+    logic [REL_W-1:0] rel;
+  } hard_sym_t;
+
+  typedef logic [NK_MAX-1:0][SYM_W-1:0] syndromes_t;
+  typedef logic [T_MAX:0][SYM_W-1:0]    locator_t;
+  typedef logic [T_MAX-1:0][SYM_W-1:0]  evaluator_t;
+
+  // Final or escalating outcome of a word
+  typedef struct packed {
+    logic [ROB_IDX_W-1:0]  rob_idx;
+    logic [RET_SLOT_W-1:0] ret_slot;
+    status_e               status;
+    path_e                 path;
+    rec_flags_t            flags;
+    logic [SYM_W-1:0]      corrected;
+    logic [LIST_W-1:0]     list_size;
+    logic [PASS_W-1:0]     passes;
+  } word_result_t;
+
+  typedef struct packed {
+    word_ctx_t    ctx;
+    syndromes_t   syndromes;
+    esc_reason_e  reason;
+    rec_flags_t   flags;
+    logic [SYM_W-1:0] corrected;
+  } esc_req_t;
+
+  // Completion record, one 128-bit beat
+  typedef struct packed {
+    logic [31:0]           reserved3;
+    logic [SYM_W-1:0]      k;
+    logic [PASS_W-1:0]     passes;
+    logic                  reserved1;
+    logic [LIST_W-1:0]     list_size;
+    logic [SYM_W-1:0]      corrected;
+    logic                  reserved0;
+    rec_flags_t            flags;
+    logic [3:0]            reserved_path;
+    path_e                 path;
+    status_e               status;
+    logic [PROF_IDX_W-1:0] profile;
+    logic                  reserved_cw;
+    logic [CW_IDX_W-1:0]   cw_index;
+    logic [TAG_W-1:0]      tag;
+    logic [SEQ_W-1:0]      seq;
+  } record_t;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_RECORD       = 0;
+  localparam int unsigned IRQ_FAILED       = 1;
+  localparam int unsigned IRQ_DROP         = 2;
+  localparam int unsigned IRQ_PARITY       = 3;
+  localparam int unsigned IRQ_DMA_ERROR    = 4;
+  localparam int unsigned IRQ_COMPILE_DONE = 5;
+  localparam int unsigned IRQ_FLUSH_DONE   = 6;
+  localparam int unsigned IRQ_SOURCES      = 7;
+
+  // One-cycle event pulses counted by the statistics block
+  typedef struct packed {
+    logic frame_accepted;
+    logic frame_invalid_profile;
+    logic frame_short;
+    logic frame_long;
+    logic beat_dropped;
+    logic frame_multicopy_dropped;
+    logic copy_late;
+    logic copy_duplicate;
+    logic copy_profile_mismatch;
+    logic slot_evicted;
+    logic slot_timeout;
+    logic word_entered;
+    logic word_ok;
+    logic word_failed;
+    logic word_aborted;
+    logic word_escalated;
+    logic word_screened;
+    logic parity_error;
+    logic word_poisoned;
+    logic flush_dropped_word;
+    logic enc_length_error;
+    logic enc_invalid_profile;
+  } stat_events_t;
+
+  localparam int unsigned STAT_EVENTS = $bits(stat_events_t);
+
+endpackage
