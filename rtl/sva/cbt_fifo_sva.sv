@@ -1,0 +1,75 @@
+// Checks for cbt_fifo
+
+module cbt_fifo_sva #(
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               in_valid,
+    input logic               in_ready,
+    input logic [  WIDTH-1:0] in_data,
+    input logic               out_valid,
+    input logic               out_ready,
+    input logic [  WIDTH-1:0] out_data,
+    input logic [COUNT_W-1:0] count
+);
+
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
+
+  logic               push;
+  logic               pop;
+  logic [COUNT_W-1:0] count_next;
+
+  assign push       = in_valid && in_ready;
+  assign pop        = out_valid && out_ready;
+  assign count_next = count + COUNT_W'(push) - COUNT_W'(pop);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Known control
+  a_control_known :
+  assert property (!$isunknown({in_valid, in_ready, out_valid, out_ready, count}));
+
+  // Handshakes
+  a_in_hold :
+  assert property (in_valid && !in_ready |=> in_valid && $stable(in_data));
+
+  a_out_hold :
+  assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
+
+  // Occupancy
+  a_count_range :
+  assert property (count <= FULL_COUNT);
+
+  a_out_valid_count :
+  assert property (out_valid == (count != '0));
+
+  a_no_overflow :
+  assert property (push && (count == FULL_COUNT) |-> pop);
+
+  a_count_step :
+  assert property (1'b1 |=> count == $past(count_next));
+
+  c_full_push_pop :
+  cover property (push && pop && (count == FULL_COUNT));
+
+endmodule
+
+bind cbt_fifo cbt_fifo_sva #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_cbt_fifo_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
