@@ -1,0 +1,392 @@
+"""Ingest, deinterleaver and single-copy combining against the Python reference."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from ingest_env import (HDR_LOW_W, PROF_COMPILING, PROF_INVALID, PROF_VALID, Beat, Env, Profile,
+                        frame_beats, make_snap, random_llrs)
+
+RAM_WORDS = 512  # words per sub-bank at the default four sub-banks
+
+
+def stray_beats(env, count, tlast_at=None, profile_index=0):
+    beats = [Beat(random_llrs(env.rng), profile=profile_index) for _ in range(count)]
+    if tlast_at is not None:
+        beats[tlast_at].tlast = 1
+    return beats
+
+
+def frame_ends(env):
+    """Accept cycles of the tlast beats, in order."""
+    return [cycle for (beat, _), cycle in zip(env.accepted, env.accept_cycles) if beat.tlast]
+
+
+def ram_of(dut, bank, address):
+    return dut.u_deinterleave.g_bank[bank].g_sub[address // RAM_WORDS].u_ram, address % RAM_WORDS
+
+
+@cocotb.test()
+async def test_depth_sweep(dut):
+    """Read-out order for depth 1 to 8, two code lengths each, shortened codes included."""
+    env = Env(dut, 11)
+    await env.start()
+    lengths = {1: (255, 3), 2: (4, 100), 3: (17, 64), 4: (9, 200), 5: (3, 41), 6: (6, 13),
+               7: (255, 5), 8: (255, 30)}
+    index = 0
+    for depth, pair in lengths.items():
+        for n in pair:
+            profile = env.add_profile(index, n, n - 2, depth)
+            env.send(frame_beats(env.rng, profile, depth * n, tag=index, profile_index=index))
+            index += 1
+    env.valid_prob = 0.9
+    await env.finish()
+
+
+@cocotb.test()
+async def test_full_rate_255_223_depth8(dut):
+    """Back-to-back RS(255,223) depth-8 frames: tready never drops and the read-out is gapless."""
+    env = Env(dut, 12)
+    await env.start()
+    frames = 6
+    profile = env.add_profile(2, 255, 223, 8)
+    for tag in range(frames):
+        env.send(frame_beats(env.rng, profile, 8 * 255, tag=tag, profile_index=2))
+    await env.finish()
+
+    ends = frame_ends(env)
+    first_accept = env.accept_cycles[0]
+    stalls_after_first = [cycle for cycle in env.stall_cycles if cycle > ends[0]]
+    offered = env.accept_cycles[-1] - ends[0]
+    ratio = (offered - len(stalls_after_first)) / offered
+    dut._log.info(f"tready ratio after the first frame: {ratio:.4f} "
+                  f"({len(stalls_after_first)} stall cycles in {offered}), "
+                  f"stalls in the first frame: {len(env.stall_cycles)}")
+    assert not env.stall_cycles, f"tready low with tvalid high in cycles {env.stall_cycles[:10]}"
+    assert env.accept_cycles == list(range(first_accept, first_accept + frames * 2040))
+
+    symbols = env.symbol_cycles
+    assert len(symbols) == frames * 2040
+    gaps = [b - a for a, b in zip(symbols, symbols[1:]) if b - a != 1]
+    assert not gaps, f"{len(gaps)} gaps in the read-out"
+    latency = env.first_cycles[0] - ends[0]
+    dut._log.info(f"latency from the last beat to the first symbol: {latency} cycles")
+    assert latency <= 8, f"latency {latency}"
+
+
+@cocotb.test()
+async def test_random_backpressure(dut):
+    """Mixed codes and lengths with random tvalid gaps and random downstream ready."""
+    env = Env(dut, 13)
+    await env.start()
+    codes = [(255, 223, 8), (31, 25, 3), (3, 1, 1), (60, 50, 5), (255, 239, 2)]
+    profiles = [env.add_profile(i, *code) for i, code in enumerate(codes)]
+    for tag in range(14):
+        index = env.rng.randrange(len(profiles))
+        profile = profiles[index]
+        full = profile.depth * profile.n
+        length = full if env.rng.random() < 0.7 else env.rng.randint(1, full - 1)
+        env.send(frame_beats(env.rng, profile, length, tag=tag, profile_index=index))
+    env.valid_prob = 0.7
+    env.ready_prob = 0.5
+    await env.finish()
+
+
+@cocotb.test()
+async def test_early_tlast(dut):
+    """Short frames: zeros in the missing positions and the incomplete flag per codeword."""
+    env = Env(dut, 14)
+    await env.start()
+    big = env.add_profile(0, 255, 223, 8)
+    small = env.add_profile(1, 37, 31, 3)
+    one = env.add_profile(2, 3, 1, 1)
+    lengths = [
+        (big, 0, 1),                      # SOF with tlast
+        (big, 0, 8 * 254 + 1),            # codeword 0 complete only
+        (big, 0, 8 * 254 + 5),            # codewords 0 to 4 complete
+        (big, 0, 8 * 254),                # none complete
+        (big, 0, 1000),
+        (small, 1, 3 * 36 + 2),           # codewords 0 and 1 complete
+        (small, 1, 2),
+        (one, 2, 2),
+        (one, 2, 1),
+    ]
+    for tag, (profile, index, length) in enumerate(lengths):
+        env.send(frame_beats(env.rng, profile, length, tag=tag, profile_index=index))
+    words = await env.finish()
+    flags = [(w.hdr >> 1) & 1 for w in words[8:16]]
+    assert flags == [0, 1, 1, 1, 1, 1, 1, 1], f"incomplete flags of the second frame {flags}"
+    assert env.events["frame_short"] == len(lengths)
+
+
+@cocotb.test()
+async def test_missing_tlast(dut):
+    """Long frames close at D x n and drop beats up to the next tlast or SOF."""
+    env = Env(dut, 15)
+    await env.start()
+    profile = env.add_profile(4, 20, 16, 4)
+    full = 80
+    # Long, then extra beats up to a tlast
+    env.send(frame_beats(env.rng, profile, full, tag=1, profile_index=4, tlast=False))
+    env.send(stray_beats(env, 7, tlast_at=6, profile_index=4))
+    # Long with no extra beat, the next SOF right after
+    env.send(frame_beats(env.rng, profile, full, tag=2, profile_index=4, tlast=False))
+    # Long, then extra beats without tlast ended by an SOF
+    env.send(frame_beats(env.rng, profile, full, tag=3, profile_index=4, tlast=False))
+    env.send(stray_beats(env, 5, profile_index=4))
+    env.send(frame_beats(env.rng, profile, full, tag=4, profile_index=4))
+    # Beats after a tlast are outside any frame
+    env.send(stray_beats(env, 3, profile_index=4))
+    await env.finish()
+    assert env.events["frame_long"] == 3
+    assert env.events["beat_dropped"] == 7 + 5 + 3
+
+
+@cocotb.test()
+async def test_sof_inside_frame(dut):
+    """An SOF inside an open frame closes it short and opens the next frame."""
+    env = Env(dut, 16)
+    await env.start()
+    profile = env.add_profile(5, 255, 223, 8)
+    other = env.add_profile(6, 15, 11, 2)
+    env.send(frame_beats(env.rng, profile, 700, tag=1, profile_index=5, tlast=False))
+    env.send(frame_beats(env.rng, other, 20, tag=2, profile_index=6, tlast=False))
+    env.send(frame_beats(env.rng, other, 12, tag=3, profile_index=6, tlast=False))
+    env.send(frame_beats(env.rng, profile, 2040, tag=4, profile_index=5))
+    await env.finish()
+    assert env.events["frame_short"] == 3
+    assert env.events["frame_long"] == 0
+
+
+@cocotb.test()
+async def test_beats_outside_frame(dut):
+    """Beats without SOF while no frame is open are dropped and counted."""
+    env = Env(dut, 17)
+    await env.start()
+    profile = env.add_profile(7, 10, 8, 2)
+    env.send(stray_beats(env, 4, tlast_at=2, profile_index=7))
+    env.send(frame_beats(env.rng, profile, 20, tag=1, profile_index=7))
+    env.send(stray_beats(env, 6, tlast_at=5, profile_index=7))
+    env.send(frame_beats(env.rng, profile, 20, tag=2, profile_index=7))
+    env.send(stray_beats(env, 2, profile_index=7))
+    await env.finish()
+    assert env.events["beat_dropped"] == 12
+    assert int(dut.input_idle.value) == 1
+
+
+@cocotb.test()
+async def test_invalid_profile(dut):
+    """Frames of an invalid profile are dropped whole, counted and raise DROP."""
+    env = Env(dut, 18)
+    await env.start()
+    good = env.add_profile(8, 12, 8, 3)
+    bad = env.add_profile(9, 12, 8, 3, state=PROF_INVALID)
+    env.send(frame_beats(env.rng, bad, 36, tag=1, profile_index=9))
+    env.send(frame_beats(env.rng, good, 36, tag=2, profile_index=8))
+    env.send(frame_beats(env.rng, bad, 1, tag=3, profile_index=9))
+    env.send(frame_beats(env.rng, bad, 10, tag=4, profile_index=9, tlast=False))
+    env.send(frame_beats(env.rng, good, 36, tag=5, profile_index=8))
+    # Invalid frame without tlast, its later beats are part of it until tlast
+    env.send(frame_beats(env.rng, bad, 5, tag=6, profile_index=9, tlast=False))
+    env.send(stray_beats(env, 4, tlast_at=3, profile_index=9))
+    env.send(stray_beats(env, 2, profile_index=9))
+    await env.finish()
+    assert env.events["frame_invalid_profile"] == 4
+    assert env.events["drop_event"] == 4
+    assert env.events["beat_dropped"] == 2
+    assert len(env.words) == 6
+
+
+@cocotb.test()
+async def test_compiling_profile_waits(dut):
+    """A compiling profile holds its SOF beat; the frame then follows the new state."""
+    env = Env(dut, 19)
+    await env.start()
+    old = env.add_profile(10, 40, 30, 2, state=PROF_COMPILING)
+    env.add_profile(11, 40, 30, 2, state=PROF_COMPILING)
+    env.send(frame_beats(env.rng, old, 80, tag=1, profile_index=10))
+    await env.wait_cycles(60)
+    assert not env.accepted, "SOF of a compiling profile was taken"
+    assert len(env.stall_cycles) >= 55
+    assert int(dut.input_idle.value) == 1
+    new = Profile(64, 60, 4, make_snap(env.rng, 10, 64, 60, 4), PROF_VALID)
+    env.set_profile(10, new)
+    await env.wait_cycles(4)
+    assert env.accepted and env.accepted[0][1] is new
+    # The same hold inside an open frame, ending in an invalid profile
+    env.send(frame_beats(env.rng, new, 100, tag=2, profile_index=10, tlast=False))
+    env.send(frame_beats(env.rng, new, 10, tag=3, profile_index=11))
+    await env.wait_cycles(200)
+    accepted = len(env.accepted)
+    assert accepted == 80 + 100
+    assert int(dut.input_idle.value) == 0
+    env.set_profile(11, Profile(40, 30, 2, env.table[11].snap, PROF_INVALID))
+    await env.finish()
+    words = env.words
+    assert words[0].hdr >> HDR_LOW_W == new.snap
+    assert len(words) == 4 + 4
+    assert env.events["frame_invalid_profile"] == 1
+
+
+@cocotb.test()
+async def test_snapshot_kept(dut):
+    """A profile rewrite after SOF does not change the frame already accepted."""
+    env = Env(dut, 20)
+    await env.start()
+    first = env.add_profile(12, 50, 40, 4)
+    env.send(frame_beats(env.rng, first, 200, tag=1, profile_index=12))
+    while len(env.accepted) < 20:
+        await FallingEdge(dut.clk)
+    second = env.add_profile(12, 50, 40, 4)
+    env.send(frame_beats(env.rng, second, 200, tag=2, profile_index=12))
+    await env.finish()
+    assert all(w.hdr >> HDR_LOW_W == first.snap for w in env.words[:4])
+    assert all(w.hdr >> HDR_LOW_W == second.snap for w in env.words[4:])
+    assert first.snap != second.snap
+
+
+@cocotb.test()
+async def test_multicopy_dropped(dut):
+    """Only copy 0 with LAST_COPY passes; every other frame is consumed and counted."""
+    env = Env(dut, 21)
+    await env.start()
+    profile = env.add_profile(13, 30, 20, 3)
+    copies = [(0, 0), (1, 1), (0, 1), (2, 0), (3, 1), (0, 1), (1, 0)]
+    for tag, (copy, last_copy) in enumerate(copies):
+        env.send(frame_beats(env.rng, profile, 90, tag=tag, copy=copy, last_copy=last_copy,
+                             profile_index=13))
+    env.ready_prob = 0.6
+    await env.finish()
+    assert env.events["frame_multicopy_dropped"] == 5
+    assert len(env.words) == 2 * 3
+    assert [(w.hdr >> 8) & 0xFFFF for w in env.words[::3]] == [2, 5]
+
+
+async def parity_case(dut, seed, persistent):
+    env = Env(dut, seed)
+    await env.start()
+    profile = env.add_profile(14, 64, 56, 4)
+    env.ready_prob = 0.0
+    env.send(frame_beats(env.rng, profile, 256, tag=7, profile_index=14))
+    await env.wait_cycles(300)
+    assert len(env.accepted) == 256 and not env.words
+    # Codeword 2, symbol 10 of the first frame, which sits in bank 0
+    address = 10 * 4 + 2
+    ram, word_address = ram_of(dut, 0, address)
+    stored = int(ram.mem[word_address].value)
+    flipped = stored ^ (1 << 9)
+    ram.mem[word_address].value = flipped
+    env.watch_ram = ram
+    env.ready_prob = 1.0
+    if not persistent:
+        while not any(a == word_address for _, a in env.ram_reads):
+            await FallingEdge(dut.clk)
+        ram.mem[word_address].value = stored
+    await env.finish(poison=_poison(persistent, flipped), parity_errors=2 if persistent else 1)
+    reads = [cycle for cycle, a in env.ram_reads if a == word_address]
+    assert len(reads) == 2, f"address read in cycles {reads}"
+    # The symbol behind the failed one was in stage 1 and had to be held aside
+    assert [held for _, held in env.retries] == [1], f"retries {env.retries}"
+    return env
+
+
+def _poison(persistent, flipped):
+    if not persistent:
+        return {}
+    llrs = []
+    for b in range(8):
+        raw = (flipped >> (6 * b)) & 0x3F
+        llrs.append(raw - 64 if raw & 0x20 else raw)
+    return {(2, 10): (1, llrs)}
+
+
+@cocotb.test()
+async def test_parity_reread_recovers(dut):
+    """A parity error that does not repeat is cured by the second read."""
+    await parity_case(dut, 22, persistent=False)
+
+
+@cocotb.test()
+async def test_parity_poison(dut):
+    """A parity error on both reads passes the symbol on poisoned."""
+    await parity_case(dut, 23, persistent=True)
+
+
+@cocotb.test()
+async def test_in_en_pauses(dut):
+    """IN_EN low and the flush hold pause a frame, which then continues."""
+    env = Env(dut, 24)
+    await env.start()
+    profile = env.add_profile(15, 100, 90, 5)
+    env.send(frame_beats(env.rng, profile, 500, tag=1, profile_index=15))
+    while len(env.accepted) < 120:
+        await FallingEdge(dut.clk)
+    for control in ("in_en", "flush_hold"):
+        setattr(env, control, 1 - getattr(env, control))
+        await env.wait_cycles(2)
+        taken = len(env.accepted)
+        stalls = len(env.stall_cycles)
+        await env.wait_cycles(50)
+        assert len(env.accepted) == taken, f"beats taken with {control} toggled"
+        assert len(env.stall_cycles) - stalls == 50
+        setattr(env, control, 1 - getattr(env, control))
+        await env.wait_cycles(40)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random stream of every frame kind, stray beats, copies and backpressure."""
+    env = Env(dut, 25)
+    await env.start()
+    codes = [(255, 223, 8), (31, 25, 3), (3, 1, 1), (12, 4, 7), (255, 251, 1), (40, 20, 6)]
+    profiles = [env.add_profile(i, *code) for i, code in enumerate(codes)]
+    env.add_profile(len(codes), 20, 10, 2, state=PROF_INVALID)
+    rng = env.rng
+    for tag in range(40):
+        index = rng.randrange(len(codes) + 1)
+        profile = env.table[index]
+        full = profile.depth * profile.n
+        kind = rng.choice(["normal", "normal", "short", "long", "interrupted", "stray"])
+        copy, last_copy = (0, 1) if rng.random() < 0.8 else (rng.randrange(4), rng.randrange(2))
+        if kind == "normal":
+            beats = frame_beats(rng, profile, full, tag, copy, last_copy, index)
+        elif kind == "short":
+            beats = frame_beats(rng, profile, rng.randint(1, full - 1), tag, copy, last_copy, index)
+        elif kind == "long":
+            beats = frame_beats(rng, profile, full, tag, copy, last_copy, index, tlast=False)
+            extra = rng.randint(0, 5)
+            beats += stray_beats(env, extra, tlast_at=extra - 1 if extra else None)
+        elif kind == "interrupted":
+            beats = frame_beats(rng, profile, rng.randint(1, full), tag, copy, last_copy, index,
+                                tlast=False)
+        else:
+            beats = stray_beats(env, rng.randint(1, 4))
+        env.send(beats)
+    env.send(frame_beats(rng, profiles[0], 8 * 255, 99, 0, 1, 0))
+    env.valid_prob = 0.8
+    env.ready_prob = 0.7
+    await env.finish()
+
+
+@cocotb.test()
+async def test_tiny_code_rates(dut):
+    """Measured input rate for small frames with downstream always ready."""
+    env = Env(dut, 26)
+    await env.start()
+    codes = [(3, 1, 1), (4, 2, 2), (16, 8, 1), (64, 56, 1), (255, 223, 1), (64, 56, 8),
+             (255, 223, 4)]
+    frames = 8
+    spans = []
+    for index, (n, k, depth) in enumerate(codes):
+        profile = env.add_profile(index, n, k, depth)
+        for tag in range(frames):
+            env.send(frame_beats(env.rng, profile, n * depth, tag=tag, profile_index=index))
+        spans.append((n, k, depth, n * depth * frames))
+    await env.finish()
+    position = 0
+    for n, k, depth, beats in spans:
+        cycles = env.accept_cycles[position:position + beats]
+        rate = beats / (cycles[-1] - cycles[0] + 1)
+        dut._log.info(f"RS({n},{k}) depth {depth}: {beats} beats in {cycles[-1] - cycles[0] + 1} "
+                      f"cycles, tready ratio {rate:.3f}")
+        position += beats

@@ -1,0 +1,318 @@
+// Soft input stream slave. Every beat is checked against the frame rules in
+// the cycle it arrives, written in arrival order into the frame buffer bank
+// of its frame, and a closing beat hands the frame descriptor (profile
+// snapshot, tag, copy, length) to the deinterleaver. We take a beat only when
+// every action it causes can finish in that cycle, so s_axis_soft_tready
+// looks at tuser and tlast of the beat on offer.
+module cbt_ingest
+  import cbt_pkg::*;
+#(
+    parameter int unsigned SUBBANKS = 4,
+    localparam int unsigned SUBBANK_W = $clog2(SUBBANKS),
+    localparam int unsigned SUBBANK_LSB = BEAT_IDX_W - SUBBANK_W
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    // Soft input stream
+    input  logic                                         s_axis_soft_tvalid,
+    output logic                                         s_axis_soft_tready,
+    input  logic        [SOFT_TDATA_W-1:0]               s_axis_soft_tdata,
+    input  logic        [SOFT_TUSER_W-1:0]               s_axis_soft_tuser,
+    input  logic                                         s_axis_soft_tlast,
+    // Control and profiles
+    input  logic                                         in_en,
+    input  logic                                         flush_hold,
+    input  prof_snap_t  [    PROFILES-1:0]               prof_table,
+    input  prof_state_e [    PROFILES-1:0]               prof_state,
+    // Frame buffer writes
+    output logic                                         ingest_buffer_write_valid,
+    output logic                                         ingest_buffer_write_bank,
+    output logic        [  BEAT_IDX_W-1:0]               ingest_buffer_write_address,
+    output logic        [SOFT_TDATA_W-1:0]               ingest_buffer_write_data,
+    // Closed frames
+    output logic                                         ingest_buffer_close_valid,
+    input  logic                                         buffer_ingest_close_ready,
+    output frame_desc_t                                  ingest_buffer_close_desc,
+    output logic                                         ingest_buffer_close_bank,
+    output logic        [       POS_W-1:0]               ingest_buffer_close_row,
+    output logic        [     DEPTH_W-1:0]               ingest_buffer_close_column,
+    // Bank state
+    input  logic        [             1:0]               buffer_ingest_bank_free,
+    input  logic        [             1:0][SUBBANKS-1:0] buffer_ingest_subbank_free,
+    // Status and events
+    output logic                                         input_idle,
+    output logic                                         frame_accepted,
+    output logic                                         frame_invalid_profile,
+    output logic                                         frame_short,
+    output logic                                         frame_long,
+    output logic                                         beat_dropped,
+    output logic                                         drop_event
+);
+
+  typedef enum logic [1:0] {
+    INGEST_IDLE    = 2'd0,
+    INGEST_OPEN    = 2'd1,
+    INGEST_DISCARD = 2'd2,
+    INGEST_OVERRUN = 2'd3
+  } ingest_state_e;
+
+  // Frame state
+  ingest_state_e                  state_q;
+  logic                           enable_q;
+  logic                           close_due_q;
+  logic                           bank_q;
+  logic                           next_bank_q;
+  frame_desc_t                    desc_q;
+  logic          [BEAT_IDX_W-1:0] address_q;
+  logic          [     POS_W-1:0] row_q;
+  logic          [   DEPTH_W-1:0] column_q;
+  logic          [     POS_W-1:0] last_row_q;
+  logic          [   DEPTH_W-1:0] last_column_q;
+  logic          [     POS_W-1:0] written_row_q;
+  logic          [   DEPTH_W-1:0] written_column_q;
+
+  // Beat on offer
+  logic                           beat_sof;
+  logic          [PROF_IDX_W-1:0] beat_profile;
+  prof_state_e                    beat_profile_state;
+  prof_snap_t                     beat_snap;
+  logic                           profile_compiling;
+  logic                           profile_valid;
+  logic                           frame_full;
+  logic                           write_free;
+  logic                           close_free;
+  logic                           open_free;
+  logic                           beat_ok;
+  logic                           take;
+
+  // Actions of a taken beat
+  logic                           do_open;
+  logic                           do_invalid;
+  logic                           do_write;
+  logic                           do_close_previous;
+  logic                           do_close_current;
+  logic                           do_close_due;
+  logic                           close_long;
+  logic                           close_normal;
+  logic                           do_drop_count;
+  logic          [BEAT_IDX_W-1:0] write_address;
+  logic                           write_bank;
+  logic          [     POS_W-1:0] position_row;
+  logic          [   DEPTH_W-1:0] position_column;
+  logic          [   DEPTH_W-1:0] position_last_column;
+  ingest_state_e                  state_next;
+
+  // Beat fields
+  assign beat_sof           = s_axis_soft_tuser[TUSER_SOF];
+  assign beat_profile       = s_axis_soft_tuser[TUSER_PROFILE_LSB+:PROF_IDX_W];
+  assign beat_profile_state = prof_state[beat_profile];
+  assign beat_snap          = prof_table[beat_profile];
+  assign profile_compiling  = (beat_profile_state == PROF_COMPILING);
+  assign profile_valid      = (beat_profile_state == PROF_VALID);
+
+  // Room in the frame buffer
+  assign frame_full         = (row_q == last_row_q) && (column_q == last_column_q);
+  assign write_free         = buffer_ingest_subbank_free[bank_q][address_q[SUBBANK_LSB+:SUBBANK_W]];
+  assign close_free         = buffer_ingest_bank_free[bank_q] && buffer_ingest_close_ready;
+  assign open_free          = buffer_ingest_subbank_free[next_bank_q][0];
+
+  // Acceptance
+  always_comb begin
+    beat_ok = 1'b1;
+    if (close_due_q) begin
+      beat_ok = 1'b0;
+    end else if (beat_sof) begin
+      beat_ok = !profile_compiling
+          && ((state_q != INGEST_OPEN) || close_free)
+          && (!profile_valid || open_free);
+    end else if (state_q == INGEST_OPEN) begin
+      beat_ok = write_free && (!(s_axis_soft_tlast || frame_full) || close_free);
+    end
+  end
+
+  assign s_axis_soft_tready = enable_q && in_en && !flush_hold && beat_ok;
+  assign take               = s_axis_soft_tvalid && s_axis_soft_tready;
+
+  // Beat actions
+  always_comb begin
+    do_open           = 1'b0;
+    do_invalid        = 1'b0;
+    do_write          = 1'b0;
+    do_close_previous = 1'b0;
+    do_close_current  = 1'b0;
+    do_drop_count     = 1'b0;
+    close_long        = 1'b0;
+    close_normal      = 1'b0;
+    state_next        = state_q;
+    if (take && beat_sof) begin
+      do_close_previous = (state_q == INGEST_OPEN);
+      if (profile_valid) begin
+        do_open    = 1'b1;
+        do_write   = 1'b1;
+        state_next = INGEST_OPEN;
+      end else begin
+        do_invalid = 1'b1;
+        state_next = s_axis_soft_tlast ? INGEST_IDLE : INGEST_DISCARD;
+      end
+    end else if (take) begin
+      case (state_q)
+        INGEST_OPEN: begin
+          do_write = 1'b1;
+          if (s_axis_soft_tlast || frame_full) begin
+            do_close_current = 1'b1;
+            close_normal     = s_axis_soft_tlast && frame_full;
+            close_long       = !s_axis_soft_tlast;
+            state_next       = close_long ? INGEST_OVERRUN : INGEST_IDLE;
+          end
+        end
+        INGEST_DISCARD: begin
+          if (s_axis_soft_tlast) begin
+            state_next = INGEST_IDLE;
+          end
+        end
+        INGEST_OVERRUN: begin
+          do_drop_count = 1'b1;
+          if (s_axis_soft_tlast) begin
+            state_next = INGEST_IDLE;
+          end
+        end
+        INGEST_IDLE: begin
+          do_drop_count = 1'b1;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // A one-beat frame closes in the following cycle, which keeps one close per cycle
+  assign do_close_due         = close_due_q && close_free;
+
+  // Position of the beat in its frame
+  assign write_bank           = do_open ? next_bank_q : bank_q;
+  assign write_address        = do_open ? '0 : address_q;
+  assign position_row         = do_open ? '0 : row_q;
+  assign position_column      = do_open ? '0 : column_q;
+  assign position_last_column = do_open ? beat_snap.user.depth - 1'b1 : last_column_q;
+
+  // Control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q    <= 1'b0;
+      state_q     <= INGEST_IDLE;
+      close_due_q <= 1'b0;
+      bank_q      <= 1'b0;
+      next_bank_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+      if (take) begin
+        state_q <= state_next;
+      end else if (do_close_due) begin
+        state_q <= INGEST_IDLE;
+      end
+      if (do_open) begin
+        close_due_q <= s_axis_soft_tlast;
+      end else if (do_close_due) begin
+        close_due_q <= 1'b0;
+      end
+      if (do_open) begin
+        bank_q      <= next_bank_q;
+        next_bank_q <= !next_bank_q;
+      end
+    end
+  end
+
+  // Open frame descriptor and limits
+  always_ff @(posedge clk) begin
+    if (do_open) begin
+      desc_q.prof         <= beat_snap;
+      desc_q.tag          <= s_axis_soft_tuser[TUSER_TAG_LSB+:TAG_W];
+      desc_q.copy         <= s_axis_soft_tuser[TUSER_COPY_LSB+:COPY_W];
+      desc_q.last_copy    <= s_axis_soft_tuser[TUSER_LAST_COPY];
+      desc_q.beats        <= '0;
+      desc_q.length_error <= 1'b0;
+      last_row_q          <= beat_snap.user.n - 1'b1;
+      last_column_q       <= position_last_column;
+    end
+  end
+
+  // Beat counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      address_q        <= '0;
+      row_q            <= '0;
+      column_q         <= '0;
+      written_row_q    <= '0;
+      written_column_q <= '0;
+    end else if (do_write) begin
+      address_q        <= write_address + 1'b1;
+      written_row_q    <= position_row;
+      written_column_q <= position_column;
+      if (position_column == position_last_column) begin
+        row_q    <= position_row + 1'b1;
+        column_q <= '0;
+      end else begin
+        row_q    <= position_row;
+        column_q <= position_column + 1'b1;
+      end
+    end
+  end
+
+  // Frame buffer write, one cycle after the beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ingest_buffer_write_valid <= 1'b0;
+    end else begin
+      ingest_buffer_write_valid <= do_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_write) begin
+      ingest_buffer_write_bank    <= write_bank;
+      ingest_buffer_write_address <= write_address;
+      ingest_buffer_write_data    <= s_axis_soft_tdata;
+    end
+  end
+
+  // Close. The descriptor leaves in the beat's own cycle, which is still one
+  // cycle ahead of the earliest read of the last write.
+  always_comb begin
+    ingest_buffer_close_valid             = do_close_previous || do_close_current || do_close_due;
+    ingest_buffer_close_bank              = bank_q;
+    ingest_buffer_close_desc              = desc_q;
+    ingest_buffer_close_desc.length_error = !close_normal;
+    if (do_close_current) begin
+      ingest_buffer_close_desc.beats = BEAT_CNT_W'(address_q) + 1'b1;
+      ingest_buffer_close_row        = row_q;
+      ingest_buffer_close_column     = column_q;
+    end else begin
+      ingest_buffer_close_desc.beats = BEAT_CNT_W'(address_q);
+      ingest_buffer_close_row        = written_row_q;
+      ingest_buffer_close_column     = written_column_q;
+    end
+  end
+
+  // Events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_accepted        <= 1'b0;
+      frame_invalid_profile <= 1'b0;
+      frame_short           <= 1'b0;
+      frame_long            <= 1'b0;
+      beat_dropped          <= 1'b0;
+      drop_event            <= 1'b0;
+    end else begin
+      frame_accepted <= do_open;
+      frame_invalid_profile <= do_invalid;
+      frame_short           <= do_close_previous || do_close_due
+          || (do_close_current && !close_normal && !close_long);
+      frame_long <= close_long;
+      beat_dropped <= do_drop_count;
+      drop_event <= do_invalid;
+    end
+  end
+
+  assign input_idle = (state_q == INGEST_IDLE) || (state_q == INGEST_OVERRUN);
+
+endmodule

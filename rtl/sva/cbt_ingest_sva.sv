@@ -1,0 +1,142 @@
+// Checks for cbt_ingest
+
+// Sampling rst_n in disable iff is intended, not a flop on the reset net
+/* verilator lint_off SYNCASYNCNET */
+module cbt_ingest_sva
+  import cbt_pkg::*;
+#(
+    parameter  int unsigned SUBBANKS  = 4,
+    localparam int unsigned SUBBANK_W = $clog2(SUBBANKS)
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       s_axis_soft_tvalid,
+    input logic                                       s_axis_soft_tready,
+    input logic                                       s_axis_soft_tlast,
+    input logic                                       in_en,
+    input logic                                       flush_hold,
+    input logic                                       beat_sof,
+    input prof_state_e                                beat_profile_state,
+    input logic                                       open_q,
+    input logic        [     POS_W-1:0]               row_q,
+    input logic        [   DEPTH_W-1:0]               column_q,
+    input logic        [     POS_W-1:0]               last_row_q,
+    input logic        [   DEPTH_W-1:0]               last_column_q,
+    input logic                                       do_write,
+    input logic                                       write_bank,
+    input logic        [ SUBBANK_W-1:0]               write_subbank,
+    input logic                                       ingest_buffer_write_valid,
+    input logic        [BEAT_IDX_W-1:0]               ingest_buffer_write_address,
+    input logic                                       ingest_buffer_close_valid,
+    input logic                                       buffer_ingest_close_ready,
+    input logic        [BEAT_CNT_W-1:0]               close_beats,
+    input logic                                       close_length_error,
+    input logic        [   DEPTH_W-1:0]               close_depth,
+    input logic        [     POS_W-1:0]               close_n,
+    input logic                                       ingest_buffer_close_bank,
+    input logic        [           1:0]               buffer_ingest_bank_free,
+    input logic        [           1:0][SUBBANKS-1:0] buffer_ingest_subbank_free,
+    input logic                                       frame_short,
+    input logic                                       frame_long,
+    input logic                                       frame_accepted,
+    input logic                                       frame_invalid_profile
+);
+
+  logic [BEAT_CNT_W-1:0] frame_beats;
+
+  assign frame_beats = BEAT_CNT_W'(close_depth) * BEAT_CNT_W'(close_n);
+
+  // Known control
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axis_soft_tready, ingest_buffer_write_valid, ingest_buffer_close_valid}
+  ));
+
+  // Ready only while enabled, never for a compiling profile's SOF
+  a_ready_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_soft_tready |-> in_en && !flush_hold);
+
+  a_compiling_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axis_soft_tvalid && beat_sof && (beat_profile_state == PROF_COMPILING)
+        |-> !s_axis_soft_tready);
+
+  // Open frame position inside the frame
+  a_position_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_q |-> (row_q <= last_row_q) && (column_q <= last_column_q));
+
+  // Writes only into sub-banks the reader has given up
+  a_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_write |-> buffer_ingest_subbank_free[write_bank][write_subbank]);
+
+  a_write_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingest_buffer_write_valid |-> 32'(ingest_buffer_write_address) < FRAME_SYMS);
+
+  // Closes into a bank that is fully read, with a length inside the frame
+  a_close_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingest_buffer_close_valid
+        |-> buffer_ingest_bank_free[ingest_buffer_close_bank] && buffer_ingest_close_ready);
+
+  a_close_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ingest_buffer_close_valid
+        |-> (close_beats != '0)
+            && (close_beats <= frame_beats)
+            && ((close_beats == frame_beats)
+                || close_length_error));
+
+  // Events
+  a_short_or_long :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_short && frame_long));
+
+  a_accept_or_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_accepted && frame_invalid_profile));
+
+  c_tlast_close :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s_axis_soft_tvalid && s_axis_soft_tready && s_axis_soft_tlast && ingest_buffer_close_valid);
+
+endmodule
+
+bind cbt_ingest cbt_ingest_sva #(
+    .SUBBANKS(SUBBANKS)
+) u_cbt_ingest_sva (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .s_axis_soft_tvalid         (s_axis_soft_tvalid),
+    .s_axis_soft_tready         (s_axis_soft_tready),
+    .s_axis_soft_tlast          (s_axis_soft_tlast),
+    .in_en                      (in_en),
+    .flush_hold                 (flush_hold),
+    .beat_sof                   (beat_sof),
+    .beat_profile_state         (beat_profile_state),
+    .open_q                     (state_q == INGEST_OPEN),
+    .row_q                      (row_q),
+    .column_q                   (column_q),
+    .last_row_q                 (last_row_q),
+    .last_column_q              (last_column_q),
+    .do_write                   (do_write),
+    .write_bank                 (write_bank),
+    .write_subbank              (write_address[SUBBANK_LSB+:SUBBANK_W]),
+    .ingest_buffer_write_valid  (ingest_buffer_write_valid),
+    .ingest_buffer_write_address(ingest_buffer_write_address),
+    .ingest_buffer_close_valid  (ingest_buffer_close_valid),
+    .buffer_ingest_close_ready  (buffer_ingest_close_ready),
+    .close_beats                (ingest_buffer_close_desc.beats),
+    .close_length_error         (ingest_buffer_close_desc.length_error),
+    .close_depth                (ingest_buffer_close_desc.prof.user.depth),
+    .close_n                    (ingest_buffer_close_desc.prof.user.n),
+    .ingest_buffer_close_bank   (ingest_buffer_close_bank),
+    .buffer_ingest_bank_free    (buffer_ingest_bank_free),
+    .buffer_ingest_subbank_free (buffer_ingest_subbank_free),
+    .frame_short                (frame_short),
+    .frame_long                 (frame_long),
+    .frame_accepted             (frame_accepted),
+    .frame_invalid_profile      (frame_invalid_profile)
+);
+
+/* verilator lint_on SYNCASYNCNET */
