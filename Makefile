@@ -1,0 +1,104 @@
+# Chubut-RS build flow
+
+include tools/tools.mk
+
+SHELL := /bin/bash
+
+# Shipped builds, each rtl/NAME.f with top module NAME
+BUILDS     ?= cbt_top
+ASSERTIONS := rtl/sva.f
+WAIVERS    := $(wildcard rtl/lint.vlt)
+
+# Clock gate wrappers hold an intended latch, so elab keeps them as black boxes
+CLOCK_GATES ?=
+
+# Test settings
+SIM   ?= $(SIMULATOR)
+SUITE ?=
+TESTS ?=
+SEED  ?= 1
+JOBS  ?= $(shell nproc)
+WAVES ?=
+COVERAGE ?=
+
+# Python environment for the testbench
+PYTHON3 ?= python3
+VENV    ?= build/venv
+PYTHON  := $(VENV)/bin/python
+
+# slang options
+# Unused signals, ports and parameters and mixed widths in arithmetic are
+# Verilator's -Wall checks, with their waivers in rtl/lint.vlt. slang keeps its
+# default and extra groups, all of them as errors.
+SLANG_OPTS := -Wextra -Werror --error-limit=0
+
+.PHONY: all help venv test lint lint-verilator lint-slang elab versions clean
+
+all: lint test elab
+
+help:
+	@echo "make lint    Verilator -Wall and slang on each shipped build with its assertions"
+	@echo "make test    every cocotb suite on the simulator"
+	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1)"
+	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
+	@echo "make venv    Python environment in $(VENV)"
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	$(PYTHON3) -m venv $(VENV)
+	$(PYTHON) -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+	touch $@
+
+test: venv
+	$(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS) \
+	  $(if $(SUITE),--suite $(SUITE)) $(if $(TESTS),--tests '$(TESTS)') \
+	  $(if $(WAVES),--waves) $(if $(COVERAGE),--coverage)
+
+lint: lint-verilator lint-slang
+
+# The RTL alone first, then with the bound checkers. A reset that a checker
+# samples in disable iff shows up as SYNCASYNCNET only in the second pass,
+# where rtl/lint.vlt waives it for the checkers.
+lint-verilator: $(addprefix rtl/,$(addsuffix .f,$(BUILDS))) $(ASSERTIONS)
+	@set -e; for build in $(BUILDS); do \
+	  echo "verilator lint: $$build"; \
+	  verilator --lint-only --quiet -Wall --top-module $$build $(WAIVERS) -f rtl/$$build.f; \
+	  echo "verilator lint: $$build with assertions"; \
+	  verilator --lint-only --quiet -Wall --top-module $$build $(WAIVERS) -f rtl/$$build.f -f $(ASSERTIONS); \
+	done
+
+lint-slang: $(addprefix rtl/,$(addsuffix .f,$(BUILDS))) $(ASSERTIONS)
+	@set -e; for build in $(BUILDS); do \
+	  echo "slang: $$build with assertions"; \
+	  slang --top $$build $(SLANG_OPTS) -f rtl/$$build.f -f $(ASSERTIONS); \
+	done
+
+elab: $(addprefix rtl/,$(addsuffix .f,$(BUILDS)))
+	@mkdir -p build/elab
+	@set -e; for build in $(BUILDS); do \
+	  echo "elab: $$build"; \
+	  $(call elab_check,$$build,rtl/$$build.f,$(CLOCK_GATES),build/elab/$$build.log); \
+	done
+
+versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version | head -1
+
+rtl/%.f:
+	@echo "$@ is missing: the file list of this build has not been written" >&2
+	@exit 1
+
+clean:
+	rm -rf build/$(SIMULATOR) build/verilator build/elab
+
+# Mutation testing
+# Deliberate one-line faults from dv/mutants/table.csv, each planted in its own
+# copy of the RTL under build/mutants. mutants runs the units listed in
+# dv/mutants/units_in_ci.txt, mutants-all every row.
+.PHONY: mutants mutants-all
+
+mutants: venv
+	$(PYTHON) dv/mutants/run.py --ci --sim $(SIM) --seed $(SEED) --jobs $(JOBS)
+
+mutants-all: venv
+	$(PYTHON) dv/mutants/run.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS)
