@@ -1,0 +1,76 @@
+// Statistics counters. Each 32-bit counter is split into two 16-bit halves
+// so that no carry chain is longer than 16 bits. The high half steps in the
+// same cycle as the low half wraps, using a flag that remembers that the low
+// half is all ones, so a read never sees a half-carried value.
+module cbt_stats
+  import cbt_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  stat_events_t                         stat_events,
+    input  logic                                 clear,
+    output logic         [STAT_EVENTS-1:0][31:0] counters
+);
+
+  localparam int unsigned HALF_W = 16;
+  localparam logic [HALF_W-1:0] LOW_FULL = '1;
+  localparam logic [HALF_W-1:0] LOW_NEAR_FULL = LOW_FULL - 1'b1;
+
+  // Events in register order, FRAMES_ACCEPTED at 0x080 first
+  logic [STAT_EVENTS-1:0] count_events;
+
+  assign count_events = {
+    stat_events.frame_multicopy_dropped,
+    stat_events.enc_invalid_profile,
+    stat_events.enc_length_error,
+    stat_events.flush_dropped_word,
+    stat_events.word_poisoned,
+    stat_events.parity_error,
+    stat_events.word_screened,
+    stat_events.word_escalated,
+    stat_events.word_aborted,
+    stat_events.word_failed,
+    stat_events.word_ok,
+    stat_events.word_entered,
+    stat_events.slot_timeout,
+    stat_events.slot_evicted,
+    stat_events.copy_profile_mismatch,
+    stat_events.copy_duplicate,
+    stat_events.copy_late,
+    stat_events.beat_dropped,
+    stat_events.frame_long,
+    stat_events.frame_short,
+    stat_events.frame_invalid_profile,
+    stat_events.frame_accepted
+  };
+
+  for (genvar c = 0; c < STAT_EVENTS; c++) begin : g_counter
+    logic [HALF_W-1:0] low_q;
+    logic [HALF_W-1:0] high_q;
+    logic              low_full_q;
+    logic              low_en;
+    logic              high_en;
+
+    assign low_en  = clear || count_events[c];
+    assign high_en = clear || (count_events[c] && low_full_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        low_q      <= '0;
+        high_q     <= '0;
+        low_full_q <= 1'b0;
+      end else begin
+        if (low_en) begin
+          low_q      <= clear ? '0 : low_q + 1'b1;
+          low_full_q <= !clear && (low_q == LOW_NEAR_FULL);
+        end
+        if (high_en) begin
+          high_q <= clear ? '0 : high_q + 1'b1;
+        end
+      end
+    end
+
+    assign counters[c] = {high_q, low_q};
+  end
+
+endmodule
