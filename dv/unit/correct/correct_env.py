@@ -1,0 +1,449 @@
+"""Cycle-level environment around tb_correct: word entry, solver hand-over,
+retention store, output DMA, reorder buffer and escalation port models, and a
+scoreboard that predicts every word's bytes and outcome from rs_ref."""
+
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import rs_ref
+
+CLOCK_NS = 10
+HARD_SLOTS = 4
+RET_SLOTS = 16
+ROB_DEPTH = 64
+
+STATUS_OK, STATUS_FAILED = 0, 1
+PATH_HARD, PATH_NONE = 0, 3
+ESC_LOCATOR, ESC_RECHECK, ESC_SCREEN = 0, 1, 2
+
+FLAG_BITS = {"screened": 0, "retried": 1, "poisoned": 2, "timeout": 3,
+             "length_error": 4, "bus_error": 5, "combined": 6}
+
+
+def flags_value(**flags):
+    return sum(1 << FLAG_BITS[name] for name, on in flags.items() if on)
+
+
+@dataclass
+class Word:
+    code: rs_ref.Code
+    seq: int
+    received: list
+    magnitudes: list
+    lam: list
+    omega: list
+    length: int
+    syndromes: list
+    injected: dict
+    incomplete: bool = False
+    poisoned: bool = False
+    length_error: bool = False
+    copies: int = 0
+    max_list: int = 1
+    hbuf_flips: tuple = ()
+    ret_errors: tuple = ()
+    hard_slot: int = None
+    ret_slot: int = None
+    # Filled by the environment
+    thr: int = None
+    esc_enable: int = None
+    kes_ready_cycle: int = None
+    kes_cycle: int = None
+    chien_cycle: int = None
+    first_byte_cycle: int = None
+    data: list = field(default_factory=list)
+    outcomes: list = field(default_factory=list)
+    credits: list = field(default_factory=list)
+
+    @property
+    def rel(self):
+        return [rs_ref.reliability(rs_ref.llrs_for(symbol, mags))
+                for symbol, mags in zip(self.received, self.magnitudes)]
+
+    @property
+    def rob_idx(self):
+        return self.seq % ROB_DEPTH
+
+
+def build_word(code, rng, seq, errors=0, *, positions=None, low=1, high=128,
+               error_magnitudes=None, scale=None, tamper=None, **options):
+    """A codeword with errors, its LLRs and the solver's outputs."""
+    message = [rng.randrange(256) for _ in range(code.k)]
+    codeword = code.encode(message)
+    if positions is None:
+        positions = rng.sample(range(code.n), errors)
+    injected = {p: rng.randint(1, 255) for p in positions}
+    received = list(codeword)
+    for p, value in injected.items():
+        received[p] ^= value
+    magnitudes = [rs_ref.random_magnitudes(rng, low, high) for _ in range(code.n)]
+    if error_magnitudes is not None:
+        for p, mags in error_magnitudes.items():
+            magnitudes[p] = mags
+    syndromes = code.syndromes(received)
+    if scale is None:
+        scale = rng.randint(1, 255)
+    lam, omega, length = rs_ref.solver_outputs(code, syndromes, scale)
+    if tamper is not None:
+        lam, omega, length = tamper(lam, omega, length)
+    word = Word(code=code, seq=seq, received=received, magnitudes=magnitudes, lam=lam,
+                omega=omega, length=length, syndromes=syndromes, injected=injected, **options)
+    word.codeword = codeword
+    word.message = message
+    return word
+
+
+def expected(word):
+    """(data bytes, outcome tuple) of a word under the unit's rules."""
+    code = word.code
+    accepted, errors = rs_ref.reference_decode(code, word.lam, word.omega, word.length)
+    fixes = {} if word.incomplete or not accepted else {i: v for i, v in errors.items() if v}
+    out = list(word.received)
+    for i, value in fixes.items():
+        out[i] ^= value
+    recheck_zero = not any(code.syndromes(out))
+    rel = word.rel
+    screen = bool(fixes) and all(rel[i] >= word.thr for i in fixes)
+    retried = bool(word.hbuf_flips)
+    poisoned = word.poisoned or (retried and bool(word.ret_errors))
+    flags = flags_value(combined=word.copies != 0,
+                        length_error=word.length_error or word.incomplete,
+                        retried=retried, poisoned=poisoned,
+                        screened=screen and not word.incomplete and not poisoned)
+    if word.incomplete:
+        outcome = ("rob", STATUS_FAILED, PATH_NONE, flags, 0)
+    elif poisoned:
+        outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0)
+    elif accepted and recheck_zero and not screen:
+        outcome = ("rob", STATUS_OK, PATH_HARD, flags, len(fixes))
+    elif word.esc_enable and word.max_list >= 1:
+        reason = ESC_LOCATOR if not accepted else (ESC_RECHECK if not recheck_zero else ESC_SCREEN)
+        outcome = ("esc", reason, flags, len(fixes))
+    else:
+        outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0)
+    return out[: code.k], outcome, accepted
+
+
+class Env:
+    def __init__(self, dut, rng, dma_ready_rate=1.0, esc_ready_rate=1.0, solver_delay=None):
+        self.dut = dut
+        self.rng = rng
+        self.dma_ready_rate = dma_ready_rate
+        self.esc_ready_rate = esc_ready_rate
+        self.solver_delay = solver_delay
+        self.hold_kes = False
+        self.cycle = 0
+        self.thr = 255
+        self.esc_enable = 1
+        self.words = {}
+        self.entry_queue = []
+        self.kes_queue = []
+        self.kes_word = None
+        self.entry_word = None
+        self.entry_index = 0
+        self.free_slots = list(range(HARD_SLOTS))
+        self.next_ret_slot = 0
+        self.retention = {}
+        self.ret_pending = None
+        self.ret_reads = []
+        self.flip_pending = []
+        self.retry_active = {}
+        self.chien_busy_word = None
+        self.credit_cycles = []
+        self.esc_waiting = None
+        self.stats = {"parity_error": 0, "word_escalated": 0, "word_screened": 0}
+        self.kes_wait_cycles = 0
+        self.parity_events = []
+        self.last_chien_valid = 0
+        self.errors = []
+
+    # Set-up
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
+        for name in ("kes_valid", "hbuf_wr_en", "ret_rd_valid", "ret_rd_parity_error",
+                     "dma_ready", "esc_ready"):
+            getattr(dut, name).value = 0
+        dut.screen_thr.value = self.thr
+        dut.esc_enable.value = self.esc_enable
+        self.drive_word_fields(None)
+        await Timer(3 * CLOCK_NS, unit="ns")
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.loop())
+
+    def settings(self, thr=None, esc_enable=None):
+        if thr is not None:
+            self.thr = thr
+            self.dut.screen_thr.value = thr
+        if esc_enable is not None:
+            self.esc_enable = esc_enable
+            self.dut.esc_enable.value = esc_enable
+
+    def submit(self, word):
+        word.thr = self.thr
+        word.esc_enable = self.esc_enable
+        word.ret_slot = self.next_ret_slot
+        self.next_ret_slot = (self.next_ret_slot + 1) % RET_SLOTS
+        self.words[word.seq] = word
+        self.entry_queue.append(word)
+
+    async def drain(self, limit=20000):
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            if self.idle():
+                for _ in range(8):
+                    await FallingEdge(self.dut.clk)
+                return
+        raise AssertionError(f"words still in flight after {limit} cycles")
+
+    def idle(self):
+        return (not self.entry_queue and self.entry_word is None and not self.kes_queue
+                and self.kes_word is None
+                and all(w.outcomes and w.credits for w in self.words.values()))
+
+    # Drivers
+
+    def drive_word_fields(self, word):
+        dut = self.dut
+        if word is None:
+            dut.kes_locator.value = 0
+            dut.kes_evaluator.value = 0
+            dut.kes_length.value = 0
+            dut.kes_syndromes.value = 0
+            profile = {"poly": 0, "fcr": 0, "n": 0, "k": 0, "nk": 0, "t": 0,
+                       "red": [0] * 7, "alpha_fcr": 0, "alpha_1mfcr": 0, "roots": [0] * 32}
+            max_list = tag = copies = length_error = incomplete = poisoned = 0
+            seq = rob_idx = ret_slot = hard_slot = 0
+        else:
+            dut.kes_locator.value = rs_ref.pack(word.lam, 8)
+            dut.kes_evaluator.value = rs_ref.pack(word.omega, 8)
+            dut.kes_length.value = word.length
+            dut.kes_syndromes.value = rs_ref.pack(word.syndromes, 8)
+            profile = word.code.profile()
+            max_list, tag, copies = word.max_list, word.seq & 0xFFFF, word.copies
+            length_error, incomplete, poisoned = word.length_error, word.incomplete, word.poisoned
+            seq, rob_idx, ret_slot, hard_slot = word.seq, word.rob_idx, word.ret_slot, word.hard_slot
+        dut.prof_poly.value = profile["poly"]
+        dut.prof_fcr.value = profile["fcr"]
+        dut.prof_n.value = profile["n"]
+        dut.prof_k.value = profile["k"]
+        dut.prof_max_list.value = max_list
+        dut.prof_red.value = rs_ref.pack(profile["red"], 8)
+        dut.prof_alpha_fcr.value = profile["alpha_fcr"]
+        dut.prof_alpha_1mfcr.value = profile["alpha_1mfcr"]
+        dut.prof_nk.value = profile["nk"]
+        dut.prof_t.value = profile["t"]
+        dut.prof_roots.value = rs_ref.pack(profile["roots"], 8)
+        dut.word_tag.value = tag
+        dut.word_copies.value = copies
+        dut.word_length_error.value = int(length_error)
+        dut.word_incomplete.value = int(incomplete)
+        dut.word_poisoned.value = int(poisoned)
+        dut.word_seq.value = seq
+        dut.word_rob_idx.value = rob_idx
+        dut.word_ret_slot.value = ret_slot
+        dut.word_hard_slot.value = hard_slot
+
+    def hbuf_mem(self, slot, address):
+        return self.dut.u_correct.u_hard_buf.g_bank[slot].u_ram.mem[address]
+
+    # One cycle, at the falling edge
+
+    async def loop(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            try:
+                self.step()
+            except AssertionError as error:
+                self.errors.append(f"cycle {self.cycle}: {error}")
+
+    def step(self):
+        dut = self.dut
+        cycle = self.cycle
+
+        # Parity flips, once entry's write of the address has landed
+        for slot, address in self.flip_pending:
+            handle = self.hbuf_mem(slot, address)
+            handle.value = int(handle.value) ^ 1
+        self.flip_pending = []
+
+        # Outputs of the cycle
+        kes_ready = int(dut.kes_ready.value)
+        chien_valid = int(dut.chien_valid.value)
+        chien_ready = int(dut.chien_ready.value)
+        dma_valid = int(dut.dma_valid.value)
+        rob_valid = int(dut.rob_valid.value)
+        esc_valid = int(dut.esc_valid.value)
+        credit_valid = int(dut.credit_valid.value)
+        ret_rd_en = int(dut.ret_rd_en.value)
+
+        for name in self.stats:
+            self.stats[name] += int(getattr(dut, "stat_" + name).value)
+        if int(dut.stat_parity_error.value):
+            # The pulse trails the error by a cycle
+            self.parity_events.append((cycle, self.last_chien_valid))
+        self.last_chien_valid = chien_valid
+
+        # Chien output
+        if chien_valid and self.chien_busy_word is not None:
+            word = self.chien_busy_word
+            if word.chien_cycle is None:
+                word.chien_cycle = cycle
+            if chien_ready:
+                self.chien_busy_word = None
+
+        # Retention store answers one cycle after the read
+        if self.ret_pending is not None:
+            slot, address = self.ret_pending
+            llrs = self.retention.get((slot, address))
+            assert llrs is not None, f"retention read of unwritten slot {slot} address {address}"
+            dut.ret_rd_valid.value = 1
+            dut.ret_rd_data.value = rs_ref.pack(llrs, 8)
+            word = self.retry_active.get(slot)
+            error = word is not None and address in word.ret_errors
+            dut.ret_rd_parity_error.value = int(error)
+            self.ret_reads.append((slot, address))
+        else:
+            dut.ret_rd_valid.value = 0
+            dut.ret_rd_parity_error.value = 0
+        self.ret_pending = None
+        if ret_rd_en:
+            slot = int(dut.ret_rd_slot.value)
+            address = int(dut.ret_rd_addr.value)
+            self.ret_pending = (slot, address)
+            self.retry_active.setdefault(slot, self.ret_owner(slot))
+
+        # Output DMA
+        ready = int(self.rng.random() < self.dma_ready_rate)
+        dut.dma_ready.value = ready
+        if dma_valid and ready:
+            seq = int(dut.dma_seq.value)
+            word = self.words.get(seq)
+            assert word is not None, f"DMA byte for unknown sequence number {seq}"
+            assert int(dut.dma_rob_idx.value) == word.rob_idx, f"DMA rob_idx of word {seq}"
+            if word.first_byte_cycle is None:
+                word.first_byte_cycle = cycle
+            word.data.append((int(dut.dma_byte.value), int(dut.dma_last.value)))
+
+        # Reorder buffer
+        if rob_valid:
+            rob_idx = int(dut.rob_rob_idx.value)
+            matches = [w for w in self.words.values() if w.rob_idx == rob_idx and not w.outcomes
+                       and w.kes_cycle is not None]
+            assert matches, f"result for rob_idx {rob_idx} with no word waiting"
+            word = min(matches, key=lambda w: w.seq)
+            word.outcomes.append(("rob", int(dut.rob_status.value), int(dut.rob_path.value),
+                                  int(dut.rob_flags.value), int(dut.rob_corrected.value)))
+            word.rob_extra = (int(dut.rob_ret_slot.value), int(dut.rob_list_size.value),
+                              int(dut.rob_passes.value))
+
+        # Escalation port
+        ready = int(self.rng.random() < self.esc_ready_rate)
+        dut.esc_ready.value = ready
+        if esc_valid:
+            payload = (int(dut.esc_seq.value), int(dut.esc_reason.value), int(dut.esc_flags.value),
+                       int(dut.esc_corrected.value), int(dut.esc_syndromes.value),
+                       int(dut.esc_ret_slot.value))
+            if self.esc_waiting is not None:
+                assert payload == self.esc_waiting, "escalation request changed while stalled"
+            self.esc_waiting = payload
+            if ready:
+                self.esc_waiting = None
+                word = self.words.get(payload[0])
+                assert word is not None, f"escalation of unknown sequence number {payload[0]}"
+                word.outcomes.append(("esc", payload[1], payload[2], payload[3]))
+                word.esc_extra = (payload[4], payload[5])
+        else:
+            assert self.esc_waiting is None, "escalation valid dropped before its handshake"
+
+        # Credits
+        if credit_valid:
+            slot = int(dut.credit_slot.value)
+            owners = [w for w in self.words.values() if w.hard_slot == slot and not w.credits
+                      and w.kes_cycle is not None]
+            assert owners, f"credit for hard slot {slot} with no word holding it"
+            word = min(owners, key=lambda w: w.seq)
+            word.credits.append(cycle)
+            self.credit_cycles.append(cycle)
+            assert slot not in self.free_slots, f"hard slot {slot} returned twice"
+            self.free_slots.append(slot)
+            self.retry_active.pop(word.ret_slot, None)
+
+        # Solver hand-over
+        if self.kes_word is None and self.kes_queue and not self.hold_kes:
+            if self.kes_queue[0].kes_ready_cycle <= cycle:
+                self.kes_word = self.kes_queue.pop(0)
+                self.drive_word_fields(self.kes_word)
+        dut.kes_valid.value = int(self.kes_word is not None)
+        if self.kes_word is not None:
+            if kes_ready:
+                self.kes_word.kes_cycle = cycle
+                self.chien_busy_word = self.kes_word
+                self.kes_word = None
+            else:
+                self.kes_wait_cycles += 1
+
+        # Word entry, one symbol per cycle
+        if self.entry_word is None and self.entry_queue and self.free_slots:
+            self.entry_word = self.entry_queue.pop(0)
+            self.entry_word.hard_slot = self.free_slots.pop(0)
+            self.entry_index = 0
+        if self.entry_word is not None:
+            word = self.entry_word
+            i = self.entry_index
+            llrs = rs_ref.llrs_for(word.received[i], word.magnitudes[i])
+            self.retention[(word.ret_slot, i)] = llrs
+            dut.hbuf_wr_en.value = 1
+            dut.hbuf_wr_slot.value = word.hard_slot
+            dut.hbuf_wr_addr.value = i
+            dut.hbuf_wr_hard.value = word.received[i]
+            dut.hbuf_wr_rel.value = rs_ref.reliability(llrs)
+            self.entry_index += 1
+            if self.entry_index == word.code.n:
+                self.flip_pending = [(word.hard_slot, a) for a in word.hbuf_flips]
+                delay = self.solver_delay if self.solver_delay is not None else word.code.nk + 4
+                word.kes_ready_cycle = cycle + 1 + delay
+                self.kes_queue.append(word)
+                self.entry_word = None
+        else:
+            dut.hbuf_wr_en.value = 0
+
+    def ret_owner(self, slot):
+        owners = [w for w in self.words.values() if w.ret_slot == slot and not w.credits
+                  and w.kes_cycle is not None]
+        return min(owners, key=lambda w: w.seq) if owners else None
+
+    # Checks
+
+    def check(self, words=None):
+        """Every word: its bytes, one outcome, one credit; returns a list of faults."""
+        faults = list(self.errors)
+        for word in (words if words is not None else self.words.values()):
+            data, outcome, _ = expected(word)
+            name = f"word {word.seq} (n={word.code.n}, k={word.code.k}, {len(word.injected)} errors)"
+            got = [b for b, _ in word.data]
+            lasts = [last for _, last in word.data]
+            if got != data:
+                bad = [i for i, (a, b) in enumerate(zip(got, data)) if a != b][:5]
+                faults.append(f"{name}: {len(got)} bytes, expected {len(data)}, first differences at {bad}")
+            if lasts != [0] * (len(data) - 1) + [1]:
+                faults.append(f"{name}: last flag not on byte k-1 only")
+            if len(word.outcomes) != 1:
+                faults.append(f"{name}: {len(word.outcomes)} outcomes {word.outcomes}, expected {outcome}")
+            elif word.outcomes[0] != outcome:
+                faults.append(f"{name}: outcome {word.outcomes[0]}, expected {outcome}")
+            elif outcome[0] == "rob" and word.rob_extra != (word.ret_slot, 0, 0):
+                faults.append(f"{name}: result ret_slot, list_size, passes {word.rob_extra}")
+            elif outcome[0] == "esc" and word.esc_extra != (rs_ref.pack(word.syndromes, 8), word.ret_slot):
+                faults.append(f"{name}: escalation syndromes or ret_slot differ")
+            if len(word.credits) != 1:
+                faults.append(f"{name}: {len(word.credits)} credit returns")
+        return faults

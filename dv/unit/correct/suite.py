@@ -1,0 +1,19 @@
+TOPLEVEL = "tb_correct"
+SOURCES = [
+    "rtl/cbt_pkg.sv",
+    "rtl/cbt_gf_pkg.sv",
+    "rtl/cbt_gf_mul.sv",
+    "rtl/cbt_gf_inv.sv",
+    "rtl/cbt_ram_sp.sv",
+    "rtl/cbt_fifo.sv",
+    "rtl/cbt_reg_slice.sv",
+    "rtl/cbt_hard_buf.sv",
+    "rtl/cbt_chien.sv",
+    "rtl/cbt_correct.sv",
+    "rtl/sva/cbt_chien_sva.sv",
+    "rtl/sva/cbt_correct_sva.sv",
+    "dv/unit/correct/tb_correct.sv",
+]
+MODULES = ["test_correct"]
+SIMS = ["poppy", "verilator"]
+TIMEOUT_S = 1200

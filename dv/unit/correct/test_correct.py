@@ -1,0 +1,358 @@
+"""Root search and correction (cbt_chien into cbt_correct) against rs_ref and galois."""
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+import rs_ref
+from correct_env import (ESC_LOCATOR, ESC_RECHECK, ESC_SCREEN, PATH_HARD, STATUS_FAILED,
+                         STATUS_OK, Env, build_word, expected)
+
+N_FULL, K_FULL = 255, 223
+
+# (poly, fcr, n, k): full and shortened codes, k = 1 with n = 2t + 1, n below
+# the eight Chien lanes, and t = 1
+PROFILES = [
+    (0x11D, 0, 255, 223),
+    (0x12B, 1, 255, 239),
+    (0x163, 120, 204, 188),
+    (0x187, 0, 33, 1),
+    (0x1F5, 1, 17, 1),
+    (0x14D, 120, 64, 32),
+    (0x12D, 0, 7, 3),
+    (0x169, 120, 255, 253),
+]
+
+_codes = {}
+
+
+def code_for(poly, fcr, n, k):
+    key = (poly, fcr, n, k)
+    if key not in _codes:
+        _codes[key] = rs_ref.Code(poly, fcr, n, k)
+    return _codes[key]
+
+
+class Sequence:
+    def __init__(self):
+        self.next = 0
+
+    def __call__(self):
+        value = self.next
+        self.next += 1
+        return value
+
+
+async def setup(dut, seed, **options):
+    rng = rs_ref.make_rng(seed)
+    env = Env(dut, rng, **options)
+    await env.start()
+    return env, rng
+
+
+def finish(env, words=None):
+    faults = env.check(words)
+    assert not faults, "\n".join(faults[:20])
+
+
+@cocotb.test()
+async def test_decode_profiles(dut):
+    """0 to t errors on several fields, FCRs and lengths decode as galois does."""
+    env, rng = await setup(dut, 11)
+    seq = Sequence()
+    for poly, fcr, n, k in PROFILES:
+        code = code_for(poly, fcr, n, k)
+        for count in sorted({0, 1, code.t // 2, code.t}):
+            word = build_word(code, rng, seq(), count)
+            env.submit(word)
+            message, galois_errors = code.galois_decode(word.received)
+            assert galois_errors == count, "galois did not see the injected errors"
+            data, outcome, accepted = expected(word)
+            assert accepted and data == message, "reference disagrees with galois"
+            assert outcome[:3] == ("rob", STATUS_OK, PATH_HARD)
+    await env.drain()
+    finish(env)
+
+
+@cocotb.test()
+async def test_locator_scale_and_degree(dut):
+    """Lambda and Omega scaled by any constant decode alike; a degree that is
+    not L, or L over t, rejects the locator."""
+    env, rng = await setup(dut, 12)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    words = []
+    for scale in (1, 2, 0x80, 0xFF):
+        words.append(build_word(code, rng, seq(), 5, scale=scale))
+
+    def short_length(lam, omega, length):
+        return lam, omega, length - 1
+
+    def zero_lead(lam, omega, length):
+        lam = list(lam)
+        lam[length] = 0
+        return lam, omega, length
+
+    def over_t(lam, omega, length):
+        return lam, omega, code.t + 1
+
+    for tamper in (short_length, zero_lead, over_t):
+        words.append(build_word(code, rng, seq(), 4, tamper=tamper))
+    for word in words:
+        env.submit(word)
+    await env.drain()
+    for word in words[4:]:
+        assert word.outcomes and word.outcomes[0][:2] == ("esc", ESC_LOCATOR), word.outcomes
+    finish(env)
+
+
+@cocotb.test()
+async def test_uncorrectable(dut):
+    """Words past t stream their hard decisions and escalate, or fail when
+    escalation is off or the profile's list size is 0."""
+    env, rng = await setup(dut, 13)
+    seq = Sequence()
+    codes = [code_for(0x11D, 0, N_FULL, K_FULL), code_for(0x12B, 1, 64, 48)]
+    reasons = set()
+    for esc_enable, max_list in ((1, 2), (0, 2), (1, 0)):
+        env.settings(esc_enable=esc_enable)
+        batch = []
+        for code in codes:
+            for count in (code.t + 1, code.t + 3, 2 * code.t, 2 * code.t + 5):
+                batch.append(build_word(code, rng, seq(), count, max_list=max_list))
+        for word in batch:
+            env.submit(word)
+        await env.drain()
+        for word in batch:
+            _, outcome, _ = expected(word)
+            if outcome[0] == "esc":
+                reasons.add(outcome[1])
+            else:
+                assert esc_enable == 0 or max_list == 0 or outcome[1] == STATUS_OK
+    assert ESC_LOCATOR in reasons, "no rejected locator among the uncorrectable words"
+    finish(env)
+
+
+@cocotb.test()
+async def test_recheck(dut):
+    """An accepted locator whose values do not clear the syndromes escalates
+    for the re-check, with the corrected bytes sent."""
+    env, rng = await setup(dut, 14)
+    seq = Sequence()
+    code = code_for(0x163, 120, 204, 188)
+
+    def bent_omega(lam, omega, length):
+        omega = list(omega)
+        omega[0] ^= 0x5A
+        return lam, omega, length
+
+    words = [build_word(code, rng, seq(), count, tamper=bent_omega) for count in (1, 3, 8)]
+    for word in words:
+        env.submit(word)
+    await env.drain()
+    for word in words:
+        data, outcome, accepted = expected(word)
+        assert accepted and outcome[:2] == ("esc", ESC_RECHECK), outcome
+    env.settings(esc_enable=0)
+    more = [build_word(code, rng, seq(), 2, tamper=bent_omega)]
+    for word in more:
+        env.submit(word)
+    await env.drain()
+    assert more[0].outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD)
+    finish(env)
+
+
+@cocotb.test()
+async def test_screen(dut):
+    """The screen fires only when every corrected position is at or above the
+    threshold, and never on a word without corrections."""
+    env, rng = await setup(dut, 15)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    thr = 60
+    env.settings(thr=thr, esc_enable=1)
+
+    def at_least(value):
+        return [rng.randint(value, 128) for _ in range(8)]
+
+    def with_min(value):
+        mags = at_least(value)
+        mags[rng.randrange(8)] = value
+        return mags
+
+    cases = []
+    positions = rng.sample(range(code.n), 3)
+    cases.append(("all at thr", build_word(code, rng, seq(), positions=positions,
+                  error_magnitudes={p: with_min(thr) for p in positions}), True))
+    positions = rng.sample(range(code.n), 3)
+    mags = {p: at_least(thr) for p in positions}
+    mags[positions[1]] = with_min(thr - 1)
+    cases.append(("one below", build_word(code, rng, seq(), positions=positions,
+                  error_magnitudes=mags), False))
+    cases.append(("clean, high", build_word(code, rng, seq(), 0, low=100, high=128), False))
+    positions = [code.n - 1]
+    cases.append(("parity position", build_word(code, rng, seq(), positions=positions,
+                  error_magnitudes={p: with_min(128) for p in positions}), True))
+    for _, word, _ in cases:
+        env.submit(word)
+    await env.drain()
+    fired = 0
+    for name, word, fires in cases:
+        _, outcome, _ = expected(word)
+        if fires:
+            fired += 1
+            assert outcome[:2] == ("esc", ESC_SCREEN), f"{name}: {outcome}"
+        else:
+            assert outcome[:3] == ("rob", STATUS_OK, PATH_HARD), f"{name}: {outcome}"
+
+    env.settings(esc_enable=0)
+    positions = rng.sample(range(code.n), 2)
+    late = build_word(code, rng, seq(), positions=positions,
+                      error_magnitudes={p: at_least(thr) for p in positions})
+    env.submit(late)
+    await env.drain()
+    assert late.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD)
+    assert late.outcomes[0][3] & 1, "screened flag missing on the failed word"
+    fired += 1
+    assert env.stats["word_screened"] == fired, env.stats
+    assert env.stats["word_escalated"] == fired - 1, env.stats
+    finish(env)
+
+
+@cocotb.test()
+async def test_incomplete_and_poisoned(dut):
+    """Incomplete words take no corrections; poisoned words fail on the hard path."""
+    env, rng = await setup(dut, 16)
+    seq = Sequence()
+    code = code_for(0x12B, 1, N_FULL, 239)
+    words = [
+        build_word(code, rng, seq(), 3, incomplete=True, length_error=True),
+        build_word(code, rng, seq(), 2, incomplete=True, length_error=False, copies=2),
+        build_word(code, rng, seq(), 4, poisoned=True),
+        build_word(code, rng, seq(), code.t + 2, poisoned=True),
+        build_word(code, rng, seq(), 1, copies=1, length_error=True),
+    ]
+    for word in words:
+        env.submit(word)
+    await env.drain()
+    assert words[0].data and [b for b, _ in words[0].data] == words[0].received[: code.k]
+    assert env.stats["word_escalated"] == 0
+    finish(env)
+
+
+@cocotb.test()
+async def test_parity_retry(dut):
+    """A flipped bit in the hard word buffer restarts the word from the
+    retention store with the retried flag; a retention error poisons it."""
+    env, rng = await setup(dut, 17, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    flips = [(0,), (1,), (code.k // 2,), (code.k - 1,), (code.k,), (code.n - 1,), (5, 200)]
+    words = []
+    for where in flips:
+        words.append(build_word(code, rng, seq(), rng.randint(0, code.t), hbuf_flips=where))
+        words.append(build_word(code, rng, seq(), rng.randint(0, code.t)))
+    poisoned = build_word(code, rng, seq(), 3, hbuf_flips=(40,), ret_errors=(100,))
+    words.append(poisoned)
+    small = code_for(0x12D, 0, 7, 3)
+    words.append(build_word(small, rng, seq(), 2, hbuf_flips=(6,)))
+    words.append(build_word(small, rng, seq(), 1))
+    # Hold the solver side until the buffer is full, so the stream runs back
+    # to back and a flip on symbol n-1 meets the next word's first read
+    env.hold_kes = True
+    for word in words:
+        env.submit(word)
+    while len(env.kes_queue) < 4:
+        await env_cycle(env)
+    env.hold_kes = False
+    await env.drain(limit=40000)
+    assert poisoned.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD)
+    assert any(offered for _, offered in env.parity_events), \
+        "no parity error met a word waiting at the Chien output"
+    flipped = sum(1 for w in words if w.hbuf_flips)
+    assert env.stats["parity_error"] == flipped + 1, env.stats
+    reads = {}
+    for slot, address in env.ret_reads:
+        reads.setdefault(slot, []).append(address)
+    for word in words:
+        if word.hbuf_flips:
+            got = reads.get(word.ret_slot, [])
+            assert got[: word.code.n] == list(range(word.code.n)), f"word {word.seq} retry reads"
+    finish(env)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """Back-to-back words at n = 255, nk = 32 stream at one word per n cycles."""
+    env, rng = await setup(dut, 18)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    env.hold_kes = True
+    words = [build_word(code, rng, seq(), rng.randint(0, code.t)) for _ in range(16)]
+    for word in words:
+        env.submit(word)
+    while len(env.kes_queue) < 4:
+        await env_cycle(env)
+    env.hold_kes = False
+    await env.drain(limit=40000)
+    finish(env)
+    gaps = [b - a for a, b in zip(env.credit_cycles, env.credit_cycles[1:])]
+    dut._log.info("credit spacing: %s", gaps)
+    starts = sorted(w.first_byte_cycle for w in words)
+    byte_gaps = [b - a for a, b in zip(starts, starts[1:])]
+    dut._log.info("first byte spacing: %s", byte_gaps)
+    assert all(g == code.n for g in gaps), f"cycles per word {gaps}"
+    assert all(g == code.n for g in byte_gaps), f"first byte spacing {byte_gaps}"
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Unloaded latency of a word through the Chien stage and to its first byte."""
+    env, rng = await setup(dut, 19)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    rows = []
+    for count in (0, 1, 8, 16):
+        word = build_word(code, rng, seq(), count)
+        env.submit(word)
+        await env.drain()
+        chien = word.chien_cycle - word.kes_cycle
+        first = word.first_byte_cycle - word.kes_cycle
+        rows.append((count, chien, first))
+    crowded = build_word(code, rng, seq(), positions=list(range(16)))
+    env.submit(crowded)
+    await env.drain()
+    rows.append(("16 in two blocks", crowded.chien_cycle - crowded.kes_cycle,
+                 crowded.first_byte_cycle - crowded.kes_cycle))
+    for row in rows:
+        dut._log.info("errors %s: Chien+Forney %d cycles, first DMA byte %d cycles", *row)
+    finish(env)
+    assert all(first > chien for _, chien, first in rows)
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Random DMA and escalation backpressure on a mix of word kinds."""
+    env, rng = await setup(dut, 20, dma_ready_rate=0.45, esc_ready_rate=0.3, solver_delay=0)
+    seq = Sequence()
+    codes = [code_for(0x11D, 0, N_FULL, K_FULL), code_for(0x1F5, 1, 17, 1),
+             code_for(0x165, 120, 40, 20)]
+    env.settings(thr=100)
+    for _ in range(24):
+        code = rng.choice(codes)
+        kind = rng.random()
+        if kind < 0.5:
+            word = build_word(code, rng, seq(), rng.randint(0, code.t))
+        elif kind < 0.75:
+            word = build_word(code, rng, seq(), rng.randint(code.t + 1, code.nk + 2), max_list=1)
+        elif kind < 0.85:
+            word = build_word(code, rng, seq(), rng.randint(1, code.t), low=100, high=128)
+        else:
+            word = build_word(code, rng, seq(), rng.randint(0, code.t),
+                              hbuf_flips=(rng.randrange(code.n),))
+        env.submit(word)
+    await env.drain(limit=60000)
+    finish(env)
+
+
+async def env_cycle(env):
+    await FallingEdge(env.dut.clk)
