@@ -258,8 +258,9 @@ error locator and evaluator, the error positions and values, applies them,
 and recomputes the syndromes of the corrected word. A hard result is final as
 OK when all of the following hold:
 
-* the locator degree is at most t,
-* the number of roots found at positions below n equals the locator degree,
+* the linear complexity L of the syndrome sequence (the length that
+  Berlekamp-Massey finds) is at most t, and the locator has degree L,
+* the number of distinct roots found at positions below n equals L,
 * the recomputed syndromes are all zero,
 * the miscorrection screen does not fire.
 
@@ -391,7 +392,8 @@ is always issued after the first. The slot's final content is:
 * OK on the hard path: the corrected message,
 * OK on the soft path: the released candidate's message,
 * FAILED on the hard path: the hard decisions if the locator was rejected
-  (degree over t or a root count mismatch), else the corrected message,
+  (L over t, a degree or root count that differs from L), else the
+  corrected message,
 * FAILED on the soft path or bypass: the hard decisions,
 * FAILED because incomplete: the hard decisions, zeros where missing,
 * ABORTED: any of the above or the slot's old content.

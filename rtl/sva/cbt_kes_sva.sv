@@ -1,0 +1,144 @@
+// Checks for cbt_kes
+
+// Sampling rst_n in disable iff is intended, not a flop on the reset net
+/* verilator lint_off SYNCASYNCNET */
+module cbt_kes_sva
+  import cbt_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  syn_kes_valid,
+    input logic                  syn_kes_ready,
+    input syndromes_t            syn_kes_syndromes,
+    input word_ctx_t             syn_kes_ctx,
+    input logic                  kes_chien_valid,
+    input logic                  kes_chien_ready,
+    input locator_t              kes_chien_locator,
+    input evaluator_t            kes_chien_evaluator,
+    input logic       [NK_W-1:0] kes_chien_length,
+    input syndromes_t            kes_chien_syndromes,
+    input word_ctx_t             kes_chien_ctx
+);
+
+  localparam int unsigned LATENCY_MAX_EXTRA = 4;
+  localparam int unsigned ELAPSED_W = NK_W + 2;
+
+  logic                 accept;
+  logic                 pending_q;
+  logic [ELAPSED_W-1:0] elapsed_q;
+  logic [ELAPSED_W-1:0] latency_limit_q;
+  logic [    T_MAX-1:0] high_evaluator_nonzero;
+
+  assign accept = syn_kes_valid && syn_kes_ready;
+
+  // Cycles since the syndromes were taken, until the result is valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q       <= 1'b0;
+      elapsed_q       <= '0;
+      latency_limit_q <= '0;
+    end else if (accept) begin
+      pending_q       <= 1'b1;
+      elapsed_q       <= ELAPSED_W'(1);
+      latency_limit_q <= ELAPSED_W'(syn_kes_ctx.hdr.prof.nk) + ELAPSED_W'(LATENCY_MAX_EXTRA);
+    end else if (pending_q) begin
+      pending_q <= !kes_chien_valid;
+      if (elapsed_q != '1) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
+    end
+  end
+
+  // Evaluator coefficients at or above nk
+  always_comb begin
+    for (int unsigned coef = 0; coef < T_MAX; coef++) begin
+      high_evaluator_nonzero[coef] =
+          ((NK_W + 1)'(coef) >= {1'b0, kes_chien_ctx.hdr.prof.nk}) &&
+          (kes_chien_evaluator[coef] != '0);
+    end
+  end
+
+  // Known control
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {syn_kes_valid, syn_kes_ready, kes_chien_valid, kes_chien_ready}
+  ));
+
+  // Handshakes
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_kes_valid && !syn_kes_ready |=>
+      syn_kes_valid && $stable(
+      syn_kes_syndromes
+  ) && $stable(
+      syn_kes_ctx
+  ));
+
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kes_chien_valid && !kes_chien_ready |=>
+      kes_chien_valid && $stable(
+      kes_chien_locator
+  ) && $stable(
+      kes_chien_evaluator
+  ) && $stable(
+      kes_chien_length
+  ) && $stable(
+      kes_chien_syndromes
+  ) && $stable(
+      kes_chien_ctx
+  ));
+
+  // One word in flight
+  a_ready_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    syn_kes_ready |-> !kes_chien_valid && !pending_q);
+
+  a_result_follows_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) kes_chien_valid |-> pending_q || $past(
+      kes_chien_valid
+  ));
+
+  // Cycle budget
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_q |-> elapsed_q <= latency_limit_q);
+
+  // Result
+  a_locator_scale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kes_chien_valid |-> kes_chien_locator[0] != '0);
+
+  a_length_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kes_chien_valid |-> kes_chien_length <= kes_chien_ctx.hdr.prof.nk);
+
+  a_evaluator_high_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kes_chien_valid |-> high_evaluator_nonzero == '0);
+
+  c_out_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) kes_chien_valid && !kes_chien_ready);
+
+  c_full_length :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    kes_chien_valid && kes_chien_length == kes_chien_ctx.hdr.prof.nk);
+
+endmodule
+
+bind cbt_kes cbt_kes_sva u_cbt_kes_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .syn_kes_valid      (syn_kes_valid),
+    .syn_kes_ready      (syn_kes_ready),
+    .syn_kes_syndromes  (syn_kes_syndromes),
+    .syn_kes_ctx        (syn_kes_ctx),
+    .kes_chien_valid    (kes_chien_valid),
+    .kes_chien_ready    (kes_chien_ready),
+    .kes_chien_locator  (kes_chien_locator),
+    .kes_chien_evaluator(kes_chien_evaluator),
+    .kes_chien_length   (kes_chien_length),
+    .kes_chien_syndromes(kes_chien_syndromes),
+    .kes_chien_ctx      (kes_chien_ctx)
+);
+
+/* verilator lint_on SYNCASYNCNET */
