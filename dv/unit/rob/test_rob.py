@@ -1,0 +1,294 @@
+"""Reorder buffer and output DMA against the reference in rob_env."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from rob_env import (FAILED, OK, PATH_HARD, PATH_SOFT,
+                     RESP_DECERR, RESP_OKAY, RESP_SLVERR, ROB_DEPTH, Env, Result, check,
+                     make_word, record_status)
+
+
+def new_env(dut, ring_log2=6, salt=0):
+    return Env(dut, seed=random.getrandbits(32) ^ salt, ring_log2=ring_log2)
+
+
+async def started(dut, ring_log2=6):
+    env = new_env(dut, ring_log2)
+    await env.reset()
+    return env
+
+
+def hard_word(env, k, status=OK):
+    word = make_word(env.rng, 0, soft_rate=0.0, aborted_rate=0.0, k=k)
+    word.result = Result(status, PATH_HARD, corrected=3 if status == OK else 0)
+    return word
+
+
+def soft_word(env, k, status=OK):
+    word = make_word(env.rng, 0, soft_rate=1.0, aborted_rate=0.0, k=k)
+    word.soft_source = 1
+    word.result = Result(status, PATH_SOFT, corrected=5, list_size=2, passes=3)
+    return word
+
+
+@cocotb.test()
+async def test_random_out_of_order(dut):
+    """Random words, results and data in any order, some rewritten by a soft source, ring of 64."""
+    env = await started(dut)
+    env.add_words(400)
+    await env.run_to_end()
+    soft = sum(1 for w in env.words if len(w.writes) == 2)
+    dut._log.info(f"{len(env.words)} words, {soft} written twice, {env.cycle} cycles, "
+                  f"at most {env.max_outstanding} bursts outstanding")
+    check(soft > 50, "too few words with a second data write")
+
+
+@cocotb.test()
+async def test_ring_sizes_wrap(dut):
+    """Rings of 128 and 512 entries, each wrapped, with the consumer close behind."""
+    env = await started(dut, ring_log2=7)
+    env.add_words(300)
+    await env.run_to_end()
+    # Ring size changes only with nothing in flight
+    env.ring_log2 = 9
+    env.ring_log2_port.set(9)
+    env.add_words(700, soft_rate=0.1)
+    await env.run_to_end()
+    check(env.next_seq - 300 > 512, "the larger ring did not wrap")
+
+
+@cocotb.test()
+async def test_slow_consumer(dut):
+    """CONS_IDX held and then advanced slowly, so the window closes under traffic."""
+    env = await started(dut)
+    env.add_words(500)
+    env.consumer_rate = 0.02
+    env.alloc_rate = 0.9
+
+    blocked = 0
+    toggle = env.cycle
+    while not env.all_done():
+        # Software stops reading for a while, then reads slowly
+        if env.cycle >= toggle:
+            env.consumer_enabled = not env.consumer_enabled
+            toggle = env.cycle + (env.rng.randint(200, 2000) if env.consumer_enabled
+                                  else env.rng.randint(500, 3000))
+        await env.step()
+        check(env.cycle < 600000, "slow consumer test did not finish")
+        # Cycles in which entered words reach past the window
+        if ((env.next_seq - env.cons) & 0xFFFFFFFF) > env.ring_size:
+            blocked += 1
+    await env.run(cycles=20)
+    env.final_checks()
+    check(blocked > 1000, f"window closed in only {blocked} cycles")
+
+
+@cocotb.test()
+async def test_long_stalls(dut):
+    """wready, awready and bvalid each held off for 1,000 cycles under traffic."""
+    env = await started(dut)
+    env.add_words(250)
+    await env.run(cycles=800)
+    for name in ("w_stall_until", "aw_stall_until", "b_stall_until"):
+        setattr(env, name, env.cycle + 1000)
+        await env.run(cycles=1000)
+        check(not env.all_done(), "traffic ended before the stall")
+        await env.run(cycles=400)
+    env.w_stall_until = env.aw_stall_until = env.b_stall_until = env.cycle + 1000
+    await env.run(cycles=1000)
+    await env.run_to_end()
+
+
+@cocotb.test()
+async def test_data_slverr(dut):
+    """SLVERR and DECERR on data writes: those words FAILED with bus error, the rest unaffected."""
+    env = await started(dut)
+    env.add_words(300)
+    hit = set()
+
+    def rule(burst):
+        if burst["kind"] == "data" and burst["seq"] % 23 == 5:
+            hit.add(burst["seq"])
+            return RESP_SLVERR if burst["seq"] % 2 else RESP_DECERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    await env.run_to_end()
+    check(len(hit) >= 10, "too few data errors injected")
+    for word in env.words:
+        expect_error = word.seq in hit
+        check(word.bus_error == expect_error, f"seq {word.seq} bus error {word.bus_error}")
+        if expect_error:
+            check(record_status(word) == FAILED, "bus error word not FAILED")
+    dut._log.info(f"{len(hit)} words with data errors")
+
+
+@cocotb.test()
+async def test_record_slverr(dut):
+    """SLVERR on a record write halts the output with PROD_IDX, DMA_ERR_SEQ and the interrupt."""
+    env = await started(dut)
+    env.add_words(200)
+    bad_seq = 77
+
+    def rule(burst):
+        if burst["kind"] == "record" and burst["seq"] == bad_seq:
+            return RESP_SLVERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    await env.run(until=lambda: int(dut.dma_halted.value) == 1, limit=200000)
+    halt_cycle = env.cycle
+    await env.run(cycles=1000)
+    check(int(dut.prod_idx.value) == bad_seq, f"PROD_IDX {int(dut.prod_idx.value)}, expected {bad_seq}")
+    check(int(dut.dma_err_seq.value) == bad_seq, f"DMA_ERR_SEQ {int(dut.dma_err_seq.value)}")
+    check(env.counts["irq_dma_error"] == 1, f"irq_dma_error pulsed {env.counts['irq_dma_error']} times")
+    check(env.counts["irq_record"] == bad_seq, "records counted past the failed one")
+    # Bursts already handed to the bus may finish; nothing new after that
+    check(env.aw_after_halt <= 8, f"{env.aw_after_halt} AW handshakes after the halt")
+    before = env.aw_after_halt
+    await env.run(cycles=2000)
+    check(env.aw_after_halt == before, "AW issued while halted")
+    check(int(dut.m_axi_awvalid.value) == 0 and int(dut.m_axi_wvalid.value) == 0, "bus busy while halted")
+    check(int(dut.prod_idx.value) == bad_seq, "PROD_IDX moved while halted")
+    dut._log.info(f"halted at cycle {halt_cycle}, {before} AW handshakes drained after it")
+
+
+@cocotb.test()
+async def test_record_slverr_restart(dut):
+    """A restart after a failed record writes that record again first, then carries on."""
+    env = await started(dut)
+    env.add_words(200)
+    bad_seq = 41
+    failures = []
+
+    def rule(burst):
+        if burst["kind"] == "record" and burst["seq"] == bad_seq and not failures:
+            failures.append(env.cycle)
+            return RESP_SLVERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    await env.run(until=lambda: int(dut.dma_halted.value) == 1, limit=200000)
+    await env.run(cycles=300)
+    check(int(dut.prod_idx.value) == bad_seq, "PROD_IDX not at the failed record")
+    env.restart_records(bad_seq)
+    env.flush_restart.set(1)
+    await env.step()
+    env.flush_restart.set(0)
+    await env.run_to_end()
+    check(int(dut.dma_halted.value) == 0, "still halted after the restart")
+
+
+@cocotb.test()
+async def test_dr1_soft_after_held_hard(dut):
+    """A word whose hard data waits on the closed window and whose soft data follows ends with the
+    soft data under its record."""
+    env = await started(dut)
+    env.consumer_enabled = False
+    # Fill the ring's window with finished records that software has not read
+    for _ in range(ROB_DEPTH):
+        env.add_word(hard_word(env, env.rng.randint(1, 253)))
+    await env.run(until=lambda: int(dut.prod_idx.value) == ROB_DEPTH, limit=100000)
+    # Seq 64 to 67: hard data held by the window; 65 and 67 then escalate
+    targets = []
+    for i in range(4):
+        word = soft_word(env, 200 - 37 * i) if i % 2 else hard_word(env, 100 + i)
+        env.add_word(word)
+        targets.append(word)
+    env.soft_delay = (300, 400)
+    await env.run(until=lambda: all(len(w.writes) == (2 if w.soft_data else 1) for w in targets),
+                  limit=100000)
+    await env.run(cycles=100)
+    check(all(w.bursts_issued == 0 for w in targets), "data written outside the window")
+    check(int(dut.prod_idx.value) == ROB_DEPTH, "records written for words with held data")
+    env.consumer_enabled = True
+    await env.run_to_end()
+    for word in targets:
+        check(word.bursts_issued == len(word.writes), "data writes missing")
+    for word in targets[1::2]:
+        slot = env.read_memory(0x0000_0012_3400_0000 + 256 * (word.seq % 64), word.k)
+        check(slot == word.soft_data, f"slot of seq {word.seq} does not hold the soft data")
+
+
+@cocotb.test()
+async def test_parity_error(dut):
+    """A flipped bit in the data queue poisons the word: FAILED with the poisoned flag."""
+    env = await started(dut)
+    env.consumer_enabled = False
+    for _ in range(ROB_DEPTH):
+        env.add_word(hard_word(env, env.rng.randint(1, 253)))
+    await env.run(until=lambda: int(dut.prod_idx.value) == ROB_DEPTH, limit=100000)
+    target = env.add_word(hard_word(env, 150))
+    await env.run(until=lambda: len(target.writes) == 1, limit=10000)
+    await env.run(cycles=10)
+    # The only word queued at source 0 is the target; flip a data bit of every beat
+    memory = dut.u_dma.g_src[0].u_pack.u_queue_ram.mem
+    for address in range(64):
+        memory[address].value = int(memory[address].value) ^ (1 << 9)
+    target.poisoned = True
+    # The burst still goes out, with the flipped bit
+    target.writes[0] = bytes(b ^ (2 if i % 16 == 1 else 0) for i, b in enumerate(target.writes[0]))
+    env.consumer_enabled = True
+    env.add_words(30)
+    await env.run_to_end()
+    check(env.counts["parity_error"] == 10, f"{env.counts['parity_error']} parity errors for 10 beats")
+    check(record_status(target) == FAILED, "poisoned word not FAILED")
+
+
+@cocotb.test()
+async def test_alloc_full(dut):
+    """64 words in flight fill the reorder buffer; the 65th waits for the first record's OKAY."""
+    env = await started(dut)
+    env.result_delay = (2000, 2000)
+    env.alloc_rate = 1.0
+    env.add_words(80, soft_rate=0.0, aborted_rate=0.0)
+    await env.run(cycles=600)
+    check(len(env.by_seq) == ROB_DEPTH, f"{len(env.by_seq)} words allocated, expected {ROB_DEPTH}")
+    check(int(dut.rob_entry_alloc_ready.value) == 0, "allocation ready with 64 words in flight")
+    env.result_delay = (1, 30)
+    await env.run_to_end()
+
+
+@cocotb.test()
+async def test_latency_and_outstanding(dut):
+    """Cycles from a word's last byte to its AW handshake on an idle bus, and the burst limit."""
+    env = await started(dut)
+    env.aw_ready_rate = env.w_ready_rate = 1.0
+    env.alloc_rate = 1.0
+    env.src_rate = [1.0, 1.0, 1.0]
+    for _ in range(20):
+        env.add_word(hard_word(env, 16))
+    await env.run_to_end()
+    low = min(env.latencies)
+    dut._log.info(f"last byte to AW handshake: {low} to {max(env.latencies)} cycles")
+    check(low == 5, f"best latency {low} cycles, expected 5")
+    # Slow responses keep bursts outstanding
+    env.b_delay = (60, 80)
+    env.add_words(60, soft_rate=0.0, aborted_rate=0.0)
+    await env.run_to_end()
+    dut._log.info(f"at most {env.max_outstanding} bursts outstanding")
+    check(env.max_outstanding == 8, f"at most {env.max_outstanding} bursts outstanding, expected 8")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset under traffic quiets the bus at once, and the block then starts again from seq 0."""
+    env = await started(dut)
+    env.add_words(100)
+    await env.run(cycles=2500)
+    check(len(env.by_seq) > 20 and not env.all_done(), "no traffic in flight at the reset")
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        check(int(dut.m_axi_awvalid.value) == 0 and int(dut.m_axi_wvalid.value) == 0
+              and int(dut.m_axi_bready.value) == 0, "AXI valid or bready high in reset")
+        check(int(dut.rob_entry_alloc_ready.value) == 1 and int(dut.rob_entry_seq.value) == 0,
+              "reorder buffer not cleared in reset")
+        check(int(dut.prod_idx.value) == 0 and int(dut.dma_halted.value) == 0, "output not cleared in reset")
+    # The interconnect is reset with the block, so the subordinate starts afresh too
+    env = new_env(dut, salt=1)
+    await env.reset(start_clock=False)
+    env.add_words(150)
+    await env.run_to_end()

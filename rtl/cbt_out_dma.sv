@@ -1,0 +1,679 @@
+// AXI4 write manager for data slots and completion records. Every source's
+// words are queued whole, and a ticket handed out when a word's last byte
+// arrives puts all sources' words into one production order, in which the
+// data bursts are issued. Records come from the reorder buffer in sequence
+// order and may pass data that the consumer window still holds, because a
+// record's own data is always older than any data it passes. Responses go
+// back to the reorder buffer, and a failed record write halts the output.
+module cbt_out_dma
+  import cbt_pkg::*;
+#(
+    parameter  int unsigned NUM_SRC    = 3,
+    parameter  int unsigned SRC_WORDS  = 4,
+    parameter  int unsigned MAX_BURSTS = 8,
+    localparam int unsigned SLOT_W     = $clog2(SRC_WORDS),
+    localparam int unsigned SRC_W      = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    // Data sources
+    input  logic    [   NUM_SRC-1:0]                src_dma_valid,
+    output logic    [   NUM_SRC-1:0]                src_dma_ready,
+    input  logic    [   NUM_SRC-1:0][    SYM_W-1:0] src_dma_byte,
+    input  logic    [   NUM_SRC-1:0]                src_dma_last,
+    input  logic    [   NUM_SRC-1:0][    SEQ_W-1:0] src_dma_seq,
+    input  logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] src_dma_rob_idx,
+    // Ring set-up and pointers
+    // Low address bits below a slot or a record are 0 by definition
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [AXI_ADDR_W-1:0]                slot_base,
+    input  logic    [AXI_ADDR_W-1:0]                ring_base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [           4:0]                ring_log2,
+    input  logic    [     SEQ_W-1:0]                cons_idx,
+    output logic    [     SEQ_W-1:0]                prod_idx,
+    output logic                                    dma_halted,
+    output logic    [     SEQ_W-1:0]                dma_err_seq,
+    output logic                                    irq_dma_error,
+    output logic                                    parity_error,
+    input  logic                                    flush_restart,
+    // Reorder buffer
+    output logic    [   NUM_SRC-1:0]                dma_rob_enq_valid,
+    output logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
+    output logic                                    dma_rob_resp_valid,
+    output logic    [ ROB_IDX_W-1:0]                dma_rob_resp_idx,
+    output logic                                    dma_rob_resp_bus_error,
+    output logic                                    dma_rob_resp_poisoned,
+    input  logic                                    rob_dma_rec_valid,
+    output logic                                    dma_rob_rec_ready,
+    input  record_t                                 rob_dma_rec,
+    output logic                                    dma_rob_rec_done,
+    output logic                                    dma_rob_rewind,
+    // AXI4 write channels
+    output logic    [  AXI_ID_W-1:0]                m_axi_awid,
+    output logic    [AXI_ADDR_W-1:0]                m_axi_awaddr,
+    output logic    [           7:0]                m_axi_awlen,
+    output logic    [           2:0]                m_axi_awsize,
+    output logic    [           1:0]                m_axi_awburst,
+    output logic                                    m_axi_awlock,
+    output logic    [           3:0]                m_axi_awcache,
+    output logic    [           2:0]                m_axi_awprot,
+    output logic    [           3:0]                m_axi_awqos,
+    output logic                                    m_axi_awvalid,
+    input  logic                                    m_axi_awready,
+    output logic    [AXI_DATA_W-1:0]                m_axi_wdata,
+    output logic    [AXI_STRB_W-1:0]                m_axi_wstrb,
+    output logic                                    m_axi_wlast,
+    output logic                                    m_axi_wvalid,
+    input  logic                                    m_axi_wready,
+    // One ID, so bid carries nothing
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [  AXI_ID_W-1:0]                m_axi_bid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic    [           1:0]                m_axi_bresp,
+    input  logic                                    m_axi_bvalid,
+    output logic                                    m_axi_bready
+);
+
+  localparam int unsigned LANES = AXI_STRB_W;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned BEAT_W = $clog2(SLOT_BYTES / AXI_STRB_W);
+  localparam int unsigned RAM_AW = SLOT_W + BEAT_W;
+  localparam int unsigned TICKET_W = $clog2(NUM_SRC * SRC_WORDS) + 1;
+  localparam int unsigned BURST_CNT_W = $clog2(MAX_BURSTS + 1);
+  localparam int unsigned SLOT_SHIFT = $clog2(SLOT_BYTES);
+  localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
+  localparam int unsigned INDEX_W = RING_LOG2_MAX;
+  localparam int unsigned REC_QUEUE_DEPTH = 2;
+  localparam int unsigned W_QUEUE_DEPTH = 4;
+  localparam int unsigned REC_COUNT_W = $clog2(REC_QUEUE_DEPTH + 1);
+  localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
+  localparam int unsigned SETTLE_CYCLES = 2;
+  localparam logic [BURST_CNT_W-1:0] BURST_LIMIT = BURST_CNT_W'(MAX_BURSTS);
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+
+  // W queue entry, one per burst in AW order
+  typedef struct packed {
+    logic                 is_record;
+    logic [SRC_W-1:0]     src;
+    logic [SLOT_W-1:0]    slot;
+    logic [BEAT_W-1:0]    last_beat;
+    logic [LANE_W-1:0]    last_lane;
+    logic [ROB_IDX_W-1:0] rob_idx;
+  } burst_t;
+
+  // Response tracking, one per burst whose last beat has been formed
+  typedef struct packed {
+    logic                 is_record;
+    logic [SEQ_W-1:0]     seq;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic                 poisoned;
+  } resp_t;
+
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [BEAT_W-1:0]     len;
+  } aw_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } w_beat_t;
+
+  // Packers
+  logic    [    NUM_SRC-1:0]                 word_done;
+  logic    [    NUM_SRC-1:0][  TICKET_W-1:0] word_ticket;
+  logic    [    NUM_SRC-1:0]                 queued_valid;
+  logic    [    NUM_SRC-1:0]                 queued_pop;
+  logic    [    NUM_SRC-1:0][  TICKET_W-1:0] queued_ticket;
+  logic    [    NUM_SRC-1:0][    SLOT_W-1:0] queued_slot;
+  logic    [    NUM_SRC-1:0][     SEQ_W-1:0] queued_seq;
+  logic    [    NUM_SRC-1:0][ ROB_IDX_W-1:0] queued_rob_idx;
+  logic    [    NUM_SRC-1:0][     SYM_W-1:0] queued_last_byte;
+  logic    [    NUM_SRC-1:0]                 bank_read_enable;
+  logic    [    NUM_SRC-1:0][AXI_DATA_W-1:0] bank_read_data;
+  logic    [    NUM_SRC-1:0]                 bank_parity_error;
+  logic    [    NUM_SRC-1:0]                 bank_slot_free;
+  logic    [     RAM_AW-1:0]                 bank_read_address;
+  logic    [   TICKET_W-1:0]                 tail_ticket_q;
+  logic    [   TICKET_W-1:0]                 tail_ticket_next;
+
+  // Data head
+  logic    [    NUM_SRC-1:0]                 head_match;
+  logic                                      head_load;
+  logic                                      data_head_valid_q;
+  logic    [      SRC_W-1:0]                 data_head_src_q;
+  logic    [     SLOT_W-1:0]                 data_head_slot_q;
+  logic    [      SEQ_W-1:0]                 data_head_seq_q;
+  logic    [  ROB_IDX_W-1:0]                 data_head_rob_idx_q;
+  logic    [      SYM_W-1:0]                 data_head_last_byte_q;
+  logic    [   TICKET_W-1:0]                 head_ticket_q;
+  logic    [      SRC_W-1:0]                 match_src;
+  logic    [     SLOT_W-1:0]                 match_slot;
+  logic    [      SEQ_W-1:0]                 match_seq;
+  logic    [  ROB_IDX_W-1:0]                 match_rob_idx;
+  logic    [      SYM_W-1:0]                 match_last_byte;
+
+  // Window and addresses
+  logic    [      SEQ_W-1:0]                 outside_mask_q;
+  logic    [      SEQ_W-1:0]                 data_distance_q;
+  logic    [      SEQ_W-1:0]                 rec_distance_q;
+  logic                                      data_in_window_q;
+  logic                                      rec_in_window_q;
+  logic    [            1:0]                 data_settle_q;
+  logic    [            1:0]                 rec_settle_q;
+  logic    [ AXI_ADDR_W-1:0]                 data_addr_q;
+  logic    [ AXI_ADDR_W-1:0]                 rec_addr_q;
+  logic    [    INDEX_W-1:0]                 data_index;
+  logic    [    INDEX_W-1:0]                 rec_index;
+
+  // Issue
+  logic                                      halted_q;
+  logic                                      restart_pending_q;
+  logic    [BURST_CNT_W-1:0]                 bursts_q;
+  logic                                      issue_space;
+  logic                                      rec_issue;
+  logic                                      data_issue;
+  logic                                      burst_issue;
+  logic                                      aw_in_ready;
+  aw_t                                       aw_in;
+  aw_t                                       aw_out;
+  burst_t                                    burst_in;
+  burst_t                                    burst_out;
+  logic                                      burst_valid;
+  logic                                      rec_queue_pop;
+  record_t                                   rec_queue_out;
+  logic    [REC_COUNT_W-1:0]                 rec_queue_count;
+
+  // W beats
+  logic    [     BEAT_W-1:0]                 beat_q;
+  logic                                      beat_credit;
+  logic                                      beat_issue;
+  logic                                      beat_last;
+  logic                                      stage_valid_q;
+  logic                                      stage_is_record_q;
+  logic    [      SRC_W-1:0]                 stage_src_q;
+  logic                                      stage_last_q;
+  logic    [     LANE_W-1:0]                 stage_last_lane_q;
+  logic    [  ROB_IDX_W-1:0]                 stage_rob_idx_q;
+  logic                                      burst_poisoned_q;
+  logic    [ AXI_DATA_W-1:0]                 stage_bank_data;
+  logic                                      stage_bank_parity;
+  logic                                      stage_parity;
+  logic    [ AXI_DATA_W-1:0]                 stage_raw_data;
+  logic    [ AXI_STRB_W-1:0]                 stage_strb;
+  w_beat_t                                   w_in;
+  w_beat_t                                   w_out;
+  logic    [  W_COUNT_W-1:0]                 w_count;
+  logic                                      parity_error_q;
+
+  // Responses
+  resp_t                                     resp_in;
+  resp_t                                     resp_out;
+  logic                                      resp_push;
+  logic                                      b_fire;
+  logic                                      b_okay;
+  logic                                      bready_q;
+  logic    [      SEQ_W-1:0]                 prod_idx_q;
+  logic    [      SEQ_W-1:0]                 err_seq_q;
+  logic                                      irq_dma_error_q;
+  logic                                      resp_valid_q;
+  logic    [  ROB_IDX_W-1:0]                 resp_rob_idx_q;
+  logic                                      resp_bus_error_q;
+  logic                                      resp_poisoned_q;
+  logic                                      rec_done_q;
+  logic                                      rewind_q;
+
+  // Queue status that only the checkers read. The issue limit keeps every
+  // queue below its depth, so the design never looks at these.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      burst_in_ready;
+  logic    [BURST_CNT_W-1:0]                 burst_count;
+  logic                                      rec_queue_in_ready;
+  logic                                      rec_queue_valid;
+  logic                                      w_in_ready;
+  logic                                      resp_in_ready;
+  logic                                      resp_valid;
+  logic    [BURST_CNT_W-1:0]                 resp_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Packers and tickets
+
+  // Words finishing in one cycle take consecutive tickets in source order
+  always_comb begin
+    tail_ticket_next = tail_ticket_q;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      word_ticket[s] = tail_ticket_next;
+      if (word_done[s]) begin
+        tail_ticket_next = tail_ticket_next + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_ticket_q <= '0;
+    end else if (|word_done) begin
+      tail_ticket_q <= tail_ticket_next;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    cbt_dma_pack #(
+        .WORDS   (SRC_WORDS),
+        .TICKET_W(TICKET_W)
+    ) u_pack (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .src_pack_valid         (src_dma_valid[s]),
+        .pack_src_ready         (src_dma_ready[s]),
+        .src_pack_byte          (src_dma_byte[s]),
+        .src_pack_last          (src_dma_last[s]),
+        .src_pack_seq           (src_dma_seq[s]),
+        .src_pack_rob_idx       (src_dma_rob_idx[s]),
+        .pack_dma_word_done     (word_done[s]),
+        .dma_pack_ticket        (word_ticket[s]),
+        .pack_dma_word_valid    (queued_valid[s]),
+        .dma_pack_word_pop      (queued_pop[s]),
+        .pack_dma_word_ticket   (queued_ticket[s]),
+        .pack_dma_word_slot     (queued_slot[s]),
+        .pack_dma_word_seq      (queued_seq[s]),
+        .pack_dma_word_rob_idx  (queued_rob_idx[s]),
+        .pack_dma_word_last_byte(queued_last_byte[s]),
+        .dma_pack_read_enable   (bank_read_enable[s]),
+        .dma_pack_read_address  (bank_read_address),
+        .pack_dma_read_data     (bank_read_data[s]),
+        .pack_dma_parity_error  (bank_parity_error[s]),
+        .dma_pack_slot_free     (bank_slot_free[s])
+    );
+
+    // The reorder buffer counts a data write from the cycle its last byte
+    // is taken, so a result arriving in that cycle still waits for it.
+    assign dma_rob_enq_valid[s] = word_done[s];
+    assign dma_rob_enq_idx[s]   = src_dma_rob_idx[s];
+  end
+
+  // Data head, the next word in production order
+
+  always_comb begin
+    match_src       = '0;
+    match_slot      = '0;
+    match_seq       = '0;
+    match_rob_idx   = '0;
+    match_last_byte = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      head_match[s] = queued_valid[s] && (queued_ticket[s] == head_ticket_q);
+      if (head_match[s]) begin
+        match_src       = SRC_W'(s);
+        match_slot      = queued_slot[s];
+        match_seq       = queued_seq[s];
+        match_rob_idx   = queued_rob_idx[s];
+        match_last_byte = queued_last_byte[s];
+      end
+    end
+  end
+
+  assign head_load  = (|head_match) && (!data_head_valid_q || data_issue);
+  assign queued_pop = head_load ? head_match : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_head_valid_q <= 1'b0;
+      head_ticket_q     <= '0;
+    end else begin
+      if (head_load || data_issue) begin
+        data_head_valid_q <= head_load;
+      end
+      if (head_load) begin
+        head_ticket_q <= head_ticket_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      data_head_src_q       <= match_src;
+      data_head_slot_q      <= match_slot;
+      data_head_seq_q       <= match_seq;
+      data_head_rob_idx_q   <= match_rob_idx;
+      data_head_last_byte_q <= match_last_byte;
+    end
+  end
+
+  // Consumer window and addresses
+
+  // The window test takes two stages (distance, then its high bits), so a
+  // new head waits SETTLE_CYCLES before it may issue. CONS_IDX only grows,
+  // so a distance from an older CONS_IDX errs on the safe side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outside_mask_q <= '1;
+    end else begin
+      for (int b = 0; b < SEQ_W; b++) begin
+        outside_mask_q[b] <= (b >= int'(ring_log2));
+      end
+    end
+  end
+
+  assign data_index = data_head_seq_q[INDEX_W-1:0] & ~outside_mask_q[INDEX_W-1:0];
+  assign rec_index  = rob_dma_rec.seq[INDEX_W-1:0] & ~outside_mask_q[INDEX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    data_distance_q <= data_head_seq_q - cons_idx;
+    rec_distance_q <= rob_dma_rec.seq - cons_idx;
+    data_addr_q <= {
+      slot_base[AXI_ADDR_W-1:SLOT_SHIFT] + (AXI_ADDR_W - SLOT_SHIFT)'(data_index), SLOT_SHIFT'(0)
+    };
+    rec_addr_q <= {
+      ring_base[AXI_ADDR_W-1:RECORD_SHIFT] + (AXI_ADDR_W - RECORD_SHIFT)'(rec_index),
+      RECORD_SHIFT'(0)
+    };
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_in_window_q <= 1'b0;
+      rec_in_window_q  <= 1'b0;
+      data_settle_q    <= '0;
+      rec_settle_q     <= '0;
+    end else begin
+      data_in_window_q <= !(|(data_distance_q & outside_mask_q));
+      rec_in_window_q  <= !(|(rec_distance_q & outside_mask_q));
+      if (head_load || !data_head_valid_q) begin
+        data_settle_q <= '0;
+      end else if (data_settle_q != 2'(SETTLE_CYCLES)) begin
+        data_settle_q <= data_settle_q + 1'b1;
+      end
+      if (rec_issue || !rob_dma_rec_valid) begin
+        rec_settle_q <= '0;
+      end else if (rec_settle_q != 2'(SETTLE_CYCLES)) begin
+        rec_settle_q <= rec_settle_q + 1'b1;
+      end
+    end
+  end
+
+  // Burst issue
+
+  // Records go first. Data waiting on the window never holds a record back.
+  assign issue_space = !halted_q && (bursts_q != BURST_LIMIT) && aw_in_ready;
+  assign rec_issue = issue_space && rob_dma_rec_valid && (rec_settle_q == 2'(SETTLE_CYCLES)) &&
+      rec_in_window_q && (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH));
+  assign data_issue = issue_space && !rec_issue && data_head_valid_q &&
+      (data_settle_q == 2'(SETTLE_CYCLES)) && data_in_window_q;
+  assign burst_issue = rec_issue || data_issue;
+  assign dma_rob_rec_ready = rec_issue;
+
+  always_comb begin
+    if (rec_issue) begin
+      aw_in = '{addr: rec_addr_q, len: '0};
+      burst_in = '{
+          is_record: 1'b1,
+          src: '0,
+          slot: '0,
+          last_beat: '0,
+          last_lane: '0,
+          rob_idx: '0
+      };
+    end else begin
+      aw_in = '{addr: data_addr_q, len: data_head_last_byte_q[SYM_W-1:LANE_W]};
+      burst_in = '{
+          is_record: 1'b0,
+          src: data_head_src_q,
+          slot: data_head_slot_q,
+          last_beat: data_head_last_byte_q[SYM_W-1:LANE_W],
+          last_lane: data_head_last_byte_q[LANE_W-1:0],
+          rob_idx: data_head_rob_idx_q
+      };
+    end
+  end
+
+  cbt_reg_slice #(
+      .WIDTH($bits(aw_t))
+  ) u_aw_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (burst_issue),
+      .in_ready (aw_in_ready),
+      .in_data  (aw_in),
+      .out_valid(m_axi_awvalid),
+      .out_ready(m_axi_awready),
+      .out_data (aw_out)
+  );
+
+  assign m_axi_awid    = '0;
+  assign m_axi_awaddr  = aw_out.addr;
+  assign m_axi_awlen   = 8'(aw_out.len);
+  assign m_axi_awsize  = 3'(LANE_W);
+  assign m_axi_awburst = BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = CACHE_MODIFIABLE_BUFFERABLE;
+  assign m_axi_awprot  = '0;
+  assign m_axi_awqos   = '0;
+
+  // Bursts in AW order for the W side
+  cbt_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(MAX_BURSTS)
+  ) u_burst_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (burst_issue),
+      .in_ready (burst_in_ready),
+      .in_data  (burst_in),
+      .out_valid(burst_valid),
+      .out_ready(beat_issue && beat_last),
+      .out_data (burst_out),
+      .count    (burst_count)
+  );
+
+  cbt_fifo #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(REC_QUEUE_DEPTH)
+  ) u_rec_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rec_issue),
+      .in_ready (rec_queue_in_ready),
+      .in_data  (rob_dma_rec),
+      .out_valid(rec_queue_valid),
+      .out_ready(rec_queue_pop),
+      .out_data (rec_queue_out),
+      .count    (rec_queue_count)
+  );
+
+  // W beats, one RAM read or record per cycle while the W queue has room
+  // for every beat already in flight
+
+  assign beat_credit = (32'(w_count) + 32'(stage_valid_q)) < W_QUEUE_DEPTH;
+  assign beat_issue = burst_valid && beat_credit;
+  assign beat_last = burst_out.is_record || (beat_q == burst_out.last_beat);
+  assign bank_read_address = {burst_out.slot, beat_q};
+
+  for (genvar s = 0; s < NUM_SRC; s++) begin : g_bank_ctrl
+    assign bank_read_enable[s] = beat_issue && !burst_out.is_record && (burst_out.src == SRC_W'(s));
+    assign bank_slot_free[s] = bank_read_enable[s] && beat_last;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q        <= '0;
+      stage_valid_q <= 1'b0;
+    end else begin
+      if (beat_issue) begin
+        beat_q <= beat_last ? '0 : beat_q + 1'b1;
+      end
+      stage_valid_q <= beat_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_issue) begin
+      stage_is_record_q <= burst_out.is_record;
+      stage_src_q       <= burst_out.src;
+      stage_last_q      <= beat_last;
+      stage_last_lane_q <= burst_out.is_record ? LANE_W'(LANES - 1) : burst_out.last_lane;
+      stage_rob_idx_q   <= burst_out.rob_idx;
+    end
+  end
+
+  // Bank read data of the staged beat
+  always_comb begin
+    stage_bank_data   = '0;
+    stage_bank_parity = 1'b0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      if (stage_src_q == SRC_W'(s)) begin
+        stage_bank_data   = bank_read_data[s];
+        stage_bank_parity = bank_parity_error[s];
+      end
+    end
+  end
+
+  // Beat formation, with lanes past the word's last byte sent as zeros
+  assign stage_raw_data = stage_is_record_q ? rec_queue_out : stage_bank_data;
+  assign stage_parity   = stage_valid_q && !stage_is_record_q && stage_bank_parity;
+  assign rec_queue_pop  = stage_valid_q && stage_is_record_q;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      stage_strb[lane] = !stage_last_q || (LANE_W'(lane) <= stage_last_lane_q);
+    end
+    w_in.strb = stage_strb;
+    w_in.last = stage_last_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      w_in.data[lane*SYM_W+:SYM_W] = stage_strb[lane] ? stage_raw_data[lane*SYM_W+:SYM_W] : '0;
+    end
+  end
+
+  cbt_fifo #(
+      .WIDTH($bits(w_beat_t)),
+      .DEPTH(W_QUEUE_DEPTH)
+  ) u_w_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid_q),
+      .in_ready (w_in_ready),
+      .in_data  (w_in),
+      .out_valid(m_axi_wvalid),
+      .out_ready(m_axi_wready),
+      .out_data (w_out),
+      .count    (w_count)
+  );
+
+  assign m_axi_wdata = w_out.data;
+  assign m_axi_wstrb = w_out.strb;
+  assign m_axi_wlast = w_out.last;
+
+  // A parity error poisons the burst. The word still goes out, and the
+  // reorder buffer completes it FAILED.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      burst_poisoned_q <= 1'b0;
+      parity_error_q   <= 1'b0;
+    end else begin
+      if (stage_valid_q) begin
+        burst_poisoned_q <= !stage_last_q && (burst_poisoned_q || stage_parity);
+      end
+      parity_error_q <= stage_parity;
+    end
+  end
+
+  assign parity_error = parity_error_q;
+
+  // Responses
+
+  assign resp_push = stage_valid_q && stage_last_q;
+  assign resp_in = '{
+          is_record: stage_is_record_q,
+          seq: rec_queue_out.seq,
+          rob_idx: stage_rob_idx_q,
+          poisoned: burst_poisoned_q || stage_parity
+      };
+
+  cbt_fifo #(
+      .WIDTH($bits(resp_t)),
+      .DEPTH(MAX_BURSTS)
+  ) u_resp_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (resp_push),
+      .in_ready (resp_in_ready),
+      .in_data  (resp_in),
+      .out_valid(resp_valid),
+      .out_ready(b_fire),
+      .out_data (resp_out),
+      .count    (resp_count)
+  );
+
+  assign m_axi_bready = bready_q;
+  assign b_fire = m_axi_bvalid && bready_q;
+  assign b_okay = (m_axi_bresp == RESP_OKAY);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q          <= 1'b0;
+      bursts_q          <= '0;
+      prod_idx_q        <= '0;
+      halted_q          <= 1'b0;
+      restart_pending_q <= 1'b0;
+      err_seq_q         <= '0;
+      irq_dma_error_q   <= 1'b0;
+      resp_valid_q      <= 1'b0;
+      rec_done_q        <= 1'b0;
+      rewind_q          <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+      if (burst_issue != b_fire) begin
+        bursts_q <= burst_issue ? bursts_q + 1'b1 : bursts_q - 1'b1;
+      end
+      resp_valid_q    <= b_fire && !resp_out.is_record;
+      rec_done_q      <= b_fire && resp_out.is_record && b_okay && !halted_q;
+      irq_dma_error_q <= b_fire && resp_out.is_record && !b_okay && !halted_q;
+      if (b_fire && resp_out.is_record && !halted_q) begin
+        if (b_okay) begin
+          prod_idx_q <= prod_idx_q + 1'b1;
+        end else begin
+          halted_q  <= 1'b1;
+          err_seq_q <= resp_out.seq;
+        end
+      end
+
+      // A restart waits for every burst in flight, then the reorder buffer
+      // offers the failed record again
+      if (flush_restart && halted_q) begin
+        restart_pending_q <= 1'b1;
+      end
+      // The output stays halted for one more cycle, so the record that the
+      // reorder buffer held before the rewind is never taken
+      rewind_q <= restart_pending_q && (bursts_q == '0);
+      if (restart_pending_q && (bursts_q == '0)) begin
+        restart_pending_q <= 1'b0;
+      end
+      if (rewind_q) begin
+        halted_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_fire) begin
+      resp_rob_idx_q   <= resp_out.rob_idx;
+      resp_bus_error_q <= !b_okay;
+      resp_poisoned_q  <= resp_out.poisoned;
+    end
+  end
+
+  assign prod_idx               = prod_idx_q;
+  assign dma_halted             = halted_q;
+  assign dma_err_seq            = err_seq_q;
+  assign irq_dma_error          = irq_dma_error_q;
+  assign dma_rob_resp_valid     = resp_valid_q;
+  assign dma_rob_resp_idx       = resp_rob_idx_q;
+  assign dma_rob_resp_bus_error = resp_bus_error_q;
+  assign dma_rob_resp_poisoned  = resp_poisoned_q;
+  assign dma_rob_rec_done       = rec_done_q;
+  assign dma_rob_rewind         = rewind_q;
+
+endmodule

@@ -1,0 +1,359 @@
+// Checks for cbt_out_dma
+
+// Sampling rst_n in disable iff is intended, not a flop on the reset net
+/* verilator lint_off SYNCASYNCNET */
+module cbt_out_dma_sva
+  import cbt_pkg::*;
+#(
+    parameter  int unsigned NUM_SRC     = 3,
+    parameter  int unsigned MAX_BURSTS  = 8,
+    parameter  int unsigned TICKET_W    = 4,
+    parameter  int unsigned BEAT_W      = 4,
+    localparam int unsigned BURST_CNT_W = $clog2(MAX_BURSTS + 1)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    // Ring
+    input logic [            4:0] ring_log2,
+    input logic [      SEQ_W-1:0] cons_idx,
+    input logic [      SEQ_W-1:0] prod_idx,
+    input logic                   dma_halted,
+    input logic                   irq_dma_error,
+    input logic                   rewind_q,
+    // AXI
+    input logic [   AXI_ID_W-1:0] m_axi_awid,
+    input logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [            7:0] m_axi_awlen,
+    input logic [            2:0] m_axi_awsize,
+    input logic [            1:0] m_axi_awburst,
+    input logic                   m_axi_awlock,
+    input logic [            3:0] m_axi_awcache,
+    input logic [            2:0] m_axi_awprot,
+    input logic [            3:0] m_axi_awqos,
+    input logic                   m_axi_awvalid,
+    input logic                   m_axi_awready,
+    input logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [ AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                   m_axi_wlast,
+    input logic                   m_axi_wvalid,
+    input logic                   m_axi_wready,
+    input logic                   m_axi_bvalid,
+    input logic                   m_axi_bready,
+    // Internal
+    input logic [    NUM_SRC-1:0] word_done,
+    input logic [    NUM_SRC-1:0] head_match,
+    input logic [   TICKET_W-1:0] tail_ticket_q,
+    input logic [   TICKET_W-1:0] head_ticket_q,
+    input logic                   data_head_valid_q,
+    input logic [      SEQ_W-1:0] data_head_seq_q,
+    input logic                   rob_dma_rec_valid,
+    input logic [      SEQ_W-1:0] rob_dma_rec_seq,
+    input logic                   rec_issue,
+    input logic                   data_issue,
+    input logic                   halted_q,
+    input logic [BURST_CNT_W-1:0] bursts_q,
+    input logic                   burst_in_ready,
+    input logic                   rec_queue_in_ready,
+    input logic                   stage_valid_q,
+    input logic                   w_in_ready,
+    input logic                   resp_push,
+    input logic                   resp_in_ready,
+    input logic                   resp_valid,
+    input logic                   b_fire,
+    input logic [     BEAT_W-1:0] aw_in_len,
+    input logic                   aw_in_ready
+);
+
+  // Bursts between selection and their last W beat never exceed MAX_BURSTS,
+  // so a ring of twice that many lengths is enough
+  localparam int unsigned LOG_W = $clog2(MAX_BURSTS) + 1;
+  localparam int unsigned LOG_DEPTH = 1 << LOG_W;
+
+  logic                 burst_issue;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic [   BEAT_W-1:0] burst_len_q    [LOG_DEPTH];
+  logic [LOG_DEPTH-1:0] burst_record_q;
+  logic [    LOG_W-1:0] issue_ptr_q;
+  logic [    LOG_W-1:0] aw_ptr_q;
+  logic [    LOG_W-1:0] w_ptr_q;
+  logic [   BEAT_W-1:0] w_beat_q;
+  logic                 rec_fired_q;
+  logic [    SEQ_W-1:0] last_rec_seq_q;
+  logic [ TICKET_W-1:0] words_done_q;
+  logic [ TICKET_W-1:0] words_issued_q;
+  logic [ TICKET_W-1:0] done_now;
+  logic [      SEQ_W:0] ring_size;
+  logic [    SEQ_W-1:0] rec_distance;
+  logic [    SEQ_W-1:0] data_distance;
+
+  assign burst_issue   = rec_issue || data_issue;
+  assign aw_fire       = m_axi_awvalid && m_axi_awready;
+  assign w_fire        = m_axi_wvalid && m_axi_wready;
+  assign ring_size     = (SEQ_W + 1)'(1) << ring_log2;
+  assign rec_distance  = rob_dma_rec_seq - cons_idx;
+  assign data_distance = data_head_seq_q - cons_idx;
+
+  always_comb begin
+    done_now = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      done_now = done_now + TICKET_W'(word_done[s]);
+    end
+  end
+
+  // Burst lengths in issue order, for the AW and W sides
+  always_ff @(posedge clk) begin
+    if (burst_issue) begin
+      burst_len_q[issue_ptr_q]    <= aw_in_len;
+      burst_record_q[issue_ptr_q] <= rec_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_ptr_q    <= '0;
+      aw_ptr_q       <= '0;
+      w_ptr_q        <= '0;
+      w_beat_q       <= '0;
+      rec_fired_q    <= 1'b0;
+      last_rec_seq_q <= '0;
+      words_done_q   <= '0;
+      words_issued_q <= '0;
+    end else begin
+      if (burst_issue) begin
+        issue_ptr_q <= issue_ptr_q + 1'b1;
+      end
+      if (aw_fire) begin
+        aw_ptr_q <= aw_ptr_q + 1'b1;
+      end
+      if (w_fire) begin
+        w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
+        if (m_axi_wlast) begin
+          w_ptr_q <= w_ptr_q + 1'b1;
+        end
+      end
+      if (rewind_q) begin
+        rec_fired_q <= 1'b0;
+      end else if (rec_issue) begin
+        rec_fired_q    <= 1'b1;
+        last_rec_seq_q <= rob_dma_rec_seq;
+      end
+      words_done_q <= words_done_q + done_now;
+      if (data_issue) begin
+        words_issued_q <= words_issued_q + 1'b1;
+      end
+    end
+  end
+
+  // Reset values. The check starts at the second edge in reset, because a
+  // simulation that begins with rst_n already low has no reset edge before
+  // the first clock edge.
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n ##1 !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
+
+  // Known control
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_bready,
+        m_axi_awready,
+        m_axi_wready,
+        m_axi_bvalid,
+        word_done,
+        rec_issue,
+        data_issue
+      }
+  ));
+
+  // AXI handshakes
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ) && $stable(
+      m_axi_awid
+  ));
+
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+
+  a_aw_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> (m_axi_awid == '0) && (m_axi_awsize == 3'd4) && (m_axi_awburst == 2'b01) &&
+      !m_axi_awlock && (m_axi_awcache == 4'b0011) && (m_axi_awprot == '0) &&
+      (m_axi_awqos == '0) && (m_axi_awlen < 8'd16));
+
+  a_aw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> m_axi_awaddr[3:0] == '0);
+
+  a_aw_len_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_fire |-> m_axi_awlen == 8'(burst_len_q[aw_ptr_q]));
+
+  a_wlast_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_fire |-> m_axi_wlast == (w_beat_q == burst_len_q[w_ptr_q]));
+
+  a_w_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> w_ptr_q != issue_ptr_q);
+
+  a_record_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && burst_record_q[w_ptr_q] |-> m_axi_wstrb == '1);
+
+  a_strobes_first_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb[0]);
+
+  a_strobes_full_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wlast |-> m_axi_wstrb == '1);
+
+  // Responses match bursts
+  a_b_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> resp_valid);
+
+  a_bursts_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) bursts_q <= BURST_CNT_W'(MAX_BURSTS));
+
+  // Records in order, and every burst inside the window
+  a_records_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_issue && rec_fired_q |-> rob_dma_rec_seq == last_rec_seq_q + 1'b1);
+
+  a_record_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rec_issue |-> (SEQ_W + 1)'(rec_distance) < ring_size);
+
+  a_data_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_issue |-> (SEQ_W + 1)'(data_distance) < ring_size);
+
+  a_rec_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_issue |-> rob_dma_rec_valid);
+
+  a_no_issue_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) halted_q |-> !rec_issue && !data_issue);
+
+  a_issue_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_issue && data_issue));
+
+  a_issue_aw_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_issue || data_issue |-> aw_in_ready);
+
+  // Queues never overflow
+  a_burst_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_issue || data_issue |-> burst_in_ready);
+
+  a_rec_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_issue |-> rec_queue_in_ready);
+
+  a_w_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q |-> w_in_ready);
+
+  a_resp_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_push |-> resp_in_ready);
+
+  // Every word queued is issued once: one head per ticket, and the words
+  // done less the words issued are those waiting
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_match & (head_match - 1'b1)) == '0);
+
+  a_words_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    words_done_q - words_issued_q == tail_ticket_q - head_ticket_q + TICKET_W'(data_head_valid_q));
+
+  // Output state
+  a_prod_step :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (prod_idx == $past(
+      prod_idx
+  )) || (prod_idx == $past(
+      prod_idx
+  ) + 1'b1));
+
+  a_prod_halted :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_halted && $past(
+      dma_halted
+  ) |-> prod_idx == $past(
+      prod_idx
+  ));
+
+  a_irq_halt :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_dma_error |-> dma_halted);
+
+  c_record_passes_data :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_issue && data_head_valid_q);
+
+  c_burst_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) bursts_q == BURST_CNT_W'(MAX_BURSTS));
+
+endmodule
+
+bind cbt_out_dma cbt_out_dma_sva #(
+    .NUM_SRC   (NUM_SRC),
+    .MAX_BURSTS(MAX_BURSTS),
+    .TICKET_W  (TICKET_W),
+    .BEAT_W    (BEAT_W)
+) u_cbt_out_dma_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ring_log2         (ring_log2),
+    .cons_idx          (cons_idx),
+    .prod_idx          (prod_idx),
+    .dma_halted        (dma_halted),
+    .irq_dma_error     (irq_dma_error),
+    .rewind_q          (rewind_q),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awaddr      (m_axi_awaddr),
+    .m_axi_awlen       (m_axi_awlen),
+    .m_axi_awsize      (m_axi_awsize),
+    .m_axi_awburst     (m_axi_awburst),
+    .m_axi_awlock      (m_axi_awlock),
+    .m_axi_awcache     (m_axi_awcache),
+    .m_axi_awprot      (m_axi_awprot),
+    .m_axi_awqos       (m_axi_awqos),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_wdata       (m_axi_wdata),
+    .m_axi_wstrb       (m_axi_wstrb),
+    .m_axi_wlast       (m_axi_wlast),
+    .m_axi_wvalid      (m_axi_wvalid),
+    .m_axi_wready      (m_axi_wready),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .word_done         (word_done),
+    .head_match        (head_match),
+    .tail_ticket_q     (tail_ticket_q),
+    .head_ticket_q     (head_ticket_q),
+    .data_head_valid_q (data_head_valid_q),
+    .data_head_seq_q   (data_head_seq_q),
+    .rob_dma_rec_valid (rob_dma_rec_valid),
+    .rob_dma_rec_seq   (rob_dma_rec.seq),
+    .rec_issue         (rec_issue),
+    .data_issue        (data_issue),
+    .halted_q          (halted_q),
+    .bursts_q          (bursts_q),
+    .burst_in_ready    (burst_in_ready),
+    .rec_queue_in_ready(rec_queue_in_ready),
+    .stage_valid_q     (stage_valid_q),
+    .w_in_ready        (w_in_ready),
+    .resp_push         (resp_push),
+    .resp_in_ready     (resp_in_ready),
+    .resp_valid        (resp_valid),
+    .b_fire            (b_fire),
+    .aw_in_len         (aw_in.len),
+    .aw_in_ready       (aw_in_ready)
+);
+
+/* verilator lint_on SYNCASYNCNET */
