@@ -41,9 +41,11 @@ module cbt_fifo_sva #(
   a_out_hold :
   assert property (out_valid && !out_ready |=> out_valid && $stable(out_data));
 
-  // Occupancy
+  // Occupancy. At a depth of 2^n - 1 the bound is the counter's whole range.
+  /* verilator lint_off CMPCONST */
   a_count_range :
   assert property (count <= FULL_COUNT);
+  /* verilator lint_on CMPCONST */
 
   a_out_valid_count :
   assert property (out_valid == (count != '0));

@@ -1,0 +1,729 @@
+// Chubut-RS top level. Frames enter through ingest and the deinterleaver,
+// pass the combining unit and word entry, and are decoded by the hard path
+// (syndromes, key equation, root search, correction stream). The reorder
+// buffer and the output DMA write every word's data slot and completion
+// record in entry order. The encoder and the register block sit beside it.
+module cbt_top
+  import cbt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // soft input
+    input  logic                    s_axis_soft_tvalid,
+    output logic                    s_axis_soft_tready,
+    input  logic [SOFT_TDATA_W-1:0] s_axis_soft_tdata,
+    input  logic [SOFT_TUSER_W-1:0] s_axis_soft_tuser,
+    input  logic                    s_axis_soft_tlast,
+
+    // encoder
+    input  logic                   s_axis_enc_tvalid,
+    output logic                   s_axis_enc_tready,
+    input  logic [      SYM_W-1:0] s_axis_enc_tdata,
+    input  logic [ENC_TUSER_W-1:0] s_axis_enc_tuser,
+    input  logic                   s_axis_enc_tlast,
+    output logic                   m_axis_enc_tvalid,
+    input  logic                   m_axis_enc_tready,
+    output logic [      SYM_W-1:0] m_axis_enc_tdata,
+    output logic                   m_axis_enc_tlast,
+
+    // AXI4 manager, write channels
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awlock,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic [           3:0] m_axi_awqos,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+
+    // APB4
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [APB_DATA_W-1:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [APB_DATA_W-1:0] prdata,
+    output logic                  pslverr,
+
+    output logic irq
+);
+
+  localparam int unsigned DMA_SOURCES = 3;
+  localparam int unsigned RET_READERS = 3;
+  localparam int unsigned SUBBANKS = 4;
+
+  logic rst_sync_n;
+
+  // register block outputs
+  logic ctrl_in_en;
+  logic ctrl_enc_en;
+  logic [REL_W-1:0] regs_screen_thr;
+  logic [AXI_ADDR_W-1:0] regs_slot_base;
+  logic [AXI_ADDR_W-1:0] regs_ring_base;
+  logic [4:0] regs_ring_log2;
+  logic [SEQ_W-1:0] regs_cons_idx;
+  prof_snap_t [PROFILES-1:0] prof_table;
+  prof_state_e [PROFILES-1:0] prof_state;
+  gen_poly_t [PROFILES-1:0] prof_gen;
+
+  // status into the register block
+  logic [SEQ_W-1:0] dma_prod_idx;
+  logic dma_halted;
+  logic [SEQ_W-1:0] dma_err_seq;
+  logic input_idle;
+  stat_events_t stat_events;
+  logic [IRQ_SOURCES-1:0] irq_events;
+
+  // encoder events
+  logic enc_length_error;
+  logic enc_invalid_profile;
+
+  // ingest to frame buffer
+  logic ingest_buffer_write_valid;
+  logic ingest_buffer_write_bank;
+  logic [BEAT_IDX_W-1:0] ingest_buffer_write_address;
+  logic [SOFT_TDATA_W-1:0] ingest_buffer_write_data;
+  logic ingest_buffer_close_valid;
+  logic buffer_ingest_close_ready;
+  frame_desc_t ingest_buffer_close_desc;
+  logic ingest_buffer_close_bank;
+  logic [POS_W-1:0] ingest_buffer_close_row;
+  logic [DEPTH_W-1:0] ingest_buffer_close_column;
+  logic [1:0] buffer_ingest_bank_free;
+  logic [1:0][SUBBANKS-1:0] buffer_ingest_subbank_free;
+  logic ingest_frame_accepted;
+  logic ingest_frame_invalid_profile;
+  logic ingest_frame_short;
+  logic ingest_frame_long;
+  logic ingest_beat_dropped;
+  logic ingest_drop_event;
+
+  // frame buffer to combining unit
+  logic buffer_combine_desc_valid;
+  logic combine_buffer_desc_ready;
+  frame_desc_t buffer_combine_desc;
+  logic buffer_combine_valid;
+  logic combine_buffer_ready;
+  logic [SOFT_TDATA_W-1:0] buffer_combine_llr;
+  logic buffer_combine_poison;
+  logic buffer_combine_first;
+  logic buffer_combine_last;
+  logic buffer_combine_frame_last;
+  logic [CW_IDX_W-1:0] buffer_combine_cw_index;
+  logic buffer_combine_incomplete;
+  logic buffer_parity_error;
+  logic combine_multicopy_dropped;
+
+  // combining unit to word entry
+  logic comb_entry_valid;
+  logic comb_entry_ready;
+  sym_llr_t comb_entry_llr;
+  logic comb_entry_first;
+  logic comb_entry_last;
+  logic comb_entry_poison;
+  word_hdr_t comb_entry_hdr;
+
+  // word entry allocations
+  logic rob_entry_alloc_ready;
+  logic entry_rob_alloc_valid;
+  logic [SEQ_W-1:0] rob_entry_seq;
+  logic [ROB_IDX_W-1:0] rob_entry_idx;
+  logic [TAG_W-1:0] entry_rob_tag;
+  logic [CW_IDX_W-1:0] entry_rob_cw_index;
+  logic [PROF_IDX_W-1:0] entry_rob_profile;
+  logic [SYM_W-1:0] entry_rob_k;
+  rec_flags_t entry_rob_flags;
+  logic ret_entry_slot_valid;
+  logic [RET_SLOT_W-1:0] ret_entry_slot;
+  logic entry_ret_alloc;
+  logic entry_ret_wr_en;
+  logic [RET_SLOT_W-1:0] entry_ret_wr_slot;
+  logic [POS_W-1:0] entry_ret_wr_addr;
+  sym_llr_t entry_ret_wr_data;
+  logic entry_hbuf_wr_en;
+  logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot;
+  logic [POS_W-1:0] entry_hbuf_wr_addr;
+  hard_sym_t entry_hbuf_wr_data;
+  logic entry_word_entered;
+
+  // hard path
+  logic entry_syn_valid;
+  logic entry_syn_ready;
+  logic [SYM_W-1:0] entry_syn_sym;
+  logic entry_syn_first;
+  logic entry_syn_last;
+  logic entry_syn_poison;
+  word_ctx_t entry_syn_ctx;
+  logic syn_kes_valid;
+  logic syn_kes_ready;
+  syndromes_t syn_kes_syndromes;
+  word_ctx_t syn_kes_ctx;
+  logic kes_chien_valid;
+  logic kes_chien_ready;
+  locator_t kes_chien_locator;
+  evaluator_t kes_chien_evaluator;
+  logic [NK_W-1:0] kes_chien_length;
+  syndromes_t kes_chien_syndromes;
+  word_ctx_t kes_chien_ctx;
+  logic chien_correct_valid;
+  logic chien_correct_ready;
+  err_list_t chien_correct_errors;
+  syndromes_t chien_correct_syndromes;
+  word_ctx_t chien_correct_ctx;
+
+  // correction stream outputs
+  logic correct_ret_rd_en;
+  logic [RET_SLOT_W-1:0] correct_ret_rd_slot;
+  logic [POS_W-1:0] correct_ret_rd_addr;
+  logic correct_dma_valid;
+  logic correct_dma_ready;
+  logic [SYM_W-1:0] correct_dma_byte;
+  logic correct_dma_last;
+  logic [SEQ_W-1:0] correct_dma_seq;
+  logic [ROB_IDX_W-1:0] correct_dma_rob_idx;
+  logic correct_rob_valid;
+  word_result_t correct_rob_result;
+  logic correct_esc_ready;
+  logic correct_entry_credit_valid;
+  logic [HARD_SLOT_W-1:0] correct_entry_credit_slot;
+  logic correct_parity_error;
+  logic correct_word_escalated;
+  logic correct_word_screened;
+
+  // retention readers (0 correction retry, 1 and 2 soft engines)
+  logic [RET_READERS-1:0] reader_ret_rd_en;
+  logic [RET_READERS-1:0][RET_SLOT_W-1:0] reader_ret_rd_slot;
+  logic [RET_READERS-1:0][POS_W-1:0] reader_ret_rd_addr;
+
+  // Flush, the soft engines and the combining store read these, and this
+  // build has none of them yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic ctrl_flush_start;
+  logic [23:0] regs_watchdog;
+  logic [23:0] regs_comb_timeout;
+  logic correct_esc_valid;
+  esc_req_t correct_esc_req;
+  logic [RET_READERS-1:0] ret_reader_rd_valid;
+  sym_llr_t [RET_READERS-1:0] ret_reader_rd_data;
+  logic [RET_READERS-1:0] ret_reader_rd_parity_error;
+  logic [DMA_SOURCES-1:0] src_dma_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // soft results (no engine in this build)
+  logic soft_rob_valid;
+  word_result_t soft_rob_result;
+
+  // output DMA sources (0 correction stream, 1 and 2 soft engines)
+  logic [DMA_SOURCES-1:0] src_dma_valid;
+  logic [DMA_SOURCES-1:0][SYM_W-1:0] src_dma_byte;
+  logic [DMA_SOURCES-1:0] src_dma_last;
+  logic [DMA_SOURCES-1:0][SEQ_W-1:0] src_dma_seq;
+  logic [DMA_SOURCES-1:0][ROB_IDX_W-1:0] src_dma_rob_idx;
+
+  // reorder buffer and DMA
+  logic [DMA_SOURCES-1:0] dma_rob_enq_valid;
+  logic [DMA_SOURCES-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx;
+  logic dma_rob_resp_valid;
+  logic [ROB_IDX_W-1:0] dma_rob_resp_idx;
+  logic dma_rob_resp_bus_error;
+  logic dma_rob_resp_poisoned;
+  logic rob_dma_rec_valid;
+  logic dma_rob_rec_ready;
+  record_t rob_dma_rec;
+  logic dma_rob_rec_done;
+  logic dma_rob_rewind;
+  logic rob_word_ok;
+  logic rob_word_failed;
+  logic rob_word_aborted;
+  logic rob_irq_record;
+  logic rob_irq_failed;
+  logic dma_irq_error;
+  logic dma_parity_error;
+
+  // final results free their retention slot
+  logic final_ret_free_valid;
+  logic [RET_SLOT_W-1:0] final_ret_free_slot;
+
+  // reset
+  cbt_reset_sync u_reset_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // registers, profiles, statistics, interrupts
+  cbt_regs u_regs (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .pready          (pready),
+      .prdata          (prdata),
+      .pslverr         (pslverr),
+      .ctrl_in_en      (ctrl_in_en),
+      .ctrl_enc_en     (ctrl_enc_en),
+      .ctrl_flush_start(ctrl_flush_start),
+      .flush_active    (1'b0),
+      .screen_thr      (regs_screen_thr),
+      .watchdog        (regs_watchdog),
+      .comb_timeout    (regs_comb_timeout),
+      .slot_base       (regs_slot_base),
+      .ring_base       (regs_ring_base),
+      .ring_log2       (regs_ring_log2),
+      .cons_idx        (regs_cons_idx),
+      .prod_idx        (dma_prod_idx),
+      .dma_halted      (dma_halted),
+      .dma_err_seq     (dma_err_seq),
+      .input_idle      (input_idle),
+      .prof_table      (prof_table),
+      .prof_state      (prof_state),
+      .prof_gen        (prof_gen),
+      .stat_events     (stat_events),
+      .irq_events      (irq_events),
+      .irq             (irq)
+  );
+
+  // encoder
+  cbt_encoder u_encoder (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .enc_en             (ctrl_enc_en),
+      .s_axis_enc_tvalid  (s_axis_enc_tvalid),
+      .s_axis_enc_tready  (s_axis_enc_tready),
+      .s_axis_enc_tdata   (s_axis_enc_tdata),
+      .s_axis_enc_tuser   (s_axis_enc_tuser),
+      .s_axis_enc_tlast   (s_axis_enc_tlast),
+      .m_axis_enc_tvalid  (m_axis_enc_tvalid),
+      .m_axis_enc_tready  (m_axis_enc_tready),
+      .m_axis_enc_tdata   (m_axis_enc_tdata),
+      .m_axis_enc_tlast   (m_axis_enc_tlast),
+      .prof_table         (prof_table),
+      .prof_state         (prof_state),
+      .prof_gen           (prof_gen),
+      .enc_length_error   (enc_length_error),
+      .enc_invalid_profile(enc_invalid_profile)
+  );
+
+  // ingest and deinterleaver
+  cbt_ingest #(
+      .SUBBANKS(SUBBANKS)
+  ) u_ingest (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .s_axis_soft_tvalid         (s_axis_soft_tvalid),
+      .s_axis_soft_tready         (s_axis_soft_tready),
+      .s_axis_soft_tdata          (s_axis_soft_tdata),
+      .s_axis_soft_tuser          (s_axis_soft_tuser),
+      .s_axis_soft_tlast          (s_axis_soft_tlast),
+      .in_en                      (ctrl_in_en),
+      .flush_hold                 (1'b0),
+      .prof_table                 (prof_table),
+      .prof_state                 (prof_state),
+      .ingest_buffer_write_valid  (ingest_buffer_write_valid),
+      .ingest_buffer_write_bank   (ingest_buffer_write_bank),
+      .ingest_buffer_write_address(ingest_buffer_write_address),
+      .ingest_buffer_write_data   (ingest_buffer_write_data),
+      .ingest_buffer_close_valid  (ingest_buffer_close_valid),
+      .buffer_ingest_close_ready  (buffer_ingest_close_ready),
+      .ingest_buffer_close_desc   (ingest_buffer_close_desc),
+      .ingest_buffer_close_bank   (ingest_buffer_close_bank),
+      .ingest_buffer_close_row    (ingest_buffer_close_row),
+      .ingest_buffer_close_column (ingest_buffer_close_column),
+      .buffer_ingest_bank_free    (buffer_ingest_bank_free),
+      .buffer_ingest_subbank_free (buffer_ingest_subbank_free),
+      .input_idle                 (input_idle),
+      .frame_accepted             (ingest_frame_accepted),
+      .frame_invalid_profile      (ingest_frame_invalid_profile),
+      .frame_short                (ingest_frame_short),
+      .frame_long                 (ingest_frame_long),
+      .beat_dropped               (ingest_beat_dropped),
+      .drop_event                 (ingest_drop_event)
+  );
+
+  cbt_deinterleave #(
+      .SUBBANKS(SUBBANKS)
+  ) u_deinterleave (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .ingest_buffer_write_valid  (ingest_buffer_write_valid),
+      .ingest_buffer_write_bank   (ingest_buffer_write_bank),
+      .ingest_buffer_write_address(ingest_buffer_write_address),
+      .ingest_buffer_write_data   (ingest_buffer_write_data),
+      .ingest_buffer_close_valid  (ingest_buffer_close_valid),
+      .buffer_ingest_close_ready  (buffer_ingest_close_ready),
+      .ingest_buffer_close_desc   (ingest_buffer_close_desc),
+      .ingest_buffer_close_bank   (ingest_buffer_close_bank),
+      .ingest_buffer_close_row    (ingest_buffer_close_row),
+      .ingest_buffer_close_column (ingest_buffer_close_column),
+      .buffer_ingest_bank_free    (buffer_ingest_bank_free),
+      .buffer_ingest_subbank_free (buffer_ingest_subbank_free),
+      .buffer_combine_desc_valid  (buffer_combine_desc_valid),
+      .combine_buffer_desc_ready  (combine_buffer_desc_ready),
+      .buffer_combine_desc        (buffer_combine_desc),
+      .buffer_combine_valid       (buffer_combine_valid),
+      .combine_buffer_ready       (combine_buffer_ready),
+      .buffer_combine_llr         (buffer_combine_llr),
+      .buffer_combine_poison      (buffer_combine_poison),
+      .buffer_combine_first       (buffer_combine_first),
+      .buffer_combine_last        (buffer_combine_last),
+      .buffer_combine_frame_last  (buffer_combine_frame_last),
+      .buffer_combine_cw_index    (buffer_combine_cw_index),
+      .buffer_combine_incomplete  (buffer_combine_incomplete),
+      .parity_error               (buffer_parity_error)
+  );
+
+  // combining unit
+  cbt_combine u_combine (
+      .clk                      (clk),
+      .rst_n                    (rst_sync_n),
+      .buffer_combine_desc_valid(buffer_combine_desc_valid),
+      .combine_buffer_desc_ready(combine_buffer_desc_ready),
+      .buffer_combine_desc      (buffer_combine_desc),
+      .buffer_combine_valid     (buffer_combine_valid),
+      .combine_buffer_ready     (combine_buffer_ready),
+      .buffer_combine_llr       (buffer_combine_llr),
+      .buffer_combine_poison    (buffer_combine_poison),
+      .buffer_combine_first     (buffer_combine_first),
+      .buffer_combine_last      (buffer_combine_last),
+      .buffer_combine_frame_last(buffer_combine_frame_last),
+      .buffer_combine_cw_index  (buffer_combine_cw_index),
+      .buffer_combine_incomplete(buffer_combine_incomplete),
+      .comb_entry_valid         (comb_entry_valid),
+      .comb_entry_ready         (comb_entry_ready),
+      .comb_entry_llr           (comb_entry_llr),
+      .comb_entry_first         (comb_entry_first),
+      .comb_entry_last          (comb_entry_last),
+      .comb_entry_poison        (comb_entry_poison),
+      .comb_entry_hdr           (comb_entry_hdr),
+      .frame_multicopy_dropped  (combine_multicopy_dropped)
+  );
+
+  // word entry
+  cbt_word_entry u_word_entry (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .comb_entry_valid          (comb_entry_valid),
+      .comb_entry_ready          (comb_entry_ready),
+      .comb_entry_llr            (comb_entry_llr),
+      .comb_entry_first          (comb_entry_first),
+      .comb_entry_last           (comb_entry_last),
+      .comb_entry_poison         (comb_entry_poison),
+      .comb_entry_hdr            (comb_entry_hdr),
+      .rob_entry_alloc_ready     (rob_entry_alloc_ready),
+      .entry_rob_alloc_valid     (entry_rob_alloc_valid),
+      .rob_entry_seq             (rob_entry_seq),
+      .rob_entry_idx             (rob_entry_idx),
+      .entry_rob_tag             (entry_rob_tag),
+      .entry_rob_cw_index        (entry_rob_cw_index),
+      .entry_rob_profile         (entry_rob_profile),
+      .entry_rob_k               (entry_rob_k),
+      .entry_rob_flags           (entry_rob_flags),
+      .ret_entry_slot_valid      (ret_entry_slot_valid),
+      .ret_entry_slot            (ret_entry_slot),
+      .entry_ret_alloc           (entry_ret_alloc),
+      .entry_ret_wr_en           (entry_ret_wr_en),
+      .entry_ret_wr_slot         (entry_ret_wr_slot),
+      .entry_ret_wr_addr         (entry_ret_wr_addr),
+      .entry_ret_wr_data         (entry_ret_wr_data),
+      .correct_entry_credit_valid(correct_entry_credit_valid),
+      .correct_entry_credit_slot (correct_entry_credit_slot),
+      .entry_hbuf_wr_en          (entry_hbuf_wr_en),
+      .entry_hbuf_wr_slot        (entry_hbuf_wr_slot),
+      .entry_hbuf_wr_addr        (entry_hbuf_wr_addr),
+      .entry_hbuf_wr_data        (entry_hbuf_wr_data),
+      .entry_syn_valid           (entry_syn_valid),
+      .entry_syn_ready           (entry_syn_ready),
+      .entry_syn_sym             (entry_syn_sym),
+      .entry_syn_first           (entry_syn_first),
+      .entry_syn_last            (entry_syn_last),
+      .entry_syn_poison          (entry_syn_poison),
+      .entry_syn_ctx             (entry_syn_ctx),
+      .word_entered              (entry_word_entered)
+  );
+
+  // retention store
+  cbt_retention #(
+      .NUM_RD(RET_READERS)
+  ) u_retention (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .ret_entry_slot_valid      (ret_entry_slot_valid),
+      .ret_entry_slot            (ret_entry_slot),
+      .entry_ret_alloc           (entry_ret_alloc),
+      .final_ret_free_valid      (final_ret_free_valid),
+      .final_ret_free_slot       (final_ret_free_slot),
+      .entry_ret_wr_en           (entry_ret_wr_en),
+      .entry_ret_wr_slot         (entry_ret_wr_slot),
+      .entry_ret_wr_addr         (entry_ret_wr_addr),
+      .entry_ret_wr_data         (entry_ret_wr_data),
+      .reader_ret_rd_en          (reader_ret_rd_en),
+      .reader_ret_rd_slot        (reader_ret_rd_slot),
+      .reader_ret_rd_addr        (reader_ret_rd_addr),
+      .ret_reader_rd_valid       (ret_reader_rd_valid),
+      .ret_reader_rd_data        (ret_reader_rd_data),
+      .ret_reader_rd_parity_error(ret_reader_rd_parity_error)
+  );
+
+  // syndromes and key equation
+  cbt_syndrome u_syndrome (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .entry_syn_valid  (entry_syn_valid),
+      .entry_syn_ready  (entry_syn_ready),
+      .entry_syn_sym    (entry_syn_sym),
+      .entry_syn_first  (entry_syn_first),
+      .entry_syn_last   (entry_syn_last),
+      .entry_syn_poison (entry_syn_poison),
+      .entry_syn_ctx    (entry_syn_ctx),
+      .syn_kes_valid    (syn_kes_valid),
+      .syn_kes_ready    (syn_kes_ready),
+      .syn_kes_syndromes(syn_kes_syndromes),
+      .syn_kes_ctx      (syn_kes_ctx)
+  );
+
+  cbt_kes u_kes (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .syn_kes_valid      (syn_kes_valid),
+      .syn_kes_ready      (syn_kes_ready),
+      .syn_kes_syndromes  (syn_kes_syndromes),
+      .syn_kes_ctx        (syn_kes_ctx),
+      .kes_chien_valid    (kes_chien_valid),
+      .kes_chien_ready    (kes_chien_ready),
+      .kes_chien_locator  (kes_chien_locator),
+      .kes_chien_evaluator(kes_chien_evaluator),
+      .kes_chien_length   (kes_chien_length),
+      .kes_chien_syndromes(kes_chien_syndromes),
+      .kes_chien_ctx      (kes_chien_ctx)
+  );
+
+  // root search and correction
+  cbt_chien u_chien (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .kes_chien_valid        (kes_chien_valid),
+      .kes_chien_ready        (kes_chien_ready),
+      .kes_chien_locator      (kes_chien_locator),
+      .kes_chien_evaluator    (kes_chien_evaluator),
+      .kes_chien_length       (kes_chien_length),
+      .kes_chien_syndromes    (kes_chien_syndromes),
+      .kes_chien_ctx          (kes_chien_ctx),
+      .chien_correct_valid    (chien_correct_valid),
+      .chien_correct_ready    (chien_correct_ready),
+      .chien_correct_errors   (chien_correct_errors),
+      .chien_correct_syndromes(chien_correct_syndromes),
+      .chien_correct_ctx      (chien_correct_ctx)
+  );
+
+  cbt_correct u_correct (
+      .clk                        (clk),
+      .rst_n                      (rst_sync_n),
+      .chien_correct_valid        (chien_correct_valid),
+      .chien_correct_ready        (chien_correct_ready),
+      .chien_correct_errors       (chien_correct_errors),
+      .chien_correct_syndromes    (chien_correct_syndromes),
+      .chien_correct_ctx          (chien_correct_ctx),
+      .entry_hbuf_wr_en           (entry_hbuf_wr_en),
+      .entry_hbuf_wr_slot         (entry_hbuf_wr_slot),
+      .entry_hbuf_wr_addr         (entry_hbuf_wr_addr),
+      .entry_hbuf_wr_data         (entry_hbuf_wr_data),
+      .correct_ret_rd_en          (correct_ret_rd_en),
+      .correct_ret_rd_slot        (correct_ret_rd_slot),
+      .correct_ret_rd_addr        (correct_ret_rd_addr),
+      .ret_correct_rd_valid       (ret_reader_rd_valid[0]),
+      .ret_correct_rd_data        (ret_reader_rd_data[0]),
+      .ret_correct_rd_parity_error(ret_reader_rd_parity_error[0]),
+      .screen_thr                 (regs_screen_thr),
+      .esc_enable                 (1'b0),
+      .correct_dma_valid          (correct_dma_valid),
+      .correct_dma_ready          (correct_dma_ready),
+      .correct_dma_byte           (correct_dma_byte),
+      .correct_dma_last           (correct_dma_last),
+      .correct_dma_seq            (correct_dma_seq),
+      .correct_dma_rob_idx        (correct_dma_rob_idx),
+      .correct_rob_valid          (correct_rob_valid),
+      .correct_rob_result         (correct_rob_result),
+      .correct_esc_valid          (correct_esc_valid),
+      .correct_esc_ready          (correct_esc_ready),
+      .correct_esc_req            (correct_esc_req),
+      .correct_entry_credit_valid (correct_entry_credit_valid),
+      .correct_entry_credit_slot  (correct_entry_credit_slot),
+      .parity_error               (correct_parity_error),
+      .word_escalated             (correct_word_escalated),
+      .word_screened              (correct_word_screened)
+  );
+
+  // Without a soft engine the correction stream never escalates
+  // (esc_enable is 0), so the queue side is held ready.
+  assign correct_esc_ready = 1'b1;
+
+  assign reader_ret_rd_en[0] = correct_ret_rd_en;
+  assign reader_ret_rd_slot[0] = correct_ret_rd_slot;
+  assign reader_ret_rd_addr[0] = correct_ret_rd_addr;
+  assign reader_ret_rd_en[RET_READERS-1:1] = '0;
+  assign reader_ret_rd_slot[RET_READERS-1:1] = '0;
+  assign reader_ret_rd_addr[RET_READERS-1:1] = '0;
+
+  assign soft_rob_valid = 1'b0;
+  assign soft_rob_result = '0;
+
+  assign final_ret_free_valid = correct_rob_valid;
+  assign final_ret_free_slot = correct_rob_result.ret_slot;
+
+  // output sources
+  assign src_dma_valid[0] = correct_dma_valid;
+  assign correct_dma_ready = src_dma_ready[0];
+  assign src_dma_byte[0] = correct_dma_byte;
+  assign src_dma_last[0] = correct_dma_last;
+  assign src_dma_seq[0] = correct_dma_seq;
+  assign src_dma_rob_idx[0] = correct_dma_rob_idx;
+  assign src_dma_valid[DMA_SOURCES-1:1] = '0;
+  assign src_dma_byte[DMA_SOURCES-1:1] = '0;
+  assign src_dma_last[DMA_SOURCES-1:1] = '0;
+  assign src_dma_seq[DMA_SOURCES-1:1] = '0;
+  assign src_dma_rob_idx[DMA_SOURCES-1:1] = '0;
+
+  // reorder buffer and output DMA
+  cbt_rob #(
+      .NUM_SRC(DMA_SOURCES)
+  ) u_rob (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .rob_entry_alloc_ready (rob_entry_alloc_ready),
+      .entry_rob_alloc_valid (entry_rob_alloc_valid),
+      .rob_entry_seq         (rob_entry_seq),
+      .rob_entry_idx         (rob_entry_idx),
+      .entry_rob_tag         (entry_rob_tag),
+      .entry_rob_cw_index    (entry_rob_cw_index),
+      .entry_rob_profile     (entry_rob_profile),
+      .entry_rob_k           (entry_rob_k),
+      .entry_rob_flags       (entry_rob_flags),
+      .hard_rob_valid        (correct_rob_valid),
+      .hard_rob_result       (correct_rob_result),
+      .soft_rob_valid        (soft_rob_valid),
+      .soft_rob_result       (soft_rob_result),
+      .word_ok               (rob_word_ok),
+      .word_failed           (rob_word_failed),
+      .word_aborted          (rob_word_aborted),
+      .irq_record            (rob_irq_record),
+      .irq_failed            (rob_irq_failed),
+      .dma_rob_enq_valid     (dma_rob_enq_valid),
+      .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_resp_valid    (dma_rob_resp_valid),
+      .dma_rob_resp_idx      (dma_rob_resp_idx),
+      .dma_rob_resp_bus_error(dma_rob_resp_bus_error),
+      .dma_rob_resp_poisoned (dma_rob_resp_poisoned),
+      .rob_dma_rec_valid     (rob_dma_rec_valid),
+      .dma_rob_rec_ready     (dma_rob_rec_ready),
+      .rob_dma_rec           (rob_dma_rec),
+      .dma_rob_rec_done      (dma_rob_rec_done),
+      .dma_rob_rewind        (dma_rob_rewind)
+  );
+
+  cbt_out_dma #(
+      .NUM_SRC(DMA_SOURCES)
+  ) u_out_dma (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .src_dma_valid         (src_dma_valid),
+      .src_dma_ready         (src_dma_ready),
+      .src_dma_byte          (src_dma_byte),
+      .src_dma_last          (src_dma_last),
+      .src_dma_seq           (src_dma_seq),
+      .src_dma_rob_idx       (src_dma_rob_idx),
+      .slot_base             (regs_slot_base),
+      .ring_base             (regs_ring_base),
+      .ring_log2             (regs_ring_log2),
+      .cons_idx              (regs_cons_idx),
+      .prod_idx              (dma_prod_idx),
+      .dma_halted            (dma_halted),
+      .dma_err_seq           (dma_err_seq),
+      .irq_dma_error         (dma_irq_error),
+      .parity_error          (dma_parity_error),
+      .flush_restart         (1'b0),
+      .dma_rob_enq_valid     (dma_rob_enq_valid),
+      .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_resp_valid    (dma_rob_resp_valid),
+      .dma_rob_resp_idx      (dma_rob_resp_idx),
+      .dma_rob_resp_bus_error(dma_rob_resp_bus_error),
+      .dma_rob_resp_poisoned (dma_rob_resp_poisoned),
+      .rob_dma_rec_valid     (rob_dma_rec_valid),
+      .dma_rob_rec_ready     (dma_rob_rec_ready),
+      .rob_dma_rec           (rob_dma_rec),
+      .dma_rob_rec_done      (dma_rob_rec_done),
+      .dma_rob_rewind        (dma_rob_rewind),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_awlock          (m_axi_awlock),
+      .m_axi_awcache         (m_axi_awcache),
+      .m_axi_awprot          (m_axi_awprot),
+      .m_axi_awqos           (m_axi_awqos),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready)
+  );
+
+  // statistics events
+  always_comb begin
+    stat_events = '0;
+    stat_events.frame_accepted = ingest_frame_accepted;
+    stat_events.frame_invalid_profile = ingest_frame_invalid_profile;
+    stat_events.frame_short = ingest_frame_short;
+    stat_events.frame_long = ingest_frame_long;
+    stat_events.beat_dropped = ingest_beat_dropped;
+    stat_events.frame_multicopy_dropped = combine_multicopy_dropped;
+    stat_events.word_entered = entry_word_entered;
+    stat_events.word_ok = rob_word_ok;
+    stat_events.word_failed = rob_word_failed;
+    stat_events.word_aborted = rob_word_aborted;
+    stat_events.word_escalated = correct_word_escalated;
+    stat_events.word_screened = correct_word_screened;
+    stat_events.parity_error = buffer_parity_error || correct_parity_error || dma_parity_error;
+    stat_events.word_poisoned = correct_rob_valid && correct_rob_result.flags.poisoned;
+    stat_events.enc_length_error = enc_length_error;
+    stat_events.enc_invalid_profile = enc_invalid_profile;
+  end
+
+  // interrupt events
+  always_comb begin
+    irq_events = '0;
+    irq_events[IRQ_RECORD] = rob_irq_record;
+    irq_events[IRQ_FAILED] = rob_irq_failed;
+    irq_events[IRQ_DROP] = ingest_drop_event || combine_multicopy_dropped || enc_invalid_profile;
+    irq_events[IRQ_PARITY] = stat_events.parity_error;
+    irq_events[IRQ_DMA_ERROR] = dma_irq_error;
+  end
+
+endmodule

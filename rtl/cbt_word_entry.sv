@@ -1,0 +1,249 @@
+// Word entry: gives each released word its sequence number, reorder buffer
+// entry, retention slot and hard-path credit, then fans its symbols out to the
+// retention store, the hard word buffer and the syndrome unit. All three
+// resources are presented as ready-to-take state, so the first symbol of a
+// word is accepted in the cycle after the last symbol of the previous one.
+module cbt_word_entry
+  import cbt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // released words from the combining unit
+    input  logic      comb_entry_valid,
+    output logic      comb_entry_ready,
+    input  sym_llr_t  comb_entry_llr,
+    input  logic      comb_entry_first,
+    input  logic      comb_entry_last,
+    input  logic      comb_entry_poison,
+    input  word_hdr_t comb_entry_hdr,
+
+    // reorder buffer allocation
+    input  logic                 rob_entry_alloc_ready,
+    output logic                 entry_rob_alloc_valid,
+    input  logic [    SEQ_W-1:0] rob_entry_seq,
+    input  logic [ROB_IDX_W-1:0] rob_entry_idx,
+    output logic [    TAG_W-1:0] entry_rob_tag,
+    output logic [ CW_IDX_W-1:0] entry_rob_cw_index,
+    output logic [PROF_IDX_W-1:0] entry_rob_profile,
+    output logic [    SYM_W-1:0] entry_rob_k,
+    output rec_flags_t           entry_rob_flags,
+
+    // retention slot allocation and writes
+    input  logic                  ret_entry_slot_valid,
+    input  logic [RET_SLOT_W-1:0] ret_entry_slot,
+    output logic                  entry_ret_alloc,
+    output logic                  entry_ret_wr_en,
+    output logic [RET_SLOT_W-1:0] entry_ret_wr_slot,
+    output logic [     POS_W-1:0] entry_ret_wr_addr,
+    output sym_llr_t              entry_ret_wr_data,
+
+    // hard-path credits and hard word buffer writes
+    input  logic                   correct_entry_credit_valid,
+    input  logic [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    output logic                   entry_hbuf_wr_en,
+    output logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
+    output logic [      POS_W-1:0] entry_hbuf_wr_addr,
+    output hard_sym_t              entry_hbuf_wr_data,
+
+    // syndrome unit
+    output logic             entry_syn_valid,
+    input  logic             entry_syn_ready,
+    output logic [SYM_W-1:0] entry_syn_sym,
+    output logic             entry_syn_first,
+    output logic             entry_syn_last,
+    output logic             entry_syn_poison,
+    output word_ctx_t        entry_syn_ctx,
+
+    output logic word_entered
+);
+
+  localparam int unsigned SYN_FIFO_DEPTH = 4;
+  localparam int unsigned SYN_COUNT_W = $clog2(SYN_FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic [SYM_W-1:0] sym;
+    logic             first;
+    logic             last;
+    logic             poison;
+    word_ctx_t        ctx;
+  } syn_item_t;
+
+  logic [HARD_SLOTS-1:0] credit_free_q;
+  logic [HARD_SLOTS-1:0] credit_take_mask;
+  logic [HARD_SLOTS-1:0] credit_return_mask;
+  logic                  credit_avail;
+  logic [HARD_SLOT_W-1:0] credit_slot;
+
+  logic                   resources_ok;
+  logic                   syn_space_ok;
+  logic                   accept;
+  logic                   accept_first;
+
+  word_ctx_t              ctx_next;
+  word_ctx_t              ctx_q;
+  logic [POS_W-1:0]       index_q;
+  logic [POS_W-1:0]       index_now;
+
+  logic                   stage_valid_q;
+  sym_llr_t               stage_llr_q;
+  logic                   stage_first_q;
+  logic                   stage_last_q;
+  logic                   stage_poison_q;
+  logic [POS_W-1:0]       stage_index_q;
+  word_ctx_t              stage_ctx_q;
+
+  logic [SYM_W-1:0]       stage_hard;
+  logic [REL_W-1:0]       stage_rel;
+
+  syn_item_t              syn_fifo_in;
+  syn_item_t              syn_fifo_out;
+  // Acceptance keeps two entries free, so the push never meets a full FIFO;
+  // the checker asserts it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   syn_fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SYN_COUNT_W-1:0] syn_fifo_count;
+
+  // lowest free hard-path credit
+  always_comb begin
+    credit_avail = 1'b0;
+    credit_slot  = '0;
+    for (int slot = HARD_SLOTS - 1; slot >= 0; slot--) begin
+      if (credit_free_q[slot]) begin
+        credit_avail = 1'b1;
+        credit_slot  = HARD_SLOT_W'(slot);
+      end
+    end
+  end
+
+  // acceptance
+  assign resources_ok = rob_entry_alloc_ready && ret_entry_slot_valid && credit_avail;
+  assign syn_space_ok = (syn_fifo_count <= SYN_COUNT_W'(SYN_FIFO_DEPTH - 2));
+  assign comb_entry_ready = syn_space_ok && (!comb_entry_first || resources_ok);
+  assign accept = comb_entry_valid && comb_entry_ready;
+  assign accept_first = accept && comb_entry_first;
+
+  assign entry_rob_alloc_valid = accept_first;
+  assign entry_ret_alloc = accept_first;
+  assign entry_rob_tag = comb_entry_hdr.tag;
+  assign entry_rob_cw_index = comb_entry_hdr.cw_index;
+  assign entry_rob_profile = comb_entry_hdr.prof.index;
+  assign entry_rob_k = comb_entry_hdr.prof.user.k;
+  always_comb begin
+    entry_rob_flags = '0;
+    entry_rob_flags.length_error = comb_entry_hdr.length_error;
+    entry_rob_flags.combined = (comb_entry_hdr.copies != '0);
+  end
+  assign word_entered = accept_first;
+
+  // credit mask
+  always_comb begin
+    credit_take_mask   = '0;
+    credit_return_mask = '0;
+    if (accept_first) credit_take_mask[credit_slot] = 1'b1;
+    if (correct_entry_credit_valid) credit_return_mask[correct_entry_credit_slot] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_free_q <= '1;
+    end else if (accept_first || correct_entry_credit_valid) begin
+      credit_free_q <= (credit_free_q & ~credit_take_mask) | credit_return_mask;
+    end
+  end
+
+  // word context
+  always_comb begin
+    ctx_next.hdr       = comb_entry_hdr;
+    ctx_next.seq       = rob_entry_seq;
+    ctx_next.rob_idx   = rob_entry_idx;
+    ctx_next.ret_slot  = ret_entry_slot;
+    ctx_next.hard_slot = credit_slot;
+  end
+
+  assign index_now = comb_entry_first ? '0 : index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q   <= '0;
+      index_q <= '0;
+    end else if (accept) begin
+      if (comb_entry_first) ctx_q <= ctx_next;
+      index_q <= index_now + POS_W'(1);
+    end
+  end
+
+  // symbol stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      stage_llr_q    <= comb_entry_llr;
+      stage_first_q  <= comb_entry_first;
+      stage_last_q   <= comb_entry_last;
+      stage_poison_q <= comb_entry_poison;
+      stage_index_q  <= index_now;
+      stage_ctx_q    <= comb_entry_first ? ctx_next : ctx_q;
+    end
+  end
+
+  // hard decision and reliability
+  always_comb begin
+    logic [REL_W-1:0] magnitude;
+    stage_rel = '1;
+    for (int bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
+      stage_hard[bit_index] = stage_llr_q[bit_index][LLR_W-1];
+      magnitude = stage_llr_q[bit_index][LLR_W-1] ? (~stage_llr_q[bit_index] + REL_W'(1))
+                                                  : stage_llr_q[bit_index];
+      if (magnitude < stage_rel) stage_rel = magnitude;
+    end
+  end
+
+  // fan-out
+  assign entry_ret_wr_en    = stage_valid_q;
+  assign entry_ret_wr_slot  = stage_ctx_q.ret_slot;
+  assign entry_ret_wr_addr  = stage_index_q;
+  assign entry_ret_wr_data  = stage_llr_q;
+
+  assign entry_hbuf_wr_en   = stage_valid_q;
+  assign entry_hbuf_wr_slot = stage_ctx_q.hard_slot;
+  assign entry_hbuf_wr_addr = stage_index_q;
+  assign entry_hbuf_wr_data = '{hard: stage_hard, rel: stage_rel};
+
+  always_comb begin
+    syn_fifo_in.sym    = stage_hard;
+    syn_fifo_in.first  = stage_first_q;
+    syn_fifo_in.last   = stage_last_q;
+    syn_fifo_in.poison = stage_poison_q;
+    syn_fifo_in.ctx    = stage_ctx_q;
+  end
+
+  cbt_fifo #(
+      .WIDTH($bits(syn_item_t)),
+      .DEPTH(SYN_FIFO_DEPTH)
+  ) u_syn_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid_q),
+      .in_ready (syn_fifo_in_ready),
+      .in_data  (syn_fifo_in),
+      .out_valid(entry_syn_valid),
+      .out_ready(entry_syn_ready),
+      .out_data (syn_fifo_out),
+      .count    (syn_fifo_count)
+  );
+
+  assign entry_syn_sym    = syn_fifo_out.sym;
+  assign entry_syn_first  = syn_fifo_out.first;
+  assign entry_syn_last   = syn_fifo_out.last;
+  assign entry_syn_poison = syn_fifo_out.poison;
+  assign entry_syn_ctx    = syn_fifo_out.ctx;
+
+endmodule
