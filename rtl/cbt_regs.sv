@@ -162,7 +162,9 @@ module cbt_regs
     end
   end
 
-  assign apb_setup        = psel && !penable;
+  // An access whose setup phase met the internal reset is held with pready
+  // low, so we keep sampling its address until the reset has ended.
+  assign apb_setup        = psel && (!penable || !pready_q);
   assign apb_access       = psel && penable && pready_q;
   assign apb_write        = apb_access && pwrite && !apb_error_q && !apb_commit_busy;
 

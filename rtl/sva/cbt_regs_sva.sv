@@ -29,7 +29,7 @@ module cbt_regs_sva
 
   // pready rises on the first edge after reset and stays
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pready);
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> pready);
 
   // An error only answers an access
   a_error_in_access :
