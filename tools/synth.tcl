@@ -1,0 +1,191 @@
+# gatesyn synthesis of one build for ASAP7 at the slow corner
+# Words: TOP FILELIST SDC OUT_DIR PLATFORM_DIR THREADS [DEFINE ..]
+
+if {[llength $argv] < 6} {
+  puts stderr "synth.tcl: TOP FILELIST SDC OUT_DIR PLATFORM_DIR THREADS \[DEFINE ..\]"
+  exit 2
+}
+lassign $argv top filelist sdc out_dir platform threads
+set defines [lrange $argv 6 end]
+
+set lib_dir $platform/lib/NLDM
+set lef_dir $platform/lef
+
+# Sources
+# File lists hold one path a line, with +incdir+ and +define+ words and
+# comments. Anything else is refused rather than passed over.
+proc read_file_list {path} {
+  set files {}
+  set includes {}
+  set defines {}
+  set channel [open $path r]
+  foreach line [split [read $channel] "\n"] {
+    regsub {(//|#).*$} $line {} line
+    foreach word $line {
+      if {[regexp {^\+incdir\+(.+)$} $word -> dirs]} {
+        lappend includes {*}[split [string trimright $dirs +] +]
+      } elseif {[regexp {^\+define\+(.+)$} $word -> names]} {
+        lappend defines {*}[split [string trimright $names +] +]
+      } elseif {[string match {[-+]*} $word]} {
+        close $channel
+        error "$path: unsupported word $word"
+      } else {
+        lappend files $word
+      }
+    }
+  }
+  close $channel
+  return [list $files $includes $defines]
+}
+
+lassign [read_file_list $filelist] files includes list_defines
+
+set_thread_count $threads
+
+# Libraries
+# RVT cells at SS first, because the first file sets the units (ps, fF). The
+# SRAM macros follow.
+foreach group {AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz
+               OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+               SIMPLE_RVT_SS_nldm_211120.lib.gz} {
+  read_liberty $lib_dir/asap7sc7p5t_$group
+}
+foreach lib [lsort [glob $lib_dir/fakeram*.lib $lib_dir/fakeregfile*.lib]] {
+  read_liberty $lib
+}
+
+# The platform's barred cells: the weakest sizes, scan flops and clock gates
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Wires
+read_lef -tech $lef_dir/asap7_tech_1x_201209.lef
+read_lef -library $lef_dir/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef -library [lsort [glob $lef_dir/fakeram*.lef $lef_dir/fakeregfile*.lef]]
+flow_source $platform/setRC.tcl
+
+# A register holds the value of its source, so an equivalence check of the
+# netlist can pair registers
+set_design_rules -same_polarity
+
+# Buffer trees on nets to eight or more register and macro data pins are
+# built here instead of being left to layout. Without them the timing report
+# of the netlist charges whole nanoseconds to single unbuffered nets.
+set_layout_estimate -figures {pin_trees 8}
+
+set read_options [list -top $top]
+foreach dir $includes {
+  lappend read_options -include $dir
+}
+foreach name [concat $list_defines $defines] {
+  lappend read_options -define $name
+}
+read_rtl {*}$read_options {*}$files
+
+read_sdc $sdc
+synthesize
+
+# Reports
+# Every slack is taken at the period of the constraints, so a clock out of
+# reach is never reported at a relaxed period.
+report_results > $out_dir/results.txt
+report_design_area > $out_dir/area.txt
+report_cell_usage -flat > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+report_estimate > $out_dir/estimate.txt
+report_check_types > $out_dir/design_rules.txt
+report_checks -path_count 10 -as_given > $out_dir/timing.txt
+report_checks -path_count 1000 -format end -as_given > $out_dir/timing_ends.txt
+
+write_netlist $out_dir/$top.v
+
+# Path table
+# One line a path of timing.txt: slack, start, end and logic depth (cells
+# after the launching register). A report without slacks fails the run.
+proc path_table {report table} {
+  set channel [open $report r]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  set rows {}
+  set end ""
+  foreach line $lines {
+    if {[regexp {^Endpoint (\S+), slack (\S+)} $line -> end slack]} {
+      set start ""
+      set depth -1
+    } elseif {[regexp {^Endpoint } $line]} {
+      error "$report: endpoint without a slack: $line"
+    } elseif {[regexp {^Startpoint ([^ ,]+)} $line -> start]} {
+    } elseif {$end ne "" && [regexp { -> } $line]} {
+      incr depth
+    } elseif {$end ne "" && [regexp {slack \((met|violated)\)} $line]} {
+      lappend rows [list $slack $start $end $depth]
+      set end ""
+    }
+  }
+  if {[llength $rows] == 0} {
+    error "$report: no timed path"
+  }
+  set channel [open $table w]
+  foreach row $rows {
+    puts $channel [join $row "\t"]
+  }
+  close $channel
+  return [llength $rows]
+}
+
+path_table $out_dir/timing.txt $out_dir/paths.txt
+
+# Unconstrained endpoints
+# Data pins of registers and macros without a slack, leaving out the
+# asynchronous pins, which the constraints cut, and pins tied to a constant
+set async_pins [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set async_pins [get_full_name $pin] 1
+}
+set untimed {}
+set tied 0
+foreach pin [all_registers -data_pins] {
+  set name [get_full_name $pin]
+  if {[dict exists $async_pins $name] || [get_property $pin slack_max] < 1e29} {
+    continue
+  }
+  set drivers [get_pins -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  if {[llength $drivers] == 1 && [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
+    incr tied
+    continue
+  }
+  lappend untimed $name
+}
+set channel [open $out_dir/unconstrained.txt w]
+foreach name [lsort $untimed] {
+  puts $channel $name
+}
+close $channel
+
+# Summary
+set macros 0
+set cells 0
+set area 0.0
+foreach cell [get_cells *] {
+  incr cells
+  set area [expr {$area + [get_property $cell area]}]
+  if {[get_property $cell is_macro]} {
+    incr macros
+  }
+}
+set flops [expr {[llength [all_registers -edge_triggered -cells]] - $macros}]
+set wns [worst_slack -max -as_given]
+set tns [total_negative_slack -max -as_given]
+
+set summary [open $out_dir/summary.txt w]
+puts $summary "top $top"
+puts $summary "period_ps [get_property [get_clocks clk] period]"
+puts $summary "cells $cells"
+puts $summary "area_um2 [format %.1f $area]"
+puts $summary "flops $flops"
+puts $summary "macros $macros"
+puts $summary "wns_ps [format %.1f $wns]"
+puts $summary "tns_ps [format %.1f $tns]"
+puts $summary "unconstrained_endpoints [llength $untimed]"
+puts $summary "tied_endpoints $tied"
+puts $summary "timing [expr {$wns >= 0 ? {met} : {not met}}]"
+close $summary
