@@ -1,7 +1,7 @@
 // RAM with one read and one write port on the same clock and one even-parity
 // bit per word. A read of the address being written in the same cycle
 // returns the old word.
-// Arrays over 4,096 bits map to the PDK's SRAM macros at layout.
+// Arrays over 4,096 bits map to the PDK's SRAM macros under CBT_SRAM_MACROS.
 module cbt_ram_1r1w #(
     parameter  int unsigned WIDTH  = 8,
     parameter  int unsigned DEPTH  = 256,
@@ -32,15 +32,66 @@ module cbt_ram_1r1w #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (write_enable) begin
-      mem[write_address] <= {^write_data, write_data};
-    end
-  end
+`ifdef CBT_SRAM_MACROS
+  localparam bit SRAM = (WIDTH + 1) * DEPTH > 4096;
+`else
+  localparam bit SRAM = 1'b0;
+`endif
 
-  always_ff @(posedge clk) begin
-    if (read_enable) begin
-      read_word_q <= mem[read_address];
+  if (SRAM) begin : g_sram
+    // Width slices of a 1R1W register file, parity bit included, all mask
+    // bits set. A read of the address being written must return the old word.
+    localparam int unsigned SLICE_W = 64;
+    localparam int unsigned SLICES = (WIDTH + SLICE_W) / SLICE_W;
+    localparam int unsigned SRAM_W = SLICES * SLICE_W;
+
+    logic [SRAM_W-1:0] sram_write_word;
+    logic [SRAM_W-1:0] sram_read_word;
+
+    assign sram_write_word = SRAM_W'({^write_data, write_data});
+
+    for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
+      if (DEPTH <= 64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (read_enable),
+            .wen_in   (write_enable),
+            .raddr_in (6'(read_address)),
+            .waddr_in (6'(write_address)),
+            .wdata_in (sram_write_word[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ('1),
+            .rdata_out(sram_read_word[slice*SLICE_W+:SLICE_W])
+        );
+      end else if (DEPTH <= 128) begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (read_enable),
+            .wen_in   (write_enable),
+            .raddr_in (7'(read_address)),
+            .waddr_in (7'(write_address)),
+            .wdata_in (sram_write_word[slice*SLICE_W+:SLICE_W]),
+            .wmask_in ('1),
+            .rdata_out(sram_read_word[slice*SLICE_W+:SLICE_W])
+        );
+      end else begin : g_no_shape
+        $error("cbt_ram_1r1w: no register file macro for %0d words", DEPTH);
+      end
+    end
+
+    assign read_word_q = sram_read_word[WIDTH:0];
+  end else begin : g_flops
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        mem[write_address] <= {^write_data, write_data};
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_word_q <= mem[read_address];
+      end
     end
   end
 
