@@ -58,7 +58,10 @@ module cbt_word_entry
     output logic word_entered
 );
 
-  localparam int unsigned SYN_FIFO_DEPTH = 4;
+  // Two symbols can be in flight behind an accept, so acceptance keeps three
+  // FIFO entries free.
+  localparam int unsigned SYN_FIFO_DEPTH = 5;
+  localparam int unsigned SYN_IN_FLIGHT = 3;
   localparam int unsigned SYN_COUNT_W = $clog2(SYN_FIFO_DEPTH + 1);
 
   typedef struct packed {
@@ -94,7 +97,21 @@ module cbt_word_entry
   word_ctx_t              stage_ctx_q;
 
   logic [SYM_W-1:0]       stage_hard;
-  logic [REL_W-1:0]       stage_rel;
+  logic [BITS_PER_SYM-1:0][REL_W-1:0] stage_magnitude;
+
+  logic                   write_valid_q;
+  sym_llr_t               write_llr_q;
+  logic [SYM_W-1:0]       write_hard_q;
+  logic [BITS_PER_SYM-1:0][REL_W-1:0] write_magnitude_q;
+  logic                   write_first_q;
+  logic                   write_last_q;
+  logic                   write_poison_q;
+  logic [POS_W-1:0]       write_index_q;
+  word_ctx_t              write_ctx_q;
+
+  logic [3:0][REL_W-1:0]  rel_level1;
+  logic [1:0][REL_W-1:0]  rel_level2;
+  logic [REL_W-1:0]       write_rel;
 
   syn_item_t              syn_fifo_in;
   syn_item_t              syn_fifo_out;
@@ -119,7 +136,7 @@ module cbt_word_entry
 
   // acceptance
   assign resources_ok = rob_entry_alloc_ready && ret_entry_slot_valid && credit_avail;
-  assign syn_space_ok = (syn_fifo_count <= SYN_COUNT_W'(SYN_FIFO_DEPTH - 2));
+  assign syn_space_ok = (syn_fifo_count <= SYN_COUNT_W'(SYN_FIFO_DEPTH - SYN_IN_FLIGHT));
   assign comb_entry_ready = syn_space_ok && (!comb_entry_first || resources_ok);
   assign accept = comb_entry_valid && comb_entry_ready;
   assign accept_first = accept && comb_entry_first;
@@ -194,35 +211,67 @@ module cbt_word_entry
     end
   end
 
-  // hard decision and reliability
+  // hard decision and bit magnitudes
   always_comb begin
-    logic [REL_W-1:0] magnitude;
-    stage_rel = '1;
     for (int bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
       stage_hard[bit_index] = stage_llr_q[bit_index][LLR_W-1];
-      magnitude = stage_llr_q[bit_index][LLR_W-1] ? (~stage_llr_q[bit_index] + REL_W'(1))
-                                                  : stage_llr_q[bit_index];
-      if (magnitude < stage_rel) stage_rel = magnitude;
+      stage_magnitude[bit_index] = stage_llr_q[bit_index][LLR_W-1]
+          ? (~stage_llr_q[bit_index] + REL_W'(1)) : stage_llr_q[bit_index];
     end
   end
 
-  // fan-out
-  assign entry_ret_wr_en    = stage_valid_q;
-  assign entry_ret_wr_slot  = stage_ctx_q.ret_slot;
-  assign entry_ret_wr_addr  = stage_index_q;
-  assign entry_ret_wr_data  = stage_llr_q;
+  // write stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= stage_valid_q;
+    end
+  end
 
-  assign entry_hbuf_wr_en   = stage_valid_q;
-  assign entry_hbuf_wr_slot = stage_ctx_q.hard_slot;
-  assign entry_hbuf_wr_addr = stage_index_q;
-  assign entry_hbuf_wr_data = '{hard: stage_hard, rel: stage_rel};
+  always_ff @(posedge clk) begin
+    if (stage_valid_q) begin
+      write_llr_q       <= stage_llr_q;
+      write_hard_q      <= stage_hard;
+      write_magnitude_q <= stage_magnitude;
+      write_first_q     <= stage_first_q;
+      write_last_q      <= stage_last_q;
+      write_poison_q    <= stage_poison_q;
+      write_index_q     <= stage_index_q;
+      write_ctx_q       <= stage_ctx_q;
+    end
+  end
+
+  // reliability, a three-level minimum tree
+  always_comb begin
+    for (int pair = 0; pair < 4; pair++) begin
+      rel_level1[pair] = (write_magnitude_q[2*pair] < write_magnitude_q[2*pair+1])
+          ? write_magnitude_q[2*pair] : write_magnitude_q[2*pair+1];
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      rel_level2[pair] = (rel_level1[2*pair] < rel_level1[2*pair+1])
+          ? rel_level1[2*pair] : rel_level1[2*pair+1];
+    end
+    write_rel = (rel_level2[0] < rel_level2[1]) ? rel_level2[0] : rel_level2[1];
+  end
+
+  // fan-out
+  assign entry_ret_wr_en    = write_valid_q;
+  assign entry_ret_wr_slot  = write_ctx_q.ret_slot;
+  assign entry_ret_wr_addr  = write_index_q;
+  assign entry_ret_wr_data  = write_llr_q;
+
+  assign entry_hbuf_wr_en   = write_valid_q;
+  assign entry_hbuf_wr_slot = write_ctx_q.hard_slot;
+  assign entry_hbuf_wr_addr = write_index_q;
+  assign entry_hbuf_wr_data = '{hard: write_hard_q, rel: write_rel};
 
   always_comb begin
-    syn_fifo_in.sym    = stage_hard;
-    syn_fifo_in.first  = stage_first_q;
-    syn_fifo_in.last   = stage_last_q;
-    syn_fifo_in.poison = stage_poison_q;
-    syn_fifo_in.ctx    = stage_ctx_q;
+    syn_fifo_in.sym    = write_hard_q;
+    syn_fifo_in.first  = write_first_q;
+    syn_fifo_in.last   = write_last_q;
+    syn_fifo_in.poison = write_poison_q;
+    syn_fifo_in.ctx    = write_ctx_q;
   end
 
   cbt_fifo #(
@@ -231,7 +280,7 @@ module cbt_word_entry
   ) u_syn_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (stage_valid_q),
+      .in_valid (write_valid_q),
       .in_ready (syn_fifo_in_ready),
       .in_data  (syn_fifo_in),
       .out_valid(entry_syn_valid),

@@ -9,7 +9,7 @@ module cbt_word_entry_sva
     input logic                  comb_entry_first,
     input logic                  rob_entry_alloc_ready,
     input logic                  ret_entry_slot_valid,
-    input logic                  stage_valid_q,
+    input logic                  write_valid_q,
     input logic                  syn_fifo_in_ready,
     input logic [HARD_SLOTS-1:0] credit_free_q,
     input logic                  correct_entry_credit_valid,
@@ -18,7 +18,7 @@ module cbt_word_entry_sva
 
   // Push never meets a full FIFO
   a_syn_push_space :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid_q |-> syn_fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid_q |-> syn_fifo_in_ready);
 
   // First symbol only with every resource
   a_first_has_resources :
