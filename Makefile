@@ -102,3 +102,20 @@ mutants: venv
 
 mutants-all: venv
 	$(PYTHON) dv/mutants/run.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS)
+
+# Synthesis
+# The full-size build for ASAP7 at the slow corner, with the RAM wrappers on
+# the SRAM macros. Netlist, reports and synth.log go to SYNTH_DIR.
+SYNTH_TOP      ?= cbt_top
+SYNTH_FILELIST ?= rtl/$(SYNTH_TOP).f
+SYNTH_SDC      ?= syn/$(SYNTH_TOP).sdc
+SYNTH_DIR      ?= build/synth/$(SYNTH_TOP)
+SYNTH_DEFINES  ?= CBT_SRAM_MACROS
+
+.PHONY: synth
+
+synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
+	@echo "synth: $(SYNTH_TOP) into $(SYNTH_DIR)"
+	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_DEFINES))
+	@test -s $(SYNTH_DIR)/paths.txt && test -f $(SYNTH_DIR)/unconstrained.txt
+	@cat $(SYNTH_DIR)/summary.txt
