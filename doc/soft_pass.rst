@@ -295,9 +295,10 @@ with component j taking b_j + K + 1 coefficients. The capacity test is
    sum over instantiated j of (b_j + K + 1) <= 256
 
 The bound is reached in the worst case, where one element takes every pivot,
-so it cannot be relaxed without a larger memory. The test is not monotone in
-K, because a new element joins once K reaches its weighted degree, and the
-assigner applies it at every step.
+so it cannot be relaxed without a larger memory. For a fixed m_R the need
+grows with K, since every term grows and new elements join as K reaches
+their weighted degrees. A step of the greedy can raise m_R and so change the
+b_j, which is why the assigner applies the test at every step.
 
 .. list-table:: Resulting limits (largest K that passes, reached without a refusal)
    :header-rows: 1

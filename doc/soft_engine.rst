@@ -1,0 +1,397 @@
+Soft engine
+===========
+
+The soft engine (``cbt_soft_engine``) decodes one escalated word at a time,
+and the block will hold two of them. This page describes its microarchitecture
+as far as it is built: the reliability front end (``cbt_rel_frontend``), the
+counting sort (``cbt_rel_sort``) and the multiplicity assigner
+(``cbt_mult_assign``). Every number, order and tie these units produce is
+fixed by ``soft_pass.rst``, and the units are checked against the step
+functions of the model in ``dv/model/soft_pass.py``. The engine controller,
+re-encoding, interpolation, factorization, rebuild and selection are not built
+yet, so the three units are not wired into ``cbt_top``.
+
+The controller runs the units in this order for a word: the front end reads
+the word from the retention store, the sort orders the positions, and the
+assigner then runs once per pass with the list size and budget of that pass.
+Each unit takes a command and answers with a done or result beat, both
+valid/ready with packed structs from ``cbt_soft_pkg``. The results stay in
+three engine RAMs, which the later units read by address.
+
+.. list-table:: Engine RAMs
+   :header-rows: 1
+
+   * - RAM
+     - owner
+     - wrapper
+     - size
+     - address
+     - content
+   * - position RAM
+     - front end
+     - ``cbt_ram_sp``
+     - 256 x 100 bits
+     - stream index s
+     - ``rel_entry_t``: four candidates (rank 0 is the hard decision), their
+       four 15-bit penalties and the 8-bit normalizer
+   * - histogram
+     - sort
+     - ``cbt_ram_1r1w``
+     - 256 x 8 bits
+     - normalizer
+     - count of the bin, then its next free place in the list
+   * - sorted list
+     - sort
+     - ``cbt_ram_1r1w``
+     - 256 x 16 bits
+     - sort rank
+     - ``list_entry_t``: stream index and normalizer
+
+R is the first k entries of the sorted list, so it needs no storage of its
+own. Every RAM keeps the wrappers' parity, and each unit reports a parity
+error on any read it asked for (see Parity).
+
+
+Front end
+---------
+
+The front end issues one retention read per cycle for s = 0 to n - 1, and
+every symbol then goes through a pipeline of eleven stages with no stall, so
+a word of n symbols takes n + 13 cycles from the command to the done beat.
+Each stage holds about one 8- to 16-bit add or compare.
+
+.. list-table:: Front end pipeline
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - read
+     - retention read of s, data one cycle later
+   * - s1
+     - LLR sums captured
+   * - s2
+     - hard decision (sign bits) and the eight magnitudes a_b
+   * - s3 to s8
+     - six layers of an 8-lane odd-even merge network on the single-bit
+       flips, one layer per stage. Beside the first four layers, T(a_b) is
+       looked up and summed in a three-level adder tree, and the normalizer
+       goes to the sort at s6
+   * - s9
+     - the two smallest flips are taken, and their magnitudes are added for
+       the pair flip
+   * - s10
+     - rank 3 is chosen between the third single flip and the pair
+   * - s11
+     - penalties 16 metric + N, then the write into the position RAM
+
+The candidates come from the bits, not from the 256 symbol values. A lane of
+the network holds one single-bit flip as the pair (a_b, h XOR 2^b), and lanes
+compare as 16-bit numbers, which is exactly the spec's order of metric, then
+value. Let b0, b1 and b2 be the three smallest lanes. The ranks are then
+
+* rank 1: the flip of b0,
+* rank 2: the flip of b1,
+* rank 3: the smaller of the flip of b2 and the flip of both b0 and b1.
+
+Any other flip set is beaten by at least three of these. A set with a bit
+outside b0 to b2 is beaten by all three single flips, because adding a bit
+never lowers the metric, and adding a bit of magnitude zero (which always
+decides 0) only raises the value. Within b0 to b2, the pairs with b2 and the
+triple are beaten by the single flips in the same way. A one-off script
+compared the rule with the model's search over 20,000 random, narrow and tied
+LLR octets and found no difference. That script is not in the repository, and
+the testbench compares every candidate of every word it runs.
+
+For the example of the spec (20, -3, 1, -7, 31, 0, -12, 5) the three smallest
+lanes are bit 5 (0, 0x6A), bit 2 (1, 0x4E) and bit 1 (3, 0x48). The pair of
+bits 5 and 2 is (1, 0x6E), which beats bit 1, so the candidates are 0x4A,
+0x6A, 0x4E and 0x6E.
+
+
+Sort
+----
+
+The sort counts the histogram while the front end runs. Every key from the
+front end does a read-modify-write of its bin at one key per cycle. The RAM
+returns the old word when a bin is read in the cycle it is written, so the
+write of the previous cycle is forwarded. A flop per bin marks the bins
+written in this word. The first key of a word clears all 256 flags, and an
+unmarked bin reads as zero, so the histogram is never cleared in a pass of
+its own and the RAM's unwritten contents (and their parity) are never used.
+The smallest and largest key of the word are kept as well.
+
+On its command the sort walks only the bins from the smallest to the largest
+key and turns each count into the start offset of its bin (an exclusive
+prefix sum). The scatter then reads each position's normalizer back from the
+position RAM in stream order, reads and increments its bin's offset with the
+same forwarding, and writes the position at that offset of the sorted list.
+Positions of one key therefore land in stream order, which is the spec's
+stable order. The sort takes a few cycles more than the walked bins and n
+together.
+
+
+Multiplicity assignment
+-----------------------
+
+The greedy keeps every entry it may take in a sorted queue
+(``cbt_mult_queue``) of 139 slots: the four candidates of each of up to 32
+open positions and at most 11 R frontier entries. Levels m_R + 1 to m_R + p
+cost at least p(p + 1)(p + 2)/6 constraints and K never passes 255, so no
+more than 11 levels are present on R at once. Each entry holds its key,
+whether it is open, an index and its multiplicity. The index is the level for
+an R entry and 4 (rank - k) + candidate rank for an open entry, so the field
+{key, open, index} orders the entries exactly by the spec's tie rules. Every
+slot compares its entry with the entry being inserted, so a pop, an insert or
+both take one cycle and the head is always the entry to take next.
+
+R is held as a staircase. For each level h from 1 to 64 a counter holds the
+number of R positions at or above h. Because the multiplicities never rise
+along the sort order, the R positions at level h are the ranks from c(h + 1)
+to c(h) - 1, and the frontier entry of level h is rank c(h + 1). Taking it
+increments c(h + 1). The level h + 1 gains a frontier entry when it was empty
+before, and level h gets the next rank as its new frontier unless it has just
+emptied. m_R rises when the last position at level m_R is taken, that is when
+h = m_R and c(h + 1) = k - 1. The open multiplicities are 128 six-bit flops.
+
+A pass runs through these phases:
+
+1. The pass budget C_L is computed with shifts and adds from k, L and B, and
+   the R pre-assignment is decided (all of R at multiplicity 1 when
+   C_L >= k).
+2. The queue is loaded with the R frontier at rank 0 and, for each open rank,
+   the four penalties from the position RAM, at four cycles per open
+   position.
+3. Each greedy step takes three cycles, or four when an R entry leaves a
+   successor behind: the head stage reads the head and forms the new cost
+   and next key, the prepare stage forms the budget test and the constraint
+   count for both the unchanged and the raised m_R, and the take stage tests
+   the capacity and updates the queue and the matrix. The first refusal ends
+   the pass.
+4. The result beat carries C_L, the cost, m_R, K, the stop cause and the step
+   count, and the matrix follows as one row per sort rank.
+
+The capacity test is applied as K <= limit(m_R), which is exact because the
+need of the basis plan grows with K when k, L and m_R are fixed. The limit
+depends on m_R only through f = min(m_R, L). Elements 0 to f join at K = 0 to
+f and take K + 1 coefficients each, and element f + i joins at K = (k - 1) i
+and takes k i + K + 1. ``cbt_mult_limit`` finds the largest K with a need of
+at most 256 by a binary search over the eight bits of K, in 26 cycles and
+without a divider. The assigner runs it for f from the starting m_R up to L
+while the queue loads, and a step that needs a limit not yet computed waits
+for it. In a one-off script (not in the repository) the closed form matched
+the model's ``capacity_limit`` for every k from 1 to 253, every L and every
+m_R from 0 to 63, and the model's ``capacity_ok`` agreed with K <= limit for
+every K up to 299.
+
+
+Interfaces
+----------
+
+All three units use ``clk`` and the active-low asynchronous ``rst_n``. A
+command is taken only while the unit is idle, and the order of the units is
+the controller's job. The key stream from the front end to the sort has no
+ready, because the histogram takes one key per cycle.
+
+.. list-table:: ``cbt_rel_frontend``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_fe_valid``, ``ctrl_fe_ready``, ``ctrl_fe_cmd``
+     - in
+     - ``fe_cmd_t``: retention slot and n
+   * - ``fe_ret_rd_en``, ``fe_ret_rd_slot``, ``fe_ret_rd_addr``
+     - out
+     - retention read, one symbol per cycle
+   * - ``ret_fe_rd_valid``, ``ret_fe_rd_data``, ``ret_fe_rd_parity_error``
+     - in
+     - read data one cycle after the read
+   * - ``fe_sort_key_valid``, ``fe_sort_key``
+     - out
+     - ``sort_key_t``: normalizer and a first-of-word flag, in stream order
+   * - ``fe_ctrl_valid``, ``fe_ctrl_ready``, ``fe_ctrl_done``
+     - out
+     - ``fe_done_t``: parity error seen in this word
+   * - ``reader_rel_rd_en``, ``reader_rel_rd_addr``
+     - in
+     - position RAM read by the later units, never while a word is written
+   * - ``rel_reader_rd_data``, ``rel_reader_rd_parity_error``
+     - out
+     - ``rel_entry_t`` one cycle after the read
+   * - ``parity_error``
+     - out
+     - one-cycle pulse per bad retention word
+
+.. list-table:: ``cbt_rel_sort``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``fe_sort_key_valid``, ``fe_sort_key``
+     - in
+     - keys from the front end
+   * - ``ctrl_sort_valid``, ``ctrl_sort_ready``, ``ctrl_sort_cmd``
+     - in
+     - ``sort_cmd_t``: n, given after the front end is done
+   * - ``sort_rel_rd_en``, ``sort_rel_rd_addr``
+     - out
+     - position RAM read of the scatter
+   * - ``rel_sort_rd_normalizer``, ``rel_sort_rd_parity_error``
+     - in
+     - normalizer field of the read data
+   * - ``sort_ctrl_valid``, ``sort_ctrl_ready``, ``sort_ctrl_done``
+     - out
+     - ``sort_done_t``: parity error seen in this word
+   * - ``reader_list_rd_en``, ``reader_list_rd_addr``
+     - in
+     - sorted list read by rank
+   * - ``list_reader_rd_data``, ``list_reader_rd_parity_error``
+     - out
+     - ``list_entry_t`` one cycle after the read
+   * - ``parity_error``
+     - out
+     - one-cycle pulse per bad histogram or position word
+
+.. list-table:: ``cbt_mult_assign``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_assign_valid``, ``ctrl_assign_ready``, ``ctrl_assign_cmd``
+     - in
+     - ``assign_cmd_t``: n, k, budget B and list size L
+   * - ``assign_list_rd_en``, ``assign_list_rd_addr``, ``list_assign_rd_data``,
+       ``list_assign_rd_parity_error``
+     - out, in
+     - sorted list reads
+   * - ``assign_rel_rd_en``, ``assign_rel_rd_addr``, ``rel_assign_rd_penalty``,
+       ``rel_assign_rd_parity_error``
+     - out, in
+     - position RAM reads of the open penalties
+   * - ``assign_ctrl_valid``, ``assign_ctrl_ready``, ``assign_ctrl_result``
+     - out
+     - ``assign_result_t``, see below
+   * - ``assign_mult_valid``, ``assign_mult_ready``, ``assign_mult_row``
+     - out
+     - ``mult_row_t``: rank, four multiplicities, last, after the result
+   * - ``parity_error``
+     - out
+     - one-cycle pulse per bad list or position word
+
+.. list-table:: ``assign_result_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``pass_budget``
+     - 11
+     - C_L
+   * - ``cost``
+     - 11
+     - cost of the final matrix
+   * - ``m_r``
+     - 6
+     - smallest multiplicity on R
+   * - ``constraints``
+     - 8
+     - K = cost - k m_R (m_R + 1)/2
+   * - ``stop_capacity``
+     - 1
+     - the last refusal was the capacity test (0 for the budget)
+   * - ``steps``
+     - 11
+     - greedy steps taken after the pre-assignment
+   * - ``parity_error``
+     - 1
+     - parity error seen in this pass
+
+A row gives the multiplicities of one sort rank by candidate rank. For an R
+rank only the hard decision can be nonzero. The assigner accepts its next
+command once the last row has been taken and the limit unit is idle. The
+controller pairs a rank with its stream index through the sorted list, and
+it can tell a reused pass by comparing the rows of two passes.
+
+
+Parity
+------
+
+Each done or result beat carries a sticky flag of the parity errors seen
+since the unit's command (for the sort, since the first key of the word), and
+each unit pulses ``parity_error`` in the cycle after a bad read. The sort
+ignores parity on bins it has not written in this word, because it never uses
+their contents. The engine's restart rule is meant to act on these flags.
+
+
+Cycles
+------
+
+The figures are from ``make test SUITE=softfe`` (tests ``test_rs255_223``,
+``test_cycle_plan_rs255`` and ``test_n40_cycles``), over the runs at seeds 1
+and 2 on Verilator and seeds 1 and 3 on the simulator, with the result ready
+held high. A count runs from the cycle a command is taken to
+the cycle its done or result beat is valid. The architecture's plan for
+RS(255,223) is 700 cycles for the front end and the sort together, and 400
+and 1,500 cycles for the assignment at L = 1 (cost 256) and L = 4 (cost 640).
+
+.. list-table:: Measured cycles per pass step
+   :header-rows: 1
+
+   * - code
+     - front end
+     - sort
+     - assignment, L = 1
+     - assignment, L = 4
+   * - RS(255,223), B = 256 at L = 1 and 640 at L = 4
+     - 268
+     - 285 to 372
+     - 207 to 236
+     - 383 to 424
+   * - RS(40,32), B = 640
+     - 53
+     - 71 to 117
+     - 147 to 181
+     - 147 to 181
+
+The front end and sort together took at most 624 cycles at RS(255,223). The
+assignment there spends about 140 cycles on its setup and on loading the 128
+open entries, then about three cycles per step. The passes at L = 2 to 4 end
+at the same capacity limit (K = 127, cost 350), so their cycles match. The row readout (n cycles plus
+the level walk) is not in these counts.
+
+
+Verification
+------------
+
+The suite ``dv/unit/softfe`` runs the three units in one testbench
+(``tb_softfe``) with a single-port RAM standing in for the retention slot. For
+each word the test compares the position RAM, the sorted list and, for every
+pass, the result beat and every row with ``reliabilities``,
+``sort_positions``, ``pass_budget`` and ``assign`` of the model, under random
+backpressure on every done, result and row beat. The words are random at n =
+24 to 64 in four LLR styles, RS(255,223) and RS(40,32) words, words of equal
+reliabilities, codewords with a few weak positions, k = 1 with n = 2t + 1,
+and budgets of 0, below, at and above k and 2,047 at every list size. A
+further test flips a parity bit in the retention stand-in and in the position
+RAM.
+
+The bound checkers hold the handshake rules and, for the assigner, that the
+cost never exceeds C_L and that the need of the spec's basis plan for the
+current m_R and K never exceeds 256, computed from the basis table itself
+rather than from the limit unit. They also check the staircase, m_R, the
+queue room and the key count per word.
+
+
+Not built
+---------
+
+* The engine controller, the RAM read arbitration between the units (the
+  testbench orders them by hand) and the double buffering that would let the
+  front end of one word run under the passes of another.
+* An inverse map from stream index to sort rank, which the later units may
+  want for R membership by position.
+* Synthesis and timing. The stage split follows the one-operation-per-stage
+  rule, but no netlist or timing report exists for these units yet.

@@ -1,0 +1,171 @@
+// Assertions for cbt_mult_assign
+module cbt_mult_assign_sva
+  import cbt_pkg::*;
+  import cbt_soft_pkg::*;
+(
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       ctrl_assign_valid,
+    input logic                                       ctrl_assign_ready,
+    input assign_cmd_t                                ctrl_assign_cmd,
+    input logic                                       assign_ctrl_valid,
+    input logic                                       assign_ctrl_ready,
+    input assign_result_t                             assign_ctrl_result,
+    input logic                                       assign_mult_valid,
+    input logic                                       assign_mult_ready,
+    input mult_row_t                                  assign_mult_row,
+    input logic                                       live,
+    input logic                                       head_stage,
+    input logic           [     POS_W-1:0]            k,
+    input logic           [    LIST_W-1:0]            list_size,
+    input logic           [NEW_COST_W-1:0]            cost_q,
+    input logic           [    COST_W-1:0]            pass_budget_q,
+    input logic           [    MULT_W-1:0]            m_r_q,
+    input logic           [  MULT_MAX+2:1][POS_W-1:0] level_count_q,
+    input logic                                       take_accept,
+    input logic           [    MULT_W-1:0]            head_mult_q,
+    input logic                                       queue_pop,
+    input logic                                       queue_insert,
+    input logic                                       queue_full,
+    input logic                                       queue_head_valid,
+    input logic                                       limit_start_q,
+    input logic                                       limit_busy
+);
+
+  // Coefficients the interpolation basis needs, from the spec's basis table
+  function automatic int unsigned capacity_need(
+      input int unsigned r_size, input int unsigned z_degree, input int unsigned floor_mult,
+      input int unsigned constraints);
+    int weight[LIST_MAX+1];
+    int base[LIST_MAX+1];
+    int lowest;
+    int unsigned need;
+    lowest = 0;
+    for (int j = 0; j <= int'(z_degree); j++) begin
+      if (j <= int'(floor_mult)) begin
+        weight[j] = -j;
+        base[j]   = 0;
+      end else begin
+        weight[j] = int'(r_size) * (j - int'(floor_mult)) - j;
+        base[j]   = int'(r_size) * (j - int'(floor_mult));
+      end
+      if (j == 0 || weight[j] < lowest) lowest = weight[j];
+    end
+    need = 0;
+    for (int j = 0; j <= int'(z_degree); j++) begin
+      if (weight[j] <= lowest + int'(constraints)) begin
+        need += base[j] + constraints + 1;
+      end
+    end
+    return need;
+  endfunction
+
+  function automatic int unsigned uniform_part(input int unsigned r_size,
+                                               input int unsigned floor_mult);
+    return r_size * floor_mult * (floor_mult + 1) / 2;
+  endfunction
+
+  int unsigned k_value;
+  int unsigned list_value;
+  int unsigned m_r_value;
+  int unsigned constraints_value;
+  int unsigned result_constraints;
+
+  assign k_value = 32'(k);
+  assign list_value = 32'(list_size);
+  assign m_r_value = 32'(m_r_q);
+  assign constraints_value = 32'(cost_q) - uniform_part(k_value, m_r_value);
+  assign result_constraints = 32'(assign_ctrl_result.cost) - uniform_part(
+      k_value, 32'(assign_ctrl_result.m_r)
+  );
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Handshakes
+  a_cmd_stable :
+  assert property (ctrl_assign_valid && !ctrl_assign_ready |=> ctrl_assign_valid && $stable(
+      ctrl_assign_cmd
+  ));
+
+  a_result_stable :
+  assert property (assign_ctrl_valid && !assign_ctrl_ready |=> assign_ctrl_valid && $stable(
+      assign_ctrl_result
+  ));
+
+  a_row_stable :
+  assert property (assign_mult_valid && !assign_mult_ready |=> assign_mult_valid && $stable(
+      assign_mult_row
+  ));
+
+  // Budget and capacity hold after every step of the pass
+  a_cost_in_budget :
+  assert property (live |-> cost_q <= NEW_COST_W'(pass_budget_q));
+
+  a_constraints_in_capacity :
+  assert property (live |-> capacity_need(
+      k_value, list_value, m_r_value, constraints_value
+  ) <= POLY_COEFFS);
+
+  a_result_constraints :
+  assert property (assign_ctrl_valid |-> 32'(assign_ctrl_result.constraints) == result_constraints);
+
+  // No multiplicity reaches 64
+  a_take_below_max :
+  assert property (take_accept |-> head_mult_q < MULT_W'(MULT_MAX));
+
+  // The R staircase never rises, and m_R is the level that holds all of R
+  for (genvar level = 1; level <= MULT_MAX + 1; level++) begin : g_level
+    a_staircase :
+    assert property (live |-> level_count_q[level+1] <= level_count_q[level]);
+  end
+
+  a_m_r_floor :
+  assert property (live && m_r_q != '0 |-> level_count_q[m_r_q] == k);
+
+  a_m_r_top :
+  assert property (live |-> level_count_q[m_r_q+1'b1] < k);
+
+  // Queue
+  a_queue_room :
+  assert property (queue_insert && !queue_pop |-> !queue_full);
+
+  a_queue_head :
+  assert property (head_stage |-> queue_head_valid);
+
+  a_limit_start_idle :
+  assert property (limit_start_q |-> !limit_busy);
+
+endmodule
+
+bind cbt_mult_assign cbt_mult_assign_sva u_cbt_mult_assign_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctrl_assign_valid(ctrl_assign_valid),
+    .ctrl_assign_ready(ctrl_assign_ready),
+    .ctrl_assign_cmd(ctrl_assign_cmd),
+    .assign_ctrl_valid(assign_ctrl_valid),
+    .assign_ctrl_ready(assign_ctrl_ready),
+    .assign_ctrl_result(assign_ctrl_result),
+    .assign_mult_valid(assign_mult_valid),
+    .assign_mult_ready(assign_mult_ready),
+    .assign_mult_row(assign_mult_row),
+    .live             (state_q != ASSIGN_IDLE && state_q != ASSIGN_BOUND
+        && state_q != ASSIGN_BUDGET && state_q != ASSIGN_START),
+    .head_stage(state_q == ASSIGN_HEAD),
+    .k(cmd_q.k),
+    .list_size(cmd_q.list_size),
+    .cost_q(cost_q),
+    .pass_budget_q(pass_budget_q),
+    .m_r_q(m_r_q),
+    .level_count_q(level_count_q),
+    .take_accept(take_accept),
+    .head_mult_q(head_mult_q),
+    .queue_pop(queue_pop),
+    .queue_insert(queue_insert),
+    .queue_full(queue_full),
+    .queue_head_valid(queue_head_valid),
+    .limit_start_q(limit_start_q),
+    .limit_busy(limit_busy)
+);
