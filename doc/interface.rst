@@ -363,8 +363,9 @@ of the record (SEQ[7:0]) on ``wdata[7:0]``.
      - length error
    * - second parity error on the same word
      - FAILED
-     - as reached
-     - poisoned, retried
+     - hard, or none if incomplete
+     - poisoned, and retried if the word was read again from the retention
+       store
    * - a data write of the word answered other than OKAY
      - FAILED
      - as reached
@@ -396,6 +397,7 @@ is always issued after the first. The slot's final content is:
   corrected message,
 * FAILED on the soft path or bypass: the hard decisions,
 * FAILED because incomplete: the hard decisions, zeros where missing,
+* FAILED with the poisoned or bus-error flag: not defined,
 * ABORTED: any of the above or the slot's old content.
 
 Every burst uses ``awid`` 0, ``awburst`` INCR, ``awlock`` 0, ``awcache``
@@ -413,8 +415,9 @@ not consumed. A slow consumer backs up the block, which then stops the input,
 and nothing is dropped. ``PROD_IDX`` is the free-running count of records
 answered OKAY, and it advances after each record's response.
 
-Bus errors. A data write answered SLVERR or DECERR makes its word FAILED with
-the bus-error flag. A record write answered SLVERR or DECERR halts the output:
+Bus errors. A data write answered with any response other than OKAY makes its
+word FAILED with the bus-error flag, even if it was about to complete ABORTED.
+A record write answered other than OKAY halts the output:
 ``PROD_IDX`` stays at that record, ``STATUS.DMA_HALTED`` is set, the record's
 sequence number is kept in ``DMA_ERR_SEQ`` and ``IRQ_STATUS.DMA_ERROR`` is
 set. Only a flush restarts a halted output, and the flush issues that record
@@ -444,7 +447,9 @@ systematic codeword (the k message bytes, then the n - k parity bytes, the
 remainders of m(x) x^(n-k) mod g(x), highest degree first) on ``m_axis_enc``
 with ``tlast`` on byte n. It runs at one output byte per cycle with no gap
 between codewords when both sides allow, and honours backpressure on both
-sides. Its input is not ready while the parity bytes are sent.
+sides. After the last byte of a message the input takes no byte for n - k
+cycles while the parity is produced, so a codeword costs n cycles of the
+input as well.
 
 * The profile in ``s_axis_enc_tuser`` is sampled on the first byte of a
   message, and the encoder takes a snapshot of the compiled profile then. A
@@ -526,7 +531,7 @@ access completes in two cycles (no wait states) outside reset.
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x8
      - [0] FLUSH_ACTIVE, [1] DMA_HALTED, [2] COMPILE_BUSY, [3] INPUT_IDLE (no
        frame open at the soft input)
    * - 0x00C
@@ -682,13 +687,13 @@ most.
      - records written with STATUS ABORTED
    * - 0x0B8
      - WORDS_ESCALATED
-     - words that escalated from the hard decoder
+     - words handed to a soft engine
    * - 0x0BC
      - WORDS_SCREENED
-     - words escalated by the screen
+     - words on which the screen fired
    * - 0x0C0
      - PARITY_ERRORS
-     - memory parity errors seen
+     - memory reads that returned a parity error
    * - 0x0C4
      - WORDS_POISONED
      - words completed with the poisoned flag
@@ -745,7 +750,8 @@ Memory parity errors
 
 Every memory word carries parity. A parity error in the frame buffer or a
 combining slot reads the address again once, and a second error marks the
-word poisoned. A parity error in the hard word buffer makes the correction
+word poisoned. A parity error in the output data queue makes the word FAILED
+with the poisoned flag. A parity error in the hard word buffer makes the correction
 stream read the word again from the retention store, and the word carries the
 retried flag. A parity error in the retention store or an engine memory during
 a soft pass restarts the word once from the retention store (retried flag). A
@@ -772,8 +778,9 @@ Requests that meet
      - served normally. Writes to the compiling profile's registers change
        only the staging values, which the next commit uses
    * - ``CONS_IDX`` written while the block writes
-     - the block uses the new value from the next cycle on. A write already
-       issued stays issued
+     - the block uses the new value for bursts issued from the fourth cycle
+       after the APB write on. A burst already issued stays issued, so
+       ``CONS_IDX`` must never move backwards
    * - ``SLOT_BASE``, ``RING_BASE`` or ``RING_LOG2`` written with words in
        flight
      - the new value applies to every burst issued afterwards. Software
