@@ -1,0 +1,137 @@
+"""Encoder and hard decoder models against galois and reedsolo."""
+
+import sys
+from functools import lru_cache
+from pathlib import Path
+
+import galois
+import numpy as np
+import pytest
+import reedsolo
+
+from model import channel, encoder, hard
+from model.profiles import CompiledProfile, ProfileFields
+
+PRIMITIVE = [0x1D, 0x2B, 0x2D, 0x4D, 0x5F, 0x63, 0x65, 0x69, 0x71, 0x87, 0x8D, 0xA9, 0xC3, 0xCF, 0xE7, 0xF5]
+
+SHAPES = [
+    (255, 223, 0x1D, 0), (255, 223, 0x1D, 1), (255, 239, 0x2B, 112), (64, 48, 0x2D, 1),
+    (40, 32, 0x4D, 0), (24, 22, 0x5F, 7), (33, 1, 0x63, 200), (3, 1, 0x65, 254),
+    (96, 64, 0x69, 11), (200, 168, 0x71, 120), (255, 253, 0x87, 0), (17, 1, 0x8D, 5),
+]
+
+
+def profile(n, k, poly, fcr, depth=1):
+    return CompiledProfile(ProfileFields(poly=poly, fcr=fcr, n=n, k=k, depth=depth))
+
+
+@lru_cache(maxsize=None)
+def galois_field(poly):
+    return galois.GF(2**8, irreducible_poly=0x100 | poly)
+
+
+@lru_cache(maxsize=None)
+def galois_code(n, k, poly, fcr):
+    """Length-255 code, shortened by passing k-symbol messages."""
+    gf = galois_field(poly)
+    return galois.ReedSolomon(255, 255 - (n - k), field=gf, c=fcr, alpha=gf(2)), gf
+
+
+def test_primitive_list_matches_galois():
+    found = [poly for poly in range(0x100) if galois.Poly.Int(0x100 | poly).is_primitive()]
+    assert found[:len(PRIMITIVE)] == PRIMITIVE or set(PRIMITIVE) <= set(found)
+    from model.profiles import is_primitive
+    assert [poly for poly in range(0x100) if is_primitive(poly)] == found
+
+
+@pytest.mark.parametrize("n,k,poly,fcr", SHAPES)
+def test_encoder_matches_galois_and_reedsolo(n, k, poly, fcr):
+    rng = np.random.default_rng(n * 1000 + k)
+    code = profile(n, k, poly, fcr)
+    rs, gf = galois_code(n, k, poly, fcr)
+    codec = reedsolo.RSCodec(nsym=n - k, nsize=255, fcr=fcr, prim=0x100 | poly, generator=2)
+    for _ in range(5):
+        message = rng.integers(0, 256, k)
+        ours = encoder.encode(code, message)
+        assert ours == [int(v) for v in rs.encode(gf(message))]
+        assert ours == list(codec.encode(bytes(int(v) for v in message)))
+
+
+@pytest.mark.parametrize("n,k,poly,fcr", SHAPES)
+def test_hard_decoder_matches_galois(n, k, poly, fcr):
+    rng = np.random.default_rng(n + 7 * k)
+    code = profile(n, k, poly, fcr)
+    rs, gf = galois_code(n, k, poly, fcr)
+    t = (n - k) // 2
+    for errors in list(range(t + 1)) + [t + 1, t + 2, 2 * t]:
+        if errors > n:
+            continue
+        message = rng.integers(0, 256, k)
+        sent = encoder.encode(code, message)
+        llrs = channel.clean_llrs(sent, 20)
+        positions = rng.choice(n, errors, replace=False)
+        llrs = channel.plant_errors(llrs, sent, positions, rng, magnitude=2)
+        received = hard.hard_decisions(llrs)
+        result = hard.decode(code, received, hard.reliabilities(llrs), 0x18)
+        decoded, corrections = rs.decode(gf(received), errors=True)
+        if errors <= t:
+            assert result.status == hard.STATUS_OK
+            assert result.word[:k] == [int(v) for v in decoded]
+            assert result.corrected == errors == int(corrections)
+        else:
+            # galois reports -1 for a word it cannot decode; we must never pass a wrong word as OK
+            if result.status == hard.STATUS_OK:
+                assert int(corrections) == result.corrected
+                assert result.word[:k] == [int(v) for v in decoded]
+            else:
+                assert int(corrections) == -1 or result.screened or result.recheck_failed
+
+
+def test_syndromes_match_galois_and_reedsolo():
+    n, k, poly, fcr = 64, 48, 0x2D, 3
+    code = profile(n, k, poly, fcr)
+    rng = np.random.default_rng(5)
+    word = rng.integers(0, 256, n)
+    gf = galois_field(poly)
+    expected = [int(galois.Poly(gf(word)) (gf(2) ** (fcr + i))) for i in range(n - k)]
+    assert hard.syndromes(code, word) == expected
+    reedsolo.init_tables(prim=0x100 | poly, generator=2, c_exp=8)
+    assert hard.syndromes(code, word) == list(reedsolo.rs_calc_syndromes(bytearray(int(v) for v in word), n - k, fcr=fcr))[1:]
+
+
+def test_screen_fires_only_on_reliable_corrections():
+    n, k, poly, fcr = 40, 32, 0x1D, 0
+    code = profile(n, k, poly, fcr)
+    rng = np.random.default_rng(9)
+    sent = encoder.encode(code, rng.integers(0, 256, k))
+    strong = channel.plant_errors(channel.clean_llrs(sent, 20), sent, [3, 17], rng, magnitude=30)
+    result = hard.decode(code, hard.hard_decisions(strong), hard.reliabilities(strong), 0x18)
+    assert result.screened and result.status == hard.STATUS_FAILED and result.word[:k] == sent[:k]
+    weak = channel.plant_errors(channel.clean_llrs(sent, 20), sent, [3, 17], rng, magnitude=30)
+    weak[17][0] = 1 if weak[17][0] >= 0 else -1
+    result = hard.decode(code, hard.hard_decisions(weak), hard.reliabilities(weak), 0x18)
+    assert result.status == hard.STATUS_OK and result.corrected == 2
+    clean = channel.clean_llrs(sent, 30)
+    result = hard.decode(code, hard.hard_decisions(clean), hard.reliabilities(clean), 0)
+    assert result.status == hard.STATUS_OK and not result.screened and result.corrected == 0
+
+
+def test_awgn_quantizer_scale():
+    # 0.5 nat per LSB: y = 1 at sigma^2 = 1 gives LLR 2 nat, so q = 4
+    assert list(channel.quantize(np.array([4.0, 4.49, 4.5, -4.5, 70.0, -70.0]))) == [4, 4, 5, -5, 31, -32]
+    rng = np.random.default_rng(1)
+    llrs = channel.awgn_llrs([0x00] * 2000, 1.0, rng)
+    assert abs(np.mean(llrs) - 4.0) < 0.3
+
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "top"))
+from codes import ENCODER_SHAPES  # noqa: E402
+
+
+@pytest.mark.parametrize("poly,fcr,n,k", ENCODER_SHAPES)
+def test_encoder_profiles_of_the_top_test_match_galois(poly, fcr, n, k):
+    rng = np.random.default_rng(poly)
+    code = profile(n, k, poly, fcr)
+    rs, gf = galois_code(n, k, poly, fcr)
+    message = rng.integers(0, 256, k)
+    assert encoder.encode(code, message) == [int(v) for v in rs.encode(gf(message))]

@@ -1,0 +1,296 @@
+"""Transaction-level model of the whole block: frames in, data slots, records, counters and interrupts out."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import hard as hard_decoder
+from .channel import pack_beat, unpack_beat
+from .hard import PATH_HARD, PATH_NONE, STATUS_FAILED, STATUS_OK
+from .profiles import ProfileTable
+from .records import FLAG_BUS_ERROR, FLAG_LENGTH_ERROR, FLAG_POISONED, FLAG_RETRIED, FLAG_SCREENED, Record
+
+SOF = 1 << 23
+
+# Statistics counters by address
+STATISTICS = {
+    "FRAMES_ACCEPTED": 0x080,
+    "FRAMES_INVALID": 0x084,
+    "FRAMES_SHORT": 0x088,
+    "FRAMES_LONG": 0x08C,
+    "BEATS_DROPPED": 0x090,
+    "COPIES_LATE": 0x094,
+    "COPIES_DUPLICATE": 0x098,
+    "COPIES_MISMATCH": 0x09C,
+    "SLOTS_EVICTED": 0x0A0,
+    "SLOTS_TIMEOUT": 0x0A4,
+    "WORDS_ENTERED": 0x0A8,
+    "WORDS_OK": 0x0AC,
+    "WORDS_FAILED": 0x0B0,
+    "WORDS_ABORTED": 0x0B4,
+    "WORDS_ESCALATED": 0x0B8,
+    "WORDS_SCREENED": 0x0BC,
+    "PARITY_ERRORS": 0x0C0,
+    "WORDS_POISONED": 0x0C4,
+    "FLUSH_WORDS": 0x0C8,
+    "ENC_LENGTH_ERRORS": 0x0CC,
+    "ENC_INVALID": 0x0D0,
+    "FRAMES_UNCOMBINED": 0x0D4,
+}
+
+IRQ_RECORD = 1 << 0
+IRQ_FAILED = 1 << 1
+IRQ_DROP = 1 << 2
+IRQ_PARITY = 1 << 3
+IRQ_DMA_ERROR = 1 << 4
+IRQ_COMPILE_DONE = 1 << 5
+IRQ_FLUSH_DONE = 1 << 6
+
+
+def soft_tuser(tag=0, copy=0, last_copy=1, profile=0, sof=True):
+    return (tag & 0xFFFF) | (copy & 3) << 16 | (last_copy & 1) << 18 | (profile & 0xF) << 19 | (SOF if sof else 0)
+
+
+def tuser_fields(tuser):
+    return {"tag": tuser & 0xFFFF, "copy": tuser >> 16 & 3, "last_copy": tuser >> 18 & 1,
+            "profile": tuser >> 19 & 0xF, "sof": tuser >> 23 & 1}
+
+
+def interleave(codeword_llrs):
+    """Beats of a frame from D arrays of n x 8 LLRs: beat i is symbol i div D of codeword i mod D."""
+    depth = len(codeword_llrs)
+    n = len(codeword_llrs[0])
+    return [pack_beat(codeword_llrs[i % depth][i // depth]) for i in range(depth * n)]
+
+
+def frame_beats(codeword_llrs, tag=0, profile=0, copy=0, last_copy=1, tlast=True):
+    """(tdata, tuser, tlast) beats of one frame, tuser repeated on every beat with SOF on the first."""
+    data = interleave(codeword_llrs)
+    sof_user = soft_tuser(tag, copy, last_copy, profile, True)
+    rest_user = soft_tuser(tag, copy, last_copy, profile, False)
+    beats = [(value, sof_user if i == 0 else rest_user, False) for i, value in enumerate(data)]
+    if tlast:
+        beats[-1] = (beats[-1][0], beats[-1][1], True)
+    return beats
+
+
+@dataclass
+class Word:
+    seq: int
+    tag: int
+    cw: int
+    profile: object
+    record: Record
+    slot: list
+    hard: list
+    reliability: list
+    llrs: np.ndarray
+    result: object = None
+    frame: int = 0
+    last_beat: int = -1
+    incomplete: bool = False
+
+    @property
+    def k(self):
+        return self.profile.k
+
+
+@dataclass
+class Frame:
+    profile: object
+    tag: int
+    copy: int
+    last_copy: int
+    first_beat: int
+    beats: list = field(default_factory=list)
+
+
+class TopModel:
+    """Block state as software and the bus see it, driven by accepted beats and register writes."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.table = ProfileTable()
+        self.screen_threshold = 0x18
+        self.stats = {name: 0 for name in STATISTICS}
+        self.irq_status = 0
+        self.words = []
+        self.frames = []
+        self.next_seq = 0
+        self.open = None
+        self.dropping = None
+        self.beat_count = 0
+
+    # Soft input
+    def accept_beat(self, tdata, tuser, tlast):
+        """One beat accepted by the soft input, in acceptance order."""
+        ordinal = self.beat_count
+        self.beat_count += 1
+        sof = bool(tuser & SOF)
+
+        if self.open is not None and sof:
+            self._close(short=True)
+        if sof:
+            self.dropping = None
+            fields = tuser_fields(tuser)
+            profile = self.table.snapshot(fields["profile"])
+            if profile is None:
+                self.stats["FRAMES_INVALID"] += 1
+                self.irq_status |= IRQ_DROP
+                self.dropping = None if tlast else "invalid"
+                return
+            self.stats["FRAMES_ACCEPTED"] += 1
+            self.open = Frame(profile, fields["tag"], fields["copy"], fields["last_copy"], ordinal)
+
+        if self.open is None:
+            if self.dropping == "invalid":
+                if tlast:
+                    self.dropping = None
+                return
+            self.stats["BEATS_DROPPED"] += 1
+            if tlast and self.dropping == "long":
+                self.dropping = None
+            return
+
+        frame = self.open
+        frame.beats.append((tdata, ordinal))
+        full = len(frame.beats) == frame.profile.frame_beats
+        if tlast:
+            self._close(short=not full)
+        elif full:
+            self._close(long=True)
+            self.dropping = "long"
+
+    def accept_beats(self, beats):
+        for beat in beats:
+            self.accept_beat(*beat)
+
+    def _close(self, short=False, long=False):
+        frame = self.open
+        self.open = None
+        self.frames.append(frame)
+        if short:
+            self.stats["FRAMES_SHORT"] += 1
+        if long:
+            self.stats["FRAMES_LONG"] += 1
+        if not (frame.copy == 0 and frame.last_copy == 1):
+            self.stats["FRAMES_UNCOMBINED"] += 1
+            self.irq_status |= IRQ_DROP
+            return
+        self._release(frame, length_error=short or long)
+
+    def _release(self, frame, length_error):
+        profile = frame.profile
+        depth, n = profile.depth, profile.n
+        received = len(frame.beats)
+        for cw in range(depth):
+            llrs = np.zeros((n, 8), dtype=np.int64)
+            last_beat = -1
+            for symbol in range(n):
+                beat = symbol * depth + cw
+                if beat < received:
+                    tdata, ordinal = frame.beats[beat]
+                    llrs[symbol] = unpack_beat(tdata)
+                    last_beat = ordinal
+            complete = received > depth * (n - 1) + cw
+            self._enter_word(frame, cw, llrs, complete, length_error, last_beat)
+
+    def _enter_word(self, frame, cw, llrs, complete, length_error, last_beat):
+        profile = frame.profile
+        hard = [int(v) for v in hard_decoder.hard_decisions(llrs)]
+        reliability = [int(v) for v in hard_decoder.reliabilities(llrs)]
+        record = Record(seq=self.next_seq & 0xFFFFFFFF, tag=frame.tag, cw=cw, profile=profile.index, k=profile.k)
+        word = Word(seq=self.next_seq, tag=frame.tag, cw=cw, profile=profile, record=record, slot=[],
+                    hard=hard, reliability=reliability, llrs=llrs, frame=len(self.frames) - 1,
+                    last_beat=last_beat, incomplete=not complete)
+        self.next_seq += 1
+        self.stats["WORDS_ENTERED"] += 1
+
+        if length_error:
+            record.flags |= FLAG_LENGTH_ERROR
+        if not complete:
+            # Missing positions hold zero LLRs, whose hard decision is 0
+            record.status = STATUS_FAILED
+            record.path = PATH_NONE
+            word.slot = hard[:profile.k]
+        else:
+            result = hard_decoder.decode(profile, hard, reliability, self.screen_threshold)
+            word.result = result
+            record.status = result.status
+            record.path = PATH_HARD
+            record.corrected = result.corrected if result.status == STATUS_OK else 0
+            if result.screened:
+                record.flags |= FLAG_SCREENED
+            word.slot = result.word[:profile.k]
+        self.words.append(word)
+        return word
+
+    # Outcomes that depend on the bus or on memory faults
+    def mark_bus_error(self, word):
+        word.record.status = STATUS_FAILED
+        word.record.flags |= FLAG_BUS_ERROR
+        word.record.corrected = 0
+
+    def mark_poisoned(self, word, retried=False):
+        word.record.status = STATUS_FAILED
+        word.record.flags |= FLAG_POISONED | (FLAG_RETRIED if retried else 0)
+        word.record.corrected = 0
+        self.irq_status |= IRQ_PARITY
+
+    def mark_retried(self, word):
+        word.record.flags |= FLAG_RETRIED
+        self.irq_status |= IRQ_PARITY
+
+    # Records answered on the bus
+    def record_answered(self, record, okay=True):
+        if not okay:
+            self.irq_status |= IRQ_DMA_ERROR
+            return
+        self.irq_status |= IRQ_RECORD
+        if record.status == STATUS_OK:
+            self.stats["WORDS_OK"] += 1
+        elif record.status == STATUS_FAILED:
+            self.stats["WORDS_FAILED"] += 1
+            self.irq_status |= IRQ_FAILED
+        else:
+            self.stats["WORDS_ABORTED"] += 1
+        if record.flags & FLAG_POISONED:
+            self.stats["WORDS_POISONED"] += 1
+
+    # Encoder port
+    def encoder_message(self, index, data):
+        """Codeword for one tlast-terminated message, or None if it is dropped."""
+        from .encoder import encode
+        profile = self.table.snapshot(index)
+        if profile is None:
+            self.stats["ENC_INVALID"] += 1
+            self.irq_status |= IRQ_DROP
+            return None
+        data = [int(byte) for byte in data]
+        if len(data) != profile.k:
+            self.stats["ENC_LENGTH_ERRORS"] += 1
+        return encode(profile, (data + [0] * profile.k)[:profile.k])
+
+    # Software view
+    def commit(self, index):
+        state, reason = self.table.commit(index)
+        self.irq_status |= IRQ_COMPILE_DONE
+        return state, reason
+
+    def slot_address(self, slot_base, seq, ring_log2):
+        return slot_base + 256 * (seq % (1 << ring_log2))
+
+    def record_address(self, ring_base, seq, ring_log2):
+        return ring_base + 16 * (seq % (1 << ring_log2))
+
+
+def slot_beats(message):
+    """(data, strobe) beats of a data slot burst for the k message bytes."""
+    beats = []
+    for start in range(0, len(message), 16):
+        chunk = message[start:start + 16]
+        data = sum(int(byte) << (8 * i) for i, byte in enumerate(chunk))
+        beats.append((data, (1 << len(chunk)) - 1))
+    return beats
