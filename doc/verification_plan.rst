@@ -1,0 +1,255 @@
+Verification plan
+=================
+
+The whole block is checked by one cocotb testbench on ``cbt_top`` (suite
+``dv/top``) against a transaction-level Python model in ``dv/model``. The
+model and the tests are written from the interface specification alone. No
+expected value is taken from the design.
+
+Run the suite with ``make test SUITE=top`` on the simulator, or with
+``SIM=verilator`` added. The model's own tests run with
+``make test SUITE=model``.
+
+Reference model
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - content
+   * - ``profiles.py``
+     - profile fields and their PCODE and PSOFT images, the seven compile
+       rules in checking order, and the derived roots and generator
+   * - ``field.py``
+     - GF(2^8) tables built from the field polynomial
+   * - ``encoder.py``
+     - systematic encoder and the encoder port's short, long and invalid
+       message rules
+   * - ``hard.py``
+     - syndromes, Berlekamp-Massey, roots below n, Forney, re-check and
+       screen, with the outcome and the data slot content of each case
+   * - ``records.py``
+     - record packing and unpacking by field, reserved bits
+   * - ``channel.py``
+     - BPSK over AWGN with 6-bit LLRs at 0.5 nat per LSB, clean words and
+       planted symbol errors of a chosen reliability
+   * - ``top_model.py``
+     - the block: frame rules (short, long, dropped beats, invalid profile,
+       incomplete codewords, multi-copy frames), sequence numbers, records,
+       data slots, statistics counters and interrupt status bits
+
+The model is driven by the beats that the monitor sees accepted, in order, so
+the expected words exist before the design can write them. Bus errors and
+parity faults that a test injects are applied to the model word when it is
+entered.
+
+The model is checked against galois and reedsolo by ``dv/model/tests``:
+encoding on every shape used at the top level, syndromes, hard decoding for 0
+to t errors and beyond t, the primitive polynomial rule over all 256 values
+and the generator polynomial. The record layout and the frame rules are
+checked against small cases worked by hand.
+
+Testbench
+---------
+
+``dv/top/tb.py`` holds the bench. It has these parts:
+
+* AxiStreamSource models on both inputs and an AxiStreamSink on the encoder
+  output (cocotbext-axi), each with optional random pauses,
+* a small AXI write subordinate with random and scheduled stalls on
+  ``awready``, ``wready`` and ``bvalid``, a hold on chosen responses and
+  SLVERR injection by slot or ring entry,
+* a small APB4 driver that counts wait states and reports ``pslverr``
+  (cocotbext-apb raises on an unexpected error and cannot start an access in
+  the first cycle after reset),
+* one monitor coroutine per cycle that records every handshake with its cycle,
+* a checker that compares each data burst and each record with the model.
+
+The checker requires, for every burst, ``awid`` 0, INCR, ``awcache`` 4'b0011,
+``awsize`` 4 and ``wlast`` on the last beat. A data burst must go to the slot
+of its sequence number with ceil(k/16) beats, the strobes of k bytes and the
+model's message bytes. A record must go to its ring entry in sequence order,
+equal the model's record field by field with reserved bits 0, and be issued
+after every data write of its word has been answered. Every write must lie
+inside the window given by ``CONS_IDX``. At the end of a test the bench checks
+that every word got exactly one data write and one record, and compares
+``PROD_IDX``, every statistics counter and ``IRQ_STATUS`` with the model.
+A wait that sees no handshake on any port for a bound of cycles fails the
+test.
+
+The bench starts the reset synchronizer released before it first asserts
+``rst_n``. From a random start at 0 the synchronizer gives the flops behind it
+no reset edge, and they show random outputs at the first clock edge.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - test
+     - covers
+   * - ``test_top_regs``
+     - ``test_register_reset_values``
+     - every register and all 48 profile registers after reset
+   * -
+     - ``test_register_access``
+     - writable bits and reserved bits of every RW register, read-only
+       registers ignoring writes, RING_LOG2 range, ``pslverr`` for unmapped
+       addresses and partial strobes, ``paddr[1:0]`` ignored, no wait states
+   * -
+     - ``test_irq_w1c``
+     - events of RECORD, FAILED, DROP and COMPILE_DONE, the ``irq`` line
+       against the enables, write 1 to clear, and a sweep of a record's
+       response around the clear
+   * -
+     - ``test_profile_compile_accept``
+     - PROFILE_COMMIT read-back, compile time, and the derived constants
+       through encoding and decoding
+   * -
+     - ``test_profile_compile_reject_rules``
+     - each reject reason, rule order where several rules break, and recovery
+       by a later good commit
+   * -
+     - ``test_commit_while_busy``
+     - BUSY and COMPILE_BUSY, ``pslverr`` on a second commit, staging writes
+       during a compile
+   * -
+     - ``test_first_cycle_access_after_reset``
+     - reads and writes whose setup phase is in the first cycle after reset
+   * - ``test_top_encoder``
+     - ``test_encoder_all_profiles``
+     - 16 profiles with 16 field polynomials, shortened and full, k = 1 with
+       n = 2t + 1, n - k = 32, against reedsolo and the model
+   * -
+     - ``test_encoder_backpressure``
+     - gapless output, input not ready during parity, random pauses
+   * -
+     - ``test_encoder_wrong_length``
+     - early and missing ``tlast``, ENC_LENGTH_ERRORS
+   * -
+     - ``test_encoder_invalid_and_compiling_profile``
+     - dropped message, ENC_INVALID and DROP, a message held for a compile
+   * -
+     - ``test_encoder_recommit_during_message``
+     - a started codeword keeps its snapshot, the next one takes the new FCR
+   * -
+     - ``test_encoder_reset_mid_codeword``
+     - reset during output, then clean codewords
+   * -
+     - ``test_encoded_words_decode_clean``
+     - encoder output sent through the soft input decodes with 0 corrections
+   * - ``test_top_hard``
+     - ``test_hard_profile_shapes``
+     - 16 profiles, n - k from 2 to 32, depth 1 to 8, 0 to 2t errors
+   * -
+     - ``test_already_codeword_weak_positions_not_screened``
+     - a codeword with weak and zero LLRs at ``SCREEN_THR`` 0
+   * -
+     - ``test_screen_fires``
+     - corrections on reliable positions give FAILED with the screened flag
+   * - ``test_top_line_rate``
+     - ``test_line_rate_255_223_depth8``
+     - four back-to-back RS(255,223) frames at depth 8, accept fraction and
+       latency
+   * - ``test_top_stalls``
+     - ``test_long_bus_stalls``
+     - ``wready``, ``awready`` and ``bvalid`` held for 1,000 cycles each
+   * -
+     - ``test_slow_consumer_ring_window``
+     - 112 words through a 64-entry ring with a slow consumer
+   * - ``test_top_bus_errors``
+     - ``test_data_write_slverr``
+     - three words FAILED with the bus-error flag, the others unaffected
+   * -
+     - ``test_record_write_slverr``
+     - halt, PROD_IDX, DMA_ERR_SEQ, DMA_HALTED and DMA_ERROR
+   * - ``test_top_frames``
+     - ``test_missing_tlast``, ``test_early_sof``, ``test_long_frame``
+     - long and short closes, dropped beats, length-error flags
+   * -
+     - ``test_truncated_frame_not_ok``
+     - ``tlast`` on beat 4 of a depth-8 RS(255,223) frame
+   * -
+     - ``test_invalid_profile_dropped``
+     - stray beats, frames of invalid profiles, an invalid frame cut by SOF
+   * -
+     - ``test_compiling_profile_waits``
+     - recommit with a new FCR under traffic
+   * -
+     - ``test_multicopy_dropped``
+     - FRAMES_UNCOMBINED for every frame that is not a single copy
+   * -
+     - ``test_input_enable_pause``
+     - IN_EN cleared inside a frame and set again
+   * - ``test_top_reset``
+     - ``test_reset_mid_traffic``
+     - three resets at random points under traffic on every port
+   * -
+     - ``test_first_cycle_access_every_port``
+     - APB access and beats on both inputs from the first cycle after reset
+   * - ``test_top_parity``
+     - ``test_parity_frame_buffer``
+     - a flipped parity bit in the frame buffer gives a poisoned word
+   * -
+     - ``test_parity_hard_buffer_retry``
+     - a flip in the hard word buffer is retried from the retention store
+   * -
+     - ``test_parity_hard_buffer_and_retention``
+     - flips in both memories give FAILED with poisoned and retried
+
+Measured figures
+----------------
+
+``make test SUITE=top TESTS=test_line_rate_255_223_depth8`` prints the
+figures in lines that begin with ``LINE_RATE``. On the simulator with seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - input cycles that accept a beat
+     - at least 98%
+     - 100% (8,160 beats in 8,160 cycles)
+   * - frame latency, last beat in to first W beat of codeword 0
+     - at most 600 cycles
+     - 582 to 587 cycles
+   * - word latency, last symbol of a codeword to its first W beat
+     - none set
+     - 589 to 2,372 cycles
+
+Cover points
+------------
+
+``dv/top/cover_points.py`` samples every checked record for the profile shape
+(n - k, shortened or full, depth, k = 1), status, path, corrections and flags,
+the compile reason of every commit and the kinds of stall a test applied. The
+database is written to ``coverage_top.yml`` in the suite's build folder.
+
+Open items
+----------
+
+* Flush, combining and the soft engines are not in this build, so ABORTED,
+  the soft and bypass paths, the timeout and combined-copies flags, and the
+  copy and slot counters are not reached.
+* WORDS_ESCALATED and WORDS_SCREENED are not compared, because the
+  specification does not say whether a word that is completed as for maximum
+  list size 0 counts as escalated.
+* The set-against-clear sweep of IRQ_STATUS shows the offset where a record
+  response stops being cleared, but the bench cannot see the internal cycle
+  in which the event lands, so it checks only that the bit is cleared before
+  and kept after.
+* For a poisoned word the path and, after a frame buffer error, the retried
+  flag are taken as seen, because the outcome table gives them as "as
+  reached". The data slot of a poisoned or bus-error word is not compared.
+* PARITY_ERRORS is checked to be at least the number of reads that must have
+  failed, since the specification does not say whether a re-read counts.
+* The encoder's input window during parity is checked after moving it back by
+  the measured input-to-output latency, because a gapless output needs the
+  next message's first byte before the last parity byte leaves.
+* The requirements' rescue, AWGN and 4,000-word runs need the soft engine and
+  are not part of this suite.

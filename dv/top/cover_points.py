@@ -1,0 +1,49 @@
+"""Cover points of the top-level plan, sampled by the checker."""
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+
+from model.records import FLAG_NAMES
+
+
+def _nk_bin(word, record):
+    return word.profile.nk
+
+
+def _n_bin(word, record):
+    n = word.profile.n
+    return "full" if n == 255 else "long" if n > 64 else "short"
+
+
+@CoverPoint("top.word.nk", xf=_nk_bin, bins=list(range(2, 33, 2)))
+@CoverPoint("top.word.n", xf=_n_bin, bins=["short", "long", "full"])
+@CoverPoint("top.word.depth", xf=lambda word, record: word.profile.depth, bins=list(range(1, 9)))
+@CoverPoint("top.word.k_one", xf=lambda word, record: word.profile.k == 1, bins=[True, False])
+@CoverPoint("top.word.status", xf=lambda word, record: record.status, bins=[0, 1, 2])
+@CoverPoint("top.word.path", xf=lambda word, record: record.path, bins=[0, 1, 2, 3])
+@CoverPoint("top.word.corrected", xf=lambda word, record: min(record.corrected, 17),
+            bins=list(range(0, 18)))
+@CoverCross("top.word.n_x_status", items=["top.word.n", "top.word.status"])
+def sample_record(word, record):
+    for bit, name in enumerate(FLAG_NAMES):
+        if record.flags >> bit & 1:
+            sample_flag(name)
+
+
+@CoverPoint("top.word.flag", xf=lambda name: name, bins=list(FLAG_NAMES))
+def sample_flag(name):
+    pass
+
+
+@CoverPoint("top.compile.reason", xf=lambda reason: reason, bins=list(range(8)))
+def sample_compile(reason):
+    pass
+
+
+@CoverPoint("top.stall.kind", xf=lambda kind: kind,
+            bins=["aw_long", "w_long", "b_long", "random", "ring_window", "soft_pause", "sink_pause"])
+def sample_stall(kind):
+    pass
+
+
+def export():
+    coverage_db.export_to_yaml(filename="coverage_top.yml")

@@ -1,0 +1,14 @@
+TOPLEVEL = "cbt_top"
+SOURCES = ["rtl/cbt_top.f", "rtl/sva.f"]
+MODULES = [
+    "test_top_regs",
+    "test_top_encoder",
+    "test_top_hard",
+    "test_top_line_rate",
+    "test_top_stalls",
+    "test_top_bus_errors",
+    "test_top_frames",
+    "test_top_reset",
+    "test_top_parity",
+]
+TIMEOUT_S = 3000

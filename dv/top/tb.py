@@ -1,0 +1,643 @@
+"""Top-level testbench of cbt_top: bus models, port monitor, model checker and register access."""
+
+import random
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge, Timer
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+from model import channel, top_model
+from model.hard import STATUS_FAILED, STATUS_OK
+from model.profiles import STATE_COMPILING, ProfileFields
+from model.records import FLAG_RETRIED, Record, reserved_bits
+from model.top_model import IRQ_COMPILE_DONE, STATISTICS, TopModel, slot_beats
+
+import cover_points as coverage
+
+CLOCK_PS = 3125
+
+# Register map
+ID = 0x000
+CTRL = 0x004
+STATUS = 0x008
+SCREEN_THR = 0x00C
+WATCHDOG = 0x010
+COMB_TIMEOUT = 0x014
+PROFILE_COMMIT = 0x018
+IRQ_STATUS = 0x020
+IRQ_ENABLE = 0x024
+SLOT_BASE_LO = 0x030
+SLOT_BASE_HI = 0x034
+RING_BASE_LO = 0x038
+RING_BASE_HI = 0x03C
+RING_LOG2 = 0x040
+PROD_IDX = 0x044
+CONS_IDX = 0x048
+DMA_ERR_SEQ = 0x04C
+STAT_CLEAR = 0x07C
+
+CTRL_IN_EN = 1 << 0
+CTRL_ENC_EN = 1 << 1
+STATUS_DMA_HALTED = 1 << 1
+STATUS_COMPILE_BUSY = 1 << 2
+STATUS_INPUT_IDLE = 1 << 3
+
+SLOT_BASE = 0x0000_0012_3400_0000
+RING_BASE = 0x0000_0056_7800_0000
+
+AXI_OKAY = 0
+AXI_SLVERR = 2
+
+
+def pcode(index):
+    return 0x400 + 0x20 * index
+
+
+def psoft(index):
+    return 0x404 + 0x20 * index
+
+
+def pstate(index):
+    return 0x408 + 0x20 * index
+
+
+class CheckError(AssertionError):
+    pass
+
+
+# AXI write subordinate
+
+@dataclass
+class Burst:
+    address: int
+    length: int
+    size: int
+    attributes: dict
+    aw_cycle: int
+    beats: list = field(default_factory=list)
+    w_cycles: list = field(default_factory=list)
+    b_cycle: int = -1
+    response: int = AXI_OKAY
+    cons_at_issue: int = 0
+
+
+class StallPlan:
+    """Ready and response stalls of one AXI channel: random gaps plus scheduled long holds."""
+
+    def __init__(self, probability=0.0, rng=None):
+        self.probability = probability
+        self.rng = rng or random.Random(1)
+        self.holds = []
+
+    def hold(self, start, length):
+        self.holds.append((start, start + length))
+
+    def stalled(self, cycle):
+        for start, stop in self.holds:
+            if start <= cycle < stop:
+                return True
+        return self.probability > 0 and self.rng.random() < self.probability
+
+
+class PortMonitor:
+    """One coroutine per cycle: drives the AXI subordinate and records every handshake."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        dut = bench.dut
+        self.dut = dut
+        self.cycle = 0
+        self.last_progress = 0
+        self.aw_stall = StallPlan(rng=bench.rng)
+        self.w_stall = StallPlan(rng=bench.rng)
+        self.b_stall = StallPlan(rng=bench.rng)
+        self.response_for = None
+        self.b_hold = None
+        self.b_latency = 2
+        self.on_soft_beat = []
+        self.on_burst = []
+        self.on_response = []
+        self.enc_in = []
+        self.enc_out = []
+        self.soft_cycles = []
+        self.reset_state()
+
+    def reset_state(self):
+        self.aw_queue = []
+        self.w_pending = []
+        self.bursts = []
+        self.b_queue = []
+        self.b_busy = None
+        self.aw_ready = 0
+        self.w_ready = 0
+        self.b_valid = 0
+
+    async def run(self):
+        dut = self.dut
+        clk = dut.clk
+        s_valid, s_ready = dut.s_axis_soft_tvalid, dut.s_axis_soft_tready
+        e_valid, e_ready = dut.s_axis_enc_tvalid, dut.s_axis_enc_tready
+        o_valid, o_ready = dut.m_axis_enc_tvalid, dut.m_axis_enc_tready
+        aw_valid, w_valid, b_ready = dut.m_axi_awvalid, dut.m_axi_wvalid, dut.m_axi_bready
+        while True:
+            await RisingEdge(clk)
+            self.cycle += 1
+            cycle = self.cycle
+            if not self.bench.in_reset:
+                if int(s_valid.value) and int(s_ready.value):
+                    self.last_progress = cycle
+                    beat = (int(dut.s_axis_soft_tdata.value), int(dut.s_axis_soft_tuser.value),
+                            bool(int(dut.s_axis_soft_tlast.value)))
+                    self.soft_cycles.append(cycle)
+                    for callback in self.on_soft_beat:
+                        callback(beat, cycle)
+                if int(e_valid.value) and int(e_ready.value):
+                    self.last_progress = cycle
+                    self.enc_in.append((int(dut.s_axis_enc_tdata.value), int(dut.s_axis_enc_tuser.value),
+                                        bool(int(dut.s_axis_enc_tlast.value)), cycle))
+                if int(o_valid.value) and int(o_ready.value):
+                    self.last_progress = cycle
+                    self.enc_out.append((int(dut.m_axis_enc_tdata.value), bool(int(dut.m_axis_enc_tlast.value)), cycle))
+                self._axi_sample(cycle, int(aw_valid.value), int(w_valid.value), int(b_ready.value))
+            self._axi_drive(cycle)
+
+    def _axi_sample(self, cycle, aw_valid, w_valid, b_ready):
+        dut = self.dut
+        if aw_valid and self.aw_ready:
+            self.last_progress = cycle
+            attributes = {name: int(getattr(dut, f"m_axi_aw{name}").value)
+                          for name in ("id", "burst", "lock", "cache", "prot", "qos")}
+            burst = Burst(address=int(dut.m_axi_awaddr.value), length=int(dut.m_axi_awlen.value) + 1,
+                          size=int(dut.m_axi_awsize.value), attributes=attributes, aw_cycle=cycle,
+                          cons_at_issue=self.bench.cons_idx)
+            self.aw_queue.append(burst)
+            self.bursts.append(burst)
+        if w_valid and self.w_ready:
+            self.last_progress = cycle
+            self.w_pending.append((int(dut.m_axi_wdata.value), int(dut.m_axi_wstrb.value),
+                                   bool(int(dut.m_axi_wlast.value)), cycle))
+        if self.b_valid and b_ready:
+            self.last_progress = cycle
+            burst = self.b_busy
+            burst.b_cycle = cycle
+            self.b_busy = None
+            for callback in self.on_response:
+                callback(burst)
+
+        # W beats go to the oldest AW that still misses beats, in order
+        while self.aw_queue and self.w_pending:
+            burst = self.aw_queue[0]
+            data, strobe, last, beat_cycle = self.w_pending.pop(0)
+            burst.beats.append((data, strobe, last))
+            burst.w_cycles.append(beat_cycle)
+            if len(burst.beats) == burst.length:
+                self.aw_queue.pop(0)
+                burst.response = self.response_for(burst) if self.response_for else AXI_OKAY
+                self.b_queue.append((cycle + self.b_latency, burst))
+                for callback in self.on_burst:
+                    callback(burst)
+
+    def _axi_drive(self, cycle):
+        dut = self.dut
+        if self.bench.in_reset:
+            self.aw_ready = self.w_ready = self.b_valid = 0
+        else:
+            self.aw_ready = 0 if self.aw_stall.stalled(cycle) else 1
+            self.w_ready = 0 if self.w_stall.stalled(cycle) else 1
+            held = self.b_queue and self.b_hold is not None and self.b_hold(self.b_queue[0][1], cycle)
+            if self.b_busy is None and self.b_queue and self.b_queue[0][0] <= cycle and not held \
+                    and not self.b_stall.stalled(cycle):
+                self.b_busy = self.b_queue.pop(0)[1]
+                dut.m_axi_bresp.value = self.b_busy.response
+            self.b_valid = 1 if self.b_busy is not None else 0
+        dut.m_axi_awready.value = self.aw_ready
+        dut.m_axi_wready.value = self.w_ready
+        dut.m_axi_bvalid.value = self.b_valid
+        dut.m_axi_bid.value = 0
+
+
+# Bench
+
+class Bench:
+    def __init__(self, dut, seed=None, soft_pause=0.0, enc_pause=0.0, sink_pause=0.0, stall=0.0, b_latency=2):
+        self.dut = dut
+        self.seed = cocotb.RANDOM_SEED if seed is None else seed
+        self.rng = random.Random(self.seed)
+        self.in_reset = True
+        self.model = TopModel()
+        self.cons_idx = 0
+        self.ring_log2 = 6
+        self.auto_consume = True
+        self.apb_lock = Lock()
+        self.errors = []
+        self.records = []
+        self.data_bursts = []
+        self.record_bursts = []
+        self.expected_data = 0
+        self.halted = False
+        self.injected = {}
+        self.fixups = {}
+        self.monitor = PortMonitor(self)
+        self.monitor.b_latency = b_latency
+        for plan in (self.monitor.aw_stall, self.monitor.w_stall, self.monitor.b_stall):
+            plan.probability = stall
+        self.monitor.on_soft_beat.append(self._soft_beat)
+        self.monitor.on_burst.append(self._burst_done)
+        self.monitor.on_response.append(self._response)
+        self.monitor.response_for = self._response_for
+        self.soft_pause = soft_pause
+        self.enc_pause = enc_pause
+        self.sink_pause = sink_pause
+        self.data_seq = 0
+        self.apb_waits = []
+
+    # Start and reset
+    async def start(self):
+        dut = self.dut
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
+                     "m_axis_enc_tready", "m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_bresp", "m_axi_bid"):
+            getattr(dut, name).value = 0
+        for name in ("s_axis_soft_tvalid", "s_axis_soft_tdata", "s_axis_soft_tuser", "s_axis_soft_tlast",
+                     "s_axis_enc_tvalid", "s_axis_enc_tdata", "s_axis_enc_tuser", "s_axis_enc_tlast"):
+            getattr(dut, name).value = 0
+
+        # rst_n falls before the clock starts, so the reset reaches the block as an
+        # edge and no checker samples the random start state outside reset.
+        dut.rst_n.value = 1
+        await Timer(1, "ns")
+        dut.rst_n.value = 0
+        await Timer(1, "ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start())
+        await Timer(1, "ns")
+        self.soft = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_soft"), dut.clk, dut.rst_n,
+                                    reset_active_level=False, byte_size=48)
+        self.enc = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_enc"), dut.clk, dut.rst_n,
+                                   reset_active_level=False)
+        self.enc_sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis_enc"), dut.clk, dut.rst_n,
+                                      reset_active_level=False)
+        for port in (self.soft, self.enc, self.enc_sink):
+            port.log.setLevel("WARNING")
+        self._set_pauses()
+        cocotb.start_soon(self.monitor.run())
+        await self.reset()
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+
+    def _set_pauses(self):
+        for port, probability in ((self.soft, self.soft_pause), (self.enc, self.enc_pause),
+                                  (self.enc_sink, self.sink_pause)):
+            if probability > 0:
+                port.set_pause_generator(self._pauses(probability))
+            else:
+                port.clear_pause_generator()
+
+    def _pauses(self, probability):
+        rng = random.Random(self.rng.random())
+        while True:
+            yield rng.random() < probability
+
+    async def reset(self, cycles=4, mid_cycle=False, before_release=None):
+        """rst_n low for a few cycles with every bus model reset too, then released."""
+        dut = self.dut
+        if mid_cycle:
+            await Timer(self.rng.randrange(1, CLOCK_PS - 1), "ps")
+        else:
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.in_reset = True
+        self.soft.clear()
+        self.enc.clear()
+        self.enc_sink.clear()
+        self.monitor.reset_state()
+        dut.psel.value = 0
+        dut.penable.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk)
+        self._check_reset_outputs()
+        self.model.reset()
+        self.cons_idx = 0
+        self.ring_log2 = 6
+        self.records = []
+        self.data_bursts = []
+        self.record_bursts = []
+        self.data_seq = 0
+        self.halted = False
+        self.injected = {}
+        self.fixups = {}
+        if before_release is not None:
+            before_release()
+        dut.rst_n.value = 1
+        self.in_reset = False
+        self.release_cycle = self.monitor.cycle
+
+    def _check_reset_outputs(self):
+        dut = self.dut
+        for name in ("s_axis_soft_tready", "s_axis_enc_tready", "m_axi_awvalid", "m_axi_wvalid", "m_axi_bready",
+                     "m_axis_enc_tvalid", "pready", "pslverr", "irq"):
+            self.check(int(getattr(dut, name).value) == 0, f"{name} is 1 in reset")
+
+    def check(self, condition, message):
+        if not condition:
+            self.errors.append(message)
+            self.dut._log.error(message)
+            if len(self.errors) > 20:
+                raise CheckError("\n".join(self.errors[:20]))
+
+    @property
+    def cycle(self):
+        return self.monitor.cycle
+
+    # APB
+    async def apb(self, address, data=0, write=False, strobe=0xF, setup_now=False):
+        """One APB4 access, returning (rdata, pslverr, wait states)."""
+        dut = self.dut
+        async with self.apb_lock:
+            if not setup_now:
+                await RisingEdge(dut.clk)
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = int(write)
+            dut.paddr.value = address
+            dut.pwdata.value = data if write else 0
+            dut.pstrb.value = strobe if write else 0
+            dut.pprot.value = self.rng.randrange(8)
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+            waits = 0
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.pready.value):
+                    break
+                waits += 1
+                if waits > 1000:
+                    raise CheckError(f"APB access to {address:#05x} got no pready in 1000 cycles")
+            rdata = int(dut.prdata.value)
+            error = bool(int(dut.pslverr.value))
+            dut.psel.value = 0
+            dut.penable.value = 0
+            self.monitor.last_progress = self.cycle
+            if not self.in_reset and self.cycle - self.release_cycle > 8:
+                self.apb_waits.append(waits)
+            return rdata, error, waits
+
+    async def read(self, address, expect_error=False):
+        rdata, error, _ = await self.apb(address)
+        self.check(error == expect_error, f"read of {address:#05x}: pslverr {int(error)}, expected {int(expect_error)}")
+        return rdata
+
+    async def write(self, address, data, expect_error=False, strobe=0xF):
+        _, error, _ = await self.apb(address, data, write=True, strobe=strobe)
+        self.check(error == expect_error, f"write of {data:#x} to {address:#05x}: pslverr {int(error)}, expected {int(expect_error)}")
+        if address == CONS_IDX and not error:
+            self.cons_idx = data
+        if address == RING_LOG2 and not error:
+            self.ring_log2 = data & 0x1F
+        return error
+
+    # Set-up
+    async def program_profile(self, index, fields, wait=True):
+        await self.write(pcode(index), fields.pcode)
+        await self.write(psoft(index), fields.psoft)
+        self.model.table.write(index, fields)
+        await self.write(PROFILE_COMMIT, index)
+        if wait:
+            return await self.wait_compile(index)
+
+    async def wait_compile(self, index, limit=400):
+        start = self.cycle
+        while True:
+            value = await self.read(pstate(index))
+            if value & 3 != STATE_COMPILING:
+                break
+            if self.cycle - start > limit:
+                raise CheckError(f"profile {index} still compiling after {limit} cycles")
+        state, reason = self.model.commit(index)
+        self.check(value & 3 == state and value >> 4 & 0xF == reason,
+                   f"profile {index}: PSTATE {value:#x}, model state {state} reason {reason}")
+        coverage.sample_compile(reason)
+        return value
+
+    async def setup_output(self, ring_log2=6, screen=None):
+        await self.write(SLOT_BASE_LO, SLOT_BASE & 0xFFFFFFFF)
+        await self.write(SLOT_BASE_HI, SLOT_BASE >> 32)
+        await self.write(RING_BASE_LO, RING_BASE & 0xFFFFFFFF)
+        await self.write(RING_BASE_HI, RING_BASE >> 32)
+        await self.write(RING_LOG2, ring_log2)
+        if screen is not None:
+            await self.write(SCREEN_THR, screen)
+            self.model.screen_threshold = screen
+
+    async def enable(self, soft=True, enc=False):
+        await self.write(CTRL, (CTRL_IN_EN if soft else 0) | (CTRL_ENC_EN if enc else 0))
+
+    # Stimulus
+    def send_beats(self, beats):
+        """Queue (tdata, tuser, tlast) beats; the source ends each queued frame at a tlast beat."""
+        start = 0
+        for i, (_, _, last) in enumerate(beats):
+            if last:
+                self._queue_soft(beats[start:i + 1])
+                start = i + 1
+        if start < len(beats):
+            raise ValueError("the beat list must end on a tlast beat")
+
+    def _queue_soft(self, beats):
+        frame = AxiStreamFrame([b[0] for b in beats], tuser=[b[1] for b in beats])
+        self.soft.send_nowait(frame)
+
+    def send_message(self, profile, data):
+        frame = AxiStreamFrame(bytes(data), tuser=[profile] * len(data))
+        self.enc.send_nowait(frame)
+
+    # Checker
+    def _soft_beat(self, beat, cycle):
+        before = len(self.model.words)
+        self.model.accept_beat(*beat)
+        for word in self.model.words[before:]:
+            fixup = self.fixups.pop(word.seq, None)
+            if fixup is not None:
+                fixup(word)
+
+    def _response_for(self, burst):
+        region = "record" if RING_BASE <= burst.address < RING_BASE + (16 << 16) else "data"
+        index = (burst.address - (RING_BASE if region == "record" else SLOT_BASE)) // (16 if region == "record" else 256)
+        return self.injected.pop((region, index), AXI_OKAY)
+
+    def inject_slverr(self, region, seq):
+        self.injected[(region, seq % (1 << self.ring_log2))] = AXI_SLVERR
+
+    def _burst_done(self, burst):
+        attributes = burst.attributes
+        self.check(attributes == {"id": 0, "burst": 1, "lock": 0, "cache": 3, "prot": 0, "qos": 0},
+                   f"burst at {burst.address:#x} has attributes {attributes}")
+        self.check(burst.size == 4, f"burst at {burst.address:#x} has awsize {burst.size}")
+        self.check(burst.beats[-1][2] and not any(b[2] for b in burst.beats[:-1]),
+                   f"burst at {burst.address:#x}: wlast is not on its last beat")
+        size = 1 << self.ring_log2
+        if RING_BASE <= burst.address < RING_BASE + 16 * size:
+            self._record_burst(burst, size)
+        elif SLOT_BASE <= burst.address < SLOT_BASE + 256 * size:
+            self._data_burst(burst, size)
+        else:
+            self.check(False, f"write outside the slots and the ring at {burst.address:#x}")
+
+    def _data_burst(self, burst, size):
+        seq = self.data_seq
+        self.data_seq += 1
+        self.data_bursts.append(burst)
+        burst.seq = seq
+        if seq >= len(self.model.words):
+            self.check(False, f"data write at {burst.address:#x} before the model has word {seq}")
+            return
+        word = self.model.words[seq]
+        self.check(burst.address == SLOT_BASE + 256 * (seq % size),
+                   f"word {seq}: data burst at {burst.address:#x}, expected slot {seq % size}")
+        self.check(((seq - burst.cons_at_issue) & 0xFFFFFFFF) < size,
+                   f"word {seq}: data write issued with CONS_IDX {burst.cons_at_issue}, outside the window")
+        expected = slot_beats(word.slot)
+        if burst.length != len(expected):
+            self.check(False, f"word {seq}: data burst of {burst.length} beats, expected {len(expected)}")
+            return
+        if getattr(word, "slot_unchecked", False):
+            return
+        for beat, ((data, strobe, _), (want_data, want_strobe)) in enumerate(zip(burst.beats, expected)):
+            mask = sum(0xFF << (8 * i) for i in range(16) if want_strobe >> i & 1)
+            self.check(strobe == want_strobe, f"word {seq} beat {beat}: wstrb {strobe:#06x}, expected {want_strobe:#06x}")
+            self.check(data & mask == want_data,
+                       f"word {seq} beat {beat}: data {data & mask:#034x}, expected {want_data:#034x}")
+
+    def _record_burst(self, burst, size):
+        self.record_bursts.append(burst)
+        self.check(burst.length == 1 and burst.beats[0][1] == 0xFFFF,
+                   f"record burst at {burst.address:#x}: {burst.length} beats, wstrb {burst.beats[0][1]:#06x}")
+        value = burst.beats[0][0]
+        record = Record.unpack(value)
+        burst.record = record
+        seq = len(self.records)
+        self.records.append(record)
+        self.check(reserved_bits(value) == 0, f"record {seq}: reserved bits set ({reserved_bits(value):#x})")
+        self.check(burst.address == RING_BASE + 16 * (seq % size),
+                   f"record {seq} written at {burst.address:#x}, expected entry {seq % size}")
+        self.check(((seq - burst.cons_at_issue) & 0xFFFFFFFF) < size,
+                   f"record {seq} issued with CONS_IDX {burst.cons_at_issue}, outside the window")
+        if seq >= len(self.model.words):
+            self.check(False, f"record {record} has no word in the model")
+            return
+        word = self.model.words[seq]
+        expected = word.record
+        loose = getattr(word, "loose", ())
+        if loose:
+            # fields the specification leaves open for this outcome are taken as seen
+            expected = Record(**vars(word.record))
+            if "path" in loose:
+                expected.path = record.path
+            if "retried" in loose:
+                expected.flags = (expected.flags & ~FLAG_RETRIED) | (record.flags & FLAG_RETRIED)
+        word.seen = record
+        self.check(record == expected, f"record {seq}: got {record}, expected {expected}")
+
+        # every data write of the word answered before its record is issued
+        issued = min(burst.aw_cycle, burst.w_cycles[0])
+        for data in self.data_bursts:
+            if data.seq == seq:
+                self.check(0 <= data.b_cycle < issued,
+                           f"record {seq} issued at cycle {issued} before its data response ({data.b_cycle})")
+        if not any(data.seq == seq for data in self.data_bursts):
+            self.check(False, f"record {seq} issued without a data write")
+        coverage.sample_record(word, record)
+
+    def _response(self, burst):
+        record = getattr(burst, "record", None)
+        if record is not None:
+            self.model.record_answered(record, burst.response == AXI_OKAY)
+
+    # Waiting
+    async def wait_for(self, condition, what, bound=5000):
+        """Wait until condition() holds, failing when no port moves for ``bound`` cycles."""
+        while not condition():
+            await RisingEdge(self.dut.clk)
+            if self.cycle - self.monitor.last_progress > bound:
+                raise CheckError(f"no progress for {bound} cycles while waiting for {what} "
+                                 f"(records {len(self.records)}, model words {len(self.model.words)})")
+
+    async def consume(self, lag=0):
+        """Advance CONS_IDX behind the answered records."""
+        answered = sum(1 for b in self.record_bursts if b.b_cycle >= 0 and b.response == AXI_OKAY)
+        target = max(0, answered - lag)
+        if target != self.cons_idx:
+            await self.write(CONS_IDX, target)
+
+    async def run_consumer(self, period=16, lag=0):
+        while True:
+            for _ in range(period):
+                await RisingEdge(self.dut.clk)
+            if not self.in_reset:
+                await self.consume(lag)
+
+    async def drain(self, bound=5000):
+        """Wait for every soft beat to be taken and every model word to be answered."""
+        await self.wait_for(lambda: self.soft.empty() and not self.soft.active, "the soft input to drain", bound)
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+        await self.wait_for(lambda: len([b for b in self.record_bursts if b.b_cycle >= 0]) >= len(self.model.words),
+                            "every record", bound)
+
+    async def finish(self, stats=True, irq=True, skip_stats=()):
+        """Final checks: nothing extra, PROD_IDX, counters and interrupt status against the model."""
+        for _ in range(50):
+            await RisingEdge(self.dut.clk)
+        self.check(len(self.records) == len(self.model.words),
+                   f"{len(self.records)} records for {len(self.model.words)} words")
+        self.check(len(self.data_bursts) == len(self.model.words),
+                   f"{len(self.data_bursts)} data writes for {len(self.model.words)} words")
+        okay = sum(1 for b in self.record_bursts if b.response == AXI_OKAY)
+        produced = await self.read(PROD_IDX)
+        self.check(produced == okay, f"PROD_IDX {produced}, expected {okay}")
+        if stats:
+            for name, address in STATISTICS.items():
+                if name in ("WORDS_ESCALATED", "WORDS_SCREENED") or name in skip_stats:
+                    continue
+                value = await self.read(address)
+                self.check(value == self.model.stats[name], f"{name} reads {value}, expected {self.model.stats[name]}")
+        if irq:
+            status = await self.read(IRQ_STATUS)
+            self.check(status == self.model.irq_status,
+                       f"IRQ_STATUS {status:#x}, expected {self.model.irq_status:#x}")
+        coverage.export()
+        if self.errors:
+            raise CheckError(f"{len(self.errors)} checks failed, first: {self.errors[0]}")
+
+
+async def start_bench(dut, **options):
+    bench = Bench(dut, **options)
+    await bench.start()
+    return bench
+
+
+async def standard_setup(bench, profiles, ring_log2=6, screen=None, consumer=True, enc=False):
+    """Profiles as {index: ProfileFields}, output ring, input enabled, consumer running."""
+    await bench.setup_output(ring_log2, screen)
+    for index, fields in profiles.items():
+        await bench.program_profile(index, fields)
+    if consumer:
+        bench.consumer = cocotb.start_soon(bench.run_consumer())
+    await bench.enable(soft=True, enc=enc)
+
+
+def random_message(rng, k):
+    return [rng.randrange(256) for _ in range(k)]
+
+
+def word_llrs(profile, codeword, rng, errors=0, strong=20, weak=None, error_magnitude=None):
+    """LLRs of a codeword with ``errors`` planted symbol errors; weak errors unless error_magnitude is given."""
+    import numpy as np
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    llrs = channel.clean_llrs(codeword, strong)
+    if weak:
+        for position in weak:
+            llrs[position] = np.sign(llrs[position]) * 3
+    positions = generator.choice(len(codeword), errors, replace=False) if errors else []
+    magnitude = 2 if error_magnitude is None else error_magnitude
+    return channel.plant_errors(llrs, codeword, positions, generator, magnitude=magnitude)
