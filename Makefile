@@ -119,3 +119,9 @@ synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_DEFINES))
 	@test -s $(SYNTH_DIR)/paths.txt && test -f $(SYNTH_DIR)/unconstrained.txt
 	@cat $(SYNTH_DIR)/summary.txt
+
+# Soft-pass model rescue figures (RS(40,32), 4,000 words), outside CI
+.PHONY: rescue
+
+rescue: venv
+	PYTHONPATH=dv $(PYTHON) dv/model/rescue_run.py

@@ -615,10 +615,11 @@ within 0.002 of a rounding boundary, so double precision reproduces them.
 Measured rescue
 ---------------
 
-The figures below come from ``python3 dv/model/rescue_run.py`` with its
-defaults: 4,000 words, seed 2024, RS(40,32) with field polynomial 0x11D and
-fcr 1, budget 640, rule A, Eb/N0 6.2 dB (rate 0.8), where the galois hard
-decoder fails on 2.2% of the words. No make target wraps the script yet. The
+The figures below come from ``make rescue``, which runs
+``dv/model/rescue_run.py`` with its defaults: 4,000 words, seed 2024,
+RS(40,32) with field polynomial 0x11D and fcr 1, budget 640, rule A, Eb/N0
+6.2 dB (rate 0.8), where the galois hard decoder fails on 2.2% of the words.
+They are the model's figures. The RTL has no soft engine yet. The
 requirement's target is that at least a third of the hard failures are
 rescued, and it applies to the RTL, which must reproduce the model's words.
 
