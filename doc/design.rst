@@ -1,0 +1,168 @@
+Chubut-RS design
+================
+
+Chubut-RS decodes Reed-Solomon words over GF(2^8) at one symbol per cycle. It
+tries hard-decision decoding first and hands the words that the hard decoder
+cannot correct, or whose correction looks suspicious, to an algebraic
+soft-decision list decoder. Every word that enters decoding leaves as exactly
+one completion record, in entry order. A programmable encoder sits beside the
+decoder and shares only the register block with it. This page is the tour of
+the hardware for a new colleague. What is seen at the ports is specified in
+``interface.rst`` and the soft pass in ``soft_pass.rst``.
+
+The block runs on one clock, ``clk``, aimed at 320 MHz in ASAP7, with one
+asynchronous active-low reset. The reset is released through
+``cbt_reset_sync``, and every unit below sees only the synchronized reset.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - modules
+     - job
+   * - 1 ingest and deinterleaver
+     - ``cbt_ingest``, ``cbt_deinterleave``
+     - stream slave, frame checks, profile snapshot, double-buffered frame
+       SRAM written in arrival order and read out codeword by codeword
+   * - 2 combining
+     - ``cbt_combine``
+     - sign extension to 8-bit sums, word headers, the single stream into word
+       entry (the combining store itself is not built yet)
+   * - word entry
+     - ``cbt_word_entry``
+     - sequence number, reorder buffer entry, retention slot and hard-path
+       credit, fan-out of every symbol
+   * - 3 syndromes and key equation
+     - ``cbt_syndrome``, ``cbt_kes``, ``cbt_kes_pe``
+     - 32 syndromes at one symbol per cycle, inversionless Berlekamp-Massey
+   * - 4 root search and correction
+     - ``cbt_chien``, ``cbt_correct``, ``cbt_hard_buf``
+     - 8-way Chien search, Forney values, hard word buffer, correction stream,
+       output re-check, miscorrection screen, final-or-escalate decision
+   * - 10 retention store
+     - ``cbt_retention``
+     - every word's LLR sums until the word is final
+   * - 11 reorder buffer and output DMA
+     - ``cbt_rob``, ``cbt_out_dma``, ``cbt_dma_pack``
+     - 64 words in flight, data slot writes in production order, completion
+       records in sequence order, ring flow control
+   * - 12 encoder and registers
+     - ``cbt_encoder``, ``cbt_regs``, ``cbt_profile_compile``, ``cbt_stats``,
+       ``cbt_irq``
+     - systematic LFSR encoder, APB block with the profile table, counters and
+       interrupts
+
+The soft engines (units 5 to 9) and the escalation scheduler are specified but
+not built yet. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
+``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
+reduction constants as an input, because the field polynomial is chosen per
+profile), ``cbt_gf_inv`` (an 11-stage pipelined inverter), the RAM wrappers
+``cbt_ram_sp`` and ``cbt_ram_1r1w``, ``cbt_fifo``, ``cbt_reg_slice`` and
+``cbt_reset_sync``.
+
+Field arithmetic
+----------------
+
+A profile names its field by the low byte of p(x) = x^8 + POLY. The profile
+compiler derives the seven reduction constants x^8 ... x^14 mod p(x), and a
+multiply is a carry-less 8 x 8 product whose bits 8 to 14 select those
+constants. The constants travel with every word in its profile snapshot, so
+two words of different fields can sit in neighbouring pipeline stages. The
+compiler also derives alpha^FCR, alpha^(1-FCR), the roots alpha^(FCR+i) for
+the syndromes and the generator polynomial for the encoder, which takes at
+most 300 cycles and is the reason a compiling profile holds its frames back.
+
+Life of a word
+--------------
+
+1. Ingest checks the frame, snapshots the compiled profile into a frame
+   descriptor at the start-of-frame beat, and writes the beats in arrival
+   order into the free bank of the frame buffer. Each bank holds 2,048 raw
+   48-bit beats and is split into four sub-banks of 512 by the top address
+   bits.
+2. When a frame closes, the deinterleaver reads its bank codeword by codeword
+   (beat i D + c for symbol i of codeword c), one symbol per cycle and with
+   no gap between codewords or frames. Positions that a short frame never
+   received read as zero LLRs. The combining unit sign-extends the LLRs to
+   8-bit sums and builds the word header.
+3. Word entry takes the next reorder buffer entry (which carries the 32-bit
+   sequence number), a retention slot and a hard-path credit. All three are
+   kept as ready-to-take state, so the first symbol of a word follows the last
+   symbol of the previous one without a bubble. Each symbol goes to the
+   retention store (64 bits of LLR sums), the hard word buffer (hard symbol
+   and reliability, the smallest magnitude of its eight LLRs) and the
+   syndrome unit.
+4. The syndrome unit runs Horner's rule on the hard symbols, highest position
+   first, so the virtual zeros of a shortened code cost nothing. The
+   key-equation solver works on one word's syndromes while the next word
+   streams in. The Chien search then tests eight positions per cycle below n,
+   and the Forney values go through the one pipelined inverter.
+5. The correction stream reads the hard word buffer at one symbol per cycle,
+   applies the error values, recomputes the syndromes of every output symbol,
+   and sends the k message bytes to the output DMA before the word is known
+   to be final. Only the completion record releases a word.
+6. At the end of the stream the word is final as OK, or it escalates, or it
+   completes FAILED. This build has no soft engine, so an escalating word
+   completes FAILED with path hard.
+7. The reorder buffer issues records strictly in sequence order, each after
+   every write response of its word's data has come back.
+
+Memories
+--------
+
+Every RAM sits behind a wrapper that keeps an even parity bit with each word
+and reports a parity error with the read data. Arrays over 4,096 bits are
+meant to map to the PDK's SRAM macros at layout, which are single-port or
+small 1R1W register files, so the units bank their memories instead of asking
+for dual ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - owner
+     - size
+     - access
+   * - frame buffer
+     - ``cbt_deinterleave``
+     - 2 banks x 4 sub-banks x 512 x 48 bits
+     - one bank written in arrival order while the other is read in codeword
+       order
+   * - retention store
+     - ``cbt_retention``
+     - 16 slots x 256 x 64 bits, one single-port RAM per slot
+     - written at entry, read by the correction retry and later the engines
+   * - hard word buffer
+     - ``cbt_hard_buf``
+     - 4 slots x 256 x 16 bits
+     - written at entry, read by the correction stream
+   * - output data queue
+     - ``cbt_dma_pack``
+     - 1R1W
+     - whole words of message bytes in production order
+
+The profile table, the reorder buffer entries and the small queues are flops.
+
+Flow control
+------------
+
+Backpressure travels from the AXI write channels to the input and never drops
+a word. The output DMA stalls its sources only when its data queue is full,
+the correction stream then stalls, its credits run out, word entry stops
+taking symbols, the deinterleaver stops, and ingest finally drops
+``s_axis_soft_tready`` when both frame banks are in use. The ring window is a
+second brake: the DMA never writes a slot or record more than N sequence
+numbers ahead of the consumer index that software writes.
+
+Error handling
+--------------
+
+A frame buffer parity error is read again once, and a second error poisons the
+symbol and so the word. A hard word buffer parity error makes the correction
+stream read the word again from the retention store, and the record carries
+the retried flag. A data write answered with an error makes its word FAILED
+with the bus-error flag, while a failed record write halts the DMA until a
+flush. The outcomes are listed in ``interface.rst``.

@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported only faults they could
+show. A second reading of the plan against the requirements added the cases
+marked R. Each row gives the failing case, its severity, the fix, and the
+test or run that covers it in this repository. A test named here is in the
+suite and passes unless the row says otherwise.
+
+Top-level tests live in ``dv/top`` and run with ``make test SUITE=top``. Unit
+suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
+``make test SUITE=model``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A word's hard data is held by a closed ring window, the screen
+       escalates it, the engine's data is held too, and when the window opens
+       the soft write goes out first and the stale hard write second. The slot
+       then holds the miscorrection under an OK soft record.
+     - critical
+     - The DMA queues whole words of data in production order and issues them
+       in that order on one AXI ID.
+     - ``rob::test_dr1_soft_after_held_hard`` (unit).
+       ``top::test_slow_consumer_ring_window`` for the hard path. The
+       escalation half needs the soft engine, which is not built.
+   * - DR-2
+     - AXI ``wready`` low for 1,000 cycles stalls the correction stream while
+       entry keeps going, and a fifth word overwrites the hard word buffer and
+       the solver results of a word still being read.
+     - major
+     - Entry takes a hard-path credit per word covering the word buffer and
+       the key-equation and Chien stages.
+     - ``top::test_long_bus_stalls`` and the credit assertions in
+       ``cbt_word_entry_sva``.
+   * - DR-3
+     - At RS(40,32) n - tau = t, so rule A always escalates to the maximum
+       list size, where the old release rule failed every word. Rule B failed
+       a word whose first pass was empty and whose second found a codeword.
+     - major
+     - Stopping rules only decide whether to raise L. The best candidate is
+       released when the rule stops or at the maximum list size.
+     - Specified in ``soft_pass.rst``. ``model::test_rule_a_runs_to_maximum_on_hard_failure``,
+       ``model::test_rule_b_needs_two_agreeing_passes`` and
+       ``model::test_stopping_rules_and_release_on_hard_failures`` cover
+       both rules, and ``make rescue`` measures the model's rescue fraction.
+       The RTL run waits for the soft engine.
+   * - DR-4
+     - One uniform multiplicity over R never raises R above 1 at cost 640 and
+       k = 223, and skipping that step overflows two 256-coefficient
+       polynomials.
+     - major
+     - Greedy over R's hard decisions and the other positions' candidates,
+       the transform takes the smallest R multiplicity, the excess becomes
+       component constraints, a capacity cap ends the assignment, identical
+       passes are reused.
+     - Specified in ``soft_pass.rst`` with the capacity figure (127
+       constraints at RS(255,223), budget 640).
+       ``model::test_cost_and_capacity_bounds`` and
+       ``model::test_capacity_figures_rs255_223`` check the model, and the
+       bound checker of ``cbt_mult_assign`` asserts both limits in
+       ``softfe``. The interpolation engine's overflow assertion and the
+       proof wait for the engine.
+   * - DR-5
+     - A data write answered SLVERR halted the DMA, and a flush could neither
+       finish nor avoid releasing the bad slot as OK. The rest of a frame in
+       read-out was neither completed nor counted.
+     - critical
+     - A data write error completes the word FAILED with the bus-error flag.
+       Only a record write error halts the DMA, and the flush restarts it and
+       issues the record again.
+     - ``top::test_data_write_slverr`` and ``top::test_record_write_slverr``.
+       The flush half is not built (see R-3).
+   * - DR-6
+     - Late and duplicate copies were judged by copy number, so a second copy
+       0 after release duplicated the frame's completions and a copy 1 before
+       copy 0 was dropped as late.
+     - critical
+     - Superseded by R-4: only copy 0 opens a slot, and any other copy
+       without a resident slot is late.
+     - Specified in ``interface.rst``. The combining store is not built, and
+       this build drops every multi-copy frame
+       (``top::test_multicopy_dropped``).
+   * - DR-7
+     - A reset of the block alone with a burst half sent leaves W beats and B
+       responses in the fabric, which land as the next word's data.
+     - critical
+     - ``rst_n`` resets the whole clock domain, the attached bus included, and
+       the flush is the recovery under traffic.
+     - ``top::test_reset_mid_traffic`` resets the bus models with the block.
+   * - DR-8
+     - Start of frame was ignored inside an open frame, so a frame that lost
+       its ``tlast`` swallowed the next frame.
+     - major
+     - A start-of-frame beat closes an open frame short, and after a long
+       close beats are dropped only up to the next start of frame.
+     - ``top::test_missing_tlast``, ``top::test_early_sof``,
+       ``top::test_long_frame`` and the ingest unit suite.
+   * - DR-9
+     - After reset the profile table is empty, so frames accepted at once were
+       dropped, and frames for a profile being recompiled were dropped too.
+     - major
+     - The input enable resets to 0, and a frame whose profile is compiling
+       waits.
+     - ``top::test_first_cycle_access_every_port`` and
+       ``top::test_compiling_profile_waits``.
+   * - DR-10
+     - Measured per word, codewords 1 to 7 of a depth-8 frame exceed 600
+       cycles from their last input symbol.
+     - critical if read per word
+     - Latency is read per frame, from the frame's last beat to the first
+       data beat of its first codeword. The per-word figure is reported beside
+       it.
+     - ``top::test_line_rate_255_223_depth8`` reports both.
+   * - DR-11
+     - Two idle cycles per word at entry made a bank's read-out longer than
+       the next fill, so the input stalled every frame.
+     - major
+     - No bubble at entry, and the frame buffer takes the next frame's first
+       beats while its last codeword is still read.
+     - ``top::test_line_rate_255_223_depth8`` (acceptance ratio) and
+       ``ingest::test_full_rate_255_223_depth8`` (``tready`` never drops). The
+       one-in-16 escalation half needs the soft engine.
+   * - DR-12
+     - With escalations placed at random at 1/16 and 4,000-cycle passes, 19
+       of 1,000 modelled runs stalled entry.
+     - minor
+     - The list-size-1 pass is planned at 3,700 cycles, the requirement's
+       test places one escalation in every 16 words, and a random-placement
+       run is reported as a figure.
+     - Not run. It needs the soft engine.
+   * - R-1
+     - RS(255,223) at depth 8 with ``tlast`` on the fourth beat: codewords 4
+       to 7 are all-zero padding, which is a codeword, so they completed OK
+       with 223 bytes never received.
+     - critical
+     - A codeword with any position that the frame did not supply is never
+       decoded and completes FAILED with path none and the length-error flag.
+     - ``top::test_truncated_frame_not_ok`` and the ingest unit suite
+       (incomplete flag).
+   * - R-2
+     - A faded RS(255,223) word at L = 1, cost 256, spends the budget on
+       second increments of strong positions, leaves m_R at 0 and needs 256
+       constraints, over twice the pass limit.
+     - major
+     - When C_L is at least k, every R hard decision gets multiplicity 1
+       before the greedy starts.
+     - Specified in ``soft_pass.rst``. ``model::test_cost_256_pass_at_rs255_223``
+       checks the pass, and the ``softfe`` suite checks the assigner's
+       pre-assignment against the model.
+   * - R-3
+     - A flush dropped codewords that were accepted but had no sequence
+       number yet, so software could not tell which tags were lost.
+     - major
+     - During a flush every accepted codeword still in the frame buffer, a
+       partial frame or a combining slot gets a sequence number and completes
+       ABORTED.
+     - Specified in ``interface.rst``. Flush is not built.
+   * - R-4
+     - A late copy of a tag that had left the 16-entry released table opened a
+       new slot and produced a second set of completions.
+     - critical
+     - Only copy 0 opens a slot and must be sent first. Any other copy without
+       a resident slot is late and dropped, however late it is.
+     - Specified in ``interface.rst``. The combining store is not built.
+   * - R-5
+     - A profile committed while the encoder was inside a message changed the
+       generator half way, and the parity belonged to neither code.
+     - major
+     - The encoder snapshots n, k, the field constants and the generator on
+       the first message byte and holds its input while that profile compiles.
+     - ``top::test_encoder_recommit_during_message``,
+       ``top::test_encoder_invalid_and_compiling_profile`` and the encoder unit
+       suite.
