@@ -395,3 +395,201 @@ Not built
   want for R membership by position.
 * Synthesis and timing. The stage split follows the one-operation-per-stage
   rule, but no netlist or timing report exists for these units yet.
+
+
+Re-encoder
+----------
+
+The re-encoder (``cbt_reencode``) runs once per word after the sort. It turns
+the hard syndromes and the sorted list into the values that every pass of the
+word shares: psi, the column factors F_l and F_e, the transformed points
+y'_{e,c} of the open candidates and the coefficients of v(x). The results stay
+in two RAMs of its own, read by sort rank and by coefficient index.
+
+We never form Gamma'. With F_e from the spec, Gamma'(x_e^-1) equals
+x_e^(2 - (n - k) - fcr) F_e, so the spec's Forney value becomes
+
+.. code-block:: text
+
+   psi_e = h_e + Omega_rev(x_e) / F_e,   Omega_rev(x) = x^(n-k-1) Omega(1/x)
+
+and a single inverse of F_e per open position is all the division the unit
+needs.
+
+The unit works in three walks over the sorted list:
+
+1. Open walk. Ranks k to n - 1 are read from the sorted list. Each position s
+   goes through a 12-stage pipeline that forms d = n - 1 - s and d fcr (an
+   8 x 8 integer product folded mod 255), then x = alpha^d and x^fcr by square
+   and multiply, one exponent bit per stage. The constants alpha^(2^b) are
+   squared up in the nine setup cycles after the command. Every x_e is stored
+   by open index (rank - k) and folded into Omega, which starts as S(x) and is
+   multiplied by (1 + x_e x) mod x^(n-k) in one cycle.
+2. Factor walk. Every rank from 0 to n - 1 goes through the same pipeline and
+   then through the chain (``cbt_reencode_chain``) of 32 stages. Stage j
+   multiplies by (x + x_j) for open index j, or by 1 when x_j is the
+   position's own x or j >= n - k. The product starts at x^fcr, so each rank
+   leaves the chain with F_l or F_e. An R rank reads its hard decision from the
+   position RAM and is written to the result RAM, and an open F_e goes into the
+   pipelined inverter. While the R ranks pass, v(x) is multiplied by
+   (x + x_l) with all coefficients in parallel.
+3. Horner walk. After the factor walk has drained, the open positions go down
+   the chain once more, and stage j now adds Omega coefficient j. Omega is kept
+   right-aligned (S_i starts at stage 32 - (n - k) + i), so the same 32 stages
+   evaluate Omega_rev for every n - k. Behind the tail the unit reads the
+   candidates, multiplies by the inverse of F_e for psi_e and then forms the
+   four points (cand_c + psi_e) F_e.
+
+The Omega step borrows the chain's multipliers. This is safe because the open
+walk leaves the chain empty, and the first entry of the factor walk reaches
+stage 0 one cycle after the last Omega step.
+
+v(x) is computed only for k up to 85. An initial element above m_R needs
+k + K + 1 coefficients at K >= k - 1 beside the K + 1 of g_0, so no basis can
+hold one when 3k > 256. For larger k the done beat reports ``vpoly_valid`` low
+and the v RAM is left alone. The 86 parallel multipliers of v(x) are the
+largest single block of the unit.
+
+.. list-table:: ``cbt_reencode``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_reenc_valid``, ``ctrl_reenc_ready``, ``ctrl_reenc_cmd``
+     - in
+     - ``reenc_cmd_t``, taken while the unit is idle
+   * - ``reenc_list_rd_en``, ``reenc_list_rd_addr``, ``list_reenc_rd_position``,
+       ``list_reenc_rd_parity_error``
+     - out, in
+     - sorted list reads by rank, position field of the data
+   * - ``reenc_rel_rd_en``, ``reenc_rel_rd_addr``, ``rel_reenc_rd_cand``,
+       ``rel_reenc_rd_parity_error``
+     - out, in
+     - position RAM reads by stream index, candidate field of the data
+   * - ``reenc_ctrl_valid``, ``reenc_ctrl_ready``, ``reenc_ctrl_done``
+     - out
+     - ``reenc_done_t``
+   * - ``reader_reenc_rd_en``, ``reader_reenc_rd_addr``
+     - in
+     - result RAM read by sort rank, only between words
+   * - ``reenc_reader_rd_data``, ``reenc_reader_rd_parity_error``
+     - out
+     - ``reenc_entry_t`` one cycle after the read
+   * - ``reader_vpoly_rd_en``, ``reader_vpoly_rd_addr``
+     - in
+     - v RAM read by coefficient index
+   * - ``vpoly_reader_rd_data``, ``vpoly_reader_rd_parity_error``
+     - out
+     - coefficient one cycle after the read
+   * - ``parity_error``
+     - out
+     - one-cycle pulse per bad list or position word
+
+.. list-table:: ``reenc_cmd_t`` and ``reenc_done_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``red``
+     - 7 x 8
+     - reduction constants of the field, as in the profile snapshot
+   * - ``fcr``
+     - 8
+     - first consecutive root (255 acts as 0)
+   * - ``n``, ``k``
+     - 8 each
+     - code
+   * - ``syndromes``
+     - 32 x 8
+     - hard syndromes, element i is S_i, elements from n - k on are ignored
+   * - ``vpoly_valid``
+     - 1
+     - done beat: v RAM holds v(x), that is k <= 85
+   * - ``parity_error``
+     - 1
+     - done beat: parity error on a list or position read of this word
+
+.. list-table:: Re-encoder RAMs
+   :header-rows: 1
+
+   * - RAM
+     - wrapper
+     - size
+     - address
+     - content
+   * - result RAM
+     - ``cbt_ram_sp``
+     - 256 x 64 bits
+     - sort rank
+     - ``reenc_entry_t``: stream index, x = alpha^d, factor (F_l for R ranks,
+       F_e for open ranks), psi, and the four points by candidate rank (zero
+       for R ranks)
+   * - v RAM
+     - ``cbt_ram_1r1w``
+     - 256 x 8 bits
+     - coefficient index
+     - v(x) lowest degree first, coefficients 0 to k
+
+The result RAM has a single port so that its 256 words map to an SRAM macro.
+A write wins over a read in the same cycle, so the interpolation engine and
+the rebuild read it only after the done beat. The checker holds the reader to
+that. The interpolation engine takes v(x) for element m_R + 1 and has to form
+the higher powers v^(j - m_R) itself.
+
+For example, at RS(40,32) with rank 35 holding stream index 12, the entry at
+address 35 carries position 12, x = alpha^27, F_e, psi_12 and the four points
+of position 12, and the R entries at addresses 0 to 31 carry F_l and the hard
+decision as psi.
+
+Re-encoder cycles
+~~~~~~~~~~~~~~~~~
+
+The figures come from ``make test SUITE=reenc`` (tests ``test_rs255_223`` and
+``test_n40_cycles``) at seeds 1 and 3 on the simulator and seeds 1 and 2 on
+Verilator, counted from the cycle the command is taken to the first cycle of
+the done beat. The plan for RS(255,223) is 600 cycles.
+
+.. list-table:: Measured re-encoding cycles
+   :header-rows: 1
+
+   * - code
+     - cycles
+   * - RS(255,223)
+     - 410
+   * - RS(40,32)
+     - 147
+
+Both are n + 2(n - k) + 91: nine setup cycles, the two list walks, the
+pipeline and chain drain and the Horner walk with its tail. For k <= 85 the
+k + 1 writes of v(x) start with the Horner walk, and they lengthen the count
+when k + 1 is more than about n - k + 36. That case was not timed.
+
+A trial synthesis of the unit alone with the block's constraints
+(``make synth SYNTH_TOP=cbt_reencode SYNTH_FILELIST=rtl/cbt_soft_units.f
+SYNTH_SDC=syn/cbt_top.sdc``) met the 3,125 ps clock with 623 ps of slack and
+about 150 ps by the layout estimate, in 52,560 cells with 6,997 flops. The
+worst path runs from k through the open index and the F_e select into the
+point multiply and the result RAM's write data.
+
+Re-encoder verification
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The suite ``dv/unit/reenc`` writes the position RAM and the sorted list of its
+testbench (``tb_reenc``) from the model's ``reliabilities`` and
+``sort_positions``, runs the unit and compares every entry of the result RAM
+with ``reencode`` (psi, both factors, R and open positions and the points) and
+the v RAM with the v(x) that ``initial_basis`` builds. For the passes of a word
+it also builds every instantiated element above m_R from the v RAM and
+compares it with ``initial_basis``. The words are random at n = 24 to 64 over
+16 field polynomials and fcr 0, 1, 120 and random, RS(255,223), RS(40,32),
+k = 1 with n = 2t + 1, codewords, and small k with passes that end at m_R of
+0 to 3, under random backpressure on the done beat. A further test flips a
+bit in the ``mem`` array of each of the two result RAMs, the sorted list and
+the position RAM.
+
+The checker (``cbt_reencode_sva``) holds the handshakes, the quiet reset, that
+the Omega step finds the chain empty, that every factor entry sees all open
+x_e, that psi never waits for a missing inverse, the write range and count and
+the parity pulse.

@@ -7,3 +7,8 @@ rtl/cbt_rel_sort.sv
 rtl/cbt_mult_limit.sv
 rtl/cbt_mult_queue.sv
 rtl/cbt_mult_assign.sv
+rtl/cbt_gf_pkg.sv
+rtl/cbt_gf_inv.sv
+rtl/cbt_reencode_pkg.sv
+rtl/cbt_reencode_chain.sv
+rtl/cbt_reencode.sv
