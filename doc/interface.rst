@@ -242,7 +242,8 @@ combined-copies flag.
 * A slot is released when a copy with LAST_COPY set or copy 3 is added, when
   it is evicted, or when it has been resident for ``COMB_TIMEOUT`` cycles.
 * The order in which frames are released is the input order for everything
-  downstream. A single-copy frame is released when its last beat is in.
+  downstream. A single-copy frame is released when its last beat is in, and
+  a combined frame when its slot is released.
 
 Combining is not part of the current build: see the README's known issues.
 That build drops every frame that is not a single copy and counts it in
@@ -251,9 +252,12 @@ That build drops every frame that is not a single copy and counts it in
 Decoding and outcome of a word
 ------------------------------
 
-Every codeword that is released gets the next 32-bit sequence number, starting
-at 0 after reset, and produces exactly one completion record, in sequence
-order. The hard decoder computes the syndromes of the hard decisions, the
+The codewords of released frames enter decoding one after another, in
+release order, as the decoder takes them. Each codeword gets the next 32-bit
+sequence number when it enters decoding, starting at 0 after reset, and
+produces exactly one completion record, in sequence order. While the output
+is stalled or halted, a released frame can wait in the frame buffer, and its
+codewords have no sequence numbers yet. The hard decoder computes the syndromes of the hard decisions, the
 error locator and evaluator, the error positions and values, applies them,
 and recomputes the syndromes of the corrected word. A hard result is final as
 OK when all of the following hold:
@@ -421,7 +425,10 @@ A record write answered other than OKAY halts the output:
 ``PROD_IDX`` stays at that record, ``STATUS.DMA_HALTED`` is set, the record's
 sequence number is kept in ``DMA_ERR_SEQ`` and ``IRQ_STATUS.DMA_ERROR`` is
 set. Only a flush restarts a halted output, and the flush issues that record
-again first.
+again first. Records that were already issued when the error response
+arrived may still be written to memory, but they do not advance
+``PROD_IDX``, are not counted and raise no interrupt, and the restart issues
+them again.
 
 Flush
 -----
@@ -784,8 +791,10 @@ Requests that meet
    * - ``SLOT_BASE``, ``RING_BASE`` or ``RING_LOG2`` written with words in
        flight
      - the new value applies to every burst issued afterwards. Software
-       should change them only while ``PROD_IDX`` equals ``WORDS_ENTERED``
-       and the input is disabled
+       should change them only while the input is disabled,
+       ``STATUS.INPUT_IDLE`` is set and ``PROD_IDX`` has equalled
+       ``WORDS_ENTERED`` for at least 32 cycles, so that no released frame is
+       still waiting to enter decoding
    * - flush during traffic
      - as described under Flush
    * - ``IRQ_STATUS`` clear in the same cycle as a new event of that bit
