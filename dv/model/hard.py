@@ -35,7 +35,7 @@ def syndromes(profile, word):
 
 
 def berlekamp_massey(gf, sequence):
-    """Shortest LFSR of the syndromes, connection polynomial lowest degree first."""
+    """Shortest LFSR of the syndromes: connection polynomial lowest degree first, and its length L."""
     locator = [1]
     previous = [1]
     length = 0
@@ -63,7 +63,7 @@ def berlekamp_massey(gf, sequence):
         locator = candidate
     while len(locator) > 1 and locator[-1] == 0:
         locator.pop()
-    return locator
+    return locator, length
 
 
 @dataclass
@@ -75,6 +75,7 @@ class HardResult:
     word: list = field(default_factory=list)
     syndromes: list = field(default_factory=list)
     locator_degree: int = 0
+    linear_complexity: int = 0
     roots: int = 0
     locator_rejected: bool = False
     recheck_failed: bool = False
@@ -99,18 +100,20 @@ def decode(profile, hard, reliability, screen_threshold):
     if not any(syndrome):
         return result
 
-    locator = berlekamp_massey(gf, syndrome)
+    # The linear complexity can exceed the locator's degree, which rejects the locator.
+    locator, length = berlekamp_massey(gf, syndrome)
     degree = len(locator) - 1
     result.locator_degree = degree
+    result.linear_complexity = length
 
     # roots at degrees below n, X = alpha^d
     positions = []
-    if degree <= t:
+    if length <= t and degree == length:
         for d in range(n):
             if int(gf.poly_eval(locator, int(gf.alpha_pow(-d)))) == 0:
                 positions.append(d)
     result.roots = len(positions)
-    if degree > t or len(positions) != degree:
+    if length > t or degree != length or len(positions) != degree:
         result.locator_rejected = True
         result.status = STATUS_FAILED
         result.escalates = True
