@@ -253,3 +253,263 @@ Open items
   next message's first byte before the last parity byte leaves.
 * The requirements' rescue, AWGN and 4,000-word runs need the soft engine and
   are not part of this suite.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the shipped RTL, the
+files of ``rtl/cbt_top.f``, and lists the top suite's cover points. It runs
+``make test SIM=verilator COVERAGE=1`` on every Verilator suite that compiles
+at least one of those files, so the unit suites count alongside ``dv/top``.
+Each suite writes ``coverage.dat`` into its build folder under
+``build/verilator``. ``dv/rtl_coverage/report.py`` merges them with
+``verilator_coverage``, scores each file, applies
+``dv/rtl_coverage/exclusions.txt`` and writes ``report.txt``, ``merged.dat``,
+``merged.info`` (lcov) and an annotated source tree into ``build/coverage``.
+The target fails when the total line or branch figure is under 90%, when an
+exclusion is malformed, has no reason, matches nothing or matches code that
+ran, and when a suite's coverage file or the cover point database is missing
+or older than the run. A failed test also fails the target, but the report is
+printed first.
+
+The packages (``cbt_pkg``, ``cbt_gf_pkg``), the testbench tops and the bound
+checkers under ``rtl/sva`` are not scored. ``cbt_gf_pkg`` is printed for
+information below the total. ``cbt_gf_mul`` holds only continuous
+assignments without a condition, so it has no coverage points.
+
+Counting
+~~~~~~~~
+
+The suites are built with ``--coverage-line``, which gives Verilator 5.052's
+``line`` and ``branch`` points. Branch points are the two arms of an
+``if``/``else`` and of a ``?:`` (comments ``if``, ``else``, ``cond_then``,
+``cond_else``), where an ``if`` without ``else`` still has its empty ``else``
+arm. Verilator files some arms as line points instead: every case item
+(``case``), the arms of an ``if``/``else if`` chain ahead of the last one
+(``elsif``) and a few ``if``/``else`` arms inside loops. We count all of
+these as branches, so the branch figure covers every arm of every decision.
+For example, the ingest next-state logic
+
+.. code-block:: systemverilog
+
+   if (close_due_q) begin          // line point, elsif
+     ...
+   end else if (beat_sof) begin    // line point, elsif
+     ...
+   end else if (state_q == INGEST_OPEN) begin  // branch points, if and else
+     ...
+   end
+
+gives four arms, one per path through the chain.
+
+A source line counts once. It is covered when every line or branch point
+whose line range contains it has run, which is the rule that
+``verilator_coverage --annotate`` uses for "lines with all attached points
+covered". Points are merged over instances and suites by their place in the
+source, so an arm is covered when any instance in any suite ran it. Code that
+elaboration removes, such as a generate branch that a parameter turns off,
+has no points and is neither counted nor excluded.
+
+Exclusions
+~~~~~~~~~~
+
+Each line of ``exclusions.txt`` names a file, a line, a line range or a
+pattern on the source line, optionally one point comment after ``@`` (for
+example ``@cond_then`` for one arm of a ``?:``), and a reason of at least two
+words. Only code that cannot run in this build may be excluded. The list
+holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - code
+     - reason
+   * - ``cbt_profile_compile``
+     - ``default`` of the state case
+     - the 3-bit state has five members and every assignment names one
+   * - ``cbt_encoder``
+     - ``default`` of the input state and of the output phase
+     - both are 2-bit states with three members, assigned only by name
+   * - ``cbt_ingest``
+     - ``default`` of the next-state case
+     - the four states fill the 2-bit encoding, so the case is full
+   * - ``cbt_kes``
+     - ``default`` of the state case
+     - 2-bit state with three members, assigned only by name
+   * - ``cbt_kes``
+     - ``in_nk == '0`` arm of the start
+     - compile rejects n - k below 2 and ingest takes frames of compiled
+       profiles only, so n - k of 0 never reaches the key equation
+   * - ``cbt_chien``
+     - ``default`` of the state case
+     - 3-bit state with six members, assigned only by name
+   * - ``cbt_chien``
+     - body of ``lane_step``
+     - a constant function called only for a localparam, so it never runs
+       in simulation
+
+The inputs that the top ties off (``flush_active``, ``flush_hold``,
+``flush_restart``, ``esc_enable``, and the soft engine's result and DMA
+sources) need no exclusion, because the ``regs``, ``encoder``, ``ingest``,
+``rob`` and ``correct`` unit benches drive them and reach that code.
+
+Results
+~~~~~~~
+
+``make coverage`` with seed 1 ran 16 suites (``correct``, ``encoder``,
+``entry``, ``factor``, ``fifo``, ``gf``, ``ingest``, ``interp``, ``kes``,
+``ram``, ``reenc``, ``regs``, ``rob``, ``softfe``, ``syndrome``, ``top``).
+Every scored file reached 100% of its lines and branches after the
+exclusions:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - lines
+     - branches
+   * - ``cbt_gf_inv``
+     - 37/37
+     - 8/8
+   * - ``cbt_ram_sp``
+     - 10/10
+     - 5/5
+   * - ``cbt_ram_1r1w``
+     - 11/11
+     - 6/6
+   * - ``cbt_fifo``
+     - 15/15
+     - 16/16
+   * - ``cbt_reg_slice``
+     - 16/16
+     - 13/13
+   * - ``cbt_reset_sync``
+     - 5/5
+     - 2/2
+   * - ``cbt_profile_compile``
+     - 94/94
+     - 45/45
+   * - ``cbt_irq``
+     - 18/18
+     - 12/12
+   * - ``cbt_stats``
+     - 11/11
+     - 10/10
+   * - ``cbt_regs``
+     - 140/140
+     - 79/79
+   * - ``cbt_encoder``
+     - 88/88
+     - 56/56
+   * - ``cbt_ingest``
+     - 137/137
+     - 58/58
+   * - ``cbt_deinterleave``
+     - 111/111
+     - 49/49
+   * - ``cbt_combine``
+     - 15/15
+     - 4/4
+   * - ``cbt_word_entry``
+     - 82/82
+     - 34/34
+   * - ``cbt_retention``
+     - 44/44
+     - 17/17
+   * - ``cbt_syndrome``
+     - 21/21
+     - 11/11
+   * - ``cbt_kes_pe``
+     - 7/7
+     - 5/5
+   * - ``cbt_kes``
+     - 46/46
+     - 27/27
+   * - ``cbt_chien``
+     - 169/169
+     - 84/84
+   * - ``cbt_hard_buf``
+     - 4/4
+     - 4/4
+   * - ``cbt_correct``
+     - 139/139
+     - 63/63
+   * - ``cbt_dma_pack``
+     - 18/18
+     - 14/14
+   * - ``cbt_rob``
+     - 102/102
+     - 43/43
+   * - ``cbt_out_dma``
+     - 167/167
+     - 67/67
+   * - ``cbt_top``
+     - 25/25
+     - no branches
+   * - total
+     - 1,532/1,532 (100%)
+     - 732/732 (100%)
+
+Without the exclusions the totals are 1,531 of 1,542 lines (99.3%) and 732
+of 739 branches (99.1%), and the lowest file is ``cbt_kes`` at 93.8% and
+93.1%. No reachable line or branch was left uncovered. In the same run three
+tests failed (``test_rescue_words`` of ``factor``, ``test_random_bus_errors``
+and ``test_words_entered_output_halted`` of ``top``), so the target exited
+non-zero although the figures passed. On 8 cores shared with other jobs
+(load average 13 to 27), ``make coverage`` took 18 min 35 s from a clean build
+folder, where the ``top`` suite alone took 579 s, and 4 min 53 s with every
+simulator already built. A second run gave the same figures.
+
+Cover points
+~~~~~~~~~~~~
+
+The bench exports the cover point database at the end of every test that
+calls ``finish()``, and the database holds every sample taken so far in the
+run, so the last such test writes the whole run. ``make coverage`` reads
+``build/verilator/top/coverage_top.yml``. Misses are listed but do not fail
+the target. The same run hit 74 of 85 bins:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins hit
+     - missed, and why
+   * - ``top.compile.reason``
+     - 8/8
+     -
+   * - ``top.stall.kind``
+     - 6/7
+     - ``sink_pause``: the encoder output is paused by ``test_encoder_backpressure``,
+       ``test_reset_mid_traffic`` and the random tests, but no test samples the
+       bin
+   * - ``top.word.corrected``
+     - 17/18
+     - 17: the overflow bin, beyond t = 16 for n - k of 32
+   * - ``top.word.depth``
+     - 8/8
+     -
+   * - ``top.word.flag``
+     - 5/7
+     - ``combined``, ``timeout``: combining and the soft engine are not in
+       this build
+   * - ``top.word.k_one``
+     - 2/2
+     -
+   * - ``top.word.n``
+     - 3/3
+     -
+   * - ``top.word.n_x_status``
+     - 6/9
+     - every ABORTED cross, for the reason below
+   * - ``top.word.nk``
+     - 15/16
+     - 24: reachable, but no profile in the run had n - k of 24. A profile
+       such as RS(48,24) in ``test_hard_profile_shapes`` would reach it
+   * - ``top.word.path``
+     - 2/4
+     - soft (1) and bypass (2): no soft engine in this build
+   * - ``top.word.status``
+     - 2/3
+     - ABORTED (2): flush is not in this build

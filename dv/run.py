@@ -283,6 +283,10 @@ def run_logged(command, log, cwd, env, deadline):
 
 def cocotb_env(suite, results, args):
     env = dict(os.environ)
+    # cocotb reads COVERAGE as its own switch for Python coverage, and make
+    # exports it when RTL coverage is asked for on its command line.
+    env.pop("COVERAGE", None)
+    env["COCOTB_USER_COVERAGE"] = "0"
     python_path = [str(ROOT / "dv"), str(suite.directory)]
     if env.get("PYTHONPATH"):
         python_path.append(env["PYTHONPATH"])

@@ -1,0 +1,476 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage of the suites, score the shipped RTL and list the cover points."""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import yaml
+
+ROOT = Path(__file__).absolute().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run  # noqa: E402
+
+SHIPPED = ROOT / "rtl" / "cbt_top.f"
+EXCLUSIONS = ROOT / "dv" / "rtl_coverage" / "exclusions.txt"
+TARGET = 90.0
+TOP_SUITE = "top"
+COVER_FILE = "coverage_top.yml"
+
+# Verilator files the arms ahead of the last in an if/else-if chain, every
+# case item and some arms inside loops as line points, so those comments are
+# counted as branch arms too.
+ARM_COMMENTS = {"if", "else", "elsif", "case"}
+LINE_TYPES = {"line", "branch"}
+
+EXCLUSION_LINE = re.compile(
+    r"^(?P<file>\S+)\s+(?P<where>\d+(?:-\d+)?|/(?:[^/\\]|\\.)+/)(?:@(?P<arm>\w+))?(?:\s+(?P<reason>.*))?$")
+
+
+class ReportError(Exception):
+    pass
+
+
+@dataclass
+class Point:
+    path: Path
+    line: int
+    column: int
+    kind: str
+    comment: str
+    lines: set
+    count: int = 0
+    excluded: bool = False
+
+    @property
+    def arm(self):
+        return self.kind == "branch" or self.comment in ARM_COMMENTS
+
+
+@dataclass
+class Exclusion:
+    number: int
+    path: Path
+    first: int = 0
+    last: int = 0
+    pattern: re.Pattern = None
+    arm: str = ""
+    reason: str = ""
+    points: list = field(default_factory=list)
+
+    def where(self):
+        if self.pattern is not None:
+            text = f"/{self.pattern.pattern}/"
+        else:
+            text = str(self.first) if self.first == self.last else f"{self.first}-{self.last}"
+        return text + (f"@{self.arm}" if self.arm else "")
+
+
+# Sources and suites
+
+def is_package(path):
+    return re.search(r"^\s*package\s+\w+", path.read_text(), re.MULTILINE) is not None
+
+
+def shipped_files():
+    sources, include_dirs, defines = [], [], {}
+    try:
+        run.read_filelist(SHIPPED, sources, include_dirs, defines)
+    except run.SuiteError as error:
+        raise ReportError(str(error)) from error
+    files = [path.resolve() for path in sources]
+    return [path for path in files if not is_package(path)], [path for path in files if is_package(path)]
+
+
+def coverage_suites(scored):
+    suites, errors = run.discover(ROOT)
+    chosen = {}
+    for suite in suites.values():
+        if suite.pytest is not None or not suite.toplevel:
+            continue
+        if suite.sims is not None and "verilator" not in suite.sims:
+            continue
+        try:
+            sources, _, _ = run.collect_sources(suite)
+        except run.SuiteError as error:
+            errors.append(str(error))
+            continue
+        compiled = set(sources) & set(scored)
+        if compiled:
+            chosen[suite.name] = compiled
+    if errors:
+        raise ReportError("; ".join(errors))
+    return chosen
+
+
+# Coverage data
+
+def parse_ranges(text):
+    lines = set()
+    for item in filter(None, text.split(",")):
+        first, _, last = item.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(path):
+    points = []
+    for number, raw in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if not raw or raw.startswith("#"):
+            continue
+        match = re.match(r"^C '(.*)' (\d+)$", raw)
+        if not match:
+            raise ReportError(f"{path}:{number}: not a coverage record")
+        fields = {}
+        for item in match.group(1).split("\x01")[1:]:
+            key, separator, value = item.partition("\x02")
+            if not separator:
+                raise ReportError(f"{path}:{number}: field without a value")
+            fields[key] = value
+        missing = [key for key in ("f", "l", "n", "t") if key not in fields]
+        if missing:
+            raise ReportError(f"{path}:{number}: no {', '.join(missing)} field")
+        points.append((fields, int(match.group(2))))
+    return points
+
+
+def merge_points(records, scored):
+    """Sum every instance of a point, keyed by its place in the source."""
+    merged, other_types = {}, {}
+    for fields, count in records:
+        path = Path(fields["f"]).resolve()
+        if path not in scored:
+            continue
+        if fields["t"] not in LINE_TYPES:
+            other_types[fields["t"]] = other_types.get(fields["t"], 0) + 1
+            continue
+        key = (path, int(fields["l"]), int(fields["n"]), fields["t"], fields.get("o", ""))
+        point = merged.get(key)
+        if point is None:
+            point = merged[key] = Point(path, key[1], key[2], key[3], key[4], set())
+        point.lines |= parse_ranges(fields.get("S", ""))
+        point.count += count
+    return list(merged.values()), other_types
+
+
+def verilator_coverage(arguments, log):
+    command = ["verilator_coverage"] + [str(item) for item in arguments]
+    with open(log, "a") as stream:
+        stream.write("$ " + " ".join(command) + "\n")
+        stream.flush()
+        try:
+            code = subprocess.run(command, stdout=stream, stderr=subprocess.STDOUT).returncode
+        except OSError as error:
+            raise ReportError(f"verilator_coverage does not start: {error}") from error
+    if code != 0:
+        raise ReportError(f"verilator_coverage exited {code}, see {log}")
+
+
+# Exclusions
+
+def read_exclusions(path, scored, errors):
+    exclusions = []
+    if not path.is_file():
+        errors.append(f"{relative(path)} is missing")
+        return exclusions
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        place = f"{relative(path)}:{number}"
+        match = EXCLUSION_LINE.match(text)
+        if not match:
+            errors.append(f"{place}: not FILE LINES-or-/PATTERN/[@ARM] REASON")
+            continue
+        source = (ROOT / match.group("file")).resolve()
+        if source not in scored:
+            errors.append(f"{place}: {match.group('file')} is not a scored file of {relative(SHIPPED)}")
+            continue
+        reason = (match.group("reason") or "").strip()
+        if not re.search(r"[A-Za-z]{2,}.*\s.*[A-Za-z]{2,}", reason):
+            errors.append(f"{place}: exclusion without a reason")
+            continue
+        exclusion = Exclusion(number=number, path=source, arm=match.group("arm") or "", reason=reason)
+        where = match.group("where")
+        if where.startswith("/"):
+            try:
+                exclusion.pattern = re.compile(where[1:-1])
+            except re.error as error:
+                errors.append(f"{place}: bad pattern: {error}")
+                continue
+        else:
+            first, _, last = where.partition("-")
+            exclusion.first, exclusion.last = int(first), int(last or first)
+            if exclusion.last < exclusion.first:
+                errors.append(f"{place}: range runs backwards")
+                continue
+        exclusions.append(exclusion)
+    return exclusions
+
+
+def apply_exclusions(exclusions, points, sources, errors):
+    for exclusion in exclusions:
+        text = sources[exclusion.path]
+        for point in points:
+            if point.path != exclusion.path or exclusion.arm not in ("", point.comment):
+                continue
+            if exclusion.pattern is not None:
+                hit = exclusion.pattern.search(text[point.line - 1]) is not None
+            else:
+                hit = exclusion.first <= point.line <= exclusion.last
+            if hit:
+                exclusion.points.append(point)
+        place = f"{relative(EXCLUSIONS)}:{exclusion.number}"
+        if not exclusion.points:
+            errors.append(f"{place}: {exclusion.where()} matches no coverage point in {relative(exclusion.path)}")
+        reached = [point for point in exclusion.points if point.count]
+        if reached:
+            lines = ", ".join(str(point.line) for point in reached)
+            errors.append(f"{place}: excludes code that ran (line {lines} of {relative(exclusion.path)})")
+        for point in exclusion.points:
+            point.excluded = True
+
+
+# Scoring
+
+@dataclass
+class Score:
+    lines_hit: int = 0
+    lines: int = 0
+    arms_hit: int = 0
+    arms: int = 0
+    missed_lines: list = field(default_factory=list)
+    missed_arms: list = field(default_factory=list)
+
+    def add(self, other):
+        self.lines_hit += other.lines_hit
+        self.lines += other.lines
+        self.arms_hit += other.arms_hit
+        self.arms += other.arms
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else None
+
+
+def score_file(points):
+    """A line counts as covered when every point attached to it ran."""
+    score = Score()
+    attached = {}
+    for point in points:
+        if point.excluded:
+            continue
+        for line in point.lines:
+            attached.setdefault(line, []).append(point)
+        if point.arm:
+            score.arms += 1
+            if point.count:
+                score.arms_hit += 1
+            else:
+                score.missed_arms.append(point)
+    for line, owners in sorted(attached.items()):
+        score.lines += 1
+        if all(owner.count for owner in owners):
+            score.lines_hit += 1
+        else:
+            score.missed_lines.append(line)
+    return score
+
+
+def figure(hit, total):
+    value = percent(hit, total)
+    return "-" if value is None else f"{value:5.1f}% {hit:>5}/{total:<5}"
+
+
+def ranges(numbers):
+    spans, start, previous = [], None, None
+    for number in sorted(numbers):
+        if start is None:
+            start = previous = number
+        elif number == previous + 1:
+            previous = number
+        else:
+            spans.append((start, previous))
+            start = previous = number
+    if start is not None:
+        spans.append((start, previous))
+    return spans
+
+
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+# Cover points
+
+def cover_report(path, out):
+    try:
+        database = yaml.safe_load(path.read_text())
+    except yaml.YAMLError as error:
+        raise ReportError(f"{relative(path)} is not readable: {error}") from error
+    if not isinstance(database, dict):
+        raise ReportError(f"{relative(path)} holds no cover points")
+    items = {name: item for name, item in database.items() if isinstance(item, dict) and "bins:_hits" in item}
+    if not items:
+        raise ReportError(f"{relative(path)} holds no cover points")
+    out("")
+    out(f"Cover points of the top suite ({relative(path)})")
+    out(f"{'cover point':28} {'bins hit':>9}  bins missed")
+    hit_total = bins_total = 0
+    for name, item in sorted(items.items()):
+        least = item.get("at_least", 1)
+        bins = item["bins:_hits"]
+        missed = [str(value) for value, hits in bins.items() if hits < least]
+        hit = len(bins) - len(missed)
+        hit_total += hit
+        bins_total += len(bins)
+        out(f"{name:28} {hit:>4}/{len(bins):<4}  {', '.join(missed) if missed else '-'}")
+    out(f"{'all cover points':28} {hit_total:>4}/{bins_total:<4}")
+
+
+# Report
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--list-suites", action="store_true", help="print the suites to run, comma-separated, and stop")
+    parser.add_argument("--sim-dir", type=Path, default=ROOT / "build" / "verilator", help="the runner's build folder")
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage", help="report folder")
+    parser.add_argument("--since", type=Path, help="stamp file that every coverage file must be newer than")
+    args = parser.parse_args()
+
+    try:
+        scored, packages = shipped_files()
+        suites = coverage_suites(scored)
+    except ReportError as error:
+        print(f"coverage: {error}", file=sys.stderr)
+        return 1
+    if args.list_suites:
+        print(",".join(sorted(suites)))
+        return 0
+
+    args.out.mkdir(parents=True, exist_ok=True)
+    report_lines = []
+
+    def out(text=""):
+        print(text)
+        report_lines.append(text)
+
+    errors = []
+    try:
+        errors += check_inputs(args, scored, suites)
+        if errors:
+            raise ReportError("coverage data incomplete")
+        log = args.out / "verilator_coverage.log"
+        log.unlink(missing_ok=True)
+        data = [args.sim_dir / name / "coverage.dat" for name in sorted(suites)]
+        merged = args.out / "merged.dat"
+        verilator_coverage(["--write", merged] + data, log)
+        verilator_coverage(["--write-info", args.out / "merged.info", merged], log)
+        annotate = args.out / "annotate"
+        shutil.rmtree(annotate, ignore_errors=True)
+        verilator_coverage(["--annotate", annotate, "--annotate-min", 1, "--annotate-all", merged], log)
+        records = read_points(merged)
+        points, other_types = merge_points(records, set(scored))
+    except ReportError as error:
+        for line in errors:
+            print(f"coverage: {line}")
+        print(f"coverage: {error}")
+        return 1
+
+    sources = {path: path.read_text().splitlines() for path in scored}
+    exclusions = read_exclusions(EXCLUSIONS, set(scored), errors)
+    apply_exclusions(exclusions, points, sources, errors)
+
+    out(f"Line and branch coverage of {relative(SHIPPED)} from suites {', '.join(sorted(suites))}")
+    out("")
+    out(f"{'module':22} {'lines':>18}   {'branches':>18}")
+    total = Score()
+    scores = {}
+    for path in scored:
+        score = score_file([point for point in points if point.path == path])
+        scores[path] = score
+        total.add(score)
+        if not score.lines and not score.arms:
+            out(f"{path.stem:22} {'no coverage points':>18}")
+            continue
+        out(f"{path.stem:22} {figure(score.lines_hit, score.lines):>18}   {figure(score.arms_hit, score.arms):>18}")
+    out(f"{'total':22} {figure(total.lines_hit, total.lines):>18}   {figure(total.arms_hit, total.arms):>18}")
+    out(f"{'target':22} {TARGET:5.1f}%{'':12}   {TARGET:5.1f}%")
+    package_points, _ = merge_points(records, set(packages))
+    for path in packages:
+        score = score_file([point for point in package_points if point.path == path])
+        if score.lines or score.arms:
+            out(f"{path.stem + ' (not scored)':22} {figure(score.lines_hit, score.lines):>18}   "
+                f"{figure(score.arms_hit, score.arms):>18}")
+
+    # Code not reached, after the exclusions
+    for path, score in scores.items():
+        if not score.missed_lines and not score.missed_arms:
+            continue
+        low = [value for value in (percent(score.lines_hit, score.lines), percent(score.arms_hit, score.arms))
+               if value is not None and value < TARGET]
+        out("")
+        out(f"{relative(path)}{f' is under {TARGET:.0f}%' if low else ''}, code not reached:")
+        text = sources[path]
+        arm_lines = {point.line for point in score.missed_arms}
+        for first, last in ranges(set(score.missed_lines) | arm_lines):
+            for number in range(first, last + 1):
+                marks = sorted({point.comment for point in score.missed_arms if point.line == number})
+                label = f" [{','.join(marks)}]" if marks else ""
+                out(f"  {number:5}{label:12} {text[number - 1].strip()}")
+
+    out("")
+    out(f"Exclusions ({relative(EXCLUSIONS)})")
+    for exclusion in exclusions:
+        out(f"  {relative(exclusion.path)} {exclusion.where()}: {len(exclusion.points)} point{'s' if len(exclusion.points) != 1 else ''}, {exclusion.reason}")
+    if not exclusions:
+        out("  none")
+    if other_types:
+        kinds = ", ".join(f"{count} {kind}" for kind, count in sorted(other_types.items()))
+        out(f"Points of other kinds in the scored files, not counted: {kinds}")
+
+    try:
+        cover_report(args.sim_dir / TOP_SUITE / COVER_FILE, out)
+    except ReportError as error:
+        errors.append(str(error))
+
+    line_percent = percent(total.lines_hit, total.lines)
+    arm_percent = percent(total.arms_hit, total.arms)
+    if line_percent is None or line_percent < TARGET:
+        errors.append(f"line coverage {figure(total.lines_hit, total.lines).strip()} is under {TARGET:.0f}%")
+    if arm_percent is None or arm_percent < TARGET:
+        errors.append(f"branch coverage {figure(total.arms_hit, total.arms).strip()} is under {TARGET:.0f}%")
+    out("")
+    for line in errors:
+        out(f"FAIL {line}")
+    out("coverage: " + ("failed" if errors else "passed"))
+    (args.out / "report.txt").write_text("\n".join(report_lines) + "\n")
+    return 1 if errors else 0
+
+
+def check_inputs(args, scored, suites):
+    errors = []
+    compiled = set().union(*suites.values()) if suites else set()
+    for path in scored:
+        if path not in compiled:
+            errors.append(f"{relative(path)} is compiled by no Verilator suite")
+    since = args.since.stat().st_mtime if args.since else None
+    wanted = [args.sim_dir / name / "coverage.dat" for name in sorted(suites)]
+    wanted.append(args.sim_dir / TOP_SUITE / COVER_FILE)
+    for path in wanted:
+        if not path.is_file():
+            errors.append(f"{relative(path)} is missing")
+        elif since is not None and path.stat().st_mtime < since:
+            errors.append(f"{relative(path)} is older than this run")
+    return errors
+
+
+if __name__ == "__main__":
+    sys.exit(main())
