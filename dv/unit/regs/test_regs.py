@@ -220,6 +220,44 @@ async def test_flush_start(dut):
 
 
 @cocotb.test()
+async def test_flush_start_after_reset(dut):
+    bench = await start(dut)
+    ctrl = REGISTERS["CTRL"][0]
+    starts = []
+
+    # CTRL resets to 0, so nothing may start a flush before software writes FLUSH
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            starts.append((int(dut.rst_n.value), int(dut.ctrl_flush_start.value)))
+
+    watcher = cocotb.start_soon(watch())
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    await ReadOnly()
+    assert int(dut.ctrl_flush_start.value) == 0, "flush start is set during reset"
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 8)
+    await FallingEdge(dut.clk)
+    in_reset = [value for level, value in starts if level == 0]
+    after = [value for level, value in starts if level == 1]
+    assert len(in_reset) >= 3 and len(after) >= 8
+    assert not any(in_reset), f"flush start during reset: {in_reset}"
+    assert not any(after), f"flush start after reset without a write: {after}"
+
+    starts.clear()
+    assert await bench.read(ctrl) == 0x00, "CTRL.FLUSH reads 1 after reset"
+    await bench.write(ctrl, 0x10)
+    await ClockCycles(dut.clk, 4)
+    count = sum(value for _, value in starts)
+    assert count == 1, f"{count} flush starts for one write"
+    watcher.cancel()
+
+
+@cocotb.test()
 async def test_slave_errors(dut):
     bench = await start(dut)
     unmapped = [0x01C, 0x028, 0x02C, 0x050, 0x060, 0x078, 0x0D8, 0x0FC, 0x100, 0x200, 0x3FC,

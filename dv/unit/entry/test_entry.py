@@ -1,0 +1,398 @@
+"""Word entry against a cycle reference: resources, word context, fan-out and credits."""
+
+import random
+from collections import deque
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+CLOCK_NS = 10
+BITS_PER_SYM = 8
+HARD_SLOTS = 4
+SEQ_MASK = (1 << 32) - 1
+ROB_ENTRIES = 64
+RET_SLOTS = 16
+MAX_LENGTH = 255
+
+# Record flag bits that word entry sets, numbered as in the completion record
+FLAG_LENGTH_ERROR = 1 << 4
+FLAG_COMBINED = 1 << 6
+
+
+@dataclass
+class Word:
+    llrs: list
+    poison: list
+    hdr: int
+
+
+@dataclass
+class Context:
+    hdr: int
+    seq: int
+    rob_idx: int
+    ret_slot: int
+    hard_slot: int = None
+    busy_at_take: frozenset = frozenset()
+
+    def fields(self):
+        return (self.hdr, self.seq, self.rob_idx, self.ret_slot, self.hard_slot)
+
+
+def pack_llr(values):
+    return sum((value & 0xFF) << (8 * bit) for bit, value in enumerate(values))
+
+
+def hard_symbol(values):
+    return sum(int(value < 0) << bit for bit, value in enumerate(values))
+
+
+def reliability(values):
+    return min(abs(value) for value in values)
+
+
+def random_word(rng, hdr_width, length, pick_llr=None, poison_rate=0.1):
+    pick = pick_llr or (lambda: rng.randint(-128, 127))
+    llrs = [[pick() for _ in range(BITS_PER_SYM)] for _ in range(length)]
+    poison = [int(rng.random() < poison_rate) for _ in range(length)]
+    return Word(llrs, poison, rng.getrandbits(hdr_width))
+
+
+def random_lengths(rng, count):
+    lengths = []
+    for _ in range(count):
+        roll = rng.random()
+        if roll < 0.2:
+            lengths.append(1)
+        elif roll < 0.3:
+            lengths.append(MAX_LENGTH)
+        else:
+            lengths.append(rng.randint(2, 40))
+    return lengths
+
+
+class Bench:
+    """Drives every input of the unit once a cycle and checks its outputs against
+    a reference of the resources, the word contexts and the three write streams."""
+
+    def __init__(self, dut, rng, words, in_rate=1.0, rob_rate=1.0, ret_rate=1.0, syn_rate=1.0,
+                 credit_delay=(1, 3)):
+        self.dut = dut
+        self.rng = rng
+        self.words = deque(words)
+        self.in_rate = in_rate
+        self.rob_rate = rob_rate
+        self.ret_rate = ret_rate
+        self.syn_rate = syn_rate
+        self.credit_delay = credit_delay
+        self.credit_hold = False
+        self.hdr_width = len(dut.in_hdr)
+        self.cycle = 0
+
+        # resources as the other units present them. The unit may pick any free
+        # credit, so a word's slot is learned from its first hard buffer write.
+        self.held = {}
+        self.pending = []
+        self.seq = rng.getrandbits(32)
+        self.rob_idx = rng.randrange(ROB_ENTRIES)
+        self.ret_slot = rng.randrange(RET_SLOTS)
+        self.returns = []
+        self.return_now = deque()
+        self.credit_returned = None
+
+        # input side
+        self.word = None
+        self.index = 0
+        self.context = None
+        self.holding = False
+
+        # expected streams, checked in order
+        self.ret_expected = deque()
+        self.hbuf_expected = deque()
+        self.syn_expected = deque()
+        self.entered = []
+        self.symbols_in = 0
+        self.symbols_out = 0
+        self.stall_cycles = 0
+
+    @property
+    def idle(self):
+        return (self.word is None and not self.words and not self.ret_expected
+                and not self.hbuf_expected and not self.syn_expected)
+
+    @property
+    def credit_free(self):
+        return len(self.held) + len(self.pending) < HARD_SLOTS
+
+    def due_return(self):
+        if self.return_now:
+            return self.return_now.popleft()
+        if self.credit_hold:
+            return None
+        for entry in sorted(self.returns, key=lambda entry: entry[0]):
+            due, context = entry
+            if due <= self.cycle and context.hard_slot is not None:
+                self.returns.remove(entry)
+                return context.hard_slot
+        return None
+
+    def drive(self):
+        dut, rng = self.dut, self.rng
+
+        # next symbol, held until taken
+        if self.word is None and self.words:
+            self.word = self.words.popleft()
+            self.index = 0
+        if self.word is not None and (self.holding or rng.random() < self.in_rate):
+            self.holding = True
+            word, index = self.word, self.index
+            dut.in_valid.value = 1
+            dut.in_llr.value = pack_llr(word.llrs[index])
+            dut.in_first.value = int(index == 0)
+            dut.in_last.value = int(index == len(word.llrs) - 1)
+            dut.in_poison.value = word.poison[index]
+            # Later symbols carry a junk header, the one of the first symbol must stay
+            dut.in_hdr.value = word.hdr if index == 0 else rng.getrandbits(self.hdr_width)
+        else:
+            dut.in_valid.value = 0
+            dut.in_first.value = rng.getrandbits(1)
+            dut.in_last.value = rng.getrandbits(1)
+            dut.in_llr.value = rng.getrandbits(64)
+            dut.in_hdr.value = rng.getrandbits(self.hdr_width)
+
+        # reorder buffer and retention slot, junk while not offered
+        rob_ready = rng.random() < self.rob_rate
+        dut.rob_ready.value = int(rob_ready)
+        dut.rob_seq.value = self.seq
+        dut.rob_idx.value = self.rob_idx if rob_ready else rng.randrange(ROB_ENTRIES)
+        ret_valid = rng.random() < self.ret_rate
+        dut.ret_slot_valid.value = int(ret_valid)
+        dut.ret_slot.value = self.ret_slot if ret_valid else rng.randrange(RET_SLOTS)
+
+        # one credit back a cycle
+        slot = self.due_return()
+        dut.credit_valid.value = int(slot is not None)
+        dut.credit_slot.value = slot if slot is not None else rng.randrange(HARD_SLOTS)
+        self.credit_returned = slot
+
+        dut.syn_ready.value = int(rng.random() < self.syn_rate)
+
+    def sample(self):
+        dut = self.dut
+        valid = int(dut.in_valid.value)
+        ready = int(dut.in_ready.value)
+        first = int(dut.in_first.value)
+        rob_ready = int(dut.rob_ready.value)
+        ret_valid = int(dut.ret_slot_valid.value)
+        accept = valid and ready
+        accept_first = accept and first
+
+        # resources
+        if accept_first:
+            assert rob_ready, f"cycle {self.cycle}: first symbol taken without a reorder buffer entry"
+            assert ret_valid, f"cycle {self.cycle}: first symbol taken without a retention slot"
+            assert self.credit_free, f"cycle {self.cycle}: first symbol taken without a hard-path credit"
+        if valid and self.syn_rate == 1.0 and (not first or (rob_ready and ret_valid and self.credit_free)):
+            assert ready, f"cycle {self.cycle}: bubble with every resource ready"
+        for name in ("rob_alloc", "ret_alloc", "word_entered"):
+            assert int(getattr(dut, name).value) == accept_first, \
+                f"cycle {self.cycle}: {name} is {int(getattr(dut, name).value)}, first symbol taken {accept_first}"
+        if valid and not ready:
+            self.stall_cycles += 1
+
+        # allocation
+        if accept_first:
+            copies = int(dut.in_hdr_copies.value)
+            length_error = int(dut.in_hdr_length_error.value)
+            for port, field in (("rob_tag", "in_hdr_tag"), ("rob_cw_index", "in_hdr_cw_index"),
+                                ("rob_profile", "in_hdr_profile"), ("rob_k", "in_hdr_k")):
+                got, want = int(getattr(dut, port).value), int(getattr(dut, field).value)
+                assert got == want, f"cycle {self.cycle}: {port} {got:#x}, header holds {want:#x}"
+            flags = int(dut.rob_flags.value) & (FLAG_LENGTH_ERROR | FLAG_COMBINED)
+            want = (FLAG_LENGTH_ERROR if length_error else 0) | (FLAG_COMBINED if copies else 0)
+            assert flags == want, f"cycle {self.cycle}: record flags {flags:#x}, want {want:#x}"
+            self.context = Context(self.word.hdr, self.seq, self.rob_idx, self.ret_slot,
+                                   busy_at_take=frozenset(self.held))
+            self.pending.append(self.context)
+            self.entered.append(self.context)
+            self.seq = (self.seq + 1) & SEQ_MASK
+            self.rob_idx = self.rng.randrange(ROB_ENTRIES)
+            self.ret_slot = self.rng.randrange(RET_SLOTS)
+        if self.credit_returned is not None:
+            assert self.credit_returned in self.held, f"returned credit {self.credit_returned} is not held"
+            del self.held[self.credit_returned]
+
+        # fan-out of the accepted symbol
+        if accept:
+            word, index, context = self.word, self.index, self.context
+            values = word.llrs[index]
+            last = index == len(word.llrs) - 1
+            self.ret_expected.append((context.ret_slot, index, pack_llr(values)))
+            self.hbuf_expected.append((context, index, hard_symbol(values), reliability(values)))
+            self.syn_expected.append((hard_symbol(values), int(index == 0), int(last), word.poison[index],
+                                      context))
+            self.symbols_in += 1
+            self.holding = False
+            self.index += 1
+            if last:
+                self.word = None
+                low, high = self.credit_delay
+                self.returns.append((self.cycle + self.rng.randint(low, high), context))
+
+        # retention and hard buffer writes
+        if int(dut.ret_wr_en.value):
+            got = (int(dut.ret_wr_slot.value), int(dut.ret_wr_addr.value), int(dut.ret_wr_data.value))
+            assert self.ret_expected, f"cycle {self.cycle}: retention write {got} without a symbol"
+            want = self.ret_expected.popleft()
+            assert got == want, f"cycle {self.cycle}: retention write (slot, address, LLRs) {got}, want {want}"
+        if int(dut.hbuf_wr_en.value):
+            got = (int(dut.hbuf_wr_slot.value), int(dut.hbuf_wr_addr.value), int(dut.hbuf_wr_hard.value),
+                   int(dut.hbuf_wr_rel.value))
+            assert self.hbuf_expected, f"cycle {self.cycle}: hard buffer write {got} without a symbol"
+            context, index, hard, rel = self.hbuf_expected.popleft()
+            if context.hard_slot is None:
+                self.resolve(context, got[0])
+            want = (context.hard_slot, index, hard, rel)
+            assert got == want, \
+                f"cycle {self.cycle}: hard buffer write (slot, address, hard, reliability) {got}, want {want}"
+
+        # syndrome stream
+        if int(dut.syn_valid.value) and int(dut.syn_ready.value):
+            context = Context(int(dut.syn_hdr.value), int(dut.syn_seq.value), int(dut.syn_rob_idx.value),
+                              int(dut.syn_ret_slot.value), int(dut.syn_hard_slot.value))
+            got = (int(dut.syn_sym.value), int(dut.syn_first.value), int(dut.syn_last.value),
+                   int(dut.syn_poison.value), context)
+            assert self.syn_expected, f"cycle {self.cycle}: syndrome symbol {got[:4]} without a symbol"
+            want = self.syn_expected.popleft()
+            assert got[:4] == want[:4], \
+                f"cycle {self.cycle}: syndrome symbol (hard, first, last, poison) {got[:4]}, want {want[:4]}"
+            assert got[4].fields() == want[4].fields(), \
+                f"cycle {self.cycle}: syndrome context {got[4].fields()}, want {want[4].fields()}"
+            self.symbols_out += 1
+
+    def resolve(self, context, slot):
+        assert slot not in context.busy_at_take and slot not in self.held, \
+            f"cycle {self.cycle}: word {context.seq:#x} got hard slot {slot}, which was not free"
+        context.hard_slot = slot
+        self.pending.remove(context)
+        self.held[slot] = context
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        self.drive()
+        await ReadOnly()
+        self.sample()
+        self.cycle += 1
+
+    async def run(self, limit=None):
+        total = sum(len(word.llrs) for word in self.words) + self.symbols_in
+        limit = limit or 40 * total + 2000
+        while not self.idle:
+            assert self.cycle < limit, \
+                (f"time-out: {self.symbols_in} of {total} symbols in, {self.symbols_out} out "
+                 f"after {self.cycle} cycles")
+            await self.step()
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    dut.rst_n.value = 0
+    for name in ("in_valid", "in_llr", "in_first", "in_last", "in_poison", "in_hdr", "rob_ready",
+                 "rob_seq", "rob_idx", "ret_slot_valid", "ret_slot", "credit_valid", "credit_slot",
+                 "syn_ready"):
+        getattr(dut, name).value = 0
+    await Timer(3 * CLOCK_NS, unit="ns")
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+
+
+def make_words(dut, rng, count, **options):
+    width = len(dut.in_hdr)
+    return [random_word(rng, width, length, **options) for length in random_lengths(rng, count)]
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Every resource ready: one symbol a cycle with no gap between words."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = make_words(dut, rng, 60)
+    bench = Bench(dut, rng, words)
+    await bench.run()
+    assert len(bench.entered) == 60
+    assert bench.stall_cycles == 0, f"{bench.stall_cycles} stalled cycles with every resource ready"
+
+
+@cocotb.test()
+async def test_resource_gating(dut):
+    """Reorder buffer entries, retention slots and credits come and go at random."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = make_words(dut, rng, 120)
+    bench = Bench(dut, rng, words, in_rate=0.8, rob_rate=0.4, ret_rate=0.5, credit_delay=(0, 60))
+    await bench.run()
+    assert len(bench.entered) == 120
+    assert bench.stall_cycles > 0
+
+
+@cocotb.test()
+async def test_syndrome_backpressure(dut):
+    """The syndrome unit takes symbols at random, so entry must hold the input back."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = make_words(dut, rng, 80)
+    bench = Bench(dut, rng, words, in_rate=0.9, syn_rate=0.3, credit_delay=(0, 10))
+    await bench.run()
+    assert len(bench.entered) == 80
+    assert bench.stall_cycles > 0
+
+
+@cocotb.test()
+async def test_llr_extremes(dut):
+    """Hard decisions and reliabilities at the ends of the LLR range."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    corners = [-128, -127, -2, -1, 0, 1, 2, 126, 127]
+    width = len(dut.in_hdr)
+    words = [random_word(rng, width, rng.randint(1, 30), pick_llr=lambda: rng.choice(corners))
+             for _ in range(20)]
+    words.append(Word([[-128] * 8, [0] * 8, [127] * 8, [-128, 127, -127, 126, -2, 1, -1, 2]],
+                      [0, 0, 0, 0], rng.getrandbits(width)))
+    bench = Bench(dut, rng, words, in_rate=0.7, syn_rate=0.8)
+    await bench.run()
+    assert reliability([-128] * 8) == 128 and hard_symbol([-128] * 8) == 0xFF
+
+
+@cocotb.test()
+async def test_credit_return(dut):
+    """With no credit back, four words enter and the fifth waits for the lowest returned slot."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    width = len(dut.in_hdr)
+    words = [random_word(rng, width, rng.randint(1, 6)) for _ in range(8)]
+    bench = Bench(dut, rng, words)
+    bench.credit_hold = True
+    for _ in range(200):
+        await bench.step()
+    assert len(bench.entered) == HARD_SLOTS
+    assert sorted(context.hard_slot for context in bench.entered) == list(range(HARD_SLOTS))
+    assert int(dut.in_valid.value) and int(dut.in_first.value) and not int(dut.in_ready.value), \
+        "the fifth word is not held at its first symbol"
+
+    # The one slot given back is the only one the next word can take
+    back = bench.entered[2].hard_slot
+    bench.return_now.append(back)
+    for _ in range(50):
+        await bench.step()
+    assert [context.hard_slot for context in bench.entered[HARD_SLOTS:]] == [back]
+    pair = [bench.entered[0].hard_slot, bench.entered[3].hard_slot]
+    bench.return_now.extend(pair)
+    for _ in range(50):
+        await bench.step()
+    assert sorted(context.hard_slot for context in bench.entered[HARD_SLOTS + 1:]) == sorted(pair)
+    bench.credit_hold = False
+    bench.returns = [(0, context) for context in bench.held.values()]
+    await bench.run()
+    assert len(bench.entered) == 8
