@@ -593,3 +593,254 @@ The checker (``cbt_reencode_sva``) holds the handshakes, the quiet reset, that
 the Omega step finds the chain empty, that every factor entry sees all open
 x_e, that psi never waits for a missing inverse, the write range and count and
 the parity pulse.
+
+
+Interpolation engine
+--------------------
+
+The interpolation engine (``cbt_interp``, with ``cbt_interp_weight`` and the
+package ``cbt_interp_pkg``) runs Koetter's update of the spec over the
+constraints of one pass and leaves the basis in five flop memories of 256
+coefficients, one per element g_0 to g_4. Each memory is read and written 32
+coefficients (a chunk) at a time, and each element has its own 32 GF
+multipliers, which serve both the discrepancy sweep and the update sweep.
+The elements that the plan does not instantiate take no part in any sweep,
+in the pivot choice or in the final choice.
+
+Every element uses the spec's layout. Component j takes b_j + K + 1
+coefficients if element j is instantiated and none otherwise, and the
+components follow each other in j order from coefficient 0, so the x^i
+coefficient of component j is at place offset_j + i. For RS(255,223) at
+L = 1 with m_R = 1 and K = 32, components 0 and 1 take 33 places each and
+component 1 starts at place 33. Places above the last component stay zero,
+and both sweeps stop at the last chunk that the layout uses (chunk 2 in the
+example).
+
+A pass goes as follows:
+
+1. The command gives the field, k, m_R, L, K, the instantiated elements and
+   the item counts. The engine forms b_j, the initial weighted degrees and
+   the layout in two cycles and then writes every memory in one cycle, with
+   a 1 at place offset_j of element j.
+2. When an element above m_R is instantiated, the k roots of v (the x_l of
+   the R positions, in any order) come first. Each root multiplies element j
+   by (x + x_l) in j - m_R sweeps, so element j ends as v^(j - m_R) z^j.
+   Otherwise no roots are sent.
+3. Each constraint then takes a discrepancy sweep, the pivot choice, the
+   inverse of the pivot's discrepancy from ``cbt_gf_inv``, the factors
+   Delta_j / Delta_p and an update sweep. The update writes
+   g_j + (Delta_j / Delta_p) g_p into the live elements and (x + x_a) g_p into
+   the pivot, and the pivot's weighted degree rises by one. A constraint
+   whose discrepancies are all zero ends after its discrepancy sweep.
+4. The engine reports the element of smallest weighted degree (lower index
+   on ties) with the layout, and the memories stay readable until the next
+   command.
+
+The weight unit holds the next item and prepares its powers while the
+engine still works on the previous one, so the setup is hidden behind the
+inverter. The weight of place p in component j is C(i, r) C(j, s) x^i y^(j-s)
+with i = p - offset_j. We leave out the factor x^-r of the Hasse derivative,
+because it is common to all elements of one constraint and cancels in every
+ratio Delta_j / Delta_p, so the polynomials are exactly the spec's. For a
+component constraint the y part is 1 on component s and 0 elsewhere. The unit
+builds x^0 to x^31 and (x^32)^a for a = 0 to 7 by doubling, in eight cycles
+for each new x, and starts component j at x^-offset_j, which is
+(x^32)^a x^b with 32a + b = 255 - offset_j because x^255 = 1. Each chunk
+then multiplies the per-component start by x^32. An item at the same x as
+the previous one (the usual case within a position) reuses the powers and
+needs three cycles of setup.
+
+We check the spec's capacity on the fly. Before the pivot shift, the top
+place of every component must be zero, and the bound checker asserts this
+on every shift, for roots as well as constraints.
+
+.. list-table:: ``cbt_interp`` ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_interp_valid``, ``ctrl_interp_ready``, ``ctrl_interp_cmd``
+     - in
+     - ``interp_cmd_t``, taken only while the engine is idle
+   * - ``ctrl_interp_item_valid``, ``ctrl_interp_item_ready``,
+       ``ctrl_interp_item``
+     - in
+     - ``interp_item_t``: the roots, then the constraints in the spec's issue
+       order
+   * - ``interp_ctrl_valid``, ``interp_ctrl_ready``, ``interp_ctrl_result``
+     - out
+     - ``interp_result_t`` after the last item
+   * - ``fact_interp_rd_en``, ``fact_interp_rd_element``,
+       ``fact_interp_rd_chunk``
+     - in
+     - read of one chunk of one element, while idle or while the result
+       waits
+   * - ``interp_fact_rd_data``
+     - out
+     - ``chunk_t``, 32 coefficients one cycle after the read, place
+       32 chunk + lane in lane
+
+.. list-table:: ``interp_cmd_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``poly``
+     - 8
+     - field polynomial without its x^8 term
+   * - ``k``
+     - 8
+     - size of R
+   * - ``m_r``
+     - 6
+     - smallest multiplicity on R
+   * - ``list_size``
+     - 3
+     - L, the highest z power
+   * - ``constraints``
+     - 8
+     - K of the assignment, which sets the layout
+   * - ``instantiated``
+     - 5
+     - the elements of the spec's basis plan, bit j for g_j
+   * - ``roots``
+     - 8
+     - k when an element above m_R is instantiated, else 0
+   * - ``issued``
+     - 8
+     - number of constraint items, at most K
+
+.. list-table:: ``interp_item_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``kind``
+     - 2
+     - root, point or component
+   * - ``x``
+     - 8
+     - x_l of a root, or the x of the position
+   * - ``y``
+     - 8
+     - transformed y' of a point (unused otherwise)
+   * - ``r``
+     - 6
+     - x order of the Hasse derivative or of the component condition
+   * - ``s``
+     - 3
+     - z order of a point, or the component index j
+
+.. list-table:: ``interp_result_t``
+   :header-rows: 1
+
+   * - field
+     - width
+     - meaning
+   * - ``chosen``
+     - 3
+     - index of the element the factorizer takes
+   * - ``weighted_degree``
+     - 5 x 11
+     - final (1, -1) weighted degree of each element, signed
+   * - ``offset``, ``length``
+     - 5 x 9 each
+     - layout of component j
+   * - ``pivots``
+     - 8
+     - constraints that had a nonzero discrepancy
+
+The figures below are from ``make test SUITE=interp`` and ``make test
+SUITE=interp SIM=verilator`` at seeds 1 and 2 (tests ``test_rs255_223`` and
+``test_n40_cycles``), where both simulators gave the same counts. A count
+runs from the cycle the command is taken to the cycle the result is valid,
+with the items always offered. A constraint with a pivot takes about
+17 + 2c cycles for a layout of c chunks, and one without a pivot about
+4 + c. The spread at RS(40,32) and L = 1 comes from the number of
+constraints issued. The architecture's plan is 800 cycles at L = 1 (cost 256) and 5,500
+cycles at L = 4 (cost 640) for RS(255,223).
+
+.. list-table:: Measured interpolation cycles
+   :header-rows: 1
+
+   * - code and pass
+     - K, constraints issued
+     - elements
+     - cycles
+     - cycles per constraint
+   * - RS(255,223), L = 1, B = 256
+     - 32, 32
+     - g_0, g_1
+     - 753
+     - 23.5
+   * - RS(255,223), L = 4, B = 640
+     - 126, 126
+     - g_0, g_1
+     - 4,175
+     - 33.1
+   * - RS(40,32), L = 1, B = 640
+     - 59 to 60, 50 to 60
+     - g_0, g_1
+     - 1,267 to 1,517
+     - 25.3
+   * - RS(40,32), L = 2, B = 640
+     - 71 to 73, 69 to 71
+     - g_0 to g_2
+     - 2,646 to 2,712
+     - 38.2 to 38.3
+   * - RS(40,32), L = 3 and 4, B = 640
+     - 59 to 60, 58 to 60
+     - g_0 to g_2
+     - 2,135 to 2,197
+     - 36.6 to 36.8
+
+At RS(40,32) and L = 2 the element g_2 = v z^2 needs the 32 roots of v
+first. A root takes one sweep of the eight chunks plus the fetch, about 12
+cycles, so the roots account for roughly 380 of the cycles. Passes outside the plan can take
+longer. At RS(255,223) with a budget of 222 and no R pre-assignment, g_0 alone
+took 188 constraints in 5,845 cycles (``test_rs255_budgets``). The RS(255,223) words in the test
+stopped at K = 126 (cost 349) at L = 4, one step below the capacity limit of
+127, because the refused step would have raised an R position by two.
+
+The suite ``dv/unit/interp`` (testbench ``tb_interp``) builds each pass with
+the model's ``reliabilities``, ``sort_positions``, ``reencode``, ``assign``,
+``basis_plan`` and ``constraint_list``, runs it through the engine and
+compares the chosen element, the pivot count, the weighted degree and layout
+of every instantiated element and all 256 places of every instantiated
+memory with ``interpolate``. The item stream and the result see random
+backpressure. ``test_random_short`` draws 40 passes at n = 24 to 64 with
+every list size, random budgets, the 16 primitive field polynomials and fcr
+0 to 3. ``test_plan_corners`` draws passes until it has met m_R = 0, 1 and
+2, both constraint kinds, roots of v (also at m_R = 1), elements g_3 and
+g_4, a pass without constraints and k = 1, and fails if one never came.
+``test_rs255_223`` runs two RS(255,223) words at the two planned points and
+fails above the plan, and ``test_n40_cycles`` runs two RS(40,32) words at
+every list size. ``test_rs255_budgets`` covers RS(255,223) with g_0 alone (m_R = 0) and
+budgets at k and at 2,047. As a check of the checks, a planted fault in the
+pivot tie-break (lower index losing ties) made ``test_random_short`` fail. At
+seed 2 ``test_plan_corners`` found a hazard in the first version, where a
+layout of one chunk read that chunk in the cycle the previous root sweep wrote
+it. The engine now waits a cycle there, and the test always draws that case.
+
+The bound checker (``rtl/sva/cbt_interp_sva.sv``) holds the result
+handshake, the idle state after reset, reads only while idle or done, the
+command's plan and capacity against the spec's basis table, the item order
+(roots first), a live pivot and no overflow of any component.
+
+A trial synthesis of the engine alone at the slow corner met the 3,125 ps
+clock with 63 ps of slack before layout, at 16,399 flops and 15,318 um^2.
+It was run as ``make synth SYNTH_TOP=cbt_interp SYNTH_SDC=syn/cbt_top.sdc
+SYNTH_DEFINES=`` with a file list of the suite's RTL sources. The worst path
+runs from the weighted degrees through the pivot choice to the register that
+feeds the inverter.
+
+Not built yet:
+
+* The controller's side: reading the re-encoder's RAM into the item stream
+  and the sorted list into roots. The testbench feeds items directly.
+* An overlap of the update sweep with the next discrepancy sweep, which
+  would bring a constraint with a pivot close to 14 + c cycles but needs a
+  second multiplier array per element.

@@ -348,7 +348,9 @@ b_j, which is why the assigner applies the test at every step.
 
 At RS(255,223) the list-size-1 pass at cost 256 has K = 256 - 223 = 33, far
 below the limit of 127, so the budget ends it. At budget 640 and L = 4 the
-capacity ends the assignment at K = 127, cost 350. Reaching m_R = 2 there would
+capacity ends the assignment at K = 127 (cost 350), or at K = 126 (cost 349)
+when the refused step would have added two constraints at once. The table
+gives the limit, not the point where every word stops. Reaching m_R = 2 there would
 need cost 669. Element g_2 (w = 221) needs K >= 222 to be instantiated, so at
 k = 223 the z-degree of every pass is at most 1, the passes at L = 2 to 4 have
 the same assignment and basis as the pass at L = 1, and they are reused.

@@ -8,7 +8,11 @@ rtl/cbt_mult_limit.sv
 rtl/cbt_mult_queue.sv
 rtl/cbt_mult_assign.sv
 rtl/cbt_gf_pkg.sv
+rtl/cbt_gf_mul.sv
 rtl/cbt_gf_inv.sv
 rtl/cbt_reencode_pkg.sv
 rtl/cbt_reencode_chain.sv
 rtl/cbt_reencode.sv
+rtl/cbt_interp_pkg.sv
+rtl/cbt_interp_weight.sv
+rtl/cbt_interp.sv
