@@ -792,9 +792,10 @@ Requests that meet
        flight
      - the new value applies to every burst issued afterwards. Software
        should change them only while the input is disabled,
-       ``STATUS.INPUT_IDLE`` is set and ``PROD_IDX`` has equalled
-       ``WORDS_ENTERED`` for at least 32 cycles, so that no released frame is
-       still waiting to enter decoding
+       ``STATUS.INPUT_IDLE`` is set and ``PROD_IDX`` has equalled the words
+       entered since reset for at least 32 cycles, so that no released frame
+       is still waiting to enter decoding. That count is ``WORDS_ENTERED``
+       plus the values it held at each ``STAT_CLEAR``
    * - flush during traffic
      - as described under Flush
    * - ``IRQ_STATUS`` clear in the same cycle as a new event of that bit

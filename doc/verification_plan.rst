@@ -513,3 +513,29 @@ the target. The same run hit 74 of 85 bins:
    * - ``top.word.status``
      - 2/3
      - ABORTED (2): flush is not in this build
+
+Random top-level tests
+----------------------
+
+``dv/top/test_top_random.py`` runs long random traffic against the model:
+``test_random_mixed_profiles`` (nine random profiles, six phases with new
+ring sizes, bases across a 4 GiB line, screen thresholds, consumer and bus
+pacing, STAT_CLEAR and IRQ clears; every record and data slot, the encoder
+codewords, the counters and IRQ_STATUS, and before each base change that
+WORDS_ENTERED equals the model once the input is off, STATUS.INPUT_IDLE is set
+and PROD_IDX has equalled WORDS_ENTERED for 32 cycles),
+``test_random_frame_errors`` (short, long, stray, invalid and multi-copy
+frames, IN_EN toggled at random and profiles recommitted under traffic;
+records, PSTATE and counters), ``test_random_reset_storm`` (four to six
+resets at random points; records and encoder codewords after the last reset),
+``test_random_bus_errors`` (data write errors at random and one record error
+near the end; the exact WORDS_ENTERED check once drained before the error,
+then under the halt PROD_IDX, DMA_ERR_SEQ, DMA_HALTED, no burst issued after
+the error response, every record before PROD_IDX and its ring entry equal to
+the model, WORDS_OK, WORDS_FAILED and WORDS_ABORTED over those records only,
+WORDS_ENTERED from PROD_IDX + 1 to the codewords accepted and WORDS_SCREENED
+between the words with issued records and the words entered) and
+``test_words_entered_output_halted`` (the same halt checks with record 0
+failing while 15 frames are queued). Every check also lives in the bench's
+per-burst checks of record content, slot content, attributes and the
+CONS_IDX window.

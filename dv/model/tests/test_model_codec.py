@@ -135,3 +135,73 @@ def test_encoder_profiles_of_the_top_test_match_galois(poly, fcr, n, k):
     rs, gf = galois_code(n, k, poly, fcr)
     message = rng.integers(0, 256, k)
     assert encoder.encode(code, message) == [int(v) for v in rs.encode(gf(message))]
+
+
+def shortest_lfsrs(gf, sequence):
+    """Linear complexity and every shortest connection polynomial, by exhaustive search over GF(2^8)."""
+    sequence = gf(sequence)
+    size = len(sequence)
+    for length in range(size + 1):
+        if length == 0:
+            if not np.any(sequence):
+                return 0, [[1]]
+            continue
+        if length > 2:
+            raise ValueError("search limited to L <= 2")
+        # every (c_1 .. c_L) with S_j = sum c_i S_(j-i) for L <= j < size
+        grids = np.meshgrid(*[np.arange(256)] * length, indexing="ij")
+        taps = [gf(grid.ravel()) for grid in grids]
+        fits = np.ones(256 ** length, dtype=bool)
+        for j in range(length, size):
+            predicted = gf(np.zeros(256 ** length, dtype=int))
+            for i in range(1, length + 1):
+                predicted += taps[i - 1] * sequence[j - i]
+            fits &= predicted == sequence[j]
+        if fits.any():
+            return length, [[1] + [int(tap[index]) for tap in taps] for index in np.flatnonzero(fits)]
+    raise AssertionError("no connection polynomial found")
+
+
+def test_locator_degree_below_linear_complexity_is_rejected():
+    # RS(39,35), POLY 0xCF, FCR 18: t = 2, syndromes (0, a, a c, a c^2)
+    n, k, poly, fcr = 39, 35, 0xCF, 18
+    code = profile(n, k, poly, fcr)
+    rs, gf = galois_code(n, k, poly, fcr)
+    alpha = gf(2)
+    a, c = gf(0x5A), alpha ** 5
+    target = gf([0, int(a), int(a * c), int(a * c * c)])
+
+    # error values on four positions that give those syndromes
+    degrees = [38, 21, 9, 2]
+    matrix = gf([[int(alpha ** ((fcr + i) * d)) for d in degrees] for i in range(n - k)])
+    values = np.linalg.solve(matrix, target)
+    rng = np.random.default_rng(39)
+    sent = encoder.encode(code, rng.integers(0, 256, k))
+    received = list(sent)
+    for d, value in zip(degrees, values):
+        received[n - 1 - d] ^= int(value)
+
+    # independent syndromes, linear complexity and connection polynomial
+    syndrome = [int(galois.Poly(gf(received))(alpha ** (fcr + i))) for i in range(n - k)]
+    assert syndrome == [int(v) for v in target]
+    length, polynomials = shortest_lfsrs(gf, syndrome)
+    assert len(polynomials) == 1
+    connection = polynomials[0]
+    while connection[-1] == 0:
+        connection.pop()
+    assert (length, len(connection) - 1) == (2, 1)
+    assert len(galois.berlekamp_massey(gf(syndrome)).coeffs) - 1 == length
+    # its one root lies at a position below n, so a root count alone would accept it
+    assert int(galois.Poly(connection[::-1], field=gf)(alpha ** -5)) == 0
+    # no codeword within t: galois reports the word as not decodable
+    _, corrections = rs.decode(gf(received), errors=True)
+    assert int(corrections) == -1
+
+    llrs = channel.clean_llrs(received, 20)
+    result = hard.decode(code, hard.hard_decisions(llrs), hard.reliabilities(llrs), 0x18)
+    assert hard.syndromes(code, received) == syndrome
+    assert (result.linear_complexity, result.locator_degree) == (length, 1)
+    assert result.locator_rejected and not result.recheck_failed
+    assert result.status == hard.STATUS_FAILED and result.corrected == 0
+    # the data slot holds the hard decisions when the locator is rejected
+    assert result.word == received
