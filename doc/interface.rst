@@ -399,7 +399,10 @@ is always issued after the first. The slot's final content is:
 * FAILED on the hard path: the hard decisions if the locator was rejected
   (L over t, a degree or root count that differs from L), else the
   corrected message,
-* FAILED on the soft path or bypass: the hard decisions,
+* FAILED on the soft path after the passes: the hard decisions, which the
+  engine writes,
+* FAILED with path bypass or the timeout flag: what the hard path wrote,
+  as for FAILED on the hard path,
 * FAILED because incomplete: the hard decisions, zeros where missing,
 * FAILED with the poisoned or bus-error flag: not defined,
 * ABORTED: any of the above or the slot's old content.
