@@ -41,6 +41,9 @@ help:
 	@echo "make test    every cocotb suite on the simulator"
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
+	@echo "make formal  SymbiYosys proofs of the reorder buffer at small depths"
+	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
+	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make venv    Python environment in $(VENV)"
 
 venv: $(VENV)/.installed
@@ -125,3 +128,54 @@ synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 
 rescue: venv
 	PYTHONPATH=dv $(PYTHON) dv/model/rescue_run.py
+
+# Coverage
+# Line and branch coverage of the shipped RTL over every Verilator suite that
+# compiles part of it, scored against dv/rtl_coverage/exclusions.txt, and the
+# top suite's cover points. Reports go to COV_DIR.
+COV_DIR ?= build/coverage
+
+.PHONY: coverage
+
+# cocotb reads COVERAGE from the environment as its own switch for Python
+# coverage, so COCOTB_USER_COVERAGE=0 turns that off for the suites. The
+# report runs even after a failed test, so the figures are always printed.
+coverage: venv
+	@mkdir -p $(COV_DIR) && touch $(COV_DIR)/run.stamp
+	@suites=$$($(PYTHON) dv/rtl_coverage/report.py --list-suites) || exit 1; \
+	COCOTB_USER_COVERAGE=0 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 SUITE=$$suites TESTS=; \
+	status=$$?; \
+	$(PYTHON) dv/rtl_coverage/report.py --out $(COV_DIR) --since $(COV_DIR)/run.stamp || status=1; \
+	exit $$status
+
+# Formal proofs
+# SymbiYosys on the reorder buffer at small depths, with the harness in
+# dv/formal. Until cbt_rob takes its depth as a parameter, the proofs run on
+# a copy patched by dv/formal/cbt_rob_depth.patch. Every task must end PASS,
+# so a failed, undecided or missing proof fails the target. formal-faults
+# plants the faults of dv/formal/faults.csv and fails unless each is caught.
+FORMAL_DIR   ?= build/formal
+FORMAL_TASKS ?= prove_depth2 prove_depth4 cover_depth4
+
+.PHONY: formal formal-faults formal-src
+
+formal-src:
+	@rm -rf $(FORMAL_DIR)/src && mkdir -p $(FORMAL_DIR)/src
+	@cp rtl/cbt_pkg.sv rtl/cbt_rob.sv dv/formal/cbt_rob_formal.sv $(FORMAL_DIR)/src/
+	@cp dv/formal/cbt_rob.sby $(FORMAL_DIR)/
+	@if ! grep -q 'parameter int unsigned DEPTH' $(FORMAL_DIR)/src/cbt_rob.sv; then \
+	  patch -s $(FORMAL_DIR)/src/cbt_rob.sv dv/formal/cbt_rob_depth.patch || exit 1; \
+	fi
+
+formal: formal-src
+	@cd $(FORMAL_DIR) && status=0; for task in $(FORMAL_TASKS); do \
+	  start=$$(date +%s); \
+	  sby -f cbt_rob.sby $$task > $$task.log 2>&1; \
+	  result=$$(grep -oE 'DONE \([A-Z]+' $$task.log | tail -1 | cut -c7-); \
+	  echo "formal: $$task $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'failed assertion|unreached cover|ERROR' $$task.log; \
+	  if [ "$$result" != PASS ]; then status=1; fi; \
+	done; exit $$status
+
+formal-faults: formal-src
+	$(PYTHON3) dv/formal/faults.py --work $(FORMAL_DIR)

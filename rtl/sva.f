@@ -15,3 +15,4 @@ rtl/sva/cbt_retention_sva.sv
 rtl/sva/cbt_rob_sva.sv
 rtl/sva/cbt_syndrome_sva.sv
 rtl/sva/cbt_word_entry_sva.sv
+rtl/sva/cbt_rob_formal_sva.sv

@@ -14,6 +14,7 @@ SOURCES = [
     "rtl/sva/cbt_dma_pack_sva.sv",
     "rtl/sva/cbt_out_dma_sva.sv",
     "rtl/sva/cbt_rob_sva.sv",
+    "rtl/sva/cbt_rob_formal_sva.sv",
     "dv/unit/rob/tb_rob.sv",
 ]
 MODULES = ["test_rob"]
