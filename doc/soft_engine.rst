@@ -844,3 +844,256 @@ Not built yet:
 * An overlap of the update sweep with the next discrepancy sweep, which
   would bring a constraint with a pivot close to 14 + c cycles but needs a
   second multiplier array per element.
+
+
+Factorizer and selector
+-----------------------
+
+The factorizer (``cbt_factor``) takes the chosen interpolation element and
+returns the Roth-Ruckenstein series of the pass in lexicographic order. The
+selector (``cbt_select``) rebuilds every series into a candidate word with
+``cbt_rebuild``, picks the winner of the pass, keeps the running best over the
+passes and applies the stopping rule. When the word is released it streams
+the best word, or the hard decisions, to the output DMA. Both units use the
+structs of ``cbt_factor_pkg`` and are not wired into ``cbt_top`` yet.
+
+Factorizer walk
+~~~~~~~~~~~~~~~
+
+The interpolation engine is read through a port that returns one component
+and one block of 32 coefficients a cycle after the request. The factorizer
+first scans from the top block down to find the x-degree D, then loads the
+top columns of Q_rev into the root bank of its node memory. Column c of
+Q_rev is coefficient D - c. A root of multiplicity r strips at most r powers
+of u, and r never exceeds the z-degree, so a node at depth l needs only
+1 + z (n - k - l) columns, where z is the highest instantiated element given
+in the command. At RS(255,223) that is 33 columns at the root, and never more
+than 129.
+
+The node memory is one ``cbt_ram_1r1w`` per z power, each with three banks of
+129 columns: the root bank and a ping-pong pair for the walk. A shift by gamma
+reads one column of every row per cycle and writes T_s = sum over j of
+C(j, s) gamma^(j-s) p_j into the child bank. Only six of the binomials for
+z-degree four are odd, so a column needs six multipliers, and the pipeline is
+read, multiply and sum. The u^s factor and the strip are not applied to the
+data. Instead, row s of the child is read at column c + m - s, and a place
+below zero reads as zero. The strip m and the child's P(0, z) only depend on
+the first z + 1 columns, so the child's root search starts while the rest of
+the shift is still running. The root follows only gamma = 0, whose shift just
+offsets the rows, so depth one reads the root bank directly with the strip
+seen during the load.
+
+The root search evaluates P(0, z) at 16 consecutive values per cycle, with a
+four-stage Horner pipeline of one multiply-add per stage, from the block of
+the lower bound upwards. It stops once it holds the smallest root at or
+above the bound and knows whether a second root exists. A polynomial of
+degree one enters the first stage as c1 z + c0, so its result comes three
+cycles earlier, which matters at RS(255,223) where every node has degree one.
+
+The walk keeps the chosen root of every depth and a flag for a further root.
+At a leaf every root gives a series. A backtrack goes to the deepest depth
+with the flag set, replays the shifts from depth one with the stored roots,
+and searches again above the root taken last time. Because the roots are
+tried in ascending order, the series leave in the order of ``soft_pass.rst``,
+numbered from zero and followed by an end beat with the count.
+
+Candidate rebuild
+~~~~~~~~~~~~~~~~~
+
+``cbt_rebuild`` hands the series to an instance of ``cbt_kes`` as syndromes
+with first root zero and then sweeps the stream once. In Chien fashion it
+evaluates Lambda, its odd part and Omega at x_s^-1 for every position. With
+z(x) = sum over E of a_l/(x - x_l) = x^-1 Omega(1/x)/Lambda(1/x), which holds
+once the locator degree equals its length, the word is
+
+.. list-table::
+   :header-rows: 1
+
+   * - position
+     - symbol
+   * - R position where Lambda(x_s^-1) = 0
+     - psi_s + Omega/(Lambda_odd F_s)
+   * - other R position
+     - psi_s
+   * - open position
+     - psi_s + x_s^-1 Omega/(Lambda F_s)
+
+so every position needs one inverse, which the pipelined ``cbt_gf_inv`` gives
+at one per cycle. The same sweep writes the word into its slot, accumulates
+its n - k syndromes by Horner's rule, counts the R roots and adds up M and the
+distance from the hard decisions from the LLR sums. A candidate is kept when
+the length is at most t, the locator degree equals the length, the R roots
+number the degree and every syndrome is zero, which is the model's test.
+
+Selection and release
+~~~~~~~~~~~~~~~~~~~~~
+
+The word RAM has five slots of 256 symbols (``cbt_ram_sp``). The running best
+holds one, and the kept candidates of a pass take the other four in turn. The
+winner of a pass replaces the running best only when its M is strictly
+smaller, so ties keep the earlier pass, and within a pass a candidate wins only
+with a strictly smaller M, so ties keep the one found first.
+
+Rule A compares the winner's distance with n - tau. We find tau as the integer
+square root of (k - 1) n plus one, bit by bit in eight cycles at the word
+command. Rule B compares the winners of this pass and the last one by their
+series. Two kept candidates are the same word exactly when their series are
+equal, because the series are the syndromes of the pattern on R. A reused pass
+keeps the previous winner, so under rule B it stops whenever that winner
+exists. The word is released when the rule stops or the pass ran at the
+profile's maximum list size. The release reads the best slot (status OK) or
+the signs of the LLR sums (FAILED) through a four-entry FIFO, one symbol per
+cycle.
+
+Factorizer and selector interfaces
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``cbt_factor``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_factor_valid``, ``ctrl_factor_ready``, ``ctrl_factor_cmd``
+     - in
+     - ``factor_cmd_t``: reduction constants, n - k and the highest
+       instantiated element
+   * - ``factor_poly_rd_en``, ``factor_poly_rd_addr``
+     - out
+     - ``poly_addr_t``: component and block of the element
+   * - ``poly_factor_rd_data``
+     - in
+     - 32 coefficients, lowest degree in element 0, one cycle after the read
+   * - ``factor_select_valid``, ``factor_select_ready``, ``factor_select_series``
+     - out
+     - ``factor_series_t``: n - k terms and the series number, or the end
+       beat with the count and a sticky parity flag
+   * - ``parity_error``
+     - out
+     - pulse per bad node RAM word
+
+.. list-table:: ``cbt_select``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_select_word_valid``, ``ctrl_select_word_ready``, ``ctrl_select_word``
+     - in
+     - ``select_word_t``: field, n, n - k, alpha^(fcr + i), k, maximum list
+       size and stopping rule
+   * - ``ctrl_select_pass_valid``, ``ctrl_select_pass_ready``, ``ctrl_select_pass``
+     - in
+     - ``select_pass_t``: list size and whether the pass is reused
+   * - ``factor_select_*``
+     - in
+     - series from the factorizer, not used for a reused pass
+   * - ``select_reenc_rd_en``, ``select_reenc_rd_addr``, ``reenc_select_rd_data``
+     - out, in
+     - ``reenc_entry_t`` by stream index one cycle after the read: R
+       membership, psi and F_s (the open or the R factor)
+   * - ``select_llr_rd_en``, ``select_llr_rd_addr``, ``llr_select_rd_data``
+     - out, in
+     - LLR sums by stream index one cycle after the read
+   * - ``select_ctrl_cand_valid``, ``select_ctrl_cand_ready``, ``select_ctrl_cand``
+     - out
+     - ``select_cand_t`` per series: number, kept, M and distance
+   * - ``select_ctrl_pass_valid``, ``select_ctrl_pass_ready``,
+       ``select_ctrl_pass_result``
+     - out
+     - ``select_pass_result_t``: series and kept counts, winner, its M and
+       distance, stop and release
+   * - ``select_ctrl_word_valid``, ``select_ctrl_word_ready``,
+       ``select_ctrl_word_result``
+     - out
+     - ``select_word_result_t``: status, list size, passes and corrected
+       count, before the released word
+   * - ``select_dma_valid``, ``select_dma_ready``, ``select_dma_symbol``
+     - out
+     - ``select_symbol_t``: stream index, symbol and last
+   * - ``parity_error``
+     - out
+     - pulse per bad word RAM read
+
+The winner is given by its series number. M and the distance of a candidate
+that is not kept carry no meaning.
+
+Factorizer and selector cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures come from ``make test SUITE=factor`` (tests ``test_rs255_223``,
+``test_rs40_32`` and ``test_chain_cycles``), over the runs at seeds 1 and 2 on
+Verilator and seeds 1 and 3 on the simulator. At seed 1 both simulators gave
+the same count for every pass. A factorizer count runs from its command to
+its end beat, and a chain count from the factorizer command to the pass
+result, with the selector's beats taken at once, so it covers factorization,
+every rebuild and the selection. At RS(255,223) the passes at L = 2 to 4
+reuse the one at L = 1, so the computed pass at cost 640 stands for L = 4.
+The plan for RS(255,223) is 1,200 cycles at L = 1 and 3,000 at L = 4, and
+``test_chain_cycles`` fails when a pass exceeds it.
+
+.. list-table:: Measured cycles per computed pass
+   :header-rows: 1
+
+   * - code
+     - factorizer alone
+     - factorizer, rebuild and selection
+   * - RS(255,223), cost 256, one series
+     - 804 to 842
+     - 1,134 to 1,164
+   * - RS(255,223), cost 640, one series
+     - 804 to 842
+     - 1,120 to 1,149
+   * - RS(255,223), no series
+     - 104
+     - 107
+   * - RS(40,32), B = 640, L = 1 to 4
+     - 56 to 408
+     - 59 to 478
+
+At RS(255,223) a level of the walk costs the larger of its shift (32 columns
+at depth one down to 2) and its root search (up to 16 blocks). A rebuild takes
+n - k + 1 cycles in the solver, n in the sweep and about 18 to drain, so
+about 310 cycles there. A pass without series costs about 105 cycles, mostly
+the load.
+
+Factorizer and selector verification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The suite ``dv/unit/factor`` runs both units in one testbench (``tb_factor``)
+with stand-ins for the interpolation register file, the re-encoder and the
+LLR store. ``tb_route`` sends the series to the test, from the test to the
+selector, or from the factorizer to the selector. Every expected value comes
+from ``factor``, ``rebuild``, ``reliability_metric``, ``select`` and
+``soft_decode`` of the model. The factorizer tests run pass polynomials of the
+model's earlier steps on noisy words at n = 24 to 64 and every list size,
+RS(255,223) and RS(40,32) words, k = 1 with n = 2t + 1, random polynomials
+whose tree dies at the root or further down, products with a repeated root
+((v z + f)^2 (v z + g) and (v z + f)^3), and up to four rational roots whose
+series share a long prefix, so the walk backtracks deep. The selector tests
+follow the model's trace of whole words under both rules, with words found by
+searching the model for an early stop under rule A, a run to the maximum list
+size, two equal winners under rule B and a failure, RS(255,223) words with
+reused passes, and hard-decoder failures at RS(40,32) and 6.2 dB that the
+model rescues. A directed test feeds its own series, with equal LLR
+magnitudes, a repeated series for an exact tie in M, a random series that must
+be dropped and the all-zero series, whose word is psi. Every output beat runs
+under random backpressure and is checked to hold while it waits.
+
+The bound checkers hold the handshakes, the strip bound that the column
+window rests on, the series count against the z-degree, that the node RAM
+reads never meet the writes of the same cycle, that a pass never writes the
+running best's slot, that the running best only improves within a word and
+that a stop always releases.
+
+Factorizer and selector, not built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The controller that orders the units, detects reused passes and owns the
+  read ports of the re-encoder and the LLR store.
+* Overlap between passes or words. The rebuild takes the series one at a
+  time after the factorizer has found them.
+* Synthesis and timing. The stages follow the one-multiply-add rule, apart
+  from the sum of eight flipped magnitudes in the rebuild's word stage and the
+  square and multiply that form the powers of gamma, but no netlist exists
+  yet.

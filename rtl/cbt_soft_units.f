@@ -16,3 +16,11 @@ rtl/cbt_reencode.sv
 rtl/cbt_interp_pkg.sv
 rtl/cbt_interp_weight.sv
 rtl/cbt_interp.sv
+rtl/cbt_kes_pe.sv
+rtl/cbt_kes.sv
+rtl/cbt_fifo.sv
+rtl/cbt_factor_pkg.sv
+rtl/cbt_factor_roots.sv
+rtl/cbt_factor.sv
+rtl/cbt_rebuild.sv
+rtl/cbt_select.sv

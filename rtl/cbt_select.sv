@@ -1,0 +1,515 @@
+// Selection over the passes of one word. Each series from the factorizer is
+// rebuilt into a slot of the word RAM, the kept candidate with the smallest M
+// wins its pass (first found on ties), and the running best over the passes
+// is the word we release. After every pass the stopping rule decides between
+// the next list size and the release, which streams the best word, or the hard
+// decisions when no pass found a candidate.
+module cbt_select
+  import cbt_pkg::*;
+  import cbt_factor_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            ctrl_select_word_valid,
+    output logic                            ctrl_select_word_ready,
+    input  select_word_t                    ctrl_select_word,
+    input  logic                            ctrl_select_pass_valid,
+    output logic                            ctrl_select_pass_ready,
+    input  select_pass_t                    ctrl_select_pass,
+    input  logic                            factor_select_valid,
+    output logic                            factor_select_ready,
+    input  factor_series_t                  factor_select_series,
+    output logic                            select_reenc_rd_en,
+    output logic                [POS_W-1:0] select_reenc_rd_addr,
+    input  reenc_entry_t                    reenc_select_rd_data,
+    output logic                            select_llr_rd_en,
+    output logic                [POS_W-1:0] select_llr_rd_addr,
+    input  sym_llr_t                        llr_select_rd_data,
+    output logic                            select_ctrl_cand_valid,
+    input  logic                            select_ctrl_cand_ready,
+    output select_cand_t                    select_ctrl_cand,
+    output logic                            select_ctrl_pass_valid,
+    input  logic                            select_ctrl_pass_ready,
+    output select_pass_result_t             select_ctrl_pass_result,
+    output logic                            select_ctrl_word_valid,
+    input  logic                            select_ctrl_word_ready,
+    output select_word_result_t             select_ctrl_word_result,
+    output logic                            select_dma_valid,
+    input  logic                            select_dma_ready,
+    output select_symbol_t                  select_dma_symbol,
+    output logic                            parity_error
+);
+
+  localparam int unsigned ROOT_W = SYM_W + 1;
+  localparam int unsigned PRODUCT_W = 2 * POS_W;
+  localparam int unsigned ROOT_STEP_W = $clog2(SYM_W + 1);
+  localparam int unsigned RELEASE_DEPTH = 4;
+  localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
+
+  typedef enum logic [3:0] {
+    SELECT_IDLE    = 4'd0,
+    SELECT_TAU     = 4'd1,
+    SELECT_PASS    = 4'd2,
+    SELECT_SERIES  = 4'd3,
+    SELECT_REBUILD = 4'd4,
+    SELECT_CAND    = 4'd5,
+    SELECT_DECIDE  = 4'd6,
+    SELECT_RESULT  = 4'd7,
+    SELECT_WORD    = 4'd8,
+    SELECT_RELEASE = 4'd9,
+    SELECT_SETTLE  = 4'd10
+  } select_state_e;
+
+  select_state_e                                    state_q;
+  select_word_t                                     word_q;
+  select_pass_t                                     pass_q;
+  logic                                             word_accept;
+  logic                                             pass_accept;
+  logic                                             series_accept;
+
+  // Agreement threshold n - tau, tau = floor(sqrt((k - 1) n)) + 1
+  logic            [      PRODUCT_W-1:0]            tau_square;
+  logic            [         ROOT_W-1:0]            root_q;
+  logic            [    ROOT_STEP_W-1:0]            root_step_q;
+  logic            [         ROOT_W-1:0]            root_trial;
+  logic            [      PRODUCT_W+1:0]            trial_square;
+  logic            [          POS_W-1:0]            threshold_q;
+
+  // Pass state
+  logic            [         LIST_W-1:0]            series_count_q;
+  logic            [         LIST_W-1:0]            kept_count_q;
+  series_terms_t                                    series_terms_q;
+  logic            [         LIST_W-1:0]            cand_index_q;
+  logic                                             win_valid_q;
+  logic            [         LIST_W-1:0]            win_index_q;
+  logic            [       METRIC_W-1:0]            win_metric_q;
+  logic            [          POS_W-1:0]            win_distance_q;
+  logic            [         SLOT_W-1:0]            win_slot_q;
+  series_terms_t                                    win_terms_q;
+  logic                                             prev_valid_q;
+  series_terms_t                                    prev_terms_q;
+  logic                                             stop_a;
+  logic                                             stop_b;
+  logic                                             stop;
+  logic                                             release_word;
+  logic                                             result_stop_q;
+  logic                                             result_release_q;
+  logic                                             better;
+
+  // Word state
+  logic                                             best_valid_q;
+  logic            [       METRIC_W-1:0]            best_metric_q;
+  logic            [          POS_W-1:0]            best_distance_q;
+  logic            [         SLOT_W-1:0]            best_slot_q;
+  logic            [         PASS_W-1:0]            passes_q;
+  logic                                             parity_seen_q;
+
+  // Rebuild
+  logic                                             rebuild_setup;
+  logic                                             rebuild_cmd_valid;
+  logic                                             rebuild_cmd_ready;
+  rebuild_cmd_t                                     rebuild_cmd;
+  logic            [         SLOT_W-1:0]            free_slot;
+  logic                                             rebuild_reenc_rd_en;
+  logic            [          POS_W-1:0]            rebuild_reenc_rd_addr;
+  logic                                             rebuild_llr_rd_en;
+  logic            [          POS_W-1:0]            rebuild_llr_rd_addr;
+  logic                                             word_wr_en;
+  logic            [         SLOT_W-1:0]            word_wr_slot;
+  logic            [          POS_W-1:0]            word_wr_addr;
+  gf_t                                              word_wr_data;
+  logic                                             rebuild_result_valid;
+  logic                                             rebuild_result_ready;
+  rebuild_result_t                                  rebuild_result;
+  rebuild_result_t                                  cand_result_q;
+
+  // Word RAM and release
+  logic            [          SLOTS-1:0]            slot_write;
+  logic            [          SLOTS-1:0]            slot_read;
+  logic            [          SLOTS-1:0][SYM_W-1:0] slot_read_data;
+  logic            [          SLOTS-1:0]            slot_parity_error;
+  logic            [          POS_W-1:0]            release_position_q;
+  logic                                             release_issue;
+  logic                                             release_done_q;
+  logic                                             fetch_valid_q;
+  logic            [          POS_W-1:0]            fetch_position_q;
+  logic                                             fetch_from_word_q;
+  logic                                             fetch_from_best;
+  logic                                             setup_q;
+  select_symbol_t                                   fetch_symbol;
+  // The issue keeps room in the FIFO, and the bound checker holds in_ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                             fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [RELEASE_COUNT_W-1:0]            fifo_count;
+  gf_t                                              hard_symbol;
+
+  assign ctrl_select_word_ready = (state_q == SELECT_IDLE) && rebuild_cmd_ready;
+  assign word_accept = ctrl_select_word_valid && ctrl_select_word_ready;
+  assign ctrl_select_pass_ready = (state_q == SELECT_PASS);
+  assign pass_accept = ctrl_select_pass_valid && ctrl_select_pass_ready;
+  assign factor_select_ready    = (state_q == SELECT_SERIES)
+      && (factor_select_series.done || rebuild_cmd_ready);
+  assign series_accept = factor_select_valid && factor_select_ready;
+
+  // Control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SELECT_IDLE;
+    end else begin
+      case (state_q)
+        SELECT_IDLE: begin
+          if (word_accept) begin
+            state_q <= SELECT_TAU;
+          end
+        end
+        SELECT_TAU: begin
+          if (root_step_q == '0) begin
+            state_q <= SELECT_SETTLE;
+          end
+        end
+        SELECT_SETTLE: begin
+          if (rebuild_cmd_ready) begin
+            state_q <= SELECT_PASS;
+          end
+        end
+        SELECT_PASS: begin
+          if (pass_accept) begin
+            state_q <= ctrl_select_pass.reused ? SELECT_DECIDE : SELECT_SERIES;
+          end
+        end
+        SELECT_SERIES: begin
+          if (series_accept) begin
+            state_q <= factor_select_series.done ? SELECT_DECIDE : SELECT_REBUILD;
+          end
+        end
+        SELECT_REBUILD: begin
+          if (rebuild_result_valid) begin
+            state_q <= SELECT_CAND;
+          end
+        end
+        SELECT_CAND: begin
+          if (select_ctrl_cand_ready) begin
+            state_q <= SELECT_SERIES;
+          end
+        end
+        SELECT_DECIDE: begin
+          state_q <= SELECT_RESULT;
+        end
+        SELECT_RESULT: begin
+          if (select_ctrl_pass_ready) begin
+            state_q <= result_release_q ? SELECT_WORD : SELECT_PASS;
+          end
+        end
+        SELECT_WORD: begin
+          if (select_ctrl_word_ready) begin
+            state_q <= SELECT_RELEASE;
+          end
+        end
+        SELECT_RELEASE: begin
+          if (release_done_q && !fetch_valid_q && !select_dma_valid) begin
+            state_q <= SELECT_IDLE;
+          end
+        end
+        default: begin
+          state_q <= SELECT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_accept) begin
+      word_q <= ctrl_select_word;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_accept) begin
+      pass_q <= ctrl_select_pass;
+    end
+  end
+
+  // Square root bit by bit, from the top bit down
+  assign root_trial   = root_q | (ROOT_W'(1) << (root_step_q - 1'b1));
+  assign trial_square = (PRODUCT_W + 2)'(root_trial) * (PRODUCT_W + 2)'(root_trial);
+  assign tau_square   = PRODUCT_W'(word_q.k - 1'b1) * PRODUCT_W'(word_q.code.n);
+
+  always_ff @(posedge clk) begin
+    if (word_accept) begin
+      root_q      <= '0;
+      root_step_q <= ROOT_STEP_W'(SYM_W);
+    end else if (state_q == SELECT_TAU && root_step_q != '0) begin
+      if (trial_square <= (PRODUCT_W + 2)'(tau_square)) begin
+        root_q <= root_trial;
+      end
+      root_step_q <= root_step_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SELECT_SETTLE) begin
+      threshold_q <= word_q.code.n - POS_W'(root_q) - 1'b1;
+    end
+  end
+
+  // Series in, one rebuild each
+  assign free_slot = (best_valid_q && kept_count_q >= best_slot_q) ?
+      kept_count_q + 1'b1 : kept_count_q;
+
+  // The code fields are taken in the cycle of the word command, so the
+  // rebuild's constants start one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_q <= 1'b0;
+    end else begin
+      setup_q <= word_accept;
+    end
+  end
+
+  assign rebuild_setup = setup_q;
+  assign rebuild_cmd_valid   = (state_q == SELECT_SERIES) && factor_select_valid
+      && !factor_select_series.done;
+  assign rebuild_cmd.terms = factor_select_series.terms;
+  assign rebuild_cmd.slot = free_slot;
+  assign rebuild_result_ready = (state_q == SELECT_REBUILD);
+
+  always_ff @(posedge clk) begin
+    if (series_accept && !factor_select_series.done) begin
+      series_terms_q <= factor_select_series.terms;
+      cand_index_q   <= factor_select_series.count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rebuild_result_valid && rebuild_result_ready) begin
+      cand_result_q <= rebuild_result;
+    end
+  end
+
+  assign better = cand_result_q.kept && (!win_valid_q || cand_result_q.metric < win_metric_q);
+
+  // Pass winner, the smallest M and the first found on ties
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      series_count_q <= '0;
+      kept_count_q   <= '0;
+      win_valid_q    <= 1'b0;
+    end else if (pass_accept && !ctrl_select_pass.reused) begin
+      series_count_q <= '0;
+      kept_count_q   <= '0;
+      win_valid_q    <= 1'b0;
+    end else if (series_accept && factor_select_series.done) begin
+      series_count_q <= factor_select_series.count;
+    end else if (state_q == SELECT_CAND && select_ctrl_cand_ready) begin
+      if (cand_result_q.kept) begin
+        kept_count_q <= kept_count_q + 1'b1;
+      end
+      if (better) begin
+        win_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SELECT_CAND && select_ctrl_cand_ready && better) begin
+      win_index_q    <= cand_index_q;
+      win_metric_q   <= cand_result_q.metric;
+      win_distance_q <= cand_result_q.distance;
+      win_slot_q     <= free_slot;
+      win_terms_q    <= series_terms_q;
+    end
+  end
+
+  // Stopping rules. A reused pass keeps the previous winner, so under rule B
+  // it stops whenever that winner exists.
+  assign stop_a = win_valid_q && (win_distance_q <= threshold_q);
+  assign stop_b = win_valid_q && (pass_q.reused || (prev_valid_q && win_terms_q == prev_terms_q));
+  assign stop = word_q.stop_rule_b ? stop_b : stop_a;
+  assign release_word = stop || (pass_q.list_size == word_q.max_list);
+
+  always_ff @(posedge clk) begin
+    if (state_q == SELECT_DECIDE) begin
+      result_stop_q    <= stop;
+      result_release_q <= release_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q  <= 1'b0;
+      best_valid_q  <= 1'b0;
+      passes_q      <= '0;
+      parity_seen_q <= 1'b0;
+    end else if (word_accept) begin
+      prev_valid_q  <= 1'b0;
+      best_valid_q  <= 1'b0;
+      passes_q      <= '0;
+      parity_seen_q <= 1'b0;
+    end else begin
+      if (state_q == SELECT_DECIDE) begin
+        prev_valid_q <= win_valid_q;
+        if (win_valid_q && (!best_valid_q || win_metric_q < best_metric_q)) begin
+          best_valid_q <= 1'b1;
+        end
+        if (!pass_q.reused) begin
+          passes_q <= passes_q + 1'b1;
+        end
+      end
+      if (series_accept && factor_select_series.parity_error) begin
+        parity_seen_q <= 1'b1;
+      end
+      if (slot_parity_error != '0) begin
+        parity_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SELECT_DECIDE) begin
+      prev_terms_q <= win_terms_q;
+      if (win_valid_q && (!best_valid_q || win_metric_q < best_metric_q)) begin
+        best_metric_q   <= win_metric_q;
+        best_distance_q <= win_distance_q;
+        best_slot_q     <= win_slot_q;
+      end
+    end
+  end
+
+  // Rebuild unit
+  cbt_rebuild u_rebuild (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .select_rebuild_code  (word_q.code),
+      .select_rebuild_setup (rebuild_setup),
+      .select_rebuild_valid (rebuild_cmd_valid),
+      .select_rebuild_ready (rebuild_cmd_ready),
+      .select_rebuild_cmd   (rebuild_cmd),
+      .rebuild_reenc_rd_en  (rebuild_reenc_rd_en),
+      .rebuild_reenc_rd_addr(rebuild_reenc_rd_addr),
+      .reenc_rebuild_rd_data(reenc_select_rd_data),
+      .rebuild_llr_rd_en    (rebuild_llr_rd_en),
+      .rebuild_llr_rd_addr  (rebuild_llr_rd_addr),
+      .llr_rebuild_rd_data  (llr_select_rd_data),
+      .rebuild_word_wr_en   (word_wr_en),
+      .rebuild_word_wr_slot (word_wr_slot),
+      .rebuild_word_wr_addr (word_wr_addr),
+      .rebuild_word_wr_data (word_wr_data),
+      .rebuild_select_valid (rebuild_result_valid),
+      .rebuild_select_ready (rebuild_result_ready),
+      .rebuild_select_result(rebuild_result)
+  );
+
+  assign select_reenc_rd_en   = rebuild_reenc_rd_en;
+  assign select_reenc_rd_addr = rebuild_reenc_rd_addr;
+
+  // Word RAM, one slot per candidate of a pass and one for the running best
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    assign slot_write[slot] = word_wr_en && word_wr_slot == SLOT_W'(slot);
+    assign slot_read[slot]  = release_issue && fetch_from_best && best_slot_q == SLOT_W'(slot);
+
+    cbt_ram_sp #(
+        .WIDTH(SYM_W),
+        .DEPTH(N_MAX + 1)
+    ) u_word_ram (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .read_enable (slot_read[slot]),
+        .write_enable(slot_write[slot]),
+        .address     (slot_write[slot] ? word_wr_addr : release_position_q),
+        .write_data  (word_wr_data),
+        .read_data   (slot_read_data[slot]),
+        .parity_error(slot_parity_error[slot])
+    );
+  end
+
+  // Release, one symbol per cycle through a small FIFO
+  assign fetch_from_best = best_valid_q;
+  assign release_issue   = (state_q == SELECT_RELEASE) && !release_done_q
+      && (32'(fifo_count) + 32'(fetch_valid_q) < RELEASE_DEPTH - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_done_q <= 1'b0;
+      fetch_valid_q  <= 1'b0;
+    end else begin
+      if (state_q == SELECT_WORD) begin
+        release_done_q <= 1'b0;
+      end else if (release_issue && release_position_q == word_q.code.n - 1'b1) begin
+        release_done_q <= 1'b1;
+      end
+      fetch_valid_q <= release_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == SELECT_WORD) begin
+      release_position_q <= '0;
+    end else if (release_issue) begin
+      release_position_q <= release_position_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_issue) begin
+      fetch_position_q  <= release_position_q;
+      fetch_from_word_q <= fetch_from_best;
+    end
+  end
+
+  assign select_llr_rd_en = rebuild_llr_rd_en || (release_issue && !fetch_from_best);
+  assign select_llr_rd_addr = (state_q == SELECT_RELEASE) ? release_position_q : rebuild_llr_rd_addr;
+
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
+      hard_symbol[bit_index] = llr_select_rd_data[bit_index][LLR_W-1];
+    end
+    fetch_symbol.position = fetch_position_q;
+    fetch_symbol.symbol   = fetch_from_word_q ? slot_read_data[best_slot_q] : hard_symbol;
+    fetch_symbol.last     = fetch_position_q == word_q.code.n - 1'b1;
+  end
+
+  cbt_fifo #(
+      .WIDTH($bits(select_symbol_t)),
+      .DEPTH(RELEASE_DEPTH)
+  ) u_release_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fetch_valid_q),
+      .in_ready (fifo_in_ready),
+      .in_data  (fetch_symbol),
+      .out_valid(select_dma_valid),
+      .out_ready(select_dma_ready),
+      .out_data (select_dma_symbol),
+      .count    (fifo_count)
+  );
+
+  // Beats
+  assign select_ctrl_cand_valid                  = (state_q == SELECT_CAND);
+  assign select_ctrl_cand.index                  = cand_index_q;
+  assign select_ctrl_cand.kept                   = cand_result_q.kept;
+  assign select_ctrl_cand.metric                 = cand_result_q.metric;
+  assign select_ctrl_cand.distance               = cand_result_q.distance;
+
+  assign select_ctrl_pass_valid                  = (state_q == SELECT_RESULT);
+  assign select_ctrl_pass_result.list_size       = pass_q.list_size;
+  assign select_ctrl_pass_result.reused          = pass_q.reused;
+  assign select_ctrl_pass_result.series          = series_count_q;
+  assign select_ctrl_pass_result.kept            = kept_count_q;
+  assign select_ctrl_pass_result.winner_valid    = win_valid_q;
+  assign select_ctrl_pass_result.winner          = win_index_q;
+  assign select_ctrl_pass_result.winner_metric   = win_metric_q;
+  assign select_ctrl_pass_result.winner_distance = win_distance_q;
+  assign select_ctrl_pass_result.stop            = result_stop_q;
+  assign select_ctrl_pass_result.release_word    = result_release_q;
+  assign select_ctrl_pass_result.parity_error    = parity_seen_q;
+
+  assign select_ctrl_word_valid                  = (state_q == SELECT_WORD);
+  assign select_ctrl_word_result.status          = best_valid_q ? STATUS_OK : STATUS_FAILED;
+  assign select_ctrl_word_result.list_size       = pass_q.list_size;
+  assign select_ctrl_word_result.passes          = passes_q;
+  assign select_ctrl_word_result.corrected       = best_valid_q ? best_distance_q : '0;
+
+  assign parity_error                            = slot_parity_error != '0;
+
+endmodule

@@ -1,0 +1,115 @@
+// Assertions for cbt_factor
+module cbt_factor_sva
+  import cbt_pkg::*;
+  import cbt_factor_pkg::*;
+(
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             ctrl_factor_valid,
+    input logic                                             ctrl_factor_ready,
+    input factor_cmd_t                                      ctrl_factor_cmd,
+    input logic                                             factor_select_valid,
+    input logic                                             factor_select_ready,
+    input factor_series_t                                   factor_select_series,
+    input logic           [      NK_W-1:0]                  cmd_nk,
+    input logic           [    LIST_W-1:0]                  cmd_top_component,
+    input logic           [   LEVEL_W-1:0]                  level_q,
+    input logic           [  COLUMN_W-1:0]                  window_q,
+    input logic           [  COLUMN_W-1:0]                  strip_run_q,
+    input logic                                             pass_end,
+    input logic                                             shift_start,
+    input logic                                             shift_issue_q,
+    input logic                                             search_start,
+    input logic                                             search_busy,
+    input logic           [COMPONENTS-1:0]                  ram_read_enable,
+    input logic           [COMPONENTS-1:0]                  ram_write_enable,
+    input logic           [COMPONENTS-1:0][NODE_ADDR_W-1:0] ram_read_address,
+    input logic           [COMPONENTS-1:0][NODE_ADDR_W-1:0] ram_write_address
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Reset
+  a_reset_idle :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |=> ctrl_factor_ready && !factor_select_valid);
+
+  // Handshakes
+  a_cmd_stable :
+  assert property (ctrl_factor_valid && !ctrl_factor_ready |=> ctrl_factor_valid && $stable(
+      ctrl_factor_cmd
+  ));
+
+  a_series_stable :
+  assert property (factor_select_valid && !factor_select_ready |=> factor_select_valid && $stable(
+      factor_select_series
+  ));
+
+  // A root of multiplicity r strips at most r powers of u, and r never
+  // exceeds the z-degree, so the window argument holds
+  a_strip_bounded :
+  assert property (pass_end |-> strip_run_q <= COLUMN_W'(cmd_top_component));
+
+  // Never more series than the z-degree
+  a_series_count :
+  assert property (factor_select_valid && !factor_select_series.done |->
+                   factor_select_series.count < cmd_top_component);
+
+  a_end_count :
+  assert property (factor_select_valid && factor_select_series.done |->
+                   factor_select_series.count <= cmd_top_component);
+
+  // Shifts run above the leaves, and series leave from a leaf
+  a_shift_above_leaf :
+  assert property (shift_issue_q |-> level_q < cmd_nk);
+
+  a_series_at_leaf :
+  assert property (factor_select_valid && !factor_select_series.done |-> level_q == cmd_nk);
+
+  // A shift covers at least the columns that decide the child's strip
+  a_window_wide :
+  assert property (shift_start |=> window_q > COLUMN_W'(cmd_top_component));
+
+  a_shift_single :
+  assert property (shift_start |-> !shift_issue_q);
+
+  a_search_idle :
+  assert property (search_start |-> !search_busy);
+
+  // Reads stay in the parent bank and never meet the child's writes
+  for (genvar row = 0; row < COMPONENTS; row++) begin : g_row
+    a_read_in_window :
+    assert property (ram_read_enable[row] |-> ram_read_address[row] < NODE_ADDR_W'(NODE_DEPTH));
+
+    a_no_collision :
+    assert property (ram_read_enable[row] && ram_write_enable[row] |->
+                     ram_read_address[row] != ram_write_address[row]);
+  end
+
+endmodule
+
+bind cbt_factor cbt_factor_sva u_cbt_factor_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_factor_valid   (ctrl_factor_valid),
+    .ctrl_factor_ready   (ctrl_factor_ready),
+    .ctrl_factor_cmd     (ctrl_factor_cmd),
+    .factor_select_valid (factor_select_valid),
+    .factor_select_ready (factor_select_ready),
+    .factor_select_series(factor_select_series),
+    .cmd_nk              (cmd_q.nk),
+    .cmd_top_component   (cmd_q.top_component),
+    .level_q             (level_q),
+    .window_q            (window_q),
+    .strip_run_q         (strip_run_q),
+    .pass_end            (pass_end),
+    .shift_start         (shift_start),
+    .shift_issue_q       (shift_issue_q),
+    .search_start        (search_start),
+    .search_busy         (search_busy),
+    .ram_read_enable     (ram_read_enable),
+    .ram_write_enable    (ram_write_enable),
+    .ram_read_address    (ram_read_address),
+    .ram_write_address   (ram_write_address)
+);
