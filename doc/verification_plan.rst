@@ -78,9 +78,9 @@ that every word got exactly one data write and one record, and compares
 A wait that sees no handshake on any port for a bound of cycles fails the
 test.
 
-The bench starts the reset synchronizer released before it first asserts
-``rst_n``. From a random start at 0 the synchronizer gives the flops behind it
-no reset edge, and they show random outputs at the first clock edge.
+The bench drives ``rst_n`` high and then low before the clock starts, so the
+first reset reaches the block as an edge and no checker samples the random
+start state outside reset.
 
 Tests
 -----
@@ -236,9 +236,8 @@ Open items
 * Flush, combining and the soft engines are not in this build, so ABORTED,
   the soft and bypass paths, the timeout and combined-copies flags, and the
   copy and slot counters are not reached.
-* WORDS_ESCALATED and WORDS_SCREENED are not compared, because the
-  specification does not say whether a word that is completed as for maximum
-  list size 0 counts as escalated.
+* WORDS_ESCALATED is only logged, since no word reaches an engine in this
+  build. WORDS_SCREENED is compared by the random tests.
 * The set-against-clear sweep of IRQ_STATUS shows the offset where a record
   response stops being cleared, but the bench cannot see the internal cycle
   in which the event lands, so it checks only that the bit is cleared before
@@ -539,3 +538,41 @@ between the words with issued records and the words entered) and
 failing while 15 frames are queued). Every check also lives in the bench's
 per-burst checks of record content, slot content, attributes and the
 CONS_IDX window.
+
+Planned cases
+-------------
+
+These cases come from the design review and wait for parts that are not in
+this build. Each rule is already in the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - planned test
+   * - DR-1 escalation half: screened words under a closed ring window, the
+       soft write must land after the hard write
+     - ``top::test_slow_consumer_screened_escalations``
+   * - DR-3, use case 1: RS(40,32), 4,000 fixed-seed BPSK words, every word,
+       status and list size equal to the model, rescue fraction reported
+     - ``top::test_rescue_rs40_32``
+   * - DR-6 and R-4: copies out of order, a copy after release however late,
+       duplicates, profile mismatch, eviction and the residency timeout
+     - ``top::test_combining_copies``
+   * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
+       256 with ``tready`` never dropping, and a random-placement figure
+     - ``top::test_line_rate_with_escalations``
+   * - R-2: a faded RS(255,223) word at L = 1, cost 256, needs at most 33
+       constraints and one pass within 4,000 cycles
+     - ``top::test_faded_word_pass_time``
+   * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
+       every accepted codeword completes, ABORTED where not final
+     - ``top::test_flush_under_traffic``
+   * - Use case 2 on the soft path: t + 1 to 2t errors including reliable
+       positions, every OK word has zero syndromes and is the model's
+       maximum-reliability candidate
+     - ``top::test_never_pass_wrong_word``
+   * - Corner cases: reset while both engines are busy, watchdog expiry,
+       overload stall and bypass with a full queue, engine RAM parity flips
+     - ``top::test_soft_engine_faults``
+
