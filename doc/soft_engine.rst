@@ -11,6 +11,36 @@ functions of the model in ``dv/model/soft_pass.py``. The engine controller,
 re-encoding, interpolation, factorization, rebuild and selection are not built
 yet, so the three units are not wired into ``cbt_top``.
 
+The pass limits are required: one pass at RS(255,223) takes at most 4,000
+cycles at list size 1 and cost 256, and at most 12,000 cycles at list size 4
+and cost 640, from dispatch to the selection result. The stage budget below
+splits them and is a plan, not a requirement.
+
+.. list-table:: Stage budget per pass at RS(255,223)
+   :header-rows: 1
+
+   * - stage
+     - L = 1, cost 256
+     - L = 4, cost 640
+   * - front end and sort (first pass only)
+     - 700
+     - 700
+   * - assignment
+     - 400
+     - 1,500
+   * - re-encoding
+     - 600
+     - 600
+   * - interpolation
+     - 800
+     - 5,500
+   * - factorization and selection
+     - 1,200
+     - 3,000
+   * - total (limit)
+     - 3,700 (4,000)
+     - 11,300 (12,000)
+
 The controller runs the units in this order for a word: the front end reads
 the word from the retention store, the sort orders the positions, and the
 assigner then runs once per pass with the list size and budget of that pass.
@@ -333,7 +363,7 @@ The figures are from ``make test SUITE=softfe`` (tests ``test_rs255_223``,
 ``test_cycle_plan_rs255`` and ``test_n40_cycles``), over the runs at seeds 1
 and 2 on Verilator and seeds 1 and 3 on the simulator, with the result ready
 held high. A count runs from the cycle a command is taken to
-the cycle its done or result beat is valid. The architecture's plan for
+the cycle its done or result beat is valid. The stage budget for
 RS(255,223) is 700 cycles for the front end and the sort together, and 400
 and 1,500 cycles for the assignment at L = 1 (cost 256) and L = 4 (cost 640).
 
@@ -760,7 +790,7 @@ runs from the cycle the command is taken to the cycle the result is valid,
 with the items always offered. A constraint with a pivot takes about
 17 + 2c cycles for a layout of c chunks, and one without a pivot about
 4 + c. The spread at RS(40,32) and L = 1 comes from the number of
-constraints issued. The architecture's plan is 800 cycles at L = 1 (cost 256) and 5,500
+constraints issued. The stage budget is 800 cycles at L = 1 (cost 256) and 5,500
 cycles at L = 4 (cost 640) for RS(255,223).
 
 .. list-table:: Measured interpolation cycles

@@ -29,7 +29,7 @@ POLYS = [0x11D, 0x12B, 0x12D, 0x14D, 0x15F, 0x163, 0x165, 0x169, 0x171, 0x187, 0
 RESULT = [("chosen", 3, 1), ("weighted_degree", 11, ELEMENTS), ("offset", 9, ELEMENTS),
           ("length", 9, ELEMENTS), ("pivots", 8, 1)]
 
-# Interpolation cycles of the architecture's plan at RS(255,223), by (L, budget)
+# Interpolation cycle budget at RS(255,223), by (L, budget)
 PLAN_CYCLES = {(1, 256): 800, (4, 640): 5500}
 
 

@@ -29,7 +29,7 @@ CYCLE_LIMIT = 5000
 # Largest k with a basis element above m_R, from the capacity test (3k <= 256)
 VPOLY_K_MAX = 85
 
-# Cycle plan of the architecture for re-encoding at RS(255,223)
+# Re-encoding cycle budget at RS(255,223)
 PLAN_RS255 = 600
 
 # Primitive field polynomials of degree 8

@@ -22,7 +22,7 @@ RESULT = [("pass_budget", 11, 1), ("cost", 11, 1), ("m_r", 6, 1), ("constraints"
           ("stop_capacity", 1, 1), ("steps", 11, 1), ("parity_error", 1, 1)]
 ROW = [("rank", 8, 1), ("mult", 6, 4), ("last", 1, 1)]
 
-# Cycle plan of the architecture for RS(255,223), per pass
+# Stage cycle budget at RS(255,223), per pass
 PLAN_FRONT_SORT = 700
 PLAN_ASSIGN = {(1, 256): 400, (4, 640): 1500}
 
@@ -315,7 +315,7 @@ async def test_rs255_223(dut):
 
 @cocotb.test()
 async def test_cycle_plan_rs255(dut):
-    """Cycles at RS(255,223) against the architecture's plan for each stage."""
+    """Cycles at RS(255,223) against the stage budget."""
     bench = Bench(dut)
     await bench.start()
     rng = numpy_rng()
