@@ -55,8 +55,9 @@ Units
      - systematic LFSR encoder, APB block with the profile table, counters and
        interrupts
 
-The soft engines (units 5 to 9) and the escalation scheduler are specified but
-not built yet. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
+The soft engine's units 5 to 9 are built and tested on their own (see
+``soft_engine.rst``), but the engine controller, the escalation scheduler and
+their wiring into ``cbt_top`` are not, so this build has no soft path. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
 ``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
 reduction constants as an input, because the field polynomial is chosen per
 profile), ``cbt_gf_inv`` (an 11-stage pipelined inverter), the RAM wrappers
