@@ -136,6 +136,3 @@ Not run
   the testbench does not have yet.
 * The fast corner. Only the slow corner was timed.
 
-The run reports one warning on the RTL: the read of ``entry_q`` in
-``rtl/cbt_fifo.sv`` (line 35) can pass the end of a three-entry FIFO, where
-simulation gives x and the netlist any value.

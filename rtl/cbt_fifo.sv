@@ -32,7 +32,14 @@ module cbt_fifo #(
   assign in_ready  = (count_q != FULL_COUNT) || out_ready;
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
-  assign out_data  = entry_q[read_ptr_q];
+  // The read pointer wraps at DEPTH - 1, so the spare codes of a depth that
+  // is not a power of two never occur. We still give them a value, so that
+  // synthesis does not read past the array.
+  if (DEPTH == (1 << PTR_W)) begin : g_read_full
+    assign out_data = entry_q[read_ptr_q];
+  end else begin : g_read_short
+    assign out_data = (read_ptr_q <= LAST_PTR) ? entry_q[read_ptr_q] : '0;
+  end
   assign count     = count_q;
 
   // Pointers and occupancy
