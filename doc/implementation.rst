@@ -83,11 +83,11 @@ eight threads.
 =================================  =================================
 Figure                             Value
 =================================  =================================
-Cells                              204,928
-Area                               54,219 um\ :sup:`2`
+Cells                              206,002
+Area                               54,248 um\ :sup:`2`
 Flops                              35,900
 Macros                             101
-Worst slack (setup, SS)            +216 ps
+Worst slack (setup, SS)            +97 ps
 Total negative slack               0 ps
 Unconstrained endpoints            0
 Timing met                         yes
@@ -97,7 +97,7 @@ The slacks come from the timing report of the netlist with ideal clocks and
 wires estimated by fan-out, after the synthesis tool has built buffer trees
 on nets to eight or more data pins. The tool's own estimate of the layout,
 which adds the remaining buffers and a clock tree, calls the clock met with
-77 ps to spare. The macro timing comes from the single characterization that
+27 ps to spare. The macro timing comes from the single characterization that
 the PDK gives for the macros (0.7 V, 25 C), not from a slow corner.
 
 These are the worst endpoints. Depth counts the cells after the launching
@@ -106,11 +106,11 @@ flop or port.
 =======  ========================================  ==================================  =====
 Slack    Start                                     End                                 Depth
 =======  ========================================  ==================================  =====
-216 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[63]``        49
-231 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[62]``        48
-261 ps   ``s_axis_soft_tuser[22]``                 ``u_ingest.row_q[5]``               26
-265 ps   ``s_axis_soft_tuser[22]``                 ``u_ingest.row_q[7]``               24
-282 ps   ``s_axis_soft_tuser[22]``                 ``u_ingest.address_q[10]``          26
+97 ps    ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[63]``        55
+136 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[62]``        54
+176 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[61]``        54
+210 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[60]``        53
+243 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.data_addr_q[63]``       53
 =======  ========================================  ==================================  =====
 
 The first run of the flow failed by 658 ps on the reliability of word entry,
@@ -118,10 +118,12 @@ a chain of eight compares that fed the parity bit of the hard word buffer
 macros. Word entry now registers the bit magnitudes and takes their minimum
 in a tree of three compare levels one stage later.
 
-The ``rec_addr_q`` paths in ``rtl/cbt_out_dma.sv`` are 64-bit sums of the
-ring base and the masked index, and the ``tuser`` paths run from the profile
-field through the profile table into ingest's counters. Both meet timing, and
-they are the next paths to watch after layout.
+The ``rec_addr_q`` and ``data_addr_q`` paths in ``rtl/cbt_out_dma.sv`` are
+64-bit sums of a base register and the masked, shifted index. They meet
+timing with 97 ps to spare, and the margin moved by over 100 ps between two
+runs with small unrelated RTL changes, so they are the first paths to fix
+before layout. The index only reaches bit 23, so the sum can be split into a
+24-bit add and a registered increment of the upper bits.
 
 Not run
 -------
