@@ -576,3 +576,30 @@ this build. Each rule is already in the specification.
        overload stall and bypass with a full queue, engine RAM parity flips
      - ``top::test_soft_engine_faults``
 
+
+Soft path of the model and the ``dv/top_soft`` suite
+----------------------------------------------------
+
+``TopModel(soft_engines=True)`` models a block whose soft engines are wired
+in; the default, off, is the current build and keeps every existing
+expectation. With the switch on, a complete, unpoisoned word that is not
+final OK on the hard path and whose profile has MAX_LIST of 1 or more
+escalates: its record comes from ``soft_pass.soft_decode`` on the word's
+8-bit LLR sums and hard syndromes (OK or FAILED, path soft, list size,
+passes, corrections, the screened flag kept when the screen fired), and the
+model lists both data writes, the hard path's output and then the released
+candidate's message or, on FAILED, the hard decisions. WORDS_ESCALATED and
+WORDS_SCREENED are counted. Bypass and watchdog expiry depend on timing, so
+the model never predicts them: a test injects them through the
+``on_escalate`` hook, or declares a bypass admissible for a word and applies
+``mark_bypassed`` when the record shows it. The slot then keeps the hard
+write.
+``dv/model/tests/test_model_soft_path.py`` checks the switch against galois
+and reedsolo. ``dv/top_soft`` holds the planned soft-path cases
+(``test_rescue_rs40_32``, ``test_never_pass_wrong_word``,
+``test_line_rate_with_escalations``, ``test_faded_word_pass_time``,
+``test_slow_consumer_screened_escalations``, ``test_soft_engine_faults``) on
+the ``dv/top`` bench, extended in ``soft_bench.py`` for two writes per
+escalated word. The suite declares ``SIMS = []`` and is not run until the
+soft engines are wired into ``cbt_top``. ``CBT_RESCUE_WORDS`` sets the word
+count of the rescue run (480 by default, 4,000 for the full run).

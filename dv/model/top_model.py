@@ -6,9 +6,10 @@ import numpy as np
 
 from . import hard as hard_decoder
 from .channel import pack_beat, unpack_beat
-from .hard import PATH_HARD, PATH_NONE, STATUS_FAILED, STATUS_OK
+from .hard import PATH_BYPASS, PATH_HARD, PATH_NONE, PATH_SOFT, STATUS_FAILED, STATUS_OK
 from .profiles import ProfileTable
-from .records import FLAG_BUS_ERROR, FLAG_LENGTH_ERROR, FLAG_POISONED, FLAG_RETRIED, FLAG_SCREENED, Record
+from .records import (FLAG_BUS_ERROR, FLAG_LENGTH_ERROR, FLAG_POISONED, FLAG_RETRIED, FLAG_SCREENED,
+                      FLAG_TIMEOUT, Record)
 
 SOF = 1 << 23
 
@@ -89,6 +90,13 @@ class Word:
     frame: int = 0
     last_beat: int = -1
     incomplete: bool = False
+    # soft path (block with soft engines only)
+    escalated: bool = False
+    handed: bool = False
+    soft: object = None
+    writes: list = field(default_factory=list)
+    outcome: str = ""
+    loose_fields: tuple = ()
 
     @property
     def k(self):
@@ -108,7 +116,13 @@ class Frame:
 class TopModel:
     """Block state as software and the bus see it, driven by accepted beats and register writes."""
 
-    def __init__(self):
+    def __init__(self, soft_engines=False):
+        # soft_engines: the block has soft engines wired in, so escalating words
+        # go through the soft pass. Off matches the current build.
+        self.soft_engines = soft_engines
+        # on_escalate(word) may return "bypass" or "timeout" for a word whose
+        # outcome the test injects or has observed; None keeps the soft result
+        self.on_escalate = None
         self.reset()
 
     def reset(self):
@@ -215,6 +229,9 @@ class TopModel:
             record.status = STATUS_FAILED
             record.path = PATH_NONE
             word.slot = hard[:profile.k]
+            if self.soft_engines:
+                word.writes = [list(word.slot)]
+                word.outcome = "none"
         else:
             result = hard_decoder.decode(profile, hard, reliability, self.screen_threshold)
             word.result = result
@@ -224,8 +241,97 @@ class TopModel:
             if result.screened:
                 record.flags |= FLAG_SCREENED
             word.slot = result.word[:profile.k]
+            if self.soft_engines:
+                word.writes = [list(word.slot)]
+                word.outcome = "hard"
+                if result.screened:
+                    self.stats["WORDS_SCREENED"] += 1
+                if result.status != STATUS_OK and profile.max_list >= 1:
+                    self._escalate(word)
         self.words.append(word)
         return word
+
+    # Soft path
+    def soft_profile(self, profile):
+        """Profile of soft_pass.soft_decode from a compiled profile snapshot."""
+        fields = profile.fields
+        return {"poly": fields.poly, "fcr": fields.fcr, "n": fields.n, "k": fields.k,
+                "budget": fields.budget, "max_list": fields.max_list,
+                "stop_rule": "B" if fields.stop_rule else "A"}
+
+    def _escalate(self, word):
+        """A complete, unpoisoned word that is not final OK, of a profile with MAX_LIST >= 1."""
+        from .soft_pass import soft_decode
+        profile = word.profile
+        record = word.record
+        word.escalated = True
+        event = self.on_escalate(word) if self.on_escalate is not None else None
+        if event == "bypass":
+            self.mark_bypassed(word)
+            return
+        if event == "timeout":
+            self.mark_timeout(word)
+            return
+        self._handed(word, True)
+        result = soft_decode(word.llrs, self.soft_profile(profile), word.result.syndromes)
+        word.soft = result
+        word.outcome = "soft"
+        record.path = PATH_SOFT
+        record.list_size = result.list_size
+        record.passes = result.passes
+        if result.status == "OK":
+            record.status = STATUS_OK
+            record.corrected = result.corrected
+            word.slot = list(result.word[:profile.k])
+        else:
+            record.status = STATUS_FAILED
+            record.corrected = 0
+            word.slot = list(word.hard[:profile.k])
+        # the engine writes the slot a second time, after the hard write
+        word.writes = [word.writes[0], list(word.slot)]
+
+    def _handed(self, word, handed):
+        """WORDS_ESCALATED counts words handed to a soft engine."""
+        if handed != word.handed:
+            self.stats["WORDS_ESCALATED"] += 1 if handed else -1
+            word.handed = handed
+
+    def _hard_slot_only(self, word):
+        word.soft = None
+        word.record.corrected = 0
+        word.slot = list(word.writes[0])
+        word.writes = [word.writes[0]]
+
+    def mark_bypassed(self, word):
+        """Escalation queue full under the bypass policy: FAILED, path bypass, slot as the hard path wrote."""
+        record = word.record
+        self._handed(word, False)
+        self._hard_slot_only(word)
+        word.outcome = "bypass"
+        word.loose_fields = ()
+        record.status = STATUS_FAILED
+        record.path = PATH_BYPASS
+        record.flags &= ~FLAG_TIMEOUT
+        record.list_size = 0
+        record.passes = 0
+
+    def mark_timeout(self, word, list_size=None, passes=None):
+        """A pass longer than WATCHDOG: FAILED, path soft, timeout flag, slot as the hard path wrote.
+
+        The list size and pass count at the expiry are not fixed by the
+        specification; None leaves them to the bench (``loose_fields``).
+        """
+        record = word.record
+        self._handed(word, True)
+        self._hard_slot_only(word)
+        word.outcome = "timeout"
+        record.status = STATUS_FAILED
+        record.path = PATH_SOFT
+        record.flags |= FLAG_TIMEOUT
+        record.list_size = 0 if list_size is None else list_size
+        record.passes = 0 if passes is None else passes
+        word.loose_fields = tuple(name for name, value in (("list_size", list_size), ("passes", passes))
+                                  if value is None)
 
     # Outcomes that depend on the bus or on memory faults
     def mark_bus_error(self, word):
@@ -233,7 +339,18 @@ class TopModel:
         word.record.flags |= FLAG_BUS_ERROR
         word.record.corrected = 0
 
-    def mark_poisoned(self, word, retried=False):
+    def mark_poisoned(self, word, retried=False, in_soft_pass=False):
+        if word.escalated and not in_soft_pass:
+            # poisoned before the escalation: a poisoned word is not escalated
+            self._handed(word, False)
+            self._hard_slot_only(word)
+            word.escalated = False
+            word.outcome = "hard"
+            word.loose_fields = ()
+            word.record.path = PATH_HARD
+            word.record.flags &= ~FLAG_TIMEOUT
+            word.record.list_size = 0
+            word.record.passes = 0
         word.record.status = STATUS_FAILED
         word.record.flags |= FLAG_POISONED | (FLAG_RETRIED if retried else 0)
         word.record.corrected = 0

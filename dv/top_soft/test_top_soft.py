@@ -1,0 +1,341 @@
+"""Soft path through the whole block: rescue, never a wrong word, line rate, faults.
+
+These tests need a cbt_top with the soft engines and the escalation scheduler
+wired in. Expected records and slots come from TopModel(soft_engines=True),
+which runs the bit-exact soft pass model, and from galois and reedsolo.
+"""
+
+import math
+import os
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+import soft_bench  # noqa: F401  (puts dv/top on the path)
+from model import rescue_run
+from model.hard import STATUS_OK
+from model.profiles import ProfileFields
+from model.records import FLAG_SCREENED
+from model.top_model import frame_beats
+from soft_bench import WATCHDOG, escalated, soft_path, start_soft_bench, timed_out, wait_cycles
+from stimulus import faded, miscorrection, planted, reliability_metric
+from tb import CONS_IDX, standard_setup
+
+import galois
+
+# use case 1: RS(40,32) with x^8 + x^4 + x^3 + x^2 + 1 and fcr 1, as doc/soft_pass.rst, Measured rescue
+RESCUE_WORDS = int(os.environ.get("CBT_RESCUE_WORDS", "480"))    # 4000 for the full run
+RESCUE_EBN0_DB = rescue_run.EBN0_DB                                # model hard failures about 2%
+RESCUE_SEED = rescue_run.SEED
+RS40 = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=8, budget=640, max_list=4, stop_rule=0, overload=0)
+RS255 = ProfileFields(poly=0x1D, fcr=0, n=255, k=223, depth=8, budget=256, max_list=1, stop_rule=0, overload=0)
+
+# Escalation resources of the design (dv/unit/sched): 2 engines, a queue of 8,
+# and 16 retention slots, so a burst of escalations fills the queue
+ENGINES = 2
+QUEUE_DEPTH = 8
+
+
+def reference(fields):
+    gf = galois.GF(2**8, irreducible_poly=0x100 | fields.poly)
+    rs = galois.ReedSolomon(255, 255 - (fields.n - fields.k), c=fields.fcr, field=gf, alpha=gf(2))
+    return rs, gf
+
+
+def zero_syndromes(rs, gf, word, n):
+    return not rs.detect(gf(np.concatenate([np.zeros(255 - n, dtype=np.int64), np.asarray(word, dtype=np.int64)])))
+
+
+def released_word(word):
+    """Full n symbols of the model's released word."""
+    return list(word.soft.word) if word.outcome == "soft" else list(word.result.word)
+
+
+def send_words(bench, index, fields, llrs, tag=0):
+    depth = fields.depth
+    for start in range(0, len(llrs), depth):
+        bench.send_beats(frame_beats(llrs[start:start + depth], tag=(tag + start // depth) & 0xFFFF, profile=index))
+
+
+def stalled_cycles(bench, start_beat=0):
+    """Cycles without an accepted beat between the accepted beats from ``start_beat`` on."""
+    cycles = bench.monitor.soft_cycles[start_beat:]
+    return (cycles[-1] - cycles[0] + 1) - len(cycles) if cycles else 0
+
+
+async def configure(bench, profiles, ring_log2=6, screen=None, watchdog=None):
+    """Output, WATCHDOG and profiles after a reset, without a second consumer."""
+    await bench.setup_output(ring_log2, screen)
+    if watchdog is not None:
+        await bench.write(WATCHDOG, watchdog)
+    for index, fields in profiles.items():
+        await bench.program_profile(index, fields)
+    await bench.enable(soft=True)
+
+
+@cocotb.test()
+async def test_rescue_rs40_32(dut):
+    bench = await start_soft_bench(dut)
+    await standard_setup(bench, {1: RS40})
+    words = math.ceil(RESCUE_WORDS / RS40.depth) * RS40.depth
+    # galois encoder, BPSK over AWGN, 6-bit LLRs at 0.5 nat per LSB (soft_pass.rst, LLR scale)
+    _, _, codewords, llrs = rescue_run.make_words(words, RESCUE_EBN0_DB, RESCUE_SEED)
+    send_words(bench, 1, RS40, list(llrs))
+    await bench.drain(bound=20000)
+
+    failures = escalated(bench)
+    rescued = [w for w in failures if w.record.status == STATUS_OK
+               and released_word(w) == [int(v) for v in codewords[w.seq]]]
+    wrong = [w for w in failures if w.record.status == STATUS_OK and w not in rescued]
+    share = len(rescued) / len(failures) if failures else 0.0
+    dut._log.info("RESCUE %d words, hard failures %d (%.2f%%), rescued %d (%.1f%%), released wrong %d, "
+                  "list sizes %s", words, len(failures), 100.0 * len(failures) / words, len(rescued),
+                  100.0 * share, len(wrong), sorted({w.record.list_size for w in failures}))
+    seen = [w for w in failures if getattr(w, "seen", None) is not None]
+    bench.check(len(seen) == len(failures), "an escalated word has no record")
+    bench.check(all(w.seen.path == w.record.path and w.seen.list_size == w.record.list_size for w in seen),
+                "status, path or list size of an escalated word differs from the model")
+    bench.check(failures, "no hard failure in the run")
+    bench.check(3 * len(rescued) >= len(failures), f"rescued {len(rescued)} of {len(failures)}, target a third")
+    if words >= 2000:
+        bench.check(0.01 <= len(failures) / words <= 0.04, "hard failure rate is not about 2%")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_never_pass_wrong_word(dut):
+    fields = ProfileFields(poly=0x2B, fcr=5, n=40, k=32, depth=4, budget=640, max_list=4, stop_rule=0)
+    bench = await start_soft_bench(dut, soft_pause=0.1, stall=0.05)
+    await standard_setup(bench, {2: fields})
+    rs, gf = reference(fields)
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    t = (fields.n - fields.k) // 2
+    sent, others, kinds, llrs = [], [], [], []
+    for i in range(48):
+        kind = ("reliable", "miscorrection", "weak")[i % 3]
+        other = None
+        if kind == "reliable":
+            total = int(rng.integers(t + 1, 2 * t + 1))
+            reliable = int(rng.integers(1, 3))
+            codeword, llr = planted(fields, rng, weak=total - reliable, reliable=reliable)
+        elif kind == "miscorrection":
+            codeword, other, llr = miscorrection(fields, rng)
+        else:
+            codeword, llr = planted(fields, rng, weak=int(rng.integers(t + 1, 2 * t + 1)))
+        sent.append(codeword)
+        others.append(other)
+        kinds.append(kind)
+        llrs.append(llr)
+    send_words(bench, 2, fields, llrs, tag=0x200)
+    await bench.drain(bound=20000)
+
+    ok = wrong = 0
+    for word, codeword, other, kind, llr in zip(bench.model.words, sent, others, kinds, llrs):
+        record = word.record
+        if record.status == STATUS_OK:
+            ok += 1
+            released = released_word(word)
+            bench.check(zero_syndromes(rs, gf, released, fields.n), f"word {word.seq}: released word is no codeword")
+            bench.check(list(word.slot) == released[:fields.k], f"word {word.seq}: slot is not the released message")
+            if soft_path(word):
+                # the model's maximum-reliability candidate over every pass
+                metrics = [reliability_metric(llr, c) for entry in word.soft.trace for c in entry.candidates]
+                bench.check(reliability_metric(llr, released) == min(metrics),
+                            f"word {word.seq}: released word is not the most reliable candidate")
+            # no decoder can call a word wrong that is more reliable than the one sent
+            bench.check(reliability_metric(llr, released) <= reliability_metric(llr, codeword),
+                        f"word {word.seq}: released a word less reliable than the one sent")
+            wrong += released != list(codeword)
+        if kind == "miscorrection":
+            bench.check(bool(record.flags & FLAG_SCREENED) and word.escalated and soft_path(word),
+                        f"word {word.seq}: planted miscorrection not escalated by the screen ({record})")
+            bench.check(word.writes[0] == other[:fields.k], f"word {word.seq}: hard write is not the miscorrection")
+            bench.check(record.status != STATUS_OK or released_word(word) != other,
+                        f"word {word.seq}: miscorrection released")
+    dut._log.info("NEVER_WRONG %d words, %d OK, %d OK and not the word sent, %d escalated",
+                  len(bench.model.words), ok, wrong, len(escalated(bench)))
+    bench.check(len(escalated(bench)) >= 16, "too few escalations")
+    await bench.finish()
+
+
+def line_rate_words(fields, rng, escalate):
+    """LLRs of one word per flag: t + 1 weak errors when it escalates, 0 to t otherwise."""
+    t = (fields.n - fields.k) // 2
+    out = []
+    for flag in escalate:
+        errors = t + 1 if flag else int(rng.integers(0, t + 1))
+        out.append(planted(fields, rng, weak=errors)[1])
+    return out
+
+
+@cocotb.test()
+async def test_line_rate_with_escalations(dut):
+    fields = RS255
+    bench = await start_soft_bench(dut, b_latency=1)
+    await standard_setup(bench, {0: fields})
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    frames = 8
+    words = frames * fields.depth
+
+    # one word in every 16 escalates, at list size 1 and cost 256
+    plan = [i % 16 == 15 for i in range(words)]
+    send_words(bench, 0, fields, line_rate_words(fields, rng, plan))
+    await bench.drain(bound=20000)
+    bench.check([w.escalated for w in bench.model.words] == plan, "model escalations differ from the plan")
+    bench.check(all(w.record.list_size == 1 for w in escalated(bench)), "an escalated word is not at list size 1")
+    after_first = stalled_cycles(bench, fields.n * fields.depth)
+    dut._log.info("LINE_RATE_ESC fixed placement: %d beats, %d cycles without a beat after the first frame",
+                  len(bench.monitor.soft_cycles), after_first)
+    bench.check(after_first == 0, f"tready dropped for {after_first} cycles after the first frame")
+
+    # random placement, reported as a figure
+    start = len(bench.monitor.soft_cycles)
+    plan = [bool(rng.random() < 1 / 16) for _ in range(words)]
+    send_words(bench, 0, fields, line_rate_words(fields, rng, plan), tag=frames)
+    await bench.drain(bound=20000)
+    cycles = bench.monitor.soft_cycles[start:]
+    span = cycles[-1] - cycles[0] + 1
+    dut._log.info("LINE_RATE_ESC random placement: %d escalating words of %d, accept fraction %.4f "
+                  "(%d beats in %d cycles)", sum(plan), words, len(cycles) / span, len(cycles), span)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_faded_word_pass_time(dut):
+    # The per-pass cycle count is internal; the engine's unit suite (dv/unit/engine)
+    # measures it. Here WATCHDOG is 4,000, so a pass over 4,000 cycles would show
+    # as a timeout flag, which the model does not expect.
+    fields = RS255.with_(depth=1)
+    bench = await start_soft_bench(dut)
+    await bench.write(WATCHDOG, 4000)
+    await standard_setup(bench, {4: fields})
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    llrs = [faded(fields, rng, errors=20)[1] for _ in range(3)]
+    send_words(bench, 4, fields, llrs, tag=0x400)
+    await bench.drain(bound=20000)
+    for word in bench.model.words:
+        bench.check(word.escalated and soft_path(word) and not timed_out(word), f"model: word {word.seq} {word.record}")
+        if word.soft is not None:
+            entry = word.soft.trace[0]
+            bench.check(word.soft.passes == 1 and entry.constraints <= 33,
+                        f"model: word {word.seq} takes {word.soft.passes} passes, K = {entry.constraints}")
+        issued = bench.record_cycles.get(word.seq)
+        bench.check(issued is not None, f"word {word.seq}: no record")
+        if issued is not None:
+            dut._log.info("FADED word %d: last beat to record %d cycles", word.seq,
+                          issued - bench.monitor.soft_cycles[word.last_beat])
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_slow_consumer_screened_escalations(dut):
+    # DR-1: a closed ring window holds both writes of a screened escalation
+    fields = ProfileFields(poly=0x1D, fcr=0, n=24, k=16, depth=8, budget=300, max_list=2, stop_rule=0)
+    bench = await start_soft_bench(dut, stall=0.1)
+    await standard_setup(bench, {1: fields}, ring_log2=6, consumer=False)
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    t = (fields.n - fields.k) // 2
+    llrs = []
+    for i in range(112):
+        if i % 2:
+            # 1 to t errors on reliable positions: corrected, then screened
+            llrs.append(planted(fields, rng, reliable=int(rng.integers(1, t + 1)))[1])
+        else:
+            llrs.append(planted(fields, rng, weak=int(rng.integers(0, t + 1)))[1])
+    send_words(bench, 1, fields, llrs, tag=0x300)
+
+    stalled_input = 0
+    while len(bench.model.words) < 112 or bench.cons_idx < 112:
+        for _ in range(600):
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_soft_tvalid.value) and not int(dut.s_axis_soft_tready.value):
+                stalled_input += 1
+        answered = sum(1 for b in bench.record_bursts if b.b_cycle >= 0)
+        outstanding = len(bench.record_bursts) - bench.cons_idx
+        bench.check(outstanding <= 64, f"{outstanding} records ahead of CONS_IDX")
+        await bench.write(CONS_IDX, min(answered, bench.cons_idx + 8))
+        if bench.cycle - bench.monitor.last_progress > 20000:
+            break
+    await bench.drain(bound=20000)
+    screened = [w for w in escalated(bench) if w.record.flags & FLAG_SCREENED]
+    dut._log.info("SLOW_CONSUMER %d screened escalations, input held for %d cycles", len(screened), stalled_input)
+    bench.check(len(screened) >= 20, f"only {len(screened)} screened escalations")
+    bench.check(stalled_input > 0, "the window never backed up the input")
+    for word in screened:
+        bench.check(len(bench.writes.get(word.seq, [])) == 2, f"word {word.seq}: not written twice")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_soft_engine_faults(dut):
+    bench = await start_soft_bench(dut)
+    bench.consumer = cocotb.start_soon(bench.run_consumer())
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    t40 = 4
+    t255 = 16
+
+    # watchdog expiry: a WATCHDOG of 8 cycles ends every pass
+    await configure(bench, {5: RS40}, watchdog=8)
+    bench.model.on_escalate = lambda word: "timeout"
+    plan = [i % 2 == 0 for i in range(16)]
+    send_words(bench, 5, RS40, [planted(RS40, rng, weak=t40 + 2 if flag else t40)[1] for flag in plan])
+    await bench.drain(bound=20000)
+    bench.check([w.escalated for w in bench.model.words] == plan, "model escalations differ from the plan")
+    bench.check(bench.timed_out == [w.seq for w in escalated(bench)], "not every escalation timed out")
+    dut._log.info("FAULTS watchdog: %d timeouts", len(bench.timed_out))
+    await bench.finish()
+    bench.errors = []
+
+    # overload with the bypass policy: 32 escalations back to back fill the queue
+    await bench.reset()
+    bench.model.on_escalate = None
+    bypass = RS255.with_(budget=640, max_list=4, overload=1)
+    await configure(bench, {6: bypass})
+    llrs = [planted(bypass, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(32)]
+    bench.bypass_admissible = set(range(32))
+    send_words(bench, 6, bypass, llrs, tag=0x600)
+    await bench.drain(bound=40000)
+    dut._log.info("FAULTS bypass: %d of %d escalations bypassed", len(bench.bypassed), len(escalated(bench)))
+    bench.check(len(escalated(bench)) == 32, "model: not every word escalates")
+    bench.check(len(bench.bypassed) >= 1, f"no bypass with {ENGINES} engines and a queue of {QUEUE_DEPTH}")
+    await bench.finish()
+    bench.errors = []
+
+    # overload with the stall policy: no bypass, every soft result as the model, the input backs up
+    await bench.reset()
+    stall = bypass.with_(overload=0)
+    await configure(bench, {7: stall})
+    llrs = [planted(stall, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(32)]
+    start = len(bench.monitor.soft_cycles)
+    send_words(bench, 7, stall, llrs, tag=0x700)
+    await bench.drain(bound=40000)
+    held = stalled_cycles(bench, start)
+    dut._log.info("FAULTS stall: input held for %d cycles", held)
+    bench.check(all(soft_path(w) for w in escalated(bench)), "an escalation left the soft path")
+    bench.check(held > 0, "the stall policy never held the input")
+    await bench.finish()
+    bench.errors = []
+
+    # reset while both engines are busy, then clean traffic
+    await bench.reset()
+    await configure(bench, {7: stall})
+    llrs = [planted(stall, rng, weak=t255 + 2)[1] for _ in range(8)]
+    send_words(bench, 7, stall, llrs, tag=0x710)
+    # both engines hold a word once the hard writes of two escalations are answered
+    # and the first record is not out
+    await bench.wait_for(lambda: sum(1 for b in bench.data_bursts if b.b_cycle >= 0) >= 3, "three hard writes",
+                         bound=20000)
+    await wait_cycles(bench, 100)
+    busy = len(bench.records) == 0
+    dut._log.info("FAULTS reset with %d data writes and %d records out", len(bench.data_bursts), len(bench.records))
+    bench.check(busy, "a record came out before the reset, the engines may not both be busy")
+    await bench.reset()
+    await configure(bench, {7: stall, 5: RS40})
+    plan = [i % 4 == 3 for i in range(16)]
+    send_words(bench, 5, RS40, [planted(RS40, rng, weak=t40 + 2 if flag else t40)[1] for flag in plan], tag=0x720)
+    send_words(bench, 7, stall, [planted(stall, rng, weak=int(rng.integers(0, t255 + 1)))[1] for _ in range(8)],
+               tag=0x730)
+    await bench.drain(bound=20000)
+    bench.check(len(bench.model.words) == 24 and len(escalated(bench)) == 4, "model: traffic after reset")
+    await bench.finish()
