@@ -167,3 +167,69 @@ stream read the word again from the retention store, and the record carries
 the retried flag. A data write answered with an error makes its word FAILED
 with the bus-error flag, while a failed record write halts the DMA until a
 flush. The outcomes are listed in ``interface.rst``.
+
+Escalation scheduler
+--------------------
+
+``cbt_esc_sched`` sits between the correction stream and the two soft
+engines. An escalating word enters an 8-entry flop queue and leaves it
+strictly in order, to the lowest-indexed engine that is idle in the
+scheduler's view and shows ``start_ready``. One word is dispatched per cycle,
+at the earliest in the cycle after it was accepted, and ``word_escalated``
+pulses one cycle after each dispatch (bypassed words are not counted).
+
+The queue is full when it holds 8 words; words running in the engines are not
+in it. A request that meets a full queue is held with ``correct_esc_ready``
+low when its profile's OVERLOAD bit is 0. When the bit is 1 it is taken at
+once into the bypass register and completes FAILED with path bypass and the
+request's flags. The choice depends only on the queue's own occupancy and
+the request, never on a dispatch in the same cycle.
+
+Each engine has a watchdog that starts at a ``pass_start`` pulse and restarts
+at the next one. It is not armed between dispatch and the first pass, and it
+holds while a done beat waits. With a pass start in cycle c and neither a
+pass start nor a done beat in cycles c + 1 to c + WATCHDOG, the pass is known
+to be longer than WATCHDOG in cycle c + WATCHDOG, and the one-cycle abort
+pulse comes in cycle c + WATCHDOG + 1. From then on the engine's done beat is
+never taken. The word completes when the engine shows ``start_ready`` again
+after the pulse: FAILED, path soft, the request's flags plus timeout,
+corrected 0, list size 0 (no port reports the list size reached) and passes
+equal to the pass starts seen before the pulse. The retention slot is
+therefore freed only once the engine no longer reads it. The checker holds the
+engine to idle within ``ENGINE_ABORT_CYCLES`` = 16 cycles of the pulse.
+
+Done, timeout and bypass completions wait in one register per source (one
+per engine and the bypass register) and go to the reorder buffer one per
+cycle in round-robin order, from a register. A done result takes the rob
+index, retention slot and request flags from the scheduler's copy of the
+word, ORed with the engine's flags, and the rest from the engine. A register
+that is full and not granted holds its engine's next done beat (done ready
+low). The retention slot is released in the same cycle as the result, with
+``word_timeout`` beside it for a timed-out word.
+
+.. list-table:: Scheduler latencies
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - request accepted
+     - start handshake, engine free
+     - 1
+   * - done handshake
+     - ``soft_rob_valid`` and slot release
+     - 2, at most 4 when all three sources compete
+   * - bypass accept
+     - ``soft_rob_valid`` and slot release
+     - 2, at most 4
+   * - last pass start
+     - abort pulse
+     - WATCHDOG + 1
+   * - first ``start_ready`` after the abort pulse
+     - timeout ``soft_rob_valid`` and slot release
+     - 2, more while the engine's register or the port is busy
+
+Flush is not built: ``flush_abort`` is ignored, and the checker requires it
+to stay 0. The retention store has one release port, which the hard path uses
+today, so the top level has to merge the two release streams, since both
+can release in the same cycle.

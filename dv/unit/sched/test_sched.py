@@ -1,0 +1,176 @@
+"""Escalation scheduler against the reference in sched_env."""
+
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge, Timer
+
+from sched_env import (ENGINE_ABORT_CYCLES, FAILED, QUEUE_DEPTH, REQ_FIELDS, REQ_W, RESULT_W, Env,
+                       Plan, check, get_field, set_field)
+
+
+async def started(dut, watchdog=40, salt=0):
+    env = Env(dut, seed=random.getrandbits(32) ^ salt, watchdog=watchdog)
+    await env.reset()
+    return env
+
+
+@cocotb.test()
+async def test_layout(dut):
+    """The test's bit layout of the request matches the package."""
+    env = await started(dut)
+    check(int(dut.layout_req_bits.value) == REQ_W, f"esc_req_t is {int(dut.layout_req_bits.value)} bits")
+    check(int(dut.layout_result_bits.value) == RESULT_W, "word_result_t width")
+    rng = env.rng
+    for _ in range(20):
+        bits = rng.getrandbits(REQ_W)
+        for name in ("ctx.rob_idx", "ctx.ret_slot", "flags", "ctx.hdr.prof.user.overload", "ctx.hdr.prof.index"):
+            bits = set_field(bits, REQ_FIELDS, name, rng.getrandbits(REQ_FIELDS[name][1]))
+        await FallingEdge(dut.clk)
+        dut.esc_valid.value = 0
+        dut.esc_req.value = bits
+        await Timer(1, unit="ns")
+        for port, name in (("layout_rob_idx", "ctx.rob_idx"), ("layout_ret_slot", "ctx.ret_slot"),
+                           ("layout_flags", "flags"), ("layout_overload", "ctx.hdr.prof.user.overload"),
+                           ("layout_profile", "ctx.hdr.prof.index")):
+            seen = int(getattr(dut, port).value)
+            check(seen == get_field(bits, REQ_FIELDS, name), f"{name}: tb decodes {seen}")
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random requests of 16 profiles with random OVERLOAD bits, random passes, some timeouts."""
+    env = await started(dut, watchdog=40)
+    env.send_rate = 0.5
+    for _ in range(500):
+        env.make_request()
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(env.timeouts > 5, "too few timeouts")
+    check(env.out_of_order > 20, "too few words finishing out of order")
+
+
+@cocotb.test()
+async def test_full_queue_stall(dut):
+    """Stall profiles only: slow engines fill the queue, the stream is held, nothing is bypassed."""
+    env = await started(dut, watchdog=200)
+    for _ in range(120):
+        env.make_request(overload=0, plan=Plan(pre=5, passes=[env.rng.randint(20, 60)],
+                                                corrected=3, list_size=1))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(env.max_occupancy == QUEUE_DEPTH, "queue never full")
+    check(env.stall_full_cycles > 100, "stream hardly stalled")
+    check(env.bypasses == 0, "a stall profile was bypassed")
+
+
+@cocotb.test()
+async def test_full_queue_bypass(dut):
+    """Bypass and stall profiles against a full queue: bypass words complete at once, stall words wait."""
+    env = await started(dut, watchdog=200)
+    for _ in range(300):
+        overload = 1 if env.rng.random() < 0.7 else 0
+        env.make_request(overload=overload, plan=Plan(pre=2, passes=[env.rng.randint(10, 40)] * 2,
+                                                       corrected=2, list_size=2))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(env.bypasses > 50, "too few bypasses")
+    check(env.stall_full_cycles > 0, "no stall profile met a full queue")
+
+
+@cocotb.test()
+async def test_watchdog(dut):
+    """Passes at, just over and well over WATCHDOG; several short passes; long front end; each abort bound."""
+    watchdog = 30
+    env = await started(dut, watchdog=watchdog)
+    cases = [
+        Plan(pre=2, passes=[watchdog]),                         # exactly WATCHDOG: no timeout
+        Plan(pre=2, passes=[watchdog + 1], abort_cycles=1),     # one over: timeout in pass 1
+        Plan(pre=2, passes=[5, watchdog + 1], abort_cycles=ENGINE_ABORT_CYCLES),
+        Plan(pre=2, passes=[watchdog - 1] * 4),                 # long word, each pass short
+        Plan(pre=3 * watchdog, passes=[3]),                     # front end is not a pass
+        Plan(pre=0, passes=[1, 1, 200], abort_cycles=7),        # hung in pass 3
+        Plan(pre=0, passes=[], status=FAILED),                  # no pass at all
+        Plan(pre=1, passes=[watchdog + 1, 3], abort_cycles=2),
+    ]
+    for plan in cases:
+        env.make_request(overload=0, plan=plan)
+    await env.run_to_end()
+    expected = [False, True, True, False, False, True, False, True]
+    for word, timed_out in zip(env.requests, expected):
+        check(word.timed_out == timed_out, f"word {word.number} timed out {word.timed_out}, expected {timed_out}")
+    check(env.requests[2].expected["passes"] == 2, "passes of a timeout in pass 2")
+    check(env.requests[5].expected["passes"] == 3, "passes of a timeout in pass 3")
+    # a random batch with short watchdog
+    for _ in range(200):
+        env.make_request(plan=env.random_plan(timeout_rate=0.3))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(ENGINE_ABORT_CYCLES in env.abort_idle_seen, "no abort that used the whole idle bound")
+
+
+@cocotb.test()
+async def test_out_of_order(dut):
+    """Engine 0 holds a long word while engine 1 finishes many short ones; results go out at once."""
+    env = await started(dut, watchdog=1000)
+    env.make_request(overload=0, plan=Plan(pre=0, passes=[600], corrected=7, list_size=3))
+    for _ in range(40):
+        env.make_request(overload=0, plan=Plan(pre=1, passes=[env.rng.randint(2, 12)], corrected=1))
+    env.make_request(overload=0, plan=Plan(pre=0, passes=[300, 300], status=FAILED))
+    for _ in range(40):
+        env.make_request(overload=0, plan=Plan(pre=1, passes=[env.rng.randint(2, 12)], corrected=1))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    first = env.requests[0]
+    check(first.engine == 0, "the first word did not go to engine 0")
+    check(sum(1 for w in env.requests[1:41] if w.result_cycle < first.result_cycle) >= 30,
+          "short words did not overtake the long one")
+    check(env.max_latency["done"] <= 4, "done results delayed")
+
+
+@cocotb.test()
+async def test_done_backpressure(dut):
+    """Both engines and the bypass register finish together, so done beats wait for their register."""
+    env = await started(dut, watchdog=100)
+    # Engine 0 ends a short word, so it is last in the round-robin order.
+    # Then both engines end a long word in the same cycle as a bypass word
+    # meets the full queue: engine 0's result waits two cycles, and the done
+    # beat of its next word (no passes) waits for it.
+    for round_number in range(6):
+        long_pass = 30 + 7 * round_number
+        env.make_request(overload=0, plan=Plan(pre=0, passes=[5], corrected=2))
+        env.make_request(overload=0, plan=Plan(pre=0, passes=[long_pass + 6], corrected=3))
+        follow = env.make_request(overload=0, plan=Plan(pre=0, passes=[long_pass], corrected=4))
+        for _ in range(QUEUE_DEPTH):
+            env.make_request(overload=0, plan=Plan(pre=0, passes=[], corrected=1, rest=0))
+        bypass = env.make_request(overload=1, plan=Plan(pre=0, passes=[], corrected=1))
+        bypass.not_before = 1 << 30
+        await env.run(until=lambda: follow.engine is not None)
+        check(follow.engine == 0, "the third word did not go to engine 0")
+        bypass.not_before = env.engines[0].done_cycle
+        await env.run_to_end()
+        check(bypass.route == "bypass", "the bypass word found room in the queue")
+    # and a random stretch with short words and bypass words
+    for number in range(200):
+        env.make_request(overload=int(number % 3 != 0),
+                         plan=Plan(pre=0, passes=[env.rng.randint(1, 4)] if number % 2 else [], rest=0))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(env.done_backpressure >= 6, "done beats were not held in every round")
+
+
+@cocotb.test()
+async def test_dispatch_order(dut):
+    """Engines drop start_ready at random while idle: strict queue order and the lowest free engine."""
+    env = await started(dut, watchdog=60)
+    for engine in env.engines:
+        engine.idle_stall_rate = 0.4
+    for _ in range(300):
+        env.make_request(plan=Plan(pre=env.rng.randint(0, 3), passes=[env.rng.randint(1, 20)],
+                                   rest=env.rng.randint(0, 2)))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    to_one = sum(1 for _, e, _ in env.dispatches if e == 1)
+    check(to_one > 30, "engine 1 was hardly used")
+    numbers = [n for _, _, n in env.dispatches]
+    check(numbers == sorted(numbers), "dispatch out of queue order")

@@ -1,0 +1,416 @@
+// Escalation scheduler. Requests from the correction stream wait in a flop
+// queue and leave strictly in order, each to the lowest-indexed free soft
+// engine. A watchdog per engine aborts a pass longer than WATCHDOG cycles and,
+// once the engine is idle again, completes the word FAILED with the timeout
+// flag. A full queue stalls the stream or, when the word's profile asks for
+// bypass, completes the word at once. Done, timeout and bypass completions
+// wait in one register per source and leave one per cycle in round-robin
+// order, each with the release of the word's retention slot. Flush is not
+// built: flush_abort is ignored.
+module cbt_esc_sched
+  import cbt_pkg::*;
+#(
+    parameter int unsigned ENGINES     = 2,
+    parameter int unsigned QUEUE_DEPTH = 8
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [23:0] watchdog,
+
+    // from the correction stream
+    input  logic     correct_esc_valid,
+    output logic     correct_esc_ready,
+    input  esc_req_t correct_esc_req,
+
+    // engines
+    output logic         [ENGINES-1:0] sched_engine_start_valid,
+    input  logic         [ENGINES-1:0] sched_engine_start_ready,
+    output esc_req_t     [ENGINES-1:0] sched_engine_start_req,
+    output logic         [ENGINES-1:0] sched_engine_abort,
+    input  logic         [ENGINES-1:0] engine_sched_pass_start,
+    input  logic         [ENGINES-1:0] engine_sched_done_valid,
+    output logic         [ENGINES-1:0] engine_sched_done_ready,
+    input  word_result_t [ENGINES-1:0] engine_sched_done_result,
+
+    // final results to the reorder buffer
+    output logic         soft_rob_valid,
+    output word_result_t soft_rob_result,
+
+    // retention slot release
+    output logic                  sched_ret_free_valid,
+    output logic [RET_SLOT_W-1:0] sched_ret_free_slot,
+
+    input logic flush_abort,
+
+    // statistics
+    output logic word_escalated,
+    output logic word_timeout
+);
+
+  localparam int unsigned QUEUE_PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned WDOG_W = 24;
+  // completion sources: the engines, then the bypass register
+  localparam int unsigned SOURCES = ENGINES + 1;
+  localparam int unsigned SRC_W = $clog2(SOURCES);
+  localparam int unsigned BYPASS_SRC = ENGINES;
+
+  localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(QUEUE_DEPTH - 1);
+  localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
+  localparam logic [SRC_W-1:0] SRC_LAST = SRC_W'(SOURCES - 1);
+  localparam logic [PASS_W-1:0] PASS_MAX = '1;
+
+  typedef enum logic [1:0] {
+    ENG_IDLE  = 2'd0,
+    ENG_RUN   = 2'd1,
+    ENG_ABORT = 2'd2
+  } eng_state_e;
+
+  // what the scheduler keeps of a running word
+  typedef struct packed {
+    logic [ROB_IDX_W-1:0]  rob_idx;
+    logic [RET_SLOT_W-1:0] ret_slot;
+    rec_flags_t            flags;
+  } eng_ctx_t;
+
+  // request side
+  logic                                         accept_en_q;
+  logic                                         queue_full;
+  logic                                         req_overload;
+  logic                                         req_push;
+  logic                                         req_bypass;
+  esc_req_t                                     queue_q          [QUEUE_DEPTH];
+  logic         [  QUEUE_PTR_W-1:0]             queue_wr_ptr_q;
+  logic         [  QUEUE_PTR_W-1:0]             queue_rd_ptr_q;
+  logic         [QUEUE_COUNT_W-1:0]             queue_count_q;
+  logic                                         queue_head_valid;
+  esc_req_t                                     queue_head;
+
+  // dispatch
+  logic         [      ENGINES-1:0]             eng_free;
+  logic         [      ENGINES-1:0]             dispatch_sel;
+  logic                                         dispatch;
+
+  // engines
+  eng_state_e   [      ENGINES-1:0]             eng_state_q;
+  eng_state_e   [      ENGINES-1:0]             eng_state_d;
+  eng_ctx_t     [      ENGINES-1:0]             eng_ctx_q;
+  logic         [      ENGINES-1:0][PASS_W-1:0] eng_passes_q;
+  logic         [      ENGINES-1:0]             wdog_armed_q;
+  logic         [      ENGINES-1:0][WDOG_W-1:0] wdog_count_q;
+  logic         [      ENGINES-1:0]             wdog_expire;
+  logic         [      ENGINES-1:0]             abort_q;
+  logic         [      ENGINES-1:0]             pass_seen;
+  logic         [      ENGINES-1:0]             done_fire;
+  logic         [      ENGINES-1:0]             timeout_fire;
+
+  // completion registers and arbiter
+  logic         [      SOURCES-1:0]             comp_valid_q;
+  word_result_t [      SOURCES-1:0]             comp_result_q;
+  logic         [      SOURCES-1:0]             comp_timeout_q;
+  logic         [      SOURCES-1:0]             comp_grant;
+  logic         [      SOURCES-1:0]             comp_free;
+  logic         [        SRC_W-1:0]             rr_next_q;
+  logic         [        SRC_W-1:0]             grant_src;
+  logic                                         grant_any;
+
+  // outputs
+  logic                                         rob_valid_q;
+  word_result_t                                 rob_result_q;
+  logic                                         rob_timeout_q;
+  logic                                         escalated_q;
+
+  logic                                         unused_inputs;
+
+  // Request side. Full is the queue's own state, so the stall or bypass
+  // choice never waits for a dispatch in the same cycle.
+  assign queue_full = (queue_count_q == QUEUE_FULL);
+  assign req_overload = correct_esc_req.ctx.hdr.prof.user.overload;
+  assign correct_esc_ready = accept_en_q && (!queue_full || (req_overload && comp_free[BYPASS_SRC]));
+  assign req_push = correct_esc_valid && accept_en_q && !queue_full;
+  assign req_bypass = correct_esc_valid && accept_en_q && queue_full && req_overload &&
+      comp_free[BYPASS_SRC];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_en_q <= 1'b0;
+    end else if (!accept_en_q) begin
+      accept_en_q <= 1'b1;
+    end
+  end
+
+  // Queue pointers and occupancy
+  assign queue_head_valid = (queue_count_q != '0);
+  assign queue_head = queue_q[queue_rd_ptr_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_ptr_q <= '0;
+      queue_rd_ptr_q <= '0;
+      queue_count_q  <= '0;
+    end else begin
+      if (req_push) begin
+        queue_wr_ptr_q <= (queue_wr_ptr_q == QUEUE_LAST) ? '0 : queue_wr_ptr_q + 1'b1;
+      end
+      if (dispatch) begin
+        queue_rd_ptr_q <= (queue_rd_ptr_q == QUEUE_LAST) ? '0 : queue_rd_ptr_q + 1'b1;
+      end
+      if (req_push != dispatch) begin
+        queue_count_q <= req_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
+      end
+    end
+  end
+
+  // Queue storage
+  always_ff @(posedge clk) begin
+    if (req_push) begin
+      queue_q[queue_wr_ptr_q] <= correct_esc_req;
+    end
+  end
+
+  // Dispatch: the head goes to the lowest-indexed engine that is idle here
+  // and ready there
+  always_comb begin
+    dispatch_sel = '0;
+    for (int e = ENGINES - 1; e >= 0; e--) begin
+      eng_free[e] = (eng_state_q[e] == ENG_IDLE) && sched_engine_start_ready[e];
+      if (eng_free[e]) begin
+        dispatch_sel = '0;
+        dispatch_sel[e] = 1'b1;
+      end
+    end
+  end
+
+  assign dispatch = queue_head_valid && (eng_free != '0);
+  assign sched_engine_start_valid = queue_head_valid ? dispatch_sel : '0;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    assign sched_engine_start_req[e] = queue_head;
+
+    // Engine events
+    assign pass_seen[e] = (eng_state_q[e] == ENG_RUN) && engine_sched_pass_start[e];
+    assign engine_sched_done_ready[e] = (eng_state_q[e] == ENG_RUN) && comp_free[e];
+    assign done_fire[e] = engine_sched_done_valid[e] && engine_sched_done_ready[e];
+    // A pass ends at the next pass start or at the done beat
+    assign wdog_expire[e] = (eng_state_q[e] == ENG_RUN) && wdog_armed_q[e] &&
+        !engine_sched_pass_start[e] && !engine_sched_done_valid[e] &&
+        (wdog_count_q[e] >= watchdog);
+    // After the abort pulse, the word ends when the engine is idle again
+    assign timeout_fire[e] = (eng_state_q[e] == ENG_ABORT) && !abort_q[e] &&
+        sched_engine_start_ready[e] && comp_free[e];
+
+    always_comb begin
+      eng_state_d[e] = eng_state_q[e];
+      case (eng_state_q[e])
+        ENG_IDLE:  if (dispatch_sel[e] && queue_head_valid) eng_state_d[e] = ENG_RUN;
+        ENG_RUN: begin
+          if (done_fire[e]) eng_state_d[e] = ENG_IDLE;
+          else if (wdog_expire[e]) eng_state_d[e] = ENG_ABORT;
+        end
+        ENG_ABORT: if (timeout_fire[e]) eng_state_d[e] = ENG_IDLE;
+        default:   eng_state_d[e] = ENG_IDLE;
+      endcase
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eng_state_q[e] <= ENG_IDLE;
+      end else if (eng_state_d[e] != eng_state_q[e]) begin
+        eng_state_q[e] <= eng_state_d[e];
+      end
+    end
+
+    // Word context, taken at dispatch
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eng_ctx_q[e] <= '0;
+      end else if (sched_engine_start_valid[e]) begin
+        eng_ctx_q[e] <= '{
+            rob_idx: queue_head.ctx.rob_idx,
+            ret_slot: queue_head.ctx.ret_slot,
+            flags: queue_head.flags
+        };
+      end
+    end
+
+    // Passes started, saturating
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eng_passes_q[e] <= '0;
+      end else if (sched_engine_start_valid[e]) begin
+        eng_passes_q[e] <= '0;
+      end else if (pass_seen[e] && (eng_passes_q[e] != PASS_MAX)) begin
+        eng_passes_q[e] <= eng_passes_q[e] + 1'b1;
+      end
+    end
+
+    // Watchdog: cycles since the last pass start, held while the done beat
+    // waits. It stops at the expiry, so it never passes WATCHDOG.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wdog_armed_q[e] <= 1'b0;
+      end else if (sched_engine_start_valid[e] || pass_seen[e]) begin
+        wdog_armed_q[e] <= pass_seen[e];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wdog_count_q[e] <= '0;
+      end else if (pass_seen[e]) begin
+        wdog_count_q[e] <= WDOG_W'(1);
+      end else if ((eng_state_q[e] == ENG_RUN) && wdog_armed_q[e] && !engine_sched_done_valid[e] &&
+                   !wdog_expire[e]) begin
+        wdog_count_q[e] <= wdog_count_q[e] + 1'b1;
+      end
+    end
+
+    // Abort pulse, one cycle after the expiry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abort_q[e] <= 1'b0;
+      end else if (abort_q[e] || wdog_expire[e]) begin
+        abort_q[e] <= wdog_expire[e];
+      end
+    end
+
+    // Completion register of the engine: its done beat or its timeout
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        comp_valid_q[e] <= 1'b0;
+      end else if (done_fire[e] || timeout_fire[e] || comp_grant[e]) begin
+        comp_valid_q[e] <= done_fire[e] || timeout_fire[e];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        comp_result_q[e]  <= '0;
+        comp_timeout_q[e] <= 1'b0;
+      end else if (done_fire[e]) begin
+        comp_result_q[e] <= '{
+            rob_idx: eng_ctx_q[e].rob_idx,
+            ret_slot: eng_ctx_q[e].ret_slot,
+            status: engine_sched_done_result[e].status,
+            path: engine_sched_done_result[e].path,
+            flags: engine_sched_done_result[e].flags | eng_ctx_q[e].flags,
+            corrected: engine_sched_done_result[e].corrected,
+            list_size: engine_sched_done_result[e].list_size,
+            passes: engine_sched_done_result[e].passes
+        };
+        comp_timeout_q[e] <= 1'b0;
+      end else if (timeout_fire[e]) begin
+        comp_result_q[e] <= '{
+            rob_idx: eng_ctx_q[e].rob_idx,
+            ret_slot: eng_ctx_q[e].ret_slot,
+            status: STATUS_FAILED,
+            path: PATH_SOFT,
+            flags: eng_ctx_q[e].flags | rec_flags_t'{timeout: 1'b1, default: 1'b0},
+            corrected: '0,
+            list_size: '0,
+            passes: eng_passes_q[e]
+        };
+        comp_timeout_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  assign sched_engine_abort = abort_q;
+
+  // Bypass completion register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_valid_q[BYPASS_SRC] <= 1'b0;
+    end else if (req_bypass || comp_grant[BYPASS_SRC]) begin
+      comp_valid_q[BYPASS_SRC] <= req_bypass;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      comp_result_q[BYPASS_SRC]  <= '0;
+      comp_timeout_q[BYPASS_SRC] <= 1'b0;
+    end else if (req_bypass) begin
+      comp_result_q[BYPASS_SRC] <= '{
+          rob_idx: correct_esc_req.ctx.rob_idx,
+          ret_slot: correct_esc_req.ctx.ret_slot,
+          status: STATUS_FAILED,
+          path: PATH_BYPASS,
+          flags: correct_esc_req.flags,
+          corrected: '0,
+          list_size: '0,
+          passes: '0
+      };
+      comp_timeout_q[BYPASS_SRC] <= 1'b0;
+    end
+  end
+
+  // Round-robin arbiter over the completion registers, starting at rr_next_q
+  always_comb begin
+    int unsigned src;
+    grant_any = 1'b0;
+    grant_src = '0;
+    for (int unsigned i = 0; i < SOURCES; i++) begin
+      src = int'(rr_next_q) + i;
+      if (src >= SOURCES) src = src - SOURCES;
+      if (!grant_any && comp_valid_q[src]) begin
+        grant_any = 1'b1;
+        grant_src = SRC_W'(src);
+      end
+    end
+    comp_grant = '0;
+    comp_grant[grant_src] = grant_any;
+  end
+
+  // A register is free when empty or leaving this cycle
+  assign comp_free = ~comp_valid_q | comp_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_next_q <= '0;
+    end else if (grant_any) begin
+      rr_next_q <= (grant_src == SRC_LAST) ? '0 : grant_src + 1'b1;
+    end
+  end
+
+  // Result and slot release leave together
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_valid_q <= 1'b0;
+    end else if (rob_valid_q || grant_any) begin
+      rob_valid_q <= grant_any;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_result_q  <= '0;
+      rob_timeout_q <= 1'b0;
+    end else if (grant_any) begin
+      rob_result_q  <= comp_result_q[grant_src];
+      rob_timeout_q <= comp_timeout_q[grant_src];
+    end
+  end
+
+  assign soft_rob_valid = rob_valid_q;
+  assign soft_rob_result = rob_result_q;
+  assign sched_ret_free_valid = rob_valid_q;
+  assign sched_ret_free_slot = rob_result_q.ret_slot;
+  assign word_timeout = rob_valid_q && rob_timeout_q;
+
+  // Statistics
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      escalated_q <= 1'b0;
+    end else if (escalated_q || dispatch) begin
+      escalated_q <= dispatch;
+    end
+  end
+
+  assign word_escalated = escalated_q;
+
+  // The engines' copies of rob_idx and ret_slot are not needed, and flush is
+  // not built
+  assign unused_inputs  = ^{engine_sched_done_result, flush_abort};
+
+endmodule

@@ -1,0 +1,349 @@
+// Checks for cbt_esc_sched. The checker keeps its own model of the queue
+// order, the words in flight, the held retention slots, the engines and
+// each pass's age, and holds the scheduler and the engines to it.
+
+// Sampling rst_n in disable iff is intended, not a flop on the reset net
+/* verilator lint_off SYNCASYNCNET */
+module cbt_esc_sched_sva
+  import cbt_pkg::*;
+#(
+    parameter  int unsigned ENGINES             = 2,
+    parameter  int unsigned QUEUE_DEPTH         = 8,
+    // the engine is idle within this many cycles of an abort pulse
+    parameter  int unsigned ENGINE_ABORT_CYCLES = 16,
+    localparam int unsigned QUEUE_COUNT_W       = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned QUEUE_PTR_W         = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1,
+    localparam int unsigned AGE_W               = 25,
+    localparam int unsigned ABORT_AGE_W         = $clog2(ENGINE_ABORT_CYCLES + 2)
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic         [             23:0]      watchdog,
+    input logic                                  correct_esc_valid,
+    input logic                                  correct_esc_ready,
+    input esc_req_t                              correct_esc_req,
+    input logic         [      ENGINES-1:0]      sched_engine_start_valid,
+    input logic         [      ENGINES-1:0]      sched_engine_start_ready,
+    input esc_req_t     [      ENGINES-1:0]      sched_engine_start_req,
+    input logic         [      ENGINES-1:0]      sched_engine_abort,
+    input logic         [      ENGINES-1:0]      engine_sched_pass_start,
+    input logic         [      ENGINES-1:0]      engine_sched_done_valid,
+    input logic         [      ENGINES-1:0]      engine_sched_done_ready,
+    input word_result_t [      ENGINES-1:0]      engine_sched_done_result,
+    input logic                                  soft_rob_valid,
+    input word_result_t                          soft_rob_result,
+    input logic                                  sched_ret_free_valid,
+    input logic         [   RET_SLOT_W-1:0]      sched_ret_free_slot,
+    input logic                                  flush_abort,
+    input logic                                  word_escalated,
+    input logic                                  word_timeout,
+    input logic         [QUEUE_COUNT_W-1:0]      queue_count_q,
+    input logic         [      ENGINES-1:0][1:0] eng_state_q
+);
+
+  localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
+  localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(QUEUE_DEPTH - 1);
+  localparam logic [ABORT_AGE_W-1:0] ABORT_BOUND = ABORT_AGE_W'(ENGINE_ABORT_CYCLES);
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic                                      accept;
+  logic                                      accept_full;
+  logic                                      start_any;
+  logic [      ENGINES-1:0]                  start_fire;
+  logic [      ENGINES-1:0]                  done_fire;
+  logic [      ENGINES-1:0]                  free_here;
+
+  // queue order model
+  logic [    ROB_IDX_W-1:0]                  order_rob_q   [QUEUE_DEPTH];
+  logic [   RET_SLOT_W-1:0]                  order_slot_q  [QUEUE_DEPTH];
+  logic [  QUEUE_PTR_W-1:0]                  order_wr_q;
+  logic [  QUEUE_PTR_W-1:0]                  order_rd_q;
+  logic [QUEUE_COUNT_W-1:0]                  order_count_q;
+
+  // words and slots held here
+  logic [    ROB_DEPTH-1:0]                  in_flight_q;
+  logic [    ROB_DEPTH-1:0]                  bypassed_q;
+  logic [    RET_SLOTS-1:0]                  slot_held_q;
+
+  // engines
+  logic [      ENGINES-1:0]                  busy_q;
+  logic [      ENGINES-1:0][  ROB_IDX_W-1:0] busy_rob_q;
+  logic [      ENGINES-1:0][ RET_SLOT_W-1:0] busy_slot_q;
+  logic [      ENGINES-1:0]                  aborting_q;
+  logic [      ENGINES-1:0][ABORT_AGE_W-1:0] abort_age_q;
+  logic [      ENGINES-1:0]                  pass_open_q;
+  logic [      ENGINES-1:0][      AGE_W-1:0] pass_age_q;
+  logic [      ENGINES-1:0]                  pass_due;
+  logic [      ENGINES-1:0]                  abort_end;
+
+  assign accept      = correct_esc_valid && correct_esc_ready;
+  assign accept_full = (order_count_q == QUEUE_FULL);
+  assign start_fire  = sched_engine_start_valid & sched_engine_start_ready;
+  assign done_fire   = engine_sched_done_valid & engine_sched_done_ready;
+  assign start_any   = (start_fire != '0);
+
+  // Queue order: the rob index and slot of each queued word, in accept order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_wr_q    <= '0;
+      order_rd_q    <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (accept && !accept_full) begin
+        order_rob_q[order_wr_q]  <= correct_esc_req.ctx.rob_idx;
+        order_slot_q[order_wr_q] <= correct_esc_req.ctx.ret_slot;
+        order_wr_q               <= (order_wr_q == QUEUE_LAST) ? '0 : order_wr_q + 1'b1;
+      end
+      if (start_any) begin
+        order_rd_q <= (order_rd_q == QUEUE_LAST) ? '0 : order_rd_q + 1'b1;
+      end
+      if ((accept && !accept_full) != start_any) begin
+        order_count_q <= start_any ? order_count_q - 1'b1 : order_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Words in flight here, bypassed words and held retention slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      bypassed_q  <= '0;
+      slot_held_q <= '0;
+    end else begin
+      if (soft_rob_valid) in_flight_q[soft_rob_result.rob_idx] <= 1'b0;
+      if (sched_ret_free_valid) slot_held_q[sched_ret_free_slot] <= 1'b0;
+      if (accept) begin
+        in_flight_q[correct_esc_req.ctx.rob_idx]  <= 1'b1;
+        bypassed_q[correct_esc_req.ctx.rob_idx]   <= accept_full;
+        slot_held_q[correct_esc_req.ctx.ret_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Engines as the ports show them
+  for (genvar e = 0; e < ENGINES; e++) begin : g_model
+    assign free_here[e] = (eng_state_q[e] == STATE_IDLE) && sched_engine_start_ready[e];
+    assign abort_end[e] = aborting_q[e] && sched_engine_start_ready[e];
+    // the pass is longer than WATCHDOG cycles
+    assign pass_due[e] = pass_open_q[e] && !engine_sched_pass_start[e] &&
+        !engine_sched_done_valid[e] && (pass_age_q[e] >= AGE_W'(watchdog));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        busy_q[e]      <= 1'b0;
+        busy_rob_q[e]  <= '0;
+        busy_slot_q[e] <= '0;
+        aborting_q[e]  <= 1'b0;
+        abort_age_q[e] <= '0;
+        pass_open_q[e] <= 1'b0;
+        pass_age_q[e]  <= '0;
+      end else begin
+        if (start_fire[e]) begin
+          busy_q[e]      <= 1'b1;
+          busy_rob_q[e]  <= sched_engine_start_req[e].ctx.rob_idx;
+          busy_slot_q[e] <= sched_engine_start_req[e].ctx.ret_slot;
+        end else if (done_fire[e] || abort_end[e]) begin
+          busy_q[e] <= 1'b0;
+        end
+        if (sched_engine_abort[e]) begin
+          aborting_q[e]  <= 1'b1;
+          abort_age_q[e] <= ABORT_AGE_W'(1);
+        end else if (abort_end[e]) begin
+          aborting_q[e] <= 1'b0;
+        end else if (aborting_q[e] && (abort_age_q[e] <= ABORT_BOUND)) begin
+          abort_age_q[e] <= abort_age_q[e] + 1'b1;
+        end
+        if (start_fire[e]) begin
+          pass_open_q[e] <= 1'b0;
+        end else if (engine_sched_pass_start[e] && busy_q[e] && !aborting_q[e] &&
+                     !sched_engine_abort[e]) begin
+          pass_open_q[e] <= 1'b1;
+          pass_age_q[e]  <= AGE_W'(1);
+        end else if (pass_open_q[e] && (engine_sched_done_valid[e] || pass_due[e])) begin
+          pass_open_q[e] <= 1'b0;
+        end else if (pass_open_q[e] && (pass_age_q[e] != '1)) begin
+          pass_age_q[e] <= pass_age_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Reset, from the second edge in reset
+  a_reset_quiet :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |->
+    !correct_esc_ready && (sched_engine_start_valid == '0) && (sched_engine_abort == '0) &&
+    (engine_sched_done_ready == '0) && !soft_rob_valid && !sched_ret_free_valid &&
+    !word_escalated && !word_timeout);
+
+  // Flush is not built, so its input must stay low
+  a_flush_not_built :
+  assert property (!flush_abort);
+
+  // Correction stream holds a refused request
+  a_esc_hold :
+  assert property (correct_esc_valid && !correct_esc_ready |=> correct_esc_valid && $stable(
+      correct_esc_req
+  ));
+
+  // Queue never over its depth, and the scheduler agrees with the model
+  a_queue_bound :
+  assert property (queue_count_q <= QUEUE_FULL);
+
+  a_queue_model :
+  assert property (queue_count_q == order_count_q);
+
+  // Overload policy: a full queue takes only bypass words, and a queue with
+  // room always takes the request (after the first cycle out of reset)
+  a_full_stall :
+  assert property (correct_esc_valid && accept_full &&
+    !correct_esc_req.ctx.hdr.prof.user.overload |-> !correct_esc_ready);
+
+  a_room_ready :
+  assert property (correct_esc_valid && !accept_full && $past(rst_n) |-> correct_esc_ready);
+
+  // One dispatch at a time, from a non-empty queue
+  a_dispatch_single :
+  assert property ((sched_engine_start_valid & (sched_engine_start_valid - 1'b1)) == '0);
+
+  a_dispatch_nonempty :
+  assert property (start_any |-> order_count_q != '0);
+
+  // Work conserving: a queued word and an idle engine never wait together
+  a_dispatch_eager :
+  assert property ((order_count_q != '0) && (free_here != '0) |-> start_any);
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+    // In queue order, to the lowest free engine, never to a busy one
+    a_dispatch_order :
+    assert property (start_fire[e] |->
+      (sched_engine_start_req[e].ctx.rob_idx == order_rob_q[order_rd_q]) &&
+      (sched_engine_start_req[e].ctx.ret_slot == order_slot_q[order_rd_q]));
+
+    a_dispatch_lowest :
+    assert property (sched_engine_start_valid[e] |->
+      sched_engine_start_ready[e] && ((free_here & ((1 << e) - 1)) == '0));
+
+    a_dispatch_idle :
+    assert property (sched_engine_start_valid[e] |-> !busy_q[e] && !aborting_q[e]);
+
+    // Done beats: only from a running engine, held while refused, naming the
+    // word the engine was given
+    a_done_ready_running :
+    assert property (engine_sched_done_ready[e] |->
+      busy_q[e] && !aborting_q[e] && !sched_engine_abort[e]);
+
+    a_done_hold :
+    assert property (engine_sched_done_valid[e] && !engine_sched_done_ready[e] &&
+      !sched_engine_abort[e] |=> engine_sched_done_valid[e] &&
+      $stable(
+        engine_sched_done_result[e]
+    ));
+
+    a_done_word :
+    assert property (done_fire[e] |->
+      (engine_sched_done_result[e].rob_idx == busy_rob_q[e]) &&
+      (engine_sched_done_result[e].ret_slot == busy_slot_q[e]));
+
+    a_pass_while_busy :
+    assert property (engine_sched_pass_start[e] |-> busy_q[e]);
+
+    // Watchdog: the abort follows exactly one cycle after the pass is known
+    // to be longer than WATCHDOG cycles, and never otherwise
+    a_abort_due :
+    assert property (pass_due[e] |=> sched_engine_abort[e]);
+
+    a_abort_only_due :
+    assert property (sched_engine_abort[e] |-> $past(pass_due[e]));
+
+    a_abort_pulse :
+    assert property (sched_engine_abort[e] |=> !sched_engine_abort[e]);
+
+    // Engine promise after an abort: idle within the bound, and no done beat
+    a_abort_idle_bound :
+    assert property (aborting_q[e] && (abort_age_q[e] == ABORT_BOUND) |->
+      sched_engine_start_ready[e]);
+
+    a_abort_no_done :
+    assert property (aborting_q[e] |-> !engine_sched_done_valid[e]);
+  end
+
+  // Each word ends here once: a result only for a word in flight here, and
+  // no word accepted twice
+  a_accept_new :
+  assert property (accept |-> !in_flight_q[correct_esc_req.ctx.rob_idx]);
+
+  a_result_once :
+  assert property (soft_rob_valid |-> in_flight_q[soft_rob_result.rob_idx]);
+
+  // Retention: one release with every result, of a slot held here
+  a_accept_slot_new :
+  assert property (accept |-> !slot_held_q[correct_esc_req.ctx.ret_slot]);
+
+  a_release_with_result :
+  assert property (soft_rob_valid |-> sched_ret_free_valid &&
+    (sched_ret_free_slot == soft_rob_result.ret_slot));
+
+  a_release_only_result :
+  assert property (sched_ret_free_valid |-> soft_rob_valid);
+
+  a_release_held :
+  assert property (sched_ret_free_valid |-> slot_held_q[sched_ret_free_slot]);
+
+  // Bypass exactly for the words taken into a full queue
+  a_bypass_path :
+  assert property (soft_rob_valid |->
+    bypassed_q[soft_rob_result.rob_idx] == (soft_rob_result.path == PATH_BYPASS));
+
+  a_bypass_result :
+  assert property (soft_rob_valid && (soft_rob_result.path == PATH_BYPASS) |->
+    (soft_rob_result.status == STATUS_FAILED) && (soft_rob_result.corrected == '0) &&
+    (soft_rob_result.list_size == '0) && (soft_rob_result.passes == '0));
+
+  a_timeout_result :
+  assert property (word_timeout |-> soft_rob_valid &&
+    (soft_rob_result.status == STATUS_FAILED) && (soft_rob_result.path == PATH_SOFT) &&
+    soft_rob_result.flags.timeout && (soft_rob_result.corrected == '0));
+
+  // Statistics
+  a_escalated_pulse :
+  assert property (start_any |=> word_escalated);
+
+  a_escalated_only :
+  assert property (word_escalated |-> $past(start_any));
+
+endmodule
+
+bind cbt_esc_sched cbt_esc_sched_sva #(
+    .ENGINES    (ENGINES),
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_cbt_esc_sched_sva (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .watchdog                (watchdog),
+    .correct_esc_valid       (correct_esc_valid),
+    .correct_esc_ready       (correct_esc_ready),
+    .correct_esc_req         (correct_esc_req),
+    .sched_engine_start_valid(sched_engine_start_valid),
+    .sched_engine_start_ready(sched_engine_start_ready),
+    .sched_engine_start_req  (sched_engine_start_req),
+    .sched_engine_abort      (sched_engine_abort),
+    .engine_sched_pass_start (engine_sched_pass_start),
+    .engine_sched_done_valid (engine_sched_done_valid),
+    .engine_sched_done_ready (engine_sched_done_ready),
+    .engine_sched_done_result(engine_sched_done_result),
+    .soft_rob_valid          (soft_rob_valid),
+    .soft_rob_result         (soft_rob_result),
+    .sched_ret_free_valid    (sched_ret_free_valid),
+    .sched_ret_free_slot     (sched_ret_free_slot),
+    .flush_abort             (flush_abort),
+    .word_escalated          (word_escalated),
+    .word_timeout            (word_timeout),
+    .queue_count_q           (queue_count_q),
+    .eng_state_q             (eng_state_q)
+);
+
+/* verilator lint_on SYNCASYNCNET */
