@@ -1127,3 +1127,212 @@ Factorizer and selector, not built
   from the sum of eight flipped magnitudes in the rebuild's word stage and the
   square and multiply that form the powers of gamma, but no netlist exists
   yet.
+
+
+Engine controller
+-----------------
+
+The engine controller (``cbt_soft_engine``, with the package
+``cbt_soft_engine_pkg``) is the top of the soft engine. It takes one
+escalated word at a time from the escalation scheduler, runs it through the
+units in the order of the spec and hands back the message bytes and the word
+result. The units keep every number of the spec, so the controller only
+orders them, moves data between their RAMs and counts.
+
+A word goes through these steps:
+
+1. Front end and sort (``cbt_rel_frontend``, ``cbt_rel_sort``), then the
+   re-encoder (``cbt_reencode``), each on a command and a done beat.
+2. A by-stream copy of the re-encoder's result RAM: one walk over the sort
+   ranks writes ``{in R, psi, F}`` of every position into a 256 x 17 RAM
+   (``cbt_ram_sp``) addressed by stream index, which is what the rebuild
+   reads. The walk runs beside the first assignment and takes n + 2 cycles.
+3. For L = 1, 2, ... the assigner (``cbt_mult_assign``) with C_L from B, k
+   and L. From the result beat (m_R, K) the controller forms the spec's basis
+   plan in one cycle: element j <= m_R is instantiated when
+   j + K >= min(L, m_R), element j > m_R when (k - 1)(j - m_R) <= K, where the
+   products by 1 to 4 are shifts and adds. It notes the highest element (the
+   z-degree of the point conditions) and whether the roots of v are needed.
+4. The rows of the matrix come out one per rank. A three-stage pipeline counts
+   the items of each row (the point conditions sum max(0, m - s) over
+   s <= top for each candidate, the component conditions
+   m_l - m_R - max(0, j - m_R) over instantiated j < m_l) and writes only the
+   rows with items, with their rank, into a 256 x 32 row RAM
+   (``cbt_ram_1r1w``). The sum is the command's ``issued`` count.
+5. Unless the pass is reused, the interpolation command and the item stream:
+   the k roots x_l from result RAM ranks 0 to k - 1 when an element above m_R
+   is instantiated, then for each kept row the spec's issue order (candidates
+   by rank, s upward, r upward for a point; j upward, r from max(0, j - m_R) for
+   an R position). The feeder reads the row, then the result RAM at its rank
+   for x and the four points, and then sends one item per cycle that the
+   engine takes. Empty ranks cost nothing, and a kept row costs three cycles
+   of reads and one cycle per candidate or component without items.
+6. The chosen element is copied chunk by chunk (8 reads) into a buffer of
+   2,048 flops, and the factorizer (``cbt_factor``) reads it through an
+   adapter: block b of component j is places offset_j + 32 b to + 31 of the
+   layout, taken from two buffered chunks by a byte rotation and cut to zero
+   at the component's length, one cycle after the read as the factorizer
+   expects. The series go straight to the selector (``cbt_select``), which
+   receives the word command once per word and one pass command per pass.
+   Its candidate beats are taken and not used.
+7. The selector's pass result says whether to release. If not, L rises and
+   step 3 repeats. On release the selector's word result is kept, and its
+   symbol stream passes through: positions 0 to k - 1 go out as
+   ``engine_dma_byte`` (last at k - 1), the parity symbols are dropped. The
+   done beat follows the last symbol.
+
+A pass is reused when the assigner took as many greedy steps, at the same
+cost, as in the previous pass and the instantiated set is the same. The
+greedy takes one fixed sequence of entries whatever L is, and L only decides
+where it is cut (C_L and the capacity test), with the same R pre-assignment
+for every L of a word (for k >= 2, C_1 >= k exactly when B >= k). So equal
+step counts give equal matrices, and unequal counts give unequal costs. The
+controller therefore never stores or compares the rows of two passes. A
+reused pass still drains its rows and sends the selector a pass command with
+``reused`` set.
+
+Shared read ports
+~~~~~~~~~~~~~~~~~
+
+The units never read the same RAM in the same phase, so the arbitration is a
+fixed priority mux per port, and a flop remembers whose read it was so that a
+parity flag goes only to that reader.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM or port
+     - readers, in priority order
+   * - position RAM (front end)
+     - sort, assigner, re-encoder
+   * - sorted list (sort)
+     - assigner, re-encoder
+   * - result RAM (re-encoder)
+     - by-stream copy, feeder
+   * - retention store
+     - front end, selector (rebuild LLRs and a FAILED word's hard
+       decisions), the poisoned release
+
+Parity, restart and abort
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A parity pulse from any unit (front end, sort, assigner, re-encoder,
+factorizer, selector), a bad read of the result RAM, the by-stream RAM or the
+row RAM, or a retention read of the selector with its parity flag set, is a
+parity event, and ``parity_error`` pulses with it. During the passes of a
+word the first event restarts the word: the units are held in reset for one
+cycle (their reset is ``rst_n`` and a flop of the controller) and the word
+starts again at the front end, with the flag ``retried``. The second event
+ends the word FAILED with ``poisoned`` (path SOFT): the controller then reads
+the k message symbols from the retention store itself and sends their hard
+decisions. The units have no flush, so the reset is also how an abort
+empties them: ``sched_engine_abort`` holds the units in reset for one cycle,
+drops the word and its byte stream without a handshake, and
+``sched_engine_start_ready`` is high again ``ENGINE_ABORT_CYCLES`` = 2 cycles
+after the abort cycle. The reset comes from a flop, so it is asserted and
+released on the clock.
+
+The release is not buffered. A parity event while the bytes go out can no
+longer restart the word, so it marks the result FAILED and ``poisoned``
+after the bytes already sent.
+
+``engine_sched_pass_start`` pulses once when the word starts (or restarts),
+which is the start of the pass at L = 1 with the front end, sort and
+re-encoding, and once at the interpolation command of every later computed
+pass. Reused passes give no pulse, so a word without a restart gives as many
+pulses as its ``passes``. The assignment of a later pass counts towards the
+pass before it.
+
+The result carries status, path SOFT, the request's flags with ``retried``
+and ``poisoned`` added, and from the selector the corrected count, the list
+size and the passes. A poisoned word reports 0 for all three.
+
+Cycles
+~~~~~~
+
+The figures come from ``make test SUITE=engine`` (test ``test_rs255_cycles``)
+at seeds 1 and 2 on the simulator and seeds 1 and 3 on Verilator, where seed
+1 gave the same counts on both, with the byte and done beats always taken. A
+count runs from the cycle the start is taken to the cycle the selector's
+pass result is taken, split by the controller's state. Each seed runs three
+RS(255,223) words at 5.5 dB with 17 or 18 symbol errors, one that no pass
+rescues and two that the first pass rescues, once at max list 1 and B = 256
+and once at max list 4 and B = 640, under rule A.
+
+.. list-table:: Cycles per stage at RS(255,223)
+   :header-rows: 1
+
+   * - stage
+     - max L 1, B = 256
+     - max L 4, B = 640
+   * - front end
+     - 269
+     - 269
+   * - sort
+     - 282 to 302
+     - 282 to 302
+   * - re-encoding
+     - 411
+     - 411
+   * - assignment, per pass
+     - 234 to 240
+     - 422 to 428
+   * - rows, per pass
+     - 259
+     - 259
+   * - interpolation with the feeder
+     - 754 to 777
+     - 4,176 to 4,209
+   * - chunk copy
+     - 10
+     - 10
+   * - factorization and selection
+     - 107 (no series) to 1,147
+     - 107 to 1,147
+   * - reused pass (after its assignment and rows)
+     - none
+     - 9
+   * - start to the last selection result
+     - 2,355 to 3,402 (limit 4,000)
+     - 6,965 to 9,054 (limit 12,000)
+
+At B = 640 the pass at L = 1 ends at the capacity limit, and the passes at
+L = 2 to 4 reuse it at about 690 cycles each for their assignment and rows.
+The rescued words stop after L = 1 under rule A, and the words that fail run
+all four list sizes, which gives the largest figure. The largest L = 1
+figure leaves 598 cycles of the limit, and a third of its 3,402 cycles is
+the factorization and selection of one series. The front end, sort and
+re-encoding run once per word, about 975 cycles.
+
+Verification
+~~~~~~~~~~~~
+
+The suite ``dv/unit/engine`` (testbench ``tb_engine``) holds the engine, all
+unit checkers and a retention stand-in with one-cycle reads and a planted
+parity fault on the next reads of one address. Every word is compared with
+``soft_decode``: status, the k message bytes (the released word's, or the
+hard decisions' when FAILED), list size, passes, corrected, the flags and the
+count of pass start pulses, under random backpressure on the bytes and the
+done beat. The tests cover RS(40,32) hard-decoder failures (t + 1 to t + 3
+errors at 6.2 dB) at max list 1 and 4 under both rules, rescued words,
+random codes at n = 24 to 64 with random fields, fcr, budgets and list sizes,
+a codeword with weak positions and a screened word with t - 1 weak errors,
+equal reliabilities, k = 1 with n = 2t + 1, budgets of 0, below and at k
+(m_R = 0 with the roots of v), RS(255,223) cycles, aborts in every stage
+including the factorizer and the release, a single and a persistent
+retention fault, and flipped bits in the position RAM, the row RAM and the
+by-stream RAM. The bound checker ``cbt_soft_engine_sva`` holds the reset
+state, the byte and done handshakes, one done per start, path SOFT, zero
+corrections on FAILED and the abort bound.
+
+Not built:
+
+* Buffering of the released word, so that a parity error during the release
+  could still restart it.
+* Overlap of two words (the front end of the next word under the passes of
+  this one) and of a pass's rows with the previous pass's factorization.
+* A reader of the re-encoder's v RAM. The interpolation engine builds the
+  elements above m_R from the k roots, so the engine ties the v RAM's read
+  port off, and its v(x) datapath has no use in the engine.
+* Synthesis of the controller. The factorizer's read adapter (a chunk select
+  and a 32-lane byte rotation in one cycle) is the path to watch.

@@ -24,3 +24,5 @@ rtl/cbt_factor_roots.sv
 rtl/cbt_factor.sv
 rtl/cbt_rebuild.sv
 rtl/cbt_select.sv
+rtl/cbt_soft_engine_pkg.sv
+rtl/cbt_soft_engine.sv

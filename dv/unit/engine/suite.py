@@ -1,0 +1,19 @@
+TOPLEVEL = "tb_engine"
+SOURCES = [
+    "rtl/cbt_soft_units.f",
+    "rtl/sva/cbt_rel_frontend_sva.sv",
+    "rtl/sva/cbt_rel_sort_sva.sv",
+    "rtl/sva/cbt_mult_assign_sva.sv",
+    "rtl/sva/cbt_reencode_sva.sv",
+    "rtl/sva/cbt_interp_sva.sv",
+    "rtl/sva/cbt_kes_sva.sv",
+    "rtl/sva/cbt_fifo_sva.sv",
+    "rtl/sva/cbt_ram_sva.sv",
+    "rtl/sva/cbt_factor_sva.sv",
+    "rtl/sva/cbt_select_sva.sv",
+    "rtl/sva/cbt_soft_engine_sva.sv",
+    "dv/unit/engine/tb_engine.sv",
+]
+MODULES = ["test_engine"]
+SIMS = ["poppy", "verilator"]
+TIMEOUT_S = 3000

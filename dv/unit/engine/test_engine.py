@@ -1,0 +1,545 @@
+"""Whole words through the soft engine against the model's soft_decode."""
+
+import importlib.util
+import random
+import sys
+
+# A stray coverage folder under dv/ (ignored by git) shadows the coverage
+# package that numba probes while galois loads, so we hide it first.
+_coverage = importlib.util.find_spec("coverage")
+if _coverage is not None and _coverage.origin is None:
+    sys.modules["coverage"] = None
+
+import cocotb  # noqa: E402
+import numpy as np  # noqa: E402
+from cocotb.clock import Clock  # noqa: E402
+from cocotb.triggers import FallingEdge, Timer  # noqa: E402
+
+from model import channel  # noqa: E402
+from model import soft_pass as sp  # noqa: E402
+
+CLOCK_NS = 10
+WORD_LIMIT = 200000
+ABORT_CYCLES = 2
+STATUS = {"OK": 0, "FAILED": 1}
+PATH_SOFT = 1
+FLAG_SCREENED = 1
+FLAG_RETRIED = 2
+FLAG_POISONED = 4
+RESULT = [("rob_idx", 6), ("ret_slot", 4), ("status", 2), ("path", 2), ("flags", 7),
+          ("corrected", 8), ("list_size", 3), ("passes", 4)]
+STATES = {2: "front end", 3: "sort", 4: "re-encode", 5: "assign", 6: "assign", 7: "rows",
+          8: "interpolate", 9: "chunks", 10: "factor and select", 11: "reused pass"}
+STAGES = ("front end", "sort", "re-encode", "assign", "rows", "interpolate", "chunks",
+          "factor and select", "reused pass")
+PASS_STATES = (10, 11)
+INPUTS = ("tb_ret_wr_en", "tb_ret_wr_slot", "tb_ret_wr_addr", "tb_ret_wr_data", "tb_fault_en",
+          "tb_fault_addr", "tb_fault_count", "start_valid", "req_poly", "req_fcr", "req_n",
+          "req_k", "req_budget", "req_max_list", "req_stop_rule", "req_roots", "req_syndromes",
+          "req_ret_slot", "req_seq", "req_rob_idx", "req_flags", "tb_abort", "dma_ready",
+          "done_ready")
+
+
+def unpack_result(value):
+    out = {}
+    position = sum(width for _, width in RESULT)
+    for name, width in RESULT:
+        position -= width
+        out[name] = (value >> position) & ((1 << width) - 1)
+    return out
+
+
+def pack_array(values, width):
+    word = 0
+    for index, value in enumerate(values):
+        word |= (int(value) & ((1 << width) - 1)) << (width * index)
+    return word
+
+
+def numpy_rng():
+    return np.random.default_rng(random.getrandbits(32))
+
+
+def codeword(code, rng):
+    """Systematic codeword: k message symbols first, then the parity."""
+    gf = code.gf
+    generator = gf.poly_from_roots(gf.alpha_pow(code.fcr + np.arange(code.nk)))
+    message = rng.integers(0, 256, size=code.k)
+    # coefficients lowest degree first; message at degrees n-1 down to n-k
+    shifted = np.zeros(code.n, dtype=np.int64)
+    shifted[code.nk:] = message[::-1]
+    _, remainder = poly_divmod(gf, shifted, generator)
+    coeffs = shifted.copy()
+    coeffs[:len(remainder)] ^= remainder
+    word = coeffs[::-1].copy()
+    assert not np.any(code.syndromes(word)), "generated word is not a codeword"
+    return word
+
+
+def poly_divmod(gf, dividend, divisor):
+    rem = np.array(dividend, dtype=np.int64).copy()
+    divisor = np.trim_zeros(np.asarray(divisor, dtype=np.int64), "b")
+    lead_inv = int(gf.inv(int(divisor[-1])))
+    for top in range(len(rem) - 1, len(divisor) - 2, -1):
+        coef = int(rem[top])
+        if coef:
+            factor = int(gf.mul(coef, lead_inv))
+            shift = top - (len(divisor) - 1)
+            rem[shift:top + 1] ^= gf.mul(factor, divisor)
+    return None, rem[:len(divisor) - 1]
+
+
+def sigma_for(code, ebn0_db):
+    return float(np.sqrt(1.0 / (2.0 * (code.k / code.n) * 10 ** (ebn0_db / 10))))
+
+
+def channel_word(code, rng, ebn0_db, errors_low, errors_high):
+    """Channel LLRs (spec scale) whose hard decisions have errors_low to errors_high errors."""
+    sigma = sigma_for(code, ebn0_db)
+    while True:
+        word = codeword(code, rng)
+        llr = channel.awgn_llrs(word, sigma, rng)
+        errors = int(np.count_nonzero(sp.hard_decisions(llr) != word))
+        if errors_low <= errors <= errors_high:
+            return llr
+
+
+class Bench:
+    def __init__(self, dut, dma_rate=1.0, done_rate=1.0):
+        self.dut = dut
+        self.dma_rate = dma_rate
+        self.done_rate = done_rate
+        self.seq = 0
+
+    async def start(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        for name in INPUTS:
+            getattr(dut, name).value = 0
+        await Timer(1, unit="ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        await Timer(3 * CLOCK_NS, unit="ns")
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+
+    async def load(self, llr, slot):
+        dut = self.dut
+        for s, octet in enumerate(llr):
+            dut.tb_ret_wr_en.value = 1
+            dut.tb_ret_wr_slot.value = slot
+            dut.tb_ret_wr_addr.value = s
+            dut.tb_ret_wr_data.value = pack_array(octet, 8)
+            await FallingEdge(dut.clk)
+        dut.tb_ret_wr_en.value = 0
+
+    async def fault(self, addr, count):
+        dut = self.dut
+        dut.tb_fault_en.value = 1
+        dut.tb_fault_addr.value = addr
+        dut.tb_fault_count.value = count
+        await FallingEdge(dut.clk)
+        dut.tb_fault_en.value = 0
+
+    async def run(self, prof, llr, slot=3, flags=FLAG_SCREENED, hook=None, syndromes=None):
+        """One word; returns the result fields, the message bytes, the cycles per
+        stage and the cycles from the start to each pass result."""
+        dut = self.dut
+        prof = sp.Profile.coerce(prof)
+        await self.request(prof, llr, slot, flags, syndromes)
+        dut.start_valid.value = 1
+        while True:
+            await Timer(1, unit="ns")
+            taken = int(dut.start_ready.value)
+            await FallingEdge(dut.clk)
+            if taken:
+                break
+        dut.start_valid.value = 0
+        return await self.collect(prof, hook)
+
+    async def request(self, prof, llr, slot=3, flags=FLAG_SCREENED, syndromes=None):
+        """Load the word into the retention stand-in and drive the request fields."""
+        dut = self.dut
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        hard = sp.hard_decisions(llr)
+        if syndromes is None:
+            syndromes = code.syndromes(hard)
+        roots = [int(code.gf.alpha_pow(code.fcr + i)) for i in range(code.nk)]
+        await self.load(llr, slot)
+        self.seq += 1
+        fields = {"req_poly": prof.poly & 0xFF, "req_fcr": prof.fcr, "req_n": prof.n,
+                  "req_k": prof.k, "req_budget": prof.budget, "req_max_list": prof.max_list,
+                  "req_stop_rule": int(prof.stop_rule == "B"),
+                  "req_roots": pack_array(roots, 8), "req_syndromes": pack_array(syndromes, 8),
+                  "req_ret_slot": slot, "req_seq": self.seq, "req_rob_idx": self.seq % 64,
+                  "req_flags": flags}
+        for name, value in fields.items():
+            getattr(dut, name).value = value
+
+    async def collect(self, prof, hook=None):
+        """Bytes and result of the word in flight, with the cycles per stage."""
+        dut = self.dut
+        stages = {}
+        pass_ends = []
+        pass_starts = 0
+        message = []
+        problems = []
+        cycle = 0
+        result = None
+        while result is None:
+            if hook is not None:
+                await hook(cycle)
+            state = int(dut.u_engine.state_q.value)
+            name = STATES.get(state)
+            if name:
+                stages[name] = stages.get(name, 0) + 1
+            dut.dma_ready.value = int(random.random() < self.dma_rate)
+            dut.done_ready.value = int(random.random() < self.done_rate)
+            await Timer(1, unit="ns")
+            if state in PASS_STATES and int(dut.u_engine.pass_result_accept.value):
+                pass_ends.append(cycle + 1)
+            pass_starts += int(dut.pass_start.value)
+            if int(dut.dma_valid.value) and int(dut.dma_ready.value):
+                message.append(int(dut.dma_byte.value))
+                if int(dut.dma_last.value) != int(len(message) == prof.k):
+                    problems.append(f"last flag {int(dut.dma_last.value)} "
+                                    f"at byte {len(message) - 1}")
+                if int(dut.dma_seq.value) != self.seq:
+                    problems.append("sequence number on the byte stream")
+            if int(dut.done_valid.value) and int(dut.done_ready.value):
+                result = unpack_result(int(dut.done_result.value))
+            await FallingEdge(dut.clk)
+            cycle += 1
+            assert cycle < WORD_LIMIT, "word never completed"
+        dut.dma_ready.value = 0
+        dut.done_ready.value = 0
+        return {"result": result, "message": message, "stages": stages, "pass_ends": pass_ends,
+                "pass_starts": pass_starts, "problems": problems, "cycles": cycle}
+
+
+def compare(dut, prof, llr, got, label, flags=FLAG_SCREENED, retried=False, poisoned=False):
+    prof = sp.Profile.coerce(prof)
+    model = sp.soft_decode(llr, prof)
+    res = got["result"]
+    problems = list(got["problems"])
+    hard = [int(v) for v in sp.hard_decisions(llr)]
+    if poisoned:
+        want = {"status": STATUS["FAILED"], "corrected": 0}
+        want_message = hard[:prof.k]
+    else:
+        want = {"status": STATUS[model.status], "corrected": model.corrected,
+                "list_size": model.list_size, "passes": model.passes}
+        want_message = model.word[:prof.k]
+    want["path"] = PATH_SOFT
+    want["flags"] = flags | (FLAG_RETRIED if retried else 0) | (FLAG_POISONED if poisoned else 0)
+    for name, value in want.items():
+        if res[name] != value:
+            problems.append(f"{name} {res[name]}, model {value}")
+    if got["message"] != [int(v) for v in want_message]:
+        first = next((i for i, (a, b) in enumerate(zip(got["message"], want_message)) if a != b),
+                     None)
+        problems.append(f"message differs ({len(got['message'])} bytes, first at {first})")
+    if not poisoned and not retried and got["pass_starts"] != model.passes:
+        problems.append(f"{got['pass_starts']} pass starts, {model.passes} passes")
+    for line in problems[:10]:
+        dut._log.error(f"{label}: {line}")
+    assert not problems, f"{label}: {len(problems)} mismatches"
+    dut._log.info(f"{label}: {model.status}, L {model.list_size}, passes {model.passes}, "
+                  f"corrected {model.corrected}, {got['cycles']} cycles, pass results at "
+                  f"{got['pass_ends']}")
+    return model
+
+
+def random_profile(rng, rule=None, n_low=24, n_high=64):
+    n = int(rng.integers(n_low, n_high + 1))
+    nk = int(rng.choice(range(2, min(32, n - 1) + 1, 2)))
+    return sp.Profile(poly=int(rng.choice([0x11D, 0x12B, 0x165])), fcr=int(rng.integers(0, 4)),
+                      n=n, k=n - nk, budget=int(rng.choice([256, 640, 2047])),
+                      max_list=int(rng.integers(1, 5)),
+                      stop_rule=rule or str(rng.choice(["A", "B"])))
+
+
+@cocotb.test()
+async def test_rs40_hard_failures(dut):
+    """RS(40,32) words the hard decoder fails on (t + 1 to t + 3 errors at
+    6.2 dB), max list 1 and 4 under both rules, with output backpressure."""
+    bench = Bench(dut, dma_rate=0.6, done_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    rescued = 0
+    for word in range(8):
+        rule = ("A", "B")[word % 2]
+        max_list = (1, 4)[(word // 2) % 2]
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=max_list,
+                          stop_rule=rule)
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        got = await bench.run(prof, llr)
+        model = compare(dut, prof, llr, got, f"RS(40,32) word {word} rule {rule} max L {max_list}")
+        rescued += model.status == "OK"
+    dut._log.info(f"{rescued} of 8 hard failures rescued")
+
+
+@cocotb.test()
+async def test_rs40_rescued(dut):
+    """RS(40,32) hard failures that the model rescues, at max list 4, both rules."""
+    bench = Bench(dut, dma_rate=0.8)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    for word in range(4):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4,
+                          stop_rule=("A", "B")[word % 2])
+        for _ in range(300):
+            llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+            if sp.soft_decode(llr, prof).status == "OK":
+                break
+        else:
+            raise AssertionError("no rescued word in 300 hard failures")
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"rescued word {word} rule {prof.stop_rule}")
+
+
+@cocotb.test()
+async def test_random_short(dut):
+    """Noisy words at n = 24 to 64, random field, fcr, budget, list size and rule."""
+    bench = Bench(dut, dma_rate=0.7, done_rate=0.6)
+    await bench.start()
+    rng = numpy_rng()
+    for word in range(12):
+        prof = random_profile(rng)
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        sigma = float(rng.uniform(0.45, 0.7))
+        llr = np.clip(channel.awgn_llrs(codeword(code, rng), sigma, rng) * 2, -128, 127)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"word {word} RS({prof.n},{prof.k}) rule {prof.stop_rule} "
+                f"max L {prof.max_list} B {prof.budget}")
+
+
+@cocotb.test()
+async def test_codeword_weak(dut):
+    """A word that is already a codeword, with a few weak positions."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    for rule in ("A", "B"):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule=rule)
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        word = codeword(code, rng)
+        llr = channel.clean_llrs(word, 24)
+        for s in rng.choice(prof.n, size=5, replace=False):
+            llr[s] = np.sign(llr[s]) * rng.integers(0, 4, size=8)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"codeword with weak positions rule {rule}")
+        # a screened word: t - 1 errors that the hard decoder corrects, on weak positions
+        weak = rng.choice(prof.n, size=code.t - 1, replace=False)
+        llr = channel.plant_errors(channel.clean_llrs(word, 24), word, weak, rng, magnitude=2)
+        got = await bench.run(prof, llr, flags=FLAG_SCREENED)
+        compare(dut, prof, llr, got, f"screened word, {code.t - 1} weak errors, rule {rule}")
+
+
+@cocotb.test()
+async def test_equal_reliabilities(dut):
+    """All positions equally reliable, with and without errors."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    for errors in (0, 5):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        word = codeword(code, rng)
+        bad = word.copy()
+        for s in rng.choice(prof.n, size=errors, replace=False):
+            bad[s] ^= int(rng.integers(1, 256))
+        llr = channel.clean_llrs(bad, 3)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"equal reliabilities, {errors} errors")
+
+
+@cocotb.test()
+async def test_k1(dut):
+    """k = 1 with n = 2t + 1."""
+    bench = Bench(dut, dma_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    for n in (3, 9, 17):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=n, k=1, budget=2047, max_list=4, stop_rule="A")
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        llr = np.clip(channel.awgn_llrs(codeword(code, rng), 0.7, rng) * 2, -128, 127)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"k = 1 RS({n},1)")
+
+
+@cocotb.test()
+async def test_rs255_cycles(dut):
+    """RS(255,223) words just past t errors: L = 1 at cost 256 (limit 4,000
+    cycles from the start to the selection result) and max list 4 at cost 640
+    (limit 12,000), with the cycles of every stage."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 255, 223)
+    limits = {1: (256, 4000), 4: (640, 12000)}
+    worst = {}
+    profiles = [sp.Profile(poly=0x11D, fcr=1, n=255, k=223, budget=budget, max_list=max_list,
+                           stop_rule="A") for max_list, (budget, _) in limits.items()]
+    for word in range(3):
+        # the first word fails; the others are rescued, so the rebuild runs
+        for _ in range(200):
+            llr = channel_word(code, rng, 5.5, code.t + 1, code.t + 2)
+            rescued = all(sp.soft_decode(llr, prof).status == "OK" for prof in profiles)
+            if rescued == (word > 0):
+                break
+        else:
+            raise AssertionError("no RS(255,223) word of the wanted kind")
+        for max_list, (budget, limit) in limits.items():
+            prof = sp.Profile(poly=0x11D, fcr=1, n=255, k=223, budget=budget, max_list=max_list,
+                              stop_rule="A")
+            got = await bench.run(prof, llr)
+            compare(dut, prof, llr, got, f"RS(255,223) word {word} max L {max_list} B {budget}")
+            total = got["pass_ends"][-1]
+            stages = ", ".join(f"{name} {got['stages'][name]}" for name in STAGES
+                               if name in got["stages"])
+            dut._log.info(f"RS(255,223) max L {max_list} B {budget}: {total} cycles to the "
+                          f"selection result (limit {limit}); passes end at {got['pass_ends']}; "
+                          f"{stages}")
+            worst[max_list] = max(worst.get(max_list, 0), total)
+    for max_list, (_, limit) in limits.items():
+        assert worst[max_list] <= limit, f"max L {max_list}: {worst[max_list]} cycles"
+
+
+@cocotb.test()
+async def test_abort(dut):
+    """Abort in mid-pass at several points; the engine is idle within the bound
+    and the next word decodes as the model says."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+    # cycles after the start, or the state to abort in (factor, release)
+    for at in (30, 400, 1500, 3000, "state 10", "state 13"):
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        await bench.request(prof, llr, 5)
+        dut.start_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        if isinstance(at, int):
+            for _ in range(at):
+                await FallingEdge(dut.clk)
+        else:
+            target = int(at.split()[1])
+            waited = 0
+            while int(dut.u_engine.state_q.value) != target:
+                await FallingEdge(dut.clk)
+                waited += 1
+                assert waited < WORD_LIMIT, f"never reached {at}"
+            for _ in range(3):
+                await FallingEdge(dut.clk)
+        state = int(dut.u_engine.state_q.value)
+        dut.tb_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.tb_abort.value = 0
+        waited = 1
+        while not int(dut.start_ready.value):
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited <= 10 * ABORT_CYCLES, "engine not idle after the abort"
+        assert waited <= ABORT_CYCLES, f"idle {waited} cycles after the abort"
+        assert not int(dut.done_valid.value) and not int(dut.dma_valid.value)
+        dut._log.info(f"abort after {at} cycles in state {state}: idle after {waited}")
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"word after the abort at {at}")
+
+
+@cocotb.test()
+async def test_parity_retention(dut):
+    """A retention parity error once restarts the word (retried); one on every
+    read of an address fails it poisoned with the hard decisions."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+    llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+    await bench.fault(17, 1)
+    got = await bench.run(prof, llr)
+    compare(dut, prof, llr, got, "one retention error", retried=True)
+    await bench.fault(9, 15)
+    got = await bench.run(prof, llr)
+    compare(dut, prof, llr, got, "persistent retention error", retried=True, poisoned=True)
+    await bench.fault(0, 0)
+
+
+@cocotb.test()
+async def test_parity_engine_ram(dut):
+    """A flipped bit in the front end's position RAM after it is written: the
+    sort's read fails parity and the word restarts from the retention store."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="B")
+    llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+    flipped = []
+
+    async def flip(cycle):
+        state = int(dut.u_engine.state_q.value)
+        if state == 3 and not flipped:
+            memory = dut.u_engine.u_frontend.u_position_ram.mem
+            value = int(memory[11].value)
+            memory[11].value = value ^ 1
+            flipped.append(cycle)
+
+    got = await bench.run(prof, llr, hook=flip)
+    assert flipped, "never reached the sort"
+    compare(dut, prof, llr, got, "position RAM flip", retried=True)
+
+    flipped.clear()
+
+    async def flip_rows(cycle):
+        state = int(dut.u_engine.state_q.value)
+        if state == 8 and not flipped:
+            memory = dut.u_engine.u_row_ram.mem
+            value = int(memory[0].value)
+            memory[0].value = value ^ (1 << 3)
+            flipped.append(cycle)
+
+    got = await bench.run(prof, llr, hook=flip_rows)
+    assert flipped, "never reached the interpolation"
+    compare(dut, prof, llr, got, "row RAM flip", retried=True)
+
+    # the by-stream copy that the rebuild reads, on a word with candidates
+    for _ in range(300):
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        if sp.soft_decode(llr, prof).status == "OK":
+            break
+    flipped.clear()
+
+    async def flip_table(cycle):
+        state = int(dut.u_engine.state_q.value)
+        if state == 8 and not flipped:
+            memory = dut.u_engine.u_table_ram.mem
+            value = int(memory[20].value)
+            memory[20].value = value ^ (1 << 5)
+            flipped.append(cycle)
+
+    got = await bench.run(prof, llr, hook=flip_table)
+    assert flipped, "never reached the interpolation"
+    compare(dut, prof, llr, got, "by-stream table flip", retried=True)
+
+
+@cocotb.test()
+async def test_small_budgets(dut):
+    """Budgets of 0, below k (no R pre-assignment, m_R = 0, roots of v) and at k."""
+    bench = Bench(dut, dma_rate=0.8)
+    await bench.start()
+    rng = numpy_rng()
+    for word in range(6):
+        prof = random_profile(rng, n_low=20, n_high=48)
+        prof.budget = int((0, prof.k // 2, prof.k - 1, prof.k, prof.k + 3, 2 * prof.k)[word])
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        llr = np.clip(channel.awgn_llrs(codeword(code, rng), 0.6, rng) * 2, -128, 127)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"RS({prof.n},{prof.k}) B {prof.budget} max L "
+                f"{prof.max_list} rule {prof.stop_rule}")

@@ -1,0 +1,111 @@
+// Assertions for cbt_soft_engine
+module cbt_soft_engine_sva
+  import cbt_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sched_engine_start_valid,
+    input logic               sched_engine_start_ready,
+    input logic               sched_engine_abort,
+    input logic               engine_sched_pass_start,
+    input logic               engine_dma_valid,
+    input logic               engine_dma_ready,
+    input logic         [7:0] engine_dma_byte,
+    input logic               engine_dma_last,
+    input logic               engine_sched_done_valid,
+    input logic               engine_sched_done_ready,
+    input word_result_t       engine_sched_done_result,
+    input logic               word_busy,
+    input logic               unit_run_q
+);
+
+  import cbt_soft_engine_pkg::*;
+
+  // A word is in flight from its start to its done or an abort
+  logic in_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= 1'b0;
+    end else if (sched_engine_abort) begin
+      in_flight_q <= 1'b0;
+    end else if (sched_engine_start_valid && sched_engine_start_ready) begin
+      in_flight_q <= 1'b1;
+    end else if (engine_sched_done_valid && engine_sched_done_ready) begin
+      in_flight_q <= 1'b0;
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Reset
+  a_reset_idle :
+  assert property (disable iff (1'b0) !rst_n ##1 !rst_n |->
+                   !engine_dma_valid && !engine_sched_done_valid && !engine_sched_pass_start
+                   && !word_busy);
+
+  // Handshakes hold until taken, unless the word is aborted
+  a_dma_stable :
+  assert property (engine_dma_valid && !engine_dma_ready && !sched_engine_abort |=>
+                   engine_dma_valid && $stable(
+      engine_dma_byte
+  ) && $stable(
+      engine_dma_last
+  ));
+
+  a_done_stable :
+  assert property (engine_sched_done_valid && !engine_sched_done_ready && !sched_engine_abort |=>
+                   engine_sched_done_valid && $stable(
+      engine_sched_done_result
+  ));
+
+  // One done per start
+  a_start_when_free :
+  assert property (sched_engine_start_valid && sched_engine_start_ready |-> !in_flight_q);
+
+  a_done_in_flight :
+  assert property (engine_sched_done_valid |-> in_flight_q);
+
+  a_dma_in_flight :
+  assert property (engine_dma_valid |-> in_flight_q);
+
+  a_pass_in_flight :
+  assert property (engine_sched_pass_start |-> in_flight_q);
+
+  a_done_soft :
+  assert property (engine_sched_done_valid |-> engine_sched_done_result.path == PATH_SOFT);
+
+  a_failed_clean :
+  assert property (engine_sched_done_valid && engine_sched_done_result.status == STATUS_FAILED
+                   |-> engine_sched_done_result.corrected == '0);
+
+  // An abort leaves the engine idle within ENGINE_ABORT_CYCLES
+  a_abort_idle :
+  assert property (sched_engine_abort |=> !word_busy && !engine_dma_valid
+                   && !engine_sched_done_valid && !unit_run_q);
+
+  a_abort_ready :
+  assert property (sched_engine_abort ##1 !sched_engine_abort [* ENGINE_ABORT_CYCLES]
+                   |-> sched_engine_start_ready);
+
+endmodule
+
+bind cbt_soft_engine cbt_soft_engine_sva u_cbt_soft_engine_sva (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .sched_engine_start_valid(sched_engine_start_valid),
+    .sched_engine_start_ready(sched_engine_start_ready),
+    .sched_engine_abort      (sched_engine_abort),
+    .engine_sched_pass_start (engine_sched_pass_start),
+    .engine_dma_valid        (engine_dma_valid),
+    .engine_dma_ready        (engine_dma_ready),
+    .engine_dma_byte         (engine_dma_byte),
+    .engine_dma_last         (engine_dma_last),
+    .engine_sched_done_valid (engine_sched_done_valid),
+    .engine_sched_done_ready (engine_sched_done_ready),
+    .engine_sched_done_result(engine_sched_done_result),
+    .word_busy               (word_busy),
+    .unit_run_q              (unit_run_q)
+);
