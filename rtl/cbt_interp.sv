@@ -438,16 +438,28 @@ module cbt_interp
     end
   end
 
-  // Pivot: smallest weighted degree among nonzero discrepancies, lower index on ties
+  // Element e is a candidate and no other candidate has a smaller weighted
+  // degree, nor an equal one at a lower index
+  function automatic logic beats_all(input int e, input logic [ELEMENTS-1:0] candidate);
+    logic wins;
+    wins = candidate[e];
+    for (int f = 0; f < ELEMENTS; f++) begin
+      if (f < e && candidate[f] && !(wdeg_q[e] < wdeg_q[f])) wins = 1'b0;
+      if (f > e && candidate[f] && !(wdeg_q[e] <= wdeg_q[f])) wins = 1'b0;
+    end
+    return wins;
+  endfunction
+
+  // Pivot: smallest weighted degree among nonzero discrepancies, lower index on ties.
+  // Every pair is compared at once and the winner is the element that beats
+  // all others, so the choice is one compare deep instead of a chain.
   always_comb begin
-    pivot = '0;
-    for (int e = ELEMENTS - 1; e >= 0; e--) begin
+    for (int e = 0; e < ELEMENTS; e++) begin
       live[e] = instantiated_q[e] && delta_q[e] != '0;
     end
+    pivot = '0;
     for (int e = ELEMENTS - 1; e >= 0; e--) begin
-      if (live[e] && (!live[pivot] || wdeg_q[e] <= wdeg_q[pivot])) begin
-        pivot = ELEMENT_W'(e);
-      end
+      if (beats_all(e, live)) pivot = ELEMENT_W'(e);
     end
   end
 
@@ -576,9 +588,7 @@ module cbt_interp
   always_comb begin
     chosen = '0;
     for (int e = ELEMENTS - 1; e >= 0; e--) begin
-      if (instantiated_q[e] && (!instantiated_q[chosen] || wdeg_q[e] <= wdeg_q[chosen])) begin
-        chosen = ELEMENT_W'(e);
-      end
+      if (beats_all(e, instantiated_q)) chosen = ELEMENT_W'(e);
     end
   end
 

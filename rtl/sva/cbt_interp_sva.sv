@@ -29,37 +29,37 @@ module cbt_interp_sva
 );
 
   // The spec's basis table: initial weighted degree and component degree
-  function automatic int weight_of(input int j, input int k, input int m_r);
-    return (j <= m_r) ? -j : k * (j - m_r) - j;
+  function automatic int weight_of(input int j, input int code_k, input int m_r);
+    return (j <= m_r) ? -j : code_k * (j - m_r) - j;
   endfunction
 
-  function automatic int base_of(input int j, input int k, input int m_r);
-    return (j <= m_r) ? 0 : k * (j - m_r);
+  function automatic int base_of(input int j, input int code_k, input int m_r);
+    return (j <= m_r) ? 0 : code_k * (j - m_r);
   endfunction
 
-  function automatic logic [ELEMENTS-1:0] plan_mask(input int k, input int m_r, input int list_size,
+  function automatic logic [ELEMENTS-1:0] plan_mask(input int code_k, input int m_r, input int list_size,
                                                     input int constraints);
     int lowest;
     logic [ELEMENTS-1:0] mask;
     lowest = 0;
     mask   = '0;
     for (int j = 0; j <= list_size; j++) begin
-      if (weight_of(j, k, m_r) < lowest) lowest = weight_of(j, k, m_r);
+      if (weight_of(j, code_k, m_r) < lowest) lowest = weight_of(j, code_k, m_r);
     end
     for (int j = 0; j <= list_size; j++) begin
-      if (weight_of(j, k, m_r) <= lowest + constraints) mask[j] = 1'b1;
+      if (weight_of(j, code_k, m_r) <= lowest + constraints) mask[j] = 1'b1;
     end
     return mask;
   endfunction
 
-  function automatic int plan_need(input int k, input int m_r, input int list_size,
+  function automatic int plan_need(input int code_k, input int m_r, input int list_size,
                                    input int constraints);
     int need;
     logic [ELEMENTS-1:0] mask;
-    mask = plan_mask(k, m_r, list_size, constraints);
+    mask = plan_mask(code_k, m_r, list_size, constraints);
     need = 0;
     for (int j = 0; j < int'(ELEMENTS); j++) begin
-      if (mask[j]) need += base_of(j, k, m_r) + constraints + 1;
+      if (mask[j]) need += base_of(j, code_k, m_r) + constraints + 1;
     end
     return need;
   endfunction
