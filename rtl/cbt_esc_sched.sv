@@ -79,7 +79,7 @@ module cbt_esc_sched
   logic                                         req_overload;
   logic                                         req_push;
   logic                                         req_bypass;
-  esc_req_t                                     queue_q          [QUEUE_DEPTH];
+  esc_req_t     [QUEUE_DEPTH-1:0]                queue_q;
   logic         [  QUEUE_PTR_W-1:0]             queue_wr_ptr_q;
   logic         [  QUEUE_PTR_W-1:0]             queue_rd_ptr_q;
   logic         [QUEUE_COUNT_W-1:0]             queue_count_q;
