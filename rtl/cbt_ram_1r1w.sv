@@ -75,8 +75,36 @@ module cbt_ram_1r1w #(
             .wmask_in ('1),
             .rdata_out(sram_read_word[slice*SLICE_W+:SLICE_W])
         );
-      end else begin : g_no_shape
-        $error("cbt_ram_1r1w: no register file macro for %0d words", DEPTH);
+      end else begin : g_banked
+        // Deeper arrays are banked by the upper address bits over 128-word
+        // register files, and the read bank is remembered for the data mux.
+        localparam int unsigned BANKS = (DEPTH + 127) / 128;
+        localparam int unsigned BANK_W = ADDR_W - 7;
+
+        logic [BANKS-1:0][SLICE_W-1:0] bank_read_word;
+        logic [BANK_W-1:0] read_bank_q;
+
+        always_ff @(posedge clk) begin
+          if (read_enable) begin
+            read_bank_q <= read_address[ADDR_W-1:7];
+          end
+        end
+
+        for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+          fakeregfile_128x64 u_macro (
+              .rclk     (clk),
+              .wclk     (clk),
+              .ren_in   (read_enable && (read_address[ADDR_W-1:7] == BANK_W'(bank))),
+              .wen_in   (write_enable && (write_address[ADDR_W-1:7] == BANK_W'(bank))),
+              .raddr_in (read_address[6:0]),
+              .waddr_in (write_address[6:0]),
+              .wdata_in (sram_write_word[slice*SLICE_W+:SLICE_W]),
+              .wmask_in ('1),
+              .rdata_out(bank_read_word[bank])
+          );
+        end
+
+        assign sram_read_word[slice*SLICE_W+:SLICE_W] = bank_read_word[read_bank_q];
       end
     end
 
