@@ -16,9 +16,12 @@ module cbt_retention
     output logic [RET_SLOT_W-1:0] ret_entry_slot,
     input  logic                  entry_ret_alloc,
 
-    // slot release when the word is final
+    // slot release when the word is final, from the hard path and the
+    // escalation scheduler, possibly in the same cycle
     input logic                  final_ret_free_valid,
     input logic [RET_SLOT_W-1:0] final_ret_free_slot,
+    input logic                  soft_ret_free_valid,
+    input logic [RET_SLOT_W-1:0] soft_ret_free_slot,
 
     // symbol writes from word entry
     input logic                  entry_ret_wr_en,
@@ -67,13 +70,14 @@ module cbt_retention
     slot_release_mask = '0;
     if (entry_ret_alloc) slot_alloc_mask[ret_entry_slot] = 1'b1;
     if (final_ret_free_valid) slot_release_mask[final_ret_free_slot] = 1'b1;
+    if (soft_ret_free_valid) slot_release_mask[soft_ret_free_slot] = 1'b1;
     slot_free_d = (slot_free_q & ~slot_alloc_mask) | slot_release_mask;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_free_q <= '1;
-    end else if (entry_ret_alloc || final_ret_free_valid) begin
+    end else if (entry_ret_alloc || final_ret_free_valid || soft_ret_free_valid) begin
       slot_free_q <= slot_free_d;
     end
   end

@@ -1,5 +1,10 @@
 rtl/cbt_pkg.sv
 rtl/cbt_gf_pkg.sv
+rtl/cbt_soft_pkg.sv
+rtl/cbt_reencode_pkg.sv
+rtl/cbt_interp_pkg.sv
+rtl/cbt_factor_pkg.sv
+rtl/cbt_soft_engine_pkg.sv
 rtl/cbt_gf_mul.sv
 rtl/cbt_gf_inv.sv
 rtl/cbt_ram_sp.sv
@@ -23,6 +28,21 @@ rtl/cbt_kes.sv
 rtl/cbt_chien.sv
 rtl/cbt_hard_buf.sv
 rtl/cbt_correct.sv
+rtl/cbt_rel_frontend.sv
+rtl/cbt_rel_sort.sv
+rtl/cbt_mult_limit.sv
+rtl/cbt_mult_queue.sv
+rtl/cbt_mult_assign.sv
+rtl/cbt_reencode_chain.sv
+rtl/cbt_reencode.sv
+rtl/cbt_interp_weight.sv
+rtl/cbt_interp.sv
+rtl/cbt_factor_roots.sv
+rtl/cbt_factor.sv
+rtl/cbt_rebuild.sv
+rtl/cbt_select.sv
+rtl/cbt_soft_engine.sv
+rtl/cbt_esc_sched.sv
 rtl/cbt_dma_pack.sv
 rtl/cbt_rob.sv
 rtl/cbt_out_dma.sv

@@ -64,8 +64,9 @@ module cbt_top
     output logic irq
 );
 
-  localparam int unsigned DMA_SOURCES = 3;
-  localparam int unsigned RET_READERS = 3;
+  localparam int unsigned SOFT_ENGINES = 2;
+  localparam int unsigned DMA_SOURCES = 1 + SOFT_ENGINES;
+  localparam int unsigned RET_READERS = 1 + SOFT_ENGINES;
   localparam int unsigned SUBBANKS = 4;
 
   logic rst_sync_n;
@@ -203,7 +204,6 @@ module cbt_top
   logic correct_entry_credit_valid;
   logic [HARD_SLOT_W-1:0] correct_entry_credit_slot;
   logic correct_parity_error;
-  logic correct_word_escalated;
   logic correct_word_screened;
 
   // retention readers (0 correction retry, 1 and 2 soft engines)
@@ -211,23 +211,37 @@ module cbt_top
   logic [RET_READERS-1:0][RET_SLOT_W-1:0] reader_ret_rd_slot;
   logic [RET_READERS-1:0][POS_W-1:0] reader_ret_rd_addr;
 
-  // Flush, the soft engines and the combining store read these, and this
-  // build has none of them yet.
+  // Flush and the combining store read these, and this build has neither.
   /* verilator lint_off UNUSEDSIGNAL */
   logic ctrl_flush_start;
-  logic [23:0] regs_watchdog;
   logic [23:0] regs_comb_timeout;
+  logic correct_word_escalated;
+  logic sched_word_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [23:0] regs_watchdog;
   logic correct_esc_valid;
   esc_req_t correct_esc_req;
   logic [RET_READERS-1:0] ret_reader_rd_valid;
   sym_llr_t [RET_READERS-1:0] ret_reader_rd_data;
   logic [RET_READERS-1:0] ret_reader_rd_parity_error;
   logic [DMA_SOURCES-1:0] src_dma_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // soft results (no engine in this build)
+  // escalation scheduler and soft engines
+  logic [SOFT_ENGINES-1:0] sched_engine_start_valid;
+  logic [SOFT_ENGINES-1:0] sched_engine_start_ready;
+  esc_req_t [SOFT_ENGINES-1:0] sched_engine_start_req;
+  logic [SOFT_ENGINES-1:0] sched_engine_abort;
+  logic [SOFT_ENGINES-1:0] engine_sched_pass_start;
+  logic [SOFT_ENGINES-1:0] engine_sched_done_valid;
+  logic [SOFT_ENGINES-1:0] engine_sched_done_ready;
+  word_result_t [SOFT_ENGINES-1:0] engine_sched_done_result;
+  logic [SOFT_ENGINES-1:0] engine_parity_error;
   logic soft_rob_valid;
   word_result_t soft_rob_result;
+  logic sched_ret_free_valid;
+  logic [RET_SLOT_W-1:0] sched_ret_free_slot;
+  logic sched_word_escalated;
 
   // output DMA sources (0 correction stream, 1 and 2 soft engines)
   logic [DMA_SOURCES-1:0] src_dma_valid;
@@ -473,6 +487,8 @@ module cbt_top
       .entry_ret_alloc           (entry_ret_alloc),
       .final_ret_free_valid      (final_ret_free_valid),
       .final_ret_free_slot       (final_ret_free_slot),
+      .soft_ret_free_valid       (sched_ret_free_valid),
+      .soft_ret_free_slot        (sched_ret_free_slot),
       .entry_ret_wr_en           (entry_ret_wr_en),
       .entry_ret_wr_slot         (entry_ret_wr_slot),
       .entry_ret_wr_addr         (entry_ret_wr_addr),
@@ -555,7 +571,7 @@ module cbt_top
       .ret_correct_rd_data        (ret_reader_rd_data[0]),
       .ret_correct_rd_parity_error(ret_reader_rd_parity_error[0]),
       .screen_thr                 (regs_screen_thr),
-      .esc_enable                 (1'b0),
+      .esc_enable                 (1'b1),
       .correct_dma_valid          (correct_dma_valid),
       .correct_dma_ready          (correct_dma_ready),
       .correct_dma_byte           (correct_dma_byte),
@@ -574,35 +590,76 @@ module cbt_top
       .word_screened              (correct_word_screened)
   );
 
-  // Without a soft engine the correction stream never escalates
-  // (esc_enable is 0), so the queue side is held ready.
-  assign correct_esc_ready = 1'b1;
-
   assign reader_ret_rd_en[0] = correct_ret_rd_en;
   assign reader_ret_rd_slot[0] = correct_ret_rd_slot;
   assign reader_ret_rd_addr[0] = correct_ret_rd_addr;
-  assign reader_ret_rd_en[RET_READERS-1:1] = '0;
-  assign reader_ret_rd_slot[RET_READERS-1:1] = '0;
-  assign reader_ret_rd_addr[RET_READERS-1:1] = '0;
-
-  assign soft_rob_valid = 1'b0;
-  assign soft_rob_result = '0;
 
   assign final_ret_free_valid = correct_rob_valid;
   assign final_ret_free_slot = correct_rob_result.ret_slot;
 
-  // output sources
+  // escalation scheduler
+  cbt_esc_sched #(
+      .ENGINES(SOFT_ENGINES)
+  ) u_esc_sched (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .watchdog                (regs_watchdog),
+      .correct_esc_valid       (correct_esc_valid),
+      .correct_esc_ready       (correct_esc_ready),
+      .correct_esc_req         (correct_esc_req),
+      .sched_engine_start_valid(sched_engine_start_valid),
+      .sched_engine_start_ready(sched_engine_start_ready),
+      .sched_engine_start_req  (sched_engine_start_req),
+      .sched_engine_abort      (sched_engine_abort),
+      .engine_sched_pass_start (engine_sched_pass_start),
+      .engine_sched_done_valid (engine_sched_done_valid),
+      .engine_sched_done_ready (engine_sched_done_ready),
+      .engine_sched_done_result(engine_sched_done_result),
+      .soft_rob_valid          (soft_rob_valid),
+      .soft_rob_result         (soft_rob_result),
+      .sched_ret_free_valid    (sched_ret_free_valid),
+      .sched_ret_free_slot     (sched_ret_free_slot),
+      .flush_abort             (1'b0),
+      .word_escalated          (sched_word_escalated),
+      .word_timeout            (sched_word_timeout)
+  );
+
+  // soft engines, on retention reader and output source 1 + engine
+  for (genvar engine = 0; engine < SOFT_ENGINES; engine++) begin : g_engine
+    cbt_soft_engine u_engine (
+        .clk                       (clk),
+        .rst_n                     (rst_sync_n),
+        .sched_engine_start_valid  (sched_engine_start_valid[engine]),
+        .sched_engine_start_ready  (sched_engine_start_ready[engine]),
+        .sched_engine_start_req    (sched_engine_start_req[engine]),
+        .sched_engine_abort        (sched_engine_abort[engine]),
+        .engine_sched_pass_start   (engine_sched_pass_start[engine]),
+        .engine_ret_rd_en          (reader_ret_rd_en[1+engine]),
+        .engine_ret_rd_slot        (reader_ret_rd_slot[1+engine]),
+        .engine_ret_rd_addr        (reader_ret_rd_addr[1+engine]),
+        .ret_engine_rd_valid       (ret_reader_rd_valid[1+engine]),
+        .ret_engine_rd_data        (ret_reader_rd_data[1+engine]),
+        .ret_engine_rd_parity_error(ret_reader_rd_parity_error[1+engine]),
+        .engine_dma_valid          (src_dma_valid[1+engine]),
+        .engine_dma_ready          (src_dma_ready[1+engine]),
+        .engine_dma_byte           (src_dma_byte[1+engine]),
+        .engine_dma_last           (src_dma_last[1+engine]),
+        .engine_dma_seq            (src_dma_seq[1+engine]),
+        .engine_dma_rob_idx        (src_dma_rob_idx[1+engine]),
+        .engine_sched_done_valid   (engine_sched_done_valid[engine]),
+        .engine_sched_done_ready   (engine_sched_done_ready[engine]),
+        .engine_sched_done_result  (engine_sched_done_result[engine]),
+        .parity_error              (engine_parity_error[engine])
+    );
+  end
+
+  // output source 0, the correction stream
   assign src_dma_valid[0] = correct_dma_valid;
   assign correct_dma_ready = src_dma_ready[0];
   assign src_dma_byte[0] = correct_dma_byte;
   assign src_dma_last[0] = correct_dma_last;
   assign src_dma_seq[0] = correct_dma_seq;
   assign src_dma_rob_idx[0] = correct_dma_rob_idx;
-  assign src_dma_valid[DMA_SOURCES-1:1] = '0;
-  assign src_dma_byte[DMA_SOURCES-1:1] = '0;
-  assign src_dma_last[DMA_SOURCES-1:1] = '0;
-  assign src_dma_seq[DMA_SOURCES-1:1] = '0;
-  assign src_dma_rob_idx[DMA_SOURCES-1:1] = '0;
 
   // reorder buffer and output DMA
   cbt_rob #(
@@ -708,10 +765,12 @@ module cbt_top
     stat_events.word_ok = rob_word_ok;
     stat_events.word_failed = rob_word_failed;
     stat_events.word_aborted = rob_word_aborted;
-    stat_events.word_escalated = correct_word_escalated;
+    stat_events.word_escalated = sched_word_escalated;
     stat_events.word_screened = correct_word_screened;
-    stat_events.parity_error = buffer_parity_error || correct_parity_error || dma_parity_error;
-    stat_events.word_poisoned = correct_rob_valid && correct_rob_result.flags.poisoned;
+    stat_events.parity_error = buffer_parity_error || correct_parity_error || dma_parity_error
+        || (|engine_parity_error);
+    stat_events.word_poisoned = (correct_rob_valid && correct_rob_result.flags.poisoned)
+        || (soft_rob_valid && soft_rob_result.flags.poisoned);
     stat_events.enc_length_error = enc_length_error;
     stat_events.enc_invalid_profile = enc_invalid_profile;
   end

@@ -4,15 +4,24 @@ rtl/sva/cbt_correct_sva.sv
 rtl/sva/cbt_deinterleave_sva.sv
 rtl/sva/cbt_dma_pack_sva.sv
 rtl/sva/cbt_encoder_sva.sv
+rtl/sva/cbt_esc_sched_sva.sv
+rtl/sva/cbt_factor_sva.sv
 rtl/sva/cbt_fifo_sva.sv
 rtl/sva/cbt_ingest_sva.sv
+rtl/sva/cbt_interp_sva.sv
 rtl/sva/cbt_kes_sva.sv
+rtl/sva/cbt_mult_assign_sva.sv
 rtl/sva/cbt_out_dma_sva.sv
 rtl/sva/cbt_ram_sva.sv
+rtl/sva/cbt_reencode_sva.sv
 rtl/sva/cbt_reg_slice_sva.sv
 rtl/sva/cbt_regs_sva.sv
+rtl/sva/cbt_rel_frontend_sva.sv
+rtl/sva/cbt_rel_sort_sva.sv
 rtl/sva/cbt_retention_sva.sv
+rtl/sva/cbt_rob_formal_sva.sv
 rtl/sva/cbt_rob_sva.sv
+rtl/sva/cbt_select_sva.sv
+rtl/sva/cbt_soft_engine_sva.sv
 rtl/sva/cbt_syndrome_sva.sv
 rtl/sva/cbt_word_entry_sva.sv
-rtl/sva/cbt_rob_formal_sva.sv

@@ -10,6 +10,8 @@ module cbt_retention_sva
     input logic                                 entry_ret_alloc,
     input logic                                 final_ret_free_valid,
     input logic [RET_SLOT_W-1:0]                final_ret_free_slot,
+    input logic                                 soft_ret_free_valid,
+    input logic [RET_SLOT_W-1:0]                soft_ret_free_slot,
     input logic [RET_SLOTS-1:0]                 slot_free_q,
     input logic                                 entry_ret_wr_en,
     input logic [RET_SLOT_W-1:0]                entry_ret_wr_slot,
@@ -25,6 +27,15 @@ module cbt_retention_sva
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       final_ret_free_valid |-> !slot_free_q[final_ret_free_slot]);
+
+  a_soft_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_ret_free_valid |-> !slot_free_q[soft_ret_free_slot]);
+
+  // The two release ports never name one slot together
+  a_release_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_ret_free_valid && soft_ret_free_valid |-> final_ret_free_slot != soft_ret_free_slot);
 
   // Writes only into a held slot
   a_write_held :
