@@ -333,6 +333,15 @@ class TopModel:
         word.loose_fields = tuple(name for name, value in (("list_size", list_size), ("passes", passes))
                                   if value is None)
 
+    def bus_error_before_soft(self, word):
+        """A bus error on the hard write ended the word before the soft path (path as reached: hard)."""
+        self._handed(word, False)
+        self._hard_slot_only(word)
+        word.outcome = "hard"
+        word.record.path = PATH_HARD
+        word.record.list_size = 0
+        word.record.passes = 0
+
     # Outcomes that depend on the bus or on memory faults
     def mark_bus_error(self, word):
         word.record.status = STATUS_FAILED

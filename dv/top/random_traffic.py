@@ -295,10 +295,14 @@ class BusFaults:
                 self.record_error_seen = seq
                 return self.rng.choice((AXI_SLVERR, AXI_DECERR))
             return AXI_OKAY
-        seq = bench.data_seq
-        if self.data_rate and seq < len(bench.model.words) and self.rng.random() < self.data_rate:
+        seq = bench.slot_word(burst.address, size)
+        if self.data_rate and seq is not None and self.rng.random() < self.data_rate:
             response = self.rng.choice((AXI_SLVERR, AXI_DECERR))
-            bench.model.mark_bus_error(bench.model.words[seq])
+            word = bench.model.words[seq]
+            if word.escalated and not bench.writes.get(seq):
+                # the hard write of an escalating word: the soft path may or may not be reached
+                word.bus_error_first = True
+            bench.model.mark_bus_error(word)
             self.data_errors.append((seq, response))
             return response
         return AXI_OKAY
@@ -348,7 +352,8 @@ async def check_screened_counter(bench):
     expected = screened_words(bench.model)
     bench.check(value == expected, f"WORDS_SCREENED reads {value}, expected {expected}")
     escalated = await bench.read(STATISTICS["WORDS_ESCALATED"])
-    bench.dut._log.info("WORDS_ESCALATED reads %d (not compared)", escalated)
+    expected = bench.model.stats["WORDS_ESCALATED"]
+    bench.check(escalated == expected, f"WORDS_ESCALATED reads {escalated}, expected {expected}")
 
 
 
@@ -456,6 +461,8 @@ async def settle_output(bench, bound=6000):
         if bench.cycle - start >= bound:
             return
     equal_since = None
+    # escalated words still in the soft engines may take every pass up to WATCHDOG
+    bound += bench.drain_allowance()
     while True:
         produced = await bench.read(PROD_IDX)
         entered = await bench.read(STATISTICS["WORDS_ENTERED"])
@@ -520,10 +527,11 @@ async def check_halted_output(bench, halt, aw_valid, accepted_words):
 
     # WORDS_ENTERED between the failed record's word and every accepted codeword
     entered = await bench.read(STATISTICS["WORDS_ENTERED"])
-    lowest = max(produced + 1, len(bench.records), len(bench.data_bursts))
+    written = max(bench.writes) + 1 if bench.writes else 0
+    lowest = max(produced + 1, len(bench.records), written)
     bench.check(lowest <= entered <= accepted_words,
                 f"WORDS_ENTERED reads {entered}, expected {lowest} to {accepted_words} "
-                f"(PROD_IDX {produced}, {len(bench.records)} records and {len(bench.data_bursts)} data writes issued)")
+                f"(PROD_IDX {produced}, {len(bench.records)} records issued, data written up to word {written - 1})")
 
     # outcome counters: only the records that advanced PROD_IDX
     for name, status_value in (("WORDS_OK", STATUS_OK), ("WORDS_FAILED", STATUS_FAILED),
@@ -546,5 +554,13 @@ async def check_screened_bounds(bench, entered):
     lowest = screened(bench.model.words[base:len(bench.records)])
     highest = screened(bench.model.words[base:entered])
     bench.check(lowest <= value <= highest, f"WORDS_SCREENED reads {value}, expected {lowest} to {highest}")
+
+    # WORDS_ESCALATED: every word with an issued record that the model hands to an engine was handed;
+    # words without a record may have been, or not yet
+    def handed(words):
+        return sum(1 for word in words if word.handed)
+
     escalated = await bench.read(STATISTICS["WORDS_ESCALATED"])
-    bench.dut._log.info("WORDS_ESCALATED reads %d (not compared)", escalated)
+    lowest = handed(bench.model.words[base:len(bench.records)])
+    highest = sum(1 for word in bench.model.words[base:entered] if word.handed or word.escalated)
+    bench.check(lowest <= escalated <= highest, f"WORDS_ESCALATED reads {escalated}, expected {lowest} to {highest}")

@@ -9,7 +9,7 @@ from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge, Time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from model import channel, top_model
-from model.hard import STATUS_FAILED, STATUS_OK
+from model.hard import PATH_BYPASS, PATH_HARD, STATUS_FAILED, STATUS_OK
 from model.profiles import STATE_COMPILING, ProfileFields
 from model.records import FLAG_RETRIED, Record, reserved_bits
 from model.top_model import IRQ_COMPILE_DONE, STATISTICS, TopModel, slot_beats
@@ -65,6 +65,16 @@ def pstate(index):
 
 class CheckError(AssertionError):
     pass
+
+
+def burst_message(burst, k):
+    """The k message bytes of a data burst, by strobe (None where a byte is not strobed)."""
+    out = []
+    for i in range(k):
+        data, strobe, _ = burst.beats[i // 16]
+        lane = i % 16
+        out.append(data >> (8 * lane) & 0xFF if strobe >> lane & 1 else None)
+    return out
 
 
 # AXI write subordinate
@@ -226,9 +236,11 @@ class Bench:
         self.seed = cocotb.RANDOM_SEED if seed is None else seed
         self.rng = random.Random(self.seed)
         self.in_reset = True
-        self.model = TopModel()
+        # the block has the soft engines and the escalation scheduler wired in
+        self.model = TopModel(soft_engines=True)
         self.cons_idx = 0
         self.ring_log2 = 6
+        self.watchdog = 0x4000
         self.auto_consume = True
         self.apb_lock = Lock()
         self.errors = []
@@ -250,8 +262,16 @@ class Bench:
         self.soft_pause = soft_pause
         self.enc_pause = enc_pause
         self.sink_pause = sink_pause
-        self.data_seq = 0
         self.apb_waits = []
+        # soft path: data writes by word, timing-dependent outcomes seen on the bus
+        self.writes = {}
+        # seqs whose escalation may be bypassed (queue full under the bypass policy)
+        self.bypass_admissible = set()
+        # when set, every escalated word of a profile with the bypass overload policy may be bypassed
+        self.bypass_by_policy = False
+        self.bypassed = []
+        self.timed_out = []
+        self.record_cycles = {}
 
     # Start and reset
     async def start(self):
@@ -319,13 +339,18 @@ class Bench:
         self.model.reset()
         self.cons_idx = 0
         self.ring_log2 = 6
+        self.watchdog = 0x4000
         self.records = []
         self.data_bursts = []
         self.record_bursts = []
-        self.data_seq = 0
         self.halted = False
         self.injected = {}
         self.fixups = {}
+        self.writes = {}
+        self.bypass_admissible = set()
+        self.bypassed = []
+        self.timed_out = []
+        self.record_cycles = {}
         if before_release is not None:
             before_release()
         dut.rst_n.value = 1
@@ -394,6 +419,8 @@ class Bench:
             self.cons_idx = data
         if address == RING_LOG2 and not error:
             self.ring_log2 = data & 0x1F
+        if address == WATCHDOG and not error:
+            self.watchdog = data & 0xFFFFFF
         return error
 
     # Set-up
@@ -483,30 +510,86 @@ class Bench:
         else:
             self.check(False, f"write outside the slots and the ring at {burst.address:#x}")
 
+    # Admissible data writes
+    @staticmethod
+    def sequences(word):
+        """Write sequences the specification allows for the word's outcome."""
+        first = word.writes[0] if word.writes else list(word.slot)
+        if word.outcome == "soft":
+            return [[first, list(word.slot)]]
+        if word.outcome in ("bypass", "timeout"):
+            # the final content is what the hard path wrote; a repeat of it is allowed
+            return [[first], [first, first]]
+        return [[first]]
+
+    def bypass_allowed(self, word):
+        return word.seq in self.bypass_admissible or (self.bypass_by_policy and word.profile.fields.overload == 1)
+
+    def admissible(self, word):
+        sequences = self.sequences(word)
+        if word.outcome == "soft" and (self.bypass_allowed(word) or getattr(word, "bus_error_first", False)):
+            # bypassed, or a bus error on the hard write before the word reached the soft path
+            # (resolved at the record from its path)
+            first = sequences[0][0]
+            sequences += [[first], [first, first]]
+        return sequences
+
+    def slot_word(self, address, size):
+        """Sequence number of the word a data write at ``address`` belongs to, or None.
+
+        The word of a slot is the oldest one without a record: the window keeps the others out.
+        """
+        if (address - SLOT_BASE) % 256 != 0:
+            return None
+        index = (address - SLOT_BASE) // 256
+        return next((s for s in range(len(self.records), len(self.model.words)) if s % size == index), None)
+
     def _data_burst(self, burst, size):
-        seq = self.data_seq
-        self.data_seq += 1
-        self.data_bursts.append(burst)
-        burst.seq = seq
-        if seq >= len(self.model.words):
-            self.check(False, f"data write at {burst.address:#x} before the model has word {seq}")
+        self.check((burst.address - SLOT_BASE) % 256 == 0, f"data burst at {burst.address:#x} not on a slot")
+        seq = self.slot_word(burst.address, size)
+        if seq is None:
+            self.check(False, f"data write at {burst.address:#x} matches no word without a record")
             return
+        burst.seq = seq
+        self.data_bursts.append(burst)
         word = self.model.words[seq]
-        self.check(burst.address == SLOT_BASE + 256 * (seq % size),
-                   f"word {seq}: data burst at {burst.address:#x}, expected slot {seq % size}")
+        writes = self.writes.setdefault(seq, [])
+        writes.append(burst)
         self.check(((seq - burst.cons_at_issue) & 0xFFFFFFFF) < size,
                    f"word {seq}: data write issued with CONS_IDX {burst.cons_at_issue}, outside the window")
         expected = slot_beats(word.slot)
         if burst.length != len(expected):
             self.check(False, f"word {seq}: data burst of {burst.length} beats, expected {len(expected)}")
             return
+        for beat, ((_, strobe, _), (_, want_strobe)) in enumerate(zip(burst.beats, expected)):
+            self.check(strobe == want_strobe, f"word {seq} beat {beat}: wstrb {strobe:#06x}, expected {want_strobe:#06x}")
         if getattr(word, "slot_unchecked", False):
             return
-        for beat, ((data, strobe, _), (want_data, want_strobe)) in enumerate(zip(burst.beats, expected)):
-            mask = sum(0xFF << (8 * i) for i in range(16) if want_strobe >> i & 1)
-            self.check(strobe == want_strobe, f"word {seq} beat {beat}: wstrb {strobe:#06x}, expected {want_strobe:#06x}")
-            self.check(data & mask == want_data,
-                       f"word {seq} beat {beat}: data {data & mask:#034x}, expected {want_data:#034x}")
+        position = len(writes) - 1
+        content = burst_message(burst, word.k)
+        allowed = [s[position] for s in self.admissible(word) if len(s) > position]
+        self.check(bool(allowed), f"word {seq}: data write {position + 1}, outcome {word.outcome} allows fewer")
+        if allowed:
+            self.check(content in allowed, f"word {seq}: data write {position + 1} holds {bytes(content).hex()}, "
+                       f"allowed {[bytes(a).hex() for a in allowed]}")
+
+    def _check_writes(self, word):
+        """At the word's record: its data writes match its outcome, in order, and leave the final slot."""
+        bursts = self.writes.get(word.seq, [])
+        if not bursts:
+            self.check(False, f"record {word.seq} issued without a data write")
+        for earlier, later in zip(bursts, bursts[1:]):
+            self.check(earlier.aw_cycle < later.aw_cycle,
+                       f"word {word.seq}: second data write issued before the first")
+        if getattr(word, "slot_unchecked", False):
+            return
+        contents = [burst_message(b, word.k) for b in bursts]
+        self.check(contents in self.sequences(word),
+                   f"word {word.seq} ({word.outcome}): {len(contents)} data writes do not match the outcome")
+        # the slot's content when the record is issued is the model's final slot
+        if contents:
+            self.check(contents[-1] == list(word.slot), f"word {word.seq}: slot holds "
+                       f"{bytes(contents[-1]).hex()} at its record, expected {bytes(word.slot).hex()}")
 
     def _record_burst(self, burst, size):
         self.record_bursts.append(burst)
@@ -516,6 +599,21 @@ class Bench:
         record = Record.unpack(value)
         burst.record = record
         seq = len(self.records)
+        self.record_cycles[seq] = burst.aw_cycle
+        if seq < len(self.model.words):
+            word = self.model.words[seq]
+            # timing-dependent outcomes, admitted for this word and seen on the bus
+            if record.path == PATH_BYPASS and word.outcome == "soft" and self.bypass_allowed(word):
+                self.model.mark_bypassed(word)
+                self.bypassed.append(seq)
+            if word.outcome == "timeout":
+                self.timed_out.append(seq)
+                for name in word.loose_fields:
+                    # not fixed by the specification: taken as seen, within range
+                    field_value = getattr(record, name)
+                    self.check(field_value <= word.profile.max_list,
+                               f"record {seq}: timeout with {name} {field_value} over the profile's maximum list size")
+                    setattr(word.record, name, field_value)
         self.records.append(record)
         self.check(reserved_bits(value) == 0, f"record {seq}: reserved bits set ({reserved_bits(value):#x})")
         self.check(burst.address == RING_BASE + 16 * (seq % size),
@@ -528,9 +626,14 @@ class Bench:
         word = self.model.words[seq]
         expected = word.record
         loose = getattr(word, "loose", ())
+        if getattr(word, "bus_error_first", False) and word.outcome == "soft" and record.path == PATH_HARD:
+            # the hard write failed before the word reached the soft path: path as reached,
+            # one data write, no soft result
+            self.model.bus_error_before_soft(word)
+            expected = word.record
         if loose:
             # fields the specification leaves open for this outcome are taken as seen
-            expected = Record(**vars(word.record))
+            expected = Record(**vars(expected))
             if "path" in loose:
                 expected.path = record.path
             if "retried" in loose:
@@ -540,12 +643,10 @@ class Bench:
 
         # every data write of the word answered before its record is issued
         issued = min(burst.aw_cycle, burst.w_cycles[0])
-        for data in self.data_bursts:
-            if data.seq == seq:
-                self.check(0 <= data.b_cycle < issued,
-                           f"record {seq} issued at cycle {issued} before its data response ({data.b_cycle})")
-        if not any(data.seq == seq for data in self.data_bursts):
-            self.check(False, f"record {seq} issued without a data write")
+        for data in self.writes.get(seq, []):
+            self.check(0 <= data.b_cycle < issued,
+                       f"record {seq} issued at cycle {issued} before its data response ({data.b_cycle})")
+        self._check_writes(word)
         coverage.sample_record(word, record)
 
     def _response(self, burst):
@@ -554,13 +655,41 @@ class Bench:
             self.model.record_answered(record, burst.response == AXI_OKAY)
 
     # Waiting
+    def soft_allowance(self):
+        """Cycles a soft engine may work without a port moving: every pass of one escalated word
+        up to WATCHDOG, while a word without a record is escalated (its engine's result is the next
+        data write)."""
+        pending = [w for w in self.model.words[len(self.records):] if w.escalated]
+        if not pending:
+            return 0
+        return max(max(1, w.profile.max_list) for w in pending) * self.watchdog
+
+    def drain_allowance(self):
+        """Cycles the soft engines may take for every escalated word without a record, one after another,
+        each pass up to WATCHDOG."""
+        return sum(max(1, w.profile.max_list) * self.watchdog
+                   for w in self.model.words[len(self.records):] if w.escalated)
+
+    def pending_summary(self):
+        seq = len(self.records)
+        if seq >= len(self.model.words):
+            return "no word without a record"
+        word = self.model.words[seq]
+        fields = word.profile.fields
+        return (f"next word {seq}: outcome {word.outcome}, {len(self.writes.get(seq, []))} data writes, "
+                f"model {word.record}, profile {fields}")
+
     async def wait_for(self, condition, what, bound=5000):
-        """Wait until condition() holds, failing when no port moves for ``bound`` cycles."""
+        """Wait until condition() holds, failing when no port moves for ``bound`` cycles
+        (more while a soft engine may be working)."""
         while not condition():
             await RisingEdge(self.dut.clk)
             if self.cycle - self.monitor.last_progress > bound:
-                raise CheckError(f"no progress for {bound} cycles while waiting for {what} "
-                                 f"(records {len(self.records)}, model words {len(self.model.words)})")
+                if self.cycle - self.monitor.last_progress <= bound + self.soft_allowance():
+                    continue
+                raise CheckError(f"no progress for {self.cycle - self.monitor.last_progress} cycles while waiting "
+                                 f"for {what} (records {len(self.records)}, model words {len(self.model.words)}; "
+                                 f"{self.pending_summary()})")
 
     async def consume(self, lag=0):
         """Advance CONS_IDX behind the answered records."""
@@ -590,14 +719,17 @@ class Bench:
             await RisingEdge(self.dut.clk)
         self.check(len(self.records) == len(self.model.words),
                    f"{len(self.records)} records for {len(self.model.words)} words")
-        self.check(len(self.data_bursts) == len(self.model.words),
-                   f"{len(self.data_bursts)} data writes for {len(self.model.words)} words")
+        for word in self.model.words:
+            count = len(self.writes.get(word.seq, []))
+            allowed = {len(s) for s in self.admissible(word)}
+            self.check(count in allowed, f"word {word.seq} ({word.outcome}): {count} data writes, "
+                       f"allowed {sorted(allowed)}")
         okay = sum(1 for b in self.record_bursts if b.response == AXI_OKAY)
         produced = await self.read(PROD_IDX)
         self.check(produced == okay, f"PROD_IDX {produced}, expected {okay}")
         if stats:
             for name, address in STATISTICS.items():
-                if name in ("WORDS_ESCALATED", "WORDS_SCREENED") or name in skip_stats:
+                if name in skip_stats:
                     continue
                 value = await self.read(address)
                 self.check(value == self.model.stats[name], f"{name} reads {value}, expected {self.model.stats[name]}")

@@ -108,6 +108,8 @@ async def mixed_profiles(dut):
     started = time.monotonic()
     bench = await start_bench(dut)
     rng = bench.rng
+    # escalation queue full is timing-dependent: profiles with the bypass policy may bypass
+    bench.bypass_by_policy = True
     profiles = choose_profiles(rng, 9)
     await bring_up(bench, profiles)
     consumer = Consumer(bench, rng)
@@ -229,6 +231,8 @@ async def test_random_frame_errors(dut):
     started = time.monotonic()
     bench = await start_bench(dut)
     rng = bench.rng
+    # escalation queue full is timing-dependent: profiles with the bypass policy may bypass
+    bench.bypass_by_policy = True
     profiles = choose_profiles(rng, 7)
     await bring_up(bench, profiles)
     invalid = [index for index in range(16) if index not in profiles]
@@ -314,6 +318,8 @@ async def test_random_reset_storm(dut):
     started = time.monotonic()
     bench = await start_bench(dut, sink_pause=0.2)
     rng = bench.rng
+    # escalation queue full is timing-dependent: profiles with the bypass policy may bypass
+    bench.bypass_by_policy = True
     profiles = choose_profiles(rng, 5)
     consumer = Consumer(bench, rng)
     check_issue_window(bench, consumer)
@@ -390,6 +396,8 @@ async def test_random_bus_errors(dut):
     started = time.monotonic()
     bench = await start_bench(dut)
     rng = bench.rng
+    # escalation queue full is timing-dependent: profiles with the bypass policy may bypass
+    bench.bypass_by_policy = True
     profiles = choose_profiles(rng, 6)
     await bring_up(bench, profiles, ring_log2=rng.choice(RING_SIZES))
     faults = BusFaults(bench, rng, data_rate=rng.uniform(0.03, 0.15))
@@ -434,7 +442,10 @@ async def test_random_bus_errors(dut):
     await consumer.stop()
     dut._log.info("record %d failed; %d data errors at %s", halt, len(faults.data_errors), faults.data_errors)
     entered = await check_halted_output(bench, halt, aw_valid, len(bench.model.words))
-    bench.check(len(bench.data_bursts) <= len(bench.model.words), "more data writes than words")
+    for word in bench.model.words:
+        count = len(bench.writes.get(word.seq, []))
+        most = max(len(sequence) for sequence in bench.admissible(word))
+        bench.check(count <= most, f"word {word.seq} ({word.outcome}): {count} data writes, at most {most} allowed")
     await check_statistics(bench)
     await check_screened_bounds(bench, entered)
     dut._log.info("WORDS_ENTERED %d: %d words accepted, %d records and %d data writes issued", entered,
