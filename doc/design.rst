@@ -55,9 +55,9 @@ Units
      - systematic LFSR encoder, APB block with the profile table, counters and
        interrupts
 
-The soft engine's units 5 to 9 are built and tested on their own (see
-``soft_engine.rst``), but the engine controller, the escalation scheduler and
-their wiring into ``cbt_top`` are not, so this build has no soft path. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
+Units 5 to 9 form ``cbt_soft_engine``, which ``cbt_top`` instantiates twice
+behind the escalation scheduler ``cbt_esc_sched`` (unit 10). The engine is
+described in ``soft_engine.rst``. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
 ``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
 reduction constants as an input, because the field polynomial is chosen per
 profile), ``cbt_gf_inv`` (an 11-stage pipelined inverter), the RAM wrappers
@@ -106,8 +106,12 @@ Life of a word
    and sends the k message bytes to the output DMA before the word is known
    to be final. Only the completion record releases a word.
 6. At the end of the stream the word is final as OK, or it escalates, or it
-   completes FAILED. This build has no soft engine, so an escalating word
-   completes FAILED with path hard.
+   completes FAILED. An escalating word goes into the scheduler's queue of
+   eight and to the first free engine, which reads the word's LLR sums from
+   the retention store, runs passes at list sizes 1, 2, ... up to the
+   profile's maximum, writes the released word through its own DMA source
+   and reports its result to the reorder buffer. The retention slot is freed
+   when the word is final.
 7. The reorder buffer issues records strictly in sequence order, each after
    every write response of its word's data has come back.
 

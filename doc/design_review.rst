@@ -8,7 +8,8 @@ marked R. Each row gives the failing case, its severity, the fix, and the
 test or run that covers it in this repository. A test named here is in the
 suite and passes unless the row says otherwise.
 
-Top-level tests live in ``dv/top`` and run with ``make test SUITE=top``. Unit
+Top-level tests live in ``dv/top``, ``dv/top_random`` and ``dv/top_soft`` and
+run with ``make test SUITE=top``, ``top_random`` and ``top_soft``. Unit
 suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
 ``make test SUITE=model``.
 
@@ -29,9 +30,9 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - critical
      - The DMA queues whole words of data in production order and issues them
        in that order on one AXI ID.
-     - ``rob::test_dr1_soft_after_held_hard`` (unit).
-       ``top::test_slow_consumer_ring_window`` for the hard path. The
-       escalation half needs the soft engine, which is not built.
+     - ``rob::test_dr1_soft_after_held_hard`` (unit),
+       ``top::test_slow_consumer_ring_window`` and
+       ``top_soft::test_slow_consumer_screened_escalations``.
    * - DR-2
      - AXI ``wready`` low for 1,000 cycles stalls the correction stream while
        entry keeps going, and a fifth word overwrites the hard word buffer and
@@ -51,8 +52,9 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - Specified in ``soft_pass.rst``. ``model::test_rule_a_runs_to_maximum_on_hard_failure``,
        ``model::test_rule_b_needs_two_agreeing_passes`` and
        ``model::test_stopping_rules_and_release_on_hard_failures`` cover
-       both rules, and ``make rescue`` measures the model's rescue fraction.
-       The RTL run waits for the soft engine.
+       both rules, ``make rescue`` measures the model's rescue fraction, and
+       ``top_soft::test_rescue_rs40_32`` runs the block against the model
+       (480 words by default).
    * - DR-4
      - One uniform multiplicity over R never raises R above 1 at cost 640 and
        k = 223, and skipping that step overflows two 256-coefficient
@@ -65,10 +67,11 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - Specified in ``soft_pass.rst`` with the capacity figure (127
        constraints at RS(255,223), budget 640).
        ``model::test_cost_and_capacity_bounds`` and
-       ``model::test_capacity_figures_rs255_223`` check the model, and the
-       bound checker of ``cbt_mult_assign`` asserts both limits in
-       ``softfe``. The interpolation engine's overflow assertion and the
-       proof wait for the engine.
+       ``model::test_capacity_figures_rs255_223`` check the model. The bound
+       checker of ``cbt_mult_assign`` asserts the cost and capacity limits
+       and that of ``cbt_interp`` asserts that no polynomial overflows, in
+       every suite that holds them. ``engine::test_rs255_cycles`` runs the
+       cost-640 passes. The proof of the cost bound has not been done.
    * - DR-5
      - A data write answered SLVERR halted the DMA, and a flush could neither
        finish nor avoid releasing the bad slot as OK. The rest of a frame in
@@ -126,9 +129,10 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - major
      - No bubble at entry, and the frame buffer takes the next frame's first
        beats while its last codeword is still read.
-     - ``top::test_line_rate_255_223_depth8`` (acceptance ratio) and
-       ``ingest::test_full_rate_255_223_depth8`` (``tready`` never drops). The
-       one-in-16 escalation half needs the soft engine.
+     - ``top::test_line_rate_255_223_depth8`` (acceptance ratio),
+       ``ingest::test_full_rate_255_223_depth8`` and
+       ``top_soft::test_line_rate_with_escalations`` (``tready`` never drops
+       after the first frame with one word in 16 escalating).
    * - DR-12
      - With escalations placed at random at 1/16 and 4,000-cycle passes, 19
        of 1,000 modelled runs stalled entry.
@@ -136,7 +140,10 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - The list-size-1 pass is planned at 3,700 cycles, the requirement's
        test places one escalation in every 16 words, and a random-placement
        run is reported as a figure.
-     - Not run. It needs the soft engine.
+     - ``top_soft::test_line_rate_with_escalations`` reports a
+       random-placement run (3 escalations in 64 words, no input stall at
+       seed 1). A run of the size of the review's 1,000 trials has not been
+       done.
    * - R-1
      - RS(255,223) at depth 8 with ``tlast`` on the fourth beat: codewords 4
        to 7 are all-zero padding, which is a codeword, so they completed OK
@@ -154,8 +161,10 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - When C_L is at least k, every R hard decision gets multiplicity 1
        before the greedy starts.
      - Specified in ``soft_pass.rst``. ``model::test_cost_256_pass_at_rs255_223``
-       checks the pass, and the ``softfe`` suite checks the assigner's
-       pre-assignment against the model.
+       checks the pass, the ``softfe`` suite checks the assigner's
+       pre-assignment against the model, ``engine::test_rs255_cycles`` keeps
+       the pass under 4,000 cycles and ``top_soft::test_faded_word_pass_time``
+       runs faded words through the block.
    * - R-3
      - A flush dropped codewords that were accepted but had no sequence
        number yet, so software could not tell which tags were lost.

@@ -83,11 +83,11 @@ eight threads.
 =================================  =================================
 Figure                             Value
 =================================  =================================
-Cells                              206,002
-Area                               54,248 um\ :sup:`2`
-Flops                              35,900
-Macros                             101
-Worst slack (setup, SS)            +97 ps
+Cells                              996,012
+Area                               172,347 um\ :sup:`2`
+Flops                              182,633
+Macros                             121
+Worst slack (setup, SS)            +0.2 ps
 Total negative slack               0 ps
 Unconstrained endpoints            0
 Timing met                         yes
@@ -97,21 +97,25 @@ The slacks come from the timing report of the netlist with ideal clocks and
 wires estimated by fan-out, after the synthesis tool has built buffer trees
 on nets to eight or more data pins. The tool's own estimate of the layout,
 which adds the remaining buffers and a clock tree, calls the clock met with
-27 ps to spare. The macro timing comes from the single characterization that
+16 ps to spare. The macro timing comes from the single characterization that
 the PDK gives for the macros (0.7 V, 25 C), not from a slow corner.
 
 These are the worst endpoints. Depth counts the cells after the launching
 flop or port.
 
-=======  ========================================  ==================================  =====
-Slack    Start                                     End                                 Depth
-=======  ========================================  ==================================  =====
-97 ps    ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[63]``        55
-136 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[62]``        54
-176 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[61]``        54
-210 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.rec_addr_q[60]``        53
-243 ps   ``u_out_dma.outside_mask_q[0]``           ``u_out_dma.data_addr_q[63]``       53
-=======  ========================================  ==================================  =====
+=========  ====================================================  ===========================================  =====
+Slack      Start                                                 End                                          Depth
+=========  ====================================================  ===========================================  =====
+0.2 ps     ``g_engine[1].u_engine.u_assign.raise_q``             ``u_assign.u_queue.slot_q`` (many bits)      44
+=========  ====================================================  ===========================================  =====
+
+The run with both soft engines in the top level first missed the clock by
+324 ps in the interpolation engine, where the smallest weighted degree was
+found by a chain of compares through the running choice. The choice is now
+made by comparing every pair at once. The remaining worst path is the
+assigner's sorted queue, where one inserted entry fans out to every slot
+comparator, and it has no margin left, so it must be pipelined before
+layout.
 
 The first run of the flow failed by 658 ps on the reliability of word entry,
 a chain of eight compares that fed the parity bit of the hard word buffer

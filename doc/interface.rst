@@ -275,9 +275,7 @@ syndromes are zero has no corrections and is never screened.
 
 A word that is not final as OK escalates to a soft-decision engine when its
 profile's maximum list size is at least 1. A word whose profile has maximum
-list size 0 completes FAILED with path hard. The soft engine is not part of
-the current build, which completes every escalating word as if its profile
-had maximum list size 0 (see the README's known issues).
+list size 0 completes FAILED with path hard.
 
 A word that was poisoned by a memory parity error, or is incomplete, completes
 FAILED and is not escalated.

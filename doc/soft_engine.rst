@@ -2,14 +2,15 @@ Soft engine
 ===========
 
 The soft engine (``cbt_soft_engine``) decodes one escalated word at a time,
-and the block will hold two of them. This page describes its microarchitecture
-as far as it is built: the reliability front end (``cbt_rel_frontend``), the
-counting sort (``cbt_rel_sort``) and the multiplicity assigner
-(``cbt_mult_assign``). Every number, order and tie these units produce is
-fixed by ``soft_pass.rst``, and the units are checked against the step
-functions of the model in ``dv/model/soft_pass.py``. The engine controller,
-re-encoding, interpolation, factorization, rebuild and selection are not built
-yet, so the three units are not wired into ``cbt_top``.
+and the block holds two of them behind the escalation scheduler. This page
+describes its microarchitecture: the reliability front end
+(``cbt_rel_frontend``), the counting sort (``cbt_rel_sort``), the
+multiplicity assigner (``cbt_mult_assign``), the re-encoder
+(``cbt_reencode``), the interpolation engine (``cbt_interp``), the factorizer,
+rebuild and selector (``cbt_factor``, ``cbt_rebuild``, ``cbt_select``) and the
+engine controller. Every number, order and tie these units produce is fixed by
+``soft_pass.rst``, and the units are checked against the step functions of
+the model in ``dv/model/soft_pass.py``.
 
 The pass limits are required: one pass at RS(255,223) takes at most 4,000
 cycles at list size 1 and cost 256, and at most 12,000 cycles at list size 4
@@ -1116,11 +1117,9 @@ reads never meet the writes of the same cycle, that a pass never writes the
 running best's slot, that the running best only improves within a word and
 that a stop always releases.
 
-Factorizer and selector, not built
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Factorizer and selector, limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The controller that orders the units, detects reused passes and owns the
-  read ports of the re-encoder and the LLR store.
 * Overlap between passes or words. The rebuild takes the series one at a
   time after the factorizer has found them.
 * Synthesis and timing. The stages follow the one-multiply-add rule, apart

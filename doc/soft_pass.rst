@@ -621,7 +621,8 @@ The figures below come from ``make rescue``, which runs
 ``dv/model/rescue_run.py`` with its defaults: 4,000 words, seed 2024,
 RS(40,32) with field polynomial 0x11D and fcr 1, budget 640, rule A, Eb/N0
 6.2 dB (rate 0.8), where the galois hard decoder fails on 2.2% of the words.
-They are the model's figures. The RTL has no soft engine yet. The
+They are the model's figures. The block's own rescue run is the
+``test_rescue_rs40_32`` test of ``make test SUITE=top_soft``. The
 requirement's target is that at least a third of the hard failures are
 rescued, and it applies to the RTL, which must reproduce the model's words.
 

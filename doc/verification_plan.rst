@@ -539,42 +539,44 @@ failing while 15 frames are queued). Every check also lives in the bench's
 per-burst checks of record content, slot content, attributes and the
 CONS_IDX window.
 
-Planned cases
--------------
+Review cases on the soft path
+-----------------------------
 
-These cases come from the design review and wait for parts that are not in
-this build. Each rule is already in the specification.
+These cases come from the design review. The soft-path ones run in
+``dv/top_soft`` (``make test SUITE=top_soft``), and the combining and flush
+ones wait for those parts, whose rules are already in the specification.
 
 .. list-table::
    :header-rows: 1
 
    * - case
-     - planned test
+     - test
    * - DR-1 escalation half: screened words under a closed ring window, the
        soft write must land after the hard write
-     - ``top::test_slow_consumer_screened_escalations``
-   * - DR-3, use case 1: RS(40,32), 4,000 fixed-seed BPSK words, every word,
-       status and list size equal to the model, rescue fraction reported
-     - ``top::test_rescue_rs40_32``
-   * - DR-6 and R-4: copies out of order, a copy after release however late,
-       duplicates, profile mismatch, eviction and the residency timeout
-     - ``top::test_combining_copies``
+     - ``top_soft::test_slow_consumer_screened_escalations``
+   * - DR-3, use case 1: RS(40,32), fixed-seed BPSK words, every word, status
+       and list size equal to the model, rescue fraction reported (480 words
+       by default, 4,000 with ``CBT_RESCUE_WORDS=4000``)
+     - ``top_soft::test_rescue_rs40_32``
    * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
        256 with ``tready`` never dropping, and a random-placement figure
-     - ``top::test_line_rate_with_escalations``
-   * - R-2: a faded RS(255,223) word at L = 1, cost 256, needs at most 33
-       constraints and one pass within 4,000 cycles
-     - ``top::test_faded_word_pass_time``
-   * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
-       every accepted codeword completes, ABORTED where not final
-     - ``top::test_flush_under_traffic``
+     - ``top_soft::test_line_rate_with_escalations``
+   * - R-2: a faded RS(255,223) word at L = 1, cost 256
+     - ``top_soft::test_faded_word_pass_time``, with the pass cycles from
+       ``engine::test_rs255_cycles``
    * - Use case 2 on the soft path: t + 1 to 2t errors including reliable
        positions, every OK word has zero syndromes and is the model's
        maximum-reliability candidate
-     - ``top::test_never_pass_wrong_word``
-   * - Corner cases: reset while both engines are busy, watchdog expiry,
-       overload stall and bypass with a full queue, engine RAM parity flips
-     - ``top::test_soft_engine_faults``
+     - ``top_soft::test_never_pass_wrong_word``
+   * - Watchdog expiry, overload stall and bypass with a full queue, reset
+       while both engines are busy
+     - ``top_soft::test_soft_engine_faults``
+   * - DR-6 and R-4: copies out of order, a copy after release however late,
+       duplicates, profile mismatch, eviction and the residency timeout
+     - planned, ``top::test_combining_copies``
+   * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
+       every accepted codeword completes, ABORTED where not final
+     - planned, ``top::test_flush_under_traffic``
 
 
 Soft path of the model and the ``dv/top_soft`` suite

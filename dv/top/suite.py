@@ -10,7 +10,6 @@ MODULES = [
     "test_top_frames",
     "test_top_reset",
     "test_top_parity",
-    "test_top_random",
 ]
 TIMEOUT_S = 3000
 KNOWN_FAIL = []
