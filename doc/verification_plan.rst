@@ -557,7 +557,9 @@ ones wait for those parts, whose rules are already in the specification.
    * - DR-3, use case 1: RS(40,32), fixed-seed BPSK words, every word, status
        and list size equal to the model, rescue fraction reported (480 words
        by default, 4,000 with ``CBT_RESCUE_WORDS=4000``)
-     - ``top_soft::test_rescue_rs40_32``
+     - ``top_soft::test_rescue_rs40_32`` (maximum list size 4, one third
+       asserted) and ``top_soft::test_rescue_rs40_32_list_size_1`` (figure
+       only)
    * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
        256 with ``tready`` never dropping, and a random-placement figure
      - ``top_soft::test_line_rate_with_escalations``

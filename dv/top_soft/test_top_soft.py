@@ -74,14 +74,13 @@ async def configure(bench, profiles, ring_log2=6, screen=None, watchdog=None):
     await bench.enable(soft=True)
 
 
-@cocotb.test()
-async def test_rescue_rs40_32(dut):
+async def run_rescue(dut, fields, third_required):
     bench = await start_soft_bench(dut)
-    await standard_setup(bench, {1: RS40})
-    words = math.ceil(RESCUE_WORDS / RS40.depth) * RS40.depth
+    await standard_setup(bench, {1: fields})
+    words = math.ceil(RESCUE_WORDS / fields.depth) * fields.depth
     # galois encoder, BPSK over AWGN, 6-bit LLRs at 0.5 nat per LSB (soft_pass.rst, LLR scale)
     _, _, codewords, llrs = rescue_run.make_words(words, RESCUE_EBN0_DB, RESCUE_SEED)
-    send_words(bench, 1, RS40, list(llrs))
+    send_words(bench, 1, fields, list(llrs))
     await bench.drain(bound=20000)
 
     failures = escalated(bench)
@@ -89,18 +88,32 @@ async def test_rescue_rs40_32(dut):
                and released_word(w) == [int(v) for v in codewords[w.seq]]]
     wrong = [w for w in failures if w.record.status == STATUS_OK and w not in rescued]
     share = len(rescued) / len(failures) if failures else 0.0
-    dut._log.info("RESCUE %d words, hard failures %d (%.2f%%), rescued %d (%.1f%%), released wrong %d, "
-                  "list sizes %s", words, len(failures), 100.0 * len(failures) / words, len(rescued),
-                  100.0 * share, len(wrong), sorted({w.record.list_size for w in failures}))
+    dut._log.info("RESCUE max list %d: %d words, hard failures %d (%.2f%%), rescued %d (%.1f%%), "
+                  "released wrong %d, list sizes %s", fields.max_list, words, len(failures),
+                  100.0 * len(failures) / words, len(rescued), 100.0 * share, len(wrong),
+                  sorted({w.record.list_size for w in failures}))
     seen = [w for w in failures if getattr(w, "seen", None) is not None]
     bench.check(len(seen) == len(failures), "an escalated word has no record")
     bench.check(all(w.seen.path == w.record.path and w.seen.list_size == w.record.list_size for w in seen),
                 "status, path or list size of an escalated word differs from the model")
     bench.check(failures, "no hard failure in the run")
-    bench.check(3 * len(rescued) >= len(failures), f"rescued {len(rescued)} of {len(failures)}, target a third")
+    if third_required:
+        bench.check(3 * len(rescued) >= len(failures), f"rescued {len(rescued)} of {len(failures)}, target a third")
     if words >= 2000:
         bench.check(0.01 <= len(failures) / words <= 0.04, "hard failure rate is not about 2%")
     await bench.finish()
+
+
+@cocotb.test()
+async def test_rescue_rs40_32(dut):
+    await run_rescue(dut, RS40, third_required=True)
+
+
+@cocotb.test()
+async def test_rescue_rs40_32_list_size_1(dut):
+    """Use case 1 at list size 1: every word equal to the model, the fraction reported.
+    The one-third target applies to the full engine, so it is not asserted here."""
+    await run_rescue(dut, RS40.with_(max_list=1), third_required=False)
 
 
 @cocotb.test()
