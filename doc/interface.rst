@@ -230,24 +230,55 @@ symbol and bit by bit in saturating 8-bit two's complement (range -128 to
 127), and the sum is decoded once. Every word of a combined frame carries the
 combined-copies flag.
 
-* Copy 0 of a tag that has no resident slot opens a slot. When all four slots
-  are busy, the oldest slot is first released as it stands.
-* Another copy of a resident tag is added when its copy number was not yet
-  seen and its profile equals the slot's. Otherwise it is dropped and counted
-  as a duplicate (``COPIES_DUPLICATE``) or a profile mismatch
-  (``COPIES_MISMATCH``).
-* A copy other than copy 0 whose tag has no resident slot is late. It is
-  dropped and counted in ``COPIES_LATE``, however long ago its frame was
-  released. Copy 0 of a tag among the last 16 released tags is also late.
-* A slot is released when a copy with LAST_COPY set or copy 3 is added, when
-  it is evicted, or when it has been resident for ``COMB_TIMEOUT`` cycles.
-* The order in which frames are released is the input order for everything
-  downstream. A single-copy frame is released when its last beat is in, and
-  a combined frame when its slot is released.
+The block has four combining slots. Each holds one tag's sums for a whole
+frame, its profile, the copy numbers added so far and the count of copies.
+A frame is judged when it is read out of the frame buffer, in arrival order,
+by these rules taken in order:
 
-Combining is not part of the current build: see the README's known issues.
-That build drops every frame that is not a single copy and counts it in
-``FRAMES_UNCOMBINED``.
+1. The tag has a resident slot. A copy whose number was already added is
+   dropped and counted in ``COPIES_DUPLICATE``. Otherwise a copy whose
+   profile index differs from the slot's is dropped and counted in
+   ``COPIES_MISMATCH``. Otherwise the copy is added, and when it has
+   LAST_COPY set or is copy 3 the slot is released.
+2. The tag has no resident slot and the copy is not copy 0. The copy is late:
+   it is dropped and counted in ``COPIES_LATE``, however long ago its frame
+   was released.
+3. Copy 0 with LAST_COPY set is a single copy. It is released at once and
+   never touches a slot or the table of released tags.
+4. Copy 0 without LAST_COPY whose tag is among the last 16 tags released from
+   slots is late (``COPIES_LATE``).
+5. Otherwise copy 0 opens a slot. When all four slots are resident, the slot
+   opened first is released as it stands (``SLOTS_EVICTED``) ahead of the new
+   one.
+
+A resident slot is also released as it stands once ``COMB_TIMEOUT`` cycles
+have passed since it was opened (``SLOTS_TIMEOUT``). ``COMB_TIMEOUT`` = 0
+turns the timeout off. Each slot release by any cause puts its tag into the
+table of the last 16 released tags, which a reset empties.
+
+A dropped copy sets ``IRQ_STATUS.DROP``. The profile used for every word of
+a slot is the snapshot that copy 0 took at its SOF beat. The order in which
+frames are released is the input order for everything downstream: a single
+copy is released when it is read out, a slot when its last copy is read out,
+and an evicted or timed-out slot when the slot release is decided. Where a
+timed-out slot and a frame in read-out are both ready, the release that is
+decided first goes first, so the order of a timeout against neighbouring
+frames depends on timing (to the cycle), and nothing else does.
+
+Every word released from a slot carries in its record COPIES, the number of
+copies added (1 to 4), and the combined-copies flag when COPIES is 2 or more.
+A single copy has COPIES = 1. Flags and states of the copies combine as
+follows:
+
+* A codeword is incomplete (see the frame rules) only when it is incomplete
+  in every copy added. Positions that a short copy did not supply add zero.
+* The word carries the length-error flag when any copy added had one.
+* A word is poisoned when any copy's read of it from the frame buffer or from
+  the slot ended poisoned.
+
+Each sum is saturating 8-bit two's complement, and the input LLRs are 6-bit,
+so four copies stay within -128 to +124 and the saturation never acts on a
+sum that the port can produce. A sum of four copies of -32 is exactly -128.
 
 Decoding and outcome of a word
 ------------------------------
@@ -307,6 +338,9 @@ Record fields
    * - [59:58]
      - PATH
      - 0 hard, 1 soft, 2 bypass, 3 none
+   * - [62:60]
+     - COPIES
+     - copies summed into the word, 1 to 4
    * - [70:64]
      - FLAGS
      - bit 64 screened, 65 retried, 66 poisoned, 67 timeout, 68 length
@@ -363,16 +397,16 @@ of the record (SEQ[7:0]) on ``wdata[7:0]``.
      - FAILED
      - none
      - length error
-   * - second parity error on the same word
+   * - memory word poisoned (see memory parity errors)
      - FAILED
-     - hard, or none if incomplete
+     - hard (none if incomplete), or soft when poisoned in a soft pass
      - poisoned, and retried if the word was read again from the retention
        store
    * - a data write of the word answered other than OKAY
      - FAILED
      - as reached
      - bus error
-   * - not yet final when a flush is requested
+   * - released during a flush, or not yet final when a flush starts
      - ABORTED
      - none
      -
@@ -402,8 +436,10 @@ is always issued after the first. The slot's final content is:
 * FAILED with path bypass or the timeout flag: what the hard path wrote,
   as for FAILED on the hard path,
 * FAILED because incomplete: the hard decisions, zeros where missing,
-* FAILED with the poisoned or bus-error flag: not defined,
-* ABORTED: any of the above or the slot's old content.
+* FAILED with the poisoned flag: as for FAILED on the path it reached, from
+  the data as read (see memory parity errors),
+* FAILED with the bus-error flag: not defined,
+* ABORTED: not defined (any of the above or the slot's old content).
 
 Every burst uses ``awid`` 0, ``awburst`` INCR, ``awlock`` 0, ``awcache``
 4'b0011, ``awprot`` 0 and ``awqos`` 0. W beats may be sent before, with or
@@ -434,18 +470,47 @@ them again.
 Flush
 -----
 
-Writing 1 to ``CTRL.FLUSH`` starts a flush. The soft input stops accepting
-beats. Every codeword already accepted and not yet released (in the frame
-buffer, in a partly received frame, or in a combining slot) is released in the
-usual order with the next sequence numbers and completes ABORTED with path
-none, its tag and codeword index, so software sees every accepted word. The
-soft engines and the escalation queue abort, and every word that has a
-sequence number and is not yet final completes ABORTED. A halted output
-restarts. Words that were final before the flush keep their outcome. When
-``PROD_IDX`` has reached the next sequence number, ``CTRL.FLUSH`` reads 0
-again, ``IRQ_STATUS.FLUSH_DONE`` is set and the input resumes. Writing 1 to
-``CTRL.FLUSH`` during a flush has no effect. Flush is not part of the current
-build: see the README's known issues.
+Writing 1 to ``CTRL.FLUSH`` starts a flush, and ``CTRL.FLUSH`` and
+``STATUS.FLUSH_ACTIVE`` read 1 from the next cycle until it ends. The soft
+input takes no beat from the cycle after the write until the flush ends. A
+partly received frame is closed there as if its last beat had carried
+``tlast`` (it is not counted in ``FRAMES_SHORT``). Then, in the usual order:
+
+1. Every frame in the frame buffer is read out and judged by the combining
+   rules as usual (late, duplicate and mismatched copies are dropped and
+   counted), and every frame or slot that those rules release is released.
+2. Every slot still resident is released as it stands, in the order the
+   slots were opened, and counted in neither ``SLOTS_EVICTED`` nor
+   ``SLOTS_TIMEOUT``.
+
+Every codeword released during the flush gets the next sequence number and
+completes ABORTED. The escalation queue and both soft engines abort. Every
+word that had a sequence number when the flush started and is not yet final
+completes ABORTED, and a word that is final keeps its outcome. A word is
+final when the correction stream has decided it (OK, FAILED, or FAILED with
+path bypass) or an engine has reported it. Whether a word in decoding at the
+flush is final at that cycle depends on timing, so such a word completes
+either with its normal outcome or ABORTED, and both are correct. A word that
+would escalate is never final before its engine reports.
+
+An ABORTED record has PATH none, FLAGS 0, CORRECTED 0, LIST 0 and PASSES 0,
+with its own SEQ, TAG, CW, PROFILE, COPIES and K. Its data slot may or may not
+have been written, and its content is undefined. A data write of the word
+answered other than OKAY still makes it FAILED with the bus-error flag and
+its path as reached. Each ABORTED record answered OKAY counts in
+``WORDS_ABORTED`` and ``FLUSH_WORDS``.
+
+A halted output restarts at the start of a flush and issues the record that
+failed again first, then the records after it, which it issues again if they
+had been issued before the halt. When the frame buffer and every slot are
+empty, no frame is open, and ``PROD_IDX`` has reached the next sequence
+number, the flush ends: ``CTRL.FLUSH`` reads 0, ``IRQ_STATUS.FLUSH_DONE`` is
+set, and the soft input takes beats again from the next cycle (if
+``CTRL.IN_EN`` is set). A flush with nothing in flight ends within 64
+cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect. If a
+record write fails again during the flush, the output halts again and the
+flush waits for the next flush write, which restarts it (the flush does not
+end until every record is answered OKAY).
 
 Encoder
 -------
@@ -556,7 +621,7 @@ access completes in two cycles (no wait states) outside reset.
      - COMB_TIMEOUT
      - RW
      - 0x10000
-     - [23:0] combining residency limit in cycles
+     - [23:0] combining residency limit in cycles, 0 for none
    * - 0x018
      - PROFILE_COMMIT
      - RW
@@ -574,6 +639,17 @@ access completes in two cycles (no wait states) outside reset.
      - RW
      - 0
      - same bits as IRQ_STATUS
+   * - 0x028
+     - IRQ_COAL_COUNT
+     - RW
+     - 1
+     - [15:0] records per RECORD interrupt, 0 acts as 1
+   * - 0x02C
+     - IRQ_COAL_TIME
+     - RW
+     - 0
+     - [23:0] cycles from the oldest unsignalled record to the RECORD
+       interrupt, 0 for none
    * - 0x030
      - SLOT_BASE_LO
      - RW
@@ -619,7 +695,7 @@ access completes in two cycles (no wait states) outside reset.
      - WO
      - 
      - write 1 to bit 0 clears every statistics counter
-   * - 0x080 to 0x0D4
+   * - 0x080 to 0x0D0
      - statistics
      - RO
      - 0
@@ -714,9 +790,6 @@ most.
    * - 0x0D0
      - ENC_INVALID
      - encoder messages dropped for an invalid profile
-   * - 0x0D4
-     - FRAMES_UNCOMBINED
-     - multi-copy frames dropped by a build without combining
 
 Interrupts
 ----------
@@ -724,6 +797,23 @@ Interrupts
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A bit
 that is set by an event in the same cycle as software clears it stays set.
 ``irq`` is high while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+
+RECORD is coalesced so that software is not interrupted once per word. The
+block counts records whose write response is taken OKAY since the last
+RECORD event. A RECORD event happens when that count reaches
+``IRQ_COAL_COUNT`` (0 acts as 1), or when ``IRQ_COAL_TIME`` is not 0 and
+``IRQ_COAL_TIME`` cycles have passed since the response of the oldest record
+in the count, whichever comes first. Both in the same cycle make one event.
+The event sets ``IRQ_STATUS.RECORD`` and empties the count. Timing is counted
+from the rising edge at which ``bvalid`` and ``bready`` are both high for a
+record's response: a record that completes the count makes ``IRQ_STATUS.RECORD``
+read 1 and ``irq`` rise (when enabled) 4 cycles after that edge, and the time
+rule does so ``IRQ_COAL_TIME`` + 4 cycles after the edge of the oldest
+record counted. Writing either register applies from the next cycle, and
+the rules are checked every cycle, so lowering a register below what is
+already pending makes the event at once. A reset empties the count. With the
+reset values (count 1, time 0) every record raises RECORD, as without
+coalescing. FAILED and the other bits are not coalesced.
 
 .. list-table::
    :header-rows: 1
@@ -733,7 +823,7 @@ that is set by an event in the same cycle as software clears it stays set.
      - set when
    * - 0
      - RECORD
-     - a record is answered OKAY
+     - records answered OKAY reach the coalescing count or time (below)
    * - 1
      - FAILED
      - a record with STATUS FAILED is answered OKAY
@@ -756,15 +846,39 @@ that is set by an event in the same cycle as software clears it stays set.
 Memory parity errors
 --------------------
 
-Every memory word carries parity. A parity error in the frame buffer or a
-combining slot reads the address again once, and a second error marks the
-word poisoned. A parity error in the output data queue makes the word FAILED
-with the poisoned flag. A parity error in the hard word buffer makes the correction
-stream read the word again from the retention store, and the word carries the
-retried flag. A parity error in the retention store or an engine memory during
-a soft pass restarts the word once from the retention store (retried flag). A
-second parity error on the same word completes it FAILED with the poisoned
-and retried flags. Each parity error sets ``IRQ_STATUS.PARITY``.
+Every memory word carries parity, and every read that returns a parity error
+counts in ``PARITY_ERRORS`` and sets ``IRQ_STATUS.PARITY``. What happens next
+depends on the memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - first error on a word
+     - second error on the same word
+   * - frame buffer, combining slot
+     - the address is read again once
+     - the word is poisoned: FAILED, path hard (none if incomplete), flag
+       poisoned, never escalated
+   * - hard word buffer
+     - the correction stream reads the word again from the retention store,
+       and the word carries the retried flag and is decoded as usual
+     - an error in that re-read poisons the word: FAILED, path hard, flags
+       poisoned and retried
+   * - retention store or engine memory during a soft pass
+     - the engine restarts the word once from the retention store, and the
+       word carries the retried flag
+     - FAILED, path soft, flags poisoned and retried
+   * - output data queue
+     - the word is poisoned: FAILED, flag poisoned, path as reached
+     -
+
+A read that is retried and then succeeds leaves no flag except where the
+table names retried. A word poisoned before it would escalate is not
+escalated, so its path is hard. The data slot of a poisoned word holds what
+the path it reached writes for a FAILED word of that path (see the slot
+contents above), computed from the data as read. A flipped parity bit alone
+leaves the data intact.
 
 Requests that meet
 ------------------

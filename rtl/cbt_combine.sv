@@ -104,6 +104,7 @@ module cbt_combine
     comb_entry_hdr.length_error = desc_head.length_error;
     comb_entry_hdr.incomplete   = buffer_combine_incomplete;
     comb_entry_hdr.poisoned     = 1'b0;
+    comb_entry_hdr.aborted      = 1'b0;
   end
 
   // Events

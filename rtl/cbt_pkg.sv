@@ -153,6 +153,7 @@ package cbt_pkg;
     logic                   last_copy;
     logic [BEAT_CNT_W-1:0]  beats;
     logic                   length_error;
+    logic                   aborted;
   } frame_desc_t;
 
   // Header of a word leaving the combining unit
@@ -164,6 +165,7 @@ package cbt_pkg;
     logic                   length_error;
     logic                   incomplete;
     logic                   poisoned;
+    logic                   aborted;
   } word_hdr_t;
 
   // Header of a word after entry
@@ -222,7 +224,8 @@ package cbt_pkg;
     logic [SYM_W-1:0]      corrected;
     logic                  reserved0;
     rec_flags_t            flags;
-    logic [3:0]            reserved_path;
+    logic                  reserved_copies;
+    logic [2:0]            copies;
     path_e                 path;
     status_e               status;
     logic [PROF_IDX_W-1:0] profile;

@@ -34,7 +34,7 @@ module cbt_rob_sva
     input logic    [    SYM_W-1:0]                rob_dma_rec_corrected,
     input status_e                                rob_dma_rec_status,
     input logic    [    SEQ_W-1:0]                rob_dma_rec_reserved3,
-    input logic    [          3:0]                rob_dma_rec_reserved_path,
+    input logic                                   rob_dma_rec_reserved_copies,
     input logic    [          2:0]                rob_dma_rec_reserved_bits,
     input logic                                   dma_rob_rec_done,
     input logic                                   dma_rob_rewind,
@@ -170,7 +170,7 @@ module cbt_rob_sva
 
   a_rec_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rob_dma_rec_valid |-> (rob_dma_rec_reserved3 == '0) && (rob_dma_rec_reserved_path == '0) &&
+    rob_dma_rec_valid |-> (rob_dma_rec_reserved3 == '0) && (rob_dma_rec_reserved_copies == 1'b0) &&
       (rob_dma_rec_reserved_bits == '0));
 
   a_rec_corrected_ok :
@@ -235,7 +235,7 @@ bind cbt_rob cbt_rob_sva #(
     .rob_dma_rec_corrected(rob_dma_rec.corrected),
     .rob_dma_rec_status(rob_dma_rec.status),
     .rob_dma_rec_reserved3(rob_dma_rec.reserved3),
-    .rob_dma_rec_reserved_path(rob_dma_rec.reserved_path),
+    .rob_dma_rec_reserved_copies(rob_dma_rec.reserved_copies),
     .rob_dma_rec_reserved_bits({
       rob_dma_rec.reserved1, rob_dma_rec.reserved0, rob_dma_rec.reserved_cw
     }),
