@@ -1,8 +1,11 @@
 // Chubut-RS top level. Frames enter through ingest and the deinterleaver,
 // pass the combining unit and word entry, and are decoded by the hard path
-// (syndromes, key equation, root search, correction stream). The reorder
-// buffer and the output DMA write every word's data slot and completion
-// record in entry order. The encoder and the register block sit beside it.
+// (syndromes, key equation, root search, correction stream). A word that the
+// correction stream does not release as final goes to the escalation
+// scheduler, which queues it and runs it on one of two soft engines that read
+// its sums from the retention store. The reorder buffer and the output DMA
+// write every word's data slot and completion record in entry order, and the
+// encoder and the register block sit beside it.
 module cbt_top
   import cbt_pkg::*;
 (
