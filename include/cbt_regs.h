@@ -12,6 +12,8 @@
 #define CBT_REG_PROFILE_COMMIT     0x018u
 #define CBT_REG_IRQ_STATUS         0x020u
 #define CBT_REG_IRQ_ENABLE         0x024u
+#define CBT_REG_IRQ_COAL_COUNT     0x028u
+#define CBT_REG_IRQ_COAL_TIME      0x02Cu
 #define CBT_REG_SLOT_BASE_LO       0x030u
 #define CBT_REG_SLOT_BASE_HI       0x034u
 #define CBT_REG_RING_BASE_LO       0x038u
@@ -58,6 +60,8 @@
 #define CBT_RESET_SCREEN_THR       0x18u
 #define CBT_RESET_WATCHDOG         0x4000u
 #define CBT_RESET_COMB_TIMEOUT     0x10000u
+#define CBT_RESET_IRQ_COAL_COUNT   1u
+#define CBT_RESET_IRQ_COAL_TIME    0u
 #define CBT_RESET_RING_LOG2        6u
 
 /* CTRL */
@@ -75,6 +79,8 @@
 #define CBT_SCREEN_THR_MASK        0xFFu
 #define CBT_WATCHDOG_MASK          0xFFFFFFu
 #define CBT_COMB_TIMEOUT_MASK      0xFFFFFFu
+#define CBT_IRQ_COAL_COUNT_MASK    0xFFFFu
+#define CBT_IRQ_COAL_TIME_MASK     0xFFFFFFu
 #define CBT_SLOT_BASE_LO_MASK      0xFFFFFF00u
 #define CBT_RING_BASE_LO_MASK      0xFFFFFFF0u
 #define CBT_RING_LOG2_MASK         0x1Fu

@@ -52,6 +52,8 @@ module cbt_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_PROFILE_COMMIT = 12'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h020;
   localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_COAL_COUNT = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_COAL_TIME = 12'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SLOT_BASE_LO = 12'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_SLOT_BASE_HI = 12'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_RING_BASE_LO = 12'h038;
@@ -74,6 +76,8 @@ module cbt_regs
   localparam logic [7:0] SCREEN_THR_RESET = 8'h18;
   localparam logic [23:0] WATCHDOG_RESET = 24'h00_4000;
   localparam logic [23:0] COMB_TIMEOUT_RESET = 24'h01_0000;
+  localparam logic [15:0] IRQ_COAL_COUNT_RESET = 16'd1;
+  localparam logic [23:0] IRQ_COAL_TIME_RESET = 24'd0;
   localparam logic [4:0] RING_LOG2_RESET = 5'(RING_LOG2_MIN);
   localparam logic [4:0] RING_LOG2_LOW = 5'(RING_LOG2_MIN);
   localparam logic [4:0] RING_LOG2_HIGH = 5'(RING_LOG2_MAX);
@@ -118,6 +122,8 @@ module cbt_regs
   logic        [            31:4]       ring_base_lo_q;
   logic        [            31:0]       ring_base_hi_q;
   logic        [             4:0]       ring_log2_q;
+  logic        [            15:0]       irq_coal_count_q;
+  logic        [            23:0]       irq_coal_time_q;
   logic        [       SEQ_W-1:0]       cons_idx_q;
 
   // Write strobes
@@ -230,6 +236,8 @@ module cbt_regs
         end
         ADDR_IRQ_STATUS: read_data[IRQ_SOURCES-1:0] = irq_status;
         ADDR_IRQ_ENABLE: read_data[IRQ_SOURCES-1:0] = irq_enable;
+        ADDR_IRQ_COAL_COUNT: read_data[15:0] = irq_coal_count_q;
+        ADDR_IRQ_COAL_TIME: read_data[23:0] = irq_coal_time_q;
         ADDR_SLOT_BASE_LO: read_data[31:8] = slot_base_lo_q;
         ADDR_SLOT_BASE_HI: read_data = slot_base_hi_q;
         ADDR_RING_BASE_LO: read_data[31:4] = ring_base_lo_q;
@@ -421,6 +429,21 @@ module cbt_regs
       .compile_regs_gen   (compile_regs_gen)
   );
 
+  // Interrupt coalescing registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_coal_count_q <= IRQ_COAL_COUNT_RESET;
+      irq_coal_time_q  <= IRQ_COAL_TIME_RESET;
+    end else begin
+      if (apb_write && addr_word == ADDR_IRQ_COAL_COUNT) begin
+        irq_coal_count_q <= pwdata[15:0];
+      end
+      if (apb_write && addr_word == ADDR_IRQ_COAL_TIME) begin
+        irq_coal_time_q <= pwdata[23:0];
+      end
+    end
+  end
+
   cbt_stats u_stats (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -438,6 +461,8 @@ module cbt_regs
       .clk              (clk),
       .rst_n            (rst_n),
       .irq_events       (irq_all_events),
+      .coal_count       (irq_coal_count_q),
+      .coal_time        (irq_coal_time_q),
       .status_clear_en  (write_irq_status),
       .status_clear_mask(pwdata[IRQ_SOURCES-1:0]),
       .enable_write_en  (write_irq_enable),

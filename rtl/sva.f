@@ -9,6 +9,7 @@ rtl/sva/cbt_factor_sva.sv
 rtl/sva/cbt_fifo_sva.sv
 rtl/sva/cbt_ingest_sva.sv
 rtl/sva/cbt_interp_sva.sv
+rtl/sva/cbt_irq_sva.sv
 rtl/sva/cbt_kes_sva.sv
 rtl/sva/cbt_mult_assign_sva.sv
 rtl/sva/cbt_out_dma_sva.sv
