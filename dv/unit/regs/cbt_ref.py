@@ -44,6 +44,8 @@ REGISTERS = {
     "PROFILE_COMMIT": (0x018, "COMMIT", 0, 0),
     "IRQ_STATUS": (0x020, "W1C", 0, 0x7F),
     "IRQ_ENABLE": (0x024, "RW", 0, 0x7F),
+    "IRQ_COAL_COUNT": (0x028, "RW", 1, 0xFFFF),
+    "IRQ_COAL_TIME": (0x02C, "RW", 0, 0xFFFFFF),
     "SLOT_BASE_LO": (0x030, "RW", 0, 0xFFFFFF00),
     "SLOT_BASE_HI": (0x034, "RW", 0, 0xFFFFFFFF),
     "RING_BASE_LO": (0x038, "RW", 0, 0xFFFFFFF0),
@@ -98,6 +100,80 @@ def stat_event_bit(name):
 
 IRQ_BITS = {"RECORD": 0, "FAILED": 1, "DROP": 2, "PARITY": 3, "DMA_ERROR": 4,
             "COMPILE_DONE": 5, "FLUSH_DONE": 6}
+
+IRQ_ALL = 0x7F
+
+# Edges from a RECORD pulse at the register block to IRQ_STATUS.RECORD under the
+# count rule. The pulse comes from the reorder buffer, two edges after the
+# record's B handshake, so this is the 4 cycles of the specification less those two.
+RECORD_PULSE_LATENCY = 2
+
+
+class IrqRef:
+    """IRQ_STATUS, IRQ_ENABLE and the RECORD coalescing rules, stepped once per clock edge.
+
+    Other sources set their bit at the edge that samples their event. A RECORD
+    pulse sampled at edge x enters the count at x. The rules are checked on
+    the count and registers as they stand after each edge e, and an event
+    found there sets RECORD at edge e + 2 and empties the count, so a pulse
+    sampled at edge e + 1 opens the next count. A register write takes effect
+    at its access edge and so applies from the next cycle."""
+
+    def __init__(self):
+        self.events = 0
+        self.reset()
+
+    def reset(self):
+        self.status = 0
+        self.enable = 0
+        self.coal_count = REGISTERS["IRQ_COAL_COUNT"][2]
+        self.coal_time = REGISTERS["IRQ_COAL_TIME"][2]
+        self.pending = 0
+        self.oldest = None
+        self.edge = 0
+        self.record_sets = set()
+
+    @property
+    def irq(self):
+        return int(bool(self.status & self.enable))
+
+    def rule_met(self, edge):
+        """Either rule on the state after the given edge."""
+        if self.pending == 0:
+            return False
+        if self.pending >= max(self.coal_count, 1):
+            return True
+        return self.coal_time != 0 and edge - self.oldest >= self.coal_time
+
+    def step(self, events=0, write=None):
+        """One clock edge with the events it samples and an APB write (address, data) in its access phase."""
+        self.edge += 1
+        edge = self.edge
+        if self.rule_met(edge - 1):
+            self.record_sets.add(edge + 1)
+            self.events += 1
+            self.pending = 0
+            self.oldest = None
+        if events >> IRQ_BITS["RECORD"] & 1:
+            if self.pending == 0:
+                self.oldest = edge
+            self.pending += 1
+        direct = events & IRQ_ALL & ~(1 << IRQ_BITS["RECORD"])
+        if edge in self.record_sets:
+            self.record_sets.discard(edge)
+            direct |= 1 << IRQ_BITS["RECORD"]
+        if write is not None:
+            address, data = write
+            if address == REGISTERS["IRQ_STATUS"][0]:
+                self.status &= ~data & IRQ_ALL
+            elif address == REGISTERS["IRQ_ENABLE"][0]:
+                self.enable = data & IRQ_ALL
+            elif address == REGISTERS["IRQ_COAL_COUNT"][0]:
+                self.coal_count = data & 0xFFFF
+            elif address == REGISTERS["IRQ_COAL_TIME"][0]:
+                self.coal_time = data & 0xFFFFFF
+        self.status |= direct
+
 
 PROF_INVALID, PROF_VALID, PROF_COMPILING = 0, 1, 2
 PSOFT_MASK = 0x0F | (0x7FF << 8) | (0x7 << 20) | (1 << 24) | (1 << 25)

@@ -8,6 +8,7 @@ SOURCES = [
     "rtl/cbt_irq.sv",
     "rtl/cbt_regs.sv",
     "rtl/sva/cbt_regs_sva.sv",
+    "rtl/sva/cbt_irq_sva.sv",
     "dv/unit/regs/tb_regs.sv",
 ]
 MODULES = ["test_regs"]

@@ -10,7 +10,7 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from cbt_ref import (
-    IRQ_BITS, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES, PSOFT_MASK, REGISTERS,
+    IRQ_ALL, IRQ_BITS, RECORD_PULSE_LATENCY, IrqRef, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES, PSOFT_MASK, REGISTERS,
     STAT_BASE, STATISTICS, apb_manual, expected_entry, expected_reject, gen_entry, is_primitive,
     load_profile, pcode_addr, pcode_value, psoft_addr, psoft_value, pstate_addr, start_bench,
     stat_event_bit, state_entry, table_entry, wait_compile,
@@ -20,6 +20,10 @@ ROOT = Path(__file__).resolve().parents[3]
 COMMIT = REGISTERS["PROFILE_COMMIT"][0]
 IRQ_STATUS = REGISTERS["IRQ_STATUS"][0]
 IRQ_ENABLE = REGISTERS["IRQ_ENABLE"][0]
+IRQ_COAL_COUNT = REGISTERS["IRQ_COAL_COUNT"][0]
+IRQ_COAL_TIME = REGISTERS["IRQ_COAL_TIME"][0]
+RECORD = 1 << IRQ_BITS["RECORD"]
+FAILED = 1 << IRQ_BITS["FAILED"]
 COMPILE_LIMIT = 300
 
 PRIMITIVE_SET = [0x1D, 0x2B, 0x63, 0x87, 0xF5, 0x4D, 0xC3]
@@ -260,13 +264,14 @@ async def test_flush_start_after_reset(dut):
 @cocotb.test()
 async def test_slave_errors(dut):
     bench = await start(dut)
-    unmapped = [0x01C, 0x028, 0x02C, 0x050, 0x060, 0x078, 0x0D8, 0x0FC, 0x100, 0x200, 0x3FC,
+    unmapped = [0x01C, 0x050, 0x060, 0x078, 0x0D8, 0x0FC, 0x100, 0x200, 0x3FC,
                 0x40C, 0x410, 0x41C, 0x5EC, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
     for addr in unmapped:
         assert await bench.read(addr, error=True) == 0, f"unmapped {addr:#x} read data"
         await bench.write(addr, 0xFFFFFFFF, error=True)
     # Partial strobes change nothing
-    for name in ("SCREEN_THR", "CONS_IDX", "IRQ_ENABLE", "SLOT_BASE_HI"):
+    for name in ("SCREEN_THR", "CONS_IDX", "IRQ_ENABLE", "IRQ_COAL_COUNT", "IRQ_COAL_TIME",
+                 "SLOT_BASE_HI"):
         addr, _, reset_value, _ = REGISTERS[name]
         for strobe in (0x0, 0x1, 0x7, 0xE, 0x8):
             await bench.write(addr, 0xFFFFFFFF, strb=strobe, error=True)
@@ -338,6 +343,8 @@ async def test_irq_status(dut):
     bench = await start(dut)
     for name, bit in IRQ_BITS.items():
         await pulse(dut, dut.irq_events, 1 << bit)
+        if name == "RECORD":
+            await ClockCycles(dut.clk, RECORD_PULSE_LATENCY)
         assert await bench.read(IRQ_STATUS) == 1 << bit, f"{name} not set"
         assert int(dut.irq.value) == 0, "irq without enable"
         await bench.write(IRQ_STATUS, 0)
@@ -346,12 +353,13 @@ async def test_irq_status(dut):
         assert await bench.read(IRQ_STATUS) == 1 << bit, "clearing other bits cleared this one"
         await bench.write(IRQ_STATUS, 1 << bit)
         assert await bench.read(IRQ_STATUS) == 0, f"{name} not cleared"
-    # Set wins over clear in the same cycle
+    # Set wins over clear in the same cycle, RECORD in test_record_clear_same_cycle
     await pulse(dut, dut.irq_events, 0x7F)
-    clear = cocotb.start_soon(pulse_in_access(dut, dut.irq_events, 0x05))
+    await ClockCycles(dut.clk, RECORD_PULSE_LATENCY)
+    clear = cocotb.start_soon(pulse_in_access(dut, dut.irq_events, 0x06))
     await bench.write(IRQ_STATUS, 0x7F)
     await clear
-    assert await bench.read(IRQ_STATUS) == 0x05, "clear won over a new event"
+    assert await bench.read(IRQ_STATUS) == 0x06, "clear won over a new event"
     await bench.write(IRQ_STATUS, 0x7F)
     assert await bench.read(IRQ_STATUS) == 0
 
@@ -377,6 +385,365 @@ async def test_irq_line(dut):
         assert int(dut.irq.value) == int(bool(status))
         await bench.write(IRQ_STATUS, 0x7F)
         assert int(dut.irq.value) == 0, "irq stayed high after clearing"
+
+
+# Interrupt coalescing
+# These tests step the block one edge at a time against IrqRef. APB accesses
+# are driven by hand so that every write lands on a known edge.
+
+class CycleBench:
+    """Drives irq_events and APB edge by edge and checks irq after every edge."""
+
+    def __init__(self, dut, ref=None):
+        self.dut = dut
+        self.ref = ref if ref is not None else IrqRef()
+        self.writes = []
+        self.phase = None
+        self.current = None
+        self.reads = []
+        self.irq_rises = []
+        self.last_irq = 0
+        self.edges = 0
+
+    def write(self, address, data):
+        self.writes.append((address, data))
+
+    @property
+    def idle(self):
+        return not self.writes and self.phase is None
+
+    async def tick(self, events=0):
+        """One edge. Called after a falling edge, returns after the next one."""
+        dut = self.dut
+        write = None
+        if self.phase == "setup":
+            dut.penable.value = 1
+            self.phase = "access"
+            write = self.current
+        elif self.writes:
+            self.current = self.writes.pop(0)
+            address, data = self.current
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = 1
+            dut.paddr.value = address
+            dut.pwdata.value = data
+            dut.pstrb.value = 0xF
+            self.phase = "setup"
+        dut.irq_events.value = events
+        await RisingEdge(dut.clk)
+        self.edges += 1
+        self.ref.step(events, write)
+        await ReadOnly()
+        irq = int(dut.irq.value)
+        assert irq == self.ref.irq, \
+            f"edge {self.ref.edge}: irq {irq}, reference {self.ref.irq} (status {self.ref.status:#x}, " \
+            f"enable {self.ref.enable:#x}, pending {self.ref.pending})"
+        if irq and not self.last_irq:
+            self.irq_rises.append(self.ref.edge)
+        self.last_irq = irq
+        if write is not None:
+            assert not int(dut.pslverr.value), f"write {write} answered pslverr"
+        await FallingEdge(dut.clk)
+        if self.phase == "access":
+            dut.psel.value = 0
+            dut.penable.value = 0
+            dut.pwrite.value = 0
+            self.phase = None
+        dut.irq_events.value = 0
+
+    async def ticks(self, count, events=0):
+        for _ in range(count):
+            await self.tick(events)
+
+    async def settle(self):
+        """Finish the queued writes."""
+        while not self.idle:
+            await self.tick()
+
+    async def setup(self, enable=RECORD, count=1, time=0):
+        for address, data in ((IRQ_ENABLE, enable), (IRQ_COAL_COUNT, count), (IRQ_COAL_TIME, time),
+                              (IRQ_STATUS, IRQ_ALL)):
+            self.write(address, data)
+        await self.settle()
+
+    async def clear_record(self):
+        self.write(IRQ_STATUS, RECORD)
+        await self.settle()
+
+    async def drain(self):
+        """Empty the count through an event at count 1 and clear RECORD."""
+        self.write(IRQ_COAL_COUNT, 1)
+        await self.settle()
+        await self.ticks(RECORD_PULSE_LATENCY + 2)
+        assert self.ref.pending == 0
+        await self.clear_record()
+
+    async def reset(self, cycles=3):
+        dut = self.dut
+        assert self.idle
+        dut.rst_n.value = 0
+        await ReadOnly()
+        assert int(dut.irq.value) == 0, "irq high in reset"
+        await ClockCycles(dut.clk, cycles)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.ref.reset()
+        self.last_irq = 0
+        await self.ticks(2)
+
+
+async def cycle_bench(dut):
+    await start(dut)
+    bench = CycleBench(dut)
+    return bench
+
+
+async def record_rise(bench, events, bound=100):
+    """Edges from the edge that samples a RECORD pulse to the rise of irq."""
+    before = len(bench.irq_rises)
+    await bench.tick(events)
+    pulse_edge = bench.ref.edge
+    for _ in range(bound):
+        if len(bench.irq_rises) > before:
+            return bench.irq_rises[-1] - pulse_edge
+        await bench.tick()
+    raise AssertionError(f"no irq within {bound} edges of the pulse")
+
+
+@cocotb.test()
+async def test_record_latency(dut):
+    """Reset values: every record raises RECORD two edges after its pulse, FAILED at the pulse edge."""
+    bench = await cycle_bench(dut)
+    await bench.setup()
+    latencies = []
+    for gap in (0, 1, 2, 5):
+        latencies.append(await record_rise(bench, RECORD))
+        await bench.clear_record()
+        await bench.ticks(gap)
+    dut._log.info("RECORD pulse to irq: %s edges", latencies)
+    assert latencies == [RECORD_PULSE_LATENCY] * 4
+    # FAILED is never coalesced, even with a large count and time
+    await bench.setup(enable=FAILED, count=50, time=1000)
+    latency = await record_rise(bench, RECORD | FAILED)
+    assert latency == 0, f"FAILED took {latency} edges"
+    assert bench.ref.pending == 1
+
+
+@cocotb.test()
+async def test_record_back_to_back(dut):
+    """One record every cycle at count 1 makes one event per record, with no record lost."""
+    bench = await cycle_bench(dut)
+    await bench.setup()
+    await bench.ticks(40, RECORD)
+    await bench.ticks(4)
+    assert bench.ref.events == 40
+    # Count 3: one event per three records
+    await bench.setup(count=3)
+    before = bench.ref.events
+    await bench.ticks(30, RECORD)
+    await bench.ticks(4)
+    assert bench.ref.events - before == 10
+
+
+@cocotb.test()
+async def test_record_threshold(dut):
+    """RECORD waits for IRQ_COAL_COUNT records, 0 acts as 1, and the count restarts after each event."""
+    bench = await cycle_bench(dut)
+    rng = random.Random(21)
+    for count in (2, 3, 7, 16, 0xFFFF):
+        await bench.setup(count=count)
+        shown = 16 if count > 1000 else count
+        for _ in range(count - 1 if count <= 1000 else 0):
+            await bench.ticks(rng.randrange(0, 4))
+            await bench.tick(RECORD)
+        if count > 1000:
+            # 65,534 records back to back, then the last one
+            await bench.ticks(count - 1, RECORD)
+        await bench.ticks(5)
+        assert not bench.last_irq, f"RECORD after {count - 1} of {count} records"
+        latency = await record_rise(bench, RECORD)
+        assert latency == RECORD_PULSE_LATENCY, f"count {count}: {latency} edges"
+        assert bench.ref.pending == 0
+        dut._log.info("count %d: event on record %d", count, shown if count <= 1000 else count)
+    # 0 acts as 1
+    await bench.setup(count=0)
+    assert await record_rise(bench, RECORD) == RECORD_PULSE_LATENCY
+
+
+@cocotb.test()
+async def test_record_time(dut):
+    """RECORD comes IRQ_COAL_TIME cycles after the oldest record of the count, not the newest."""
+    bench = await cycle_bench(dut)
+    for time in (1, 2, 3, 10, 257):
+        await bench.drain()
+        await bench.setup(count=1000, time=time)
+        await bench.tick(RECORD)
+        oldest = bench.ref.edge
+        # Later records do not move the deadline
+        while bench.ref.edge < oldest + time + RECORD_PULSE_LATENCY and not bench.last_irq:
+            await bench.tick(RECORD if bench.ref.edge % 3 == 0 else 0)
+        await bench.ticks(2)
+        assert bench.irq_rises and bench.irq_rises[-1] == oldest + time + RECORD_PULSE_LATENCY, \
+            f"time {time}: oldest at {oldest}, irq rose at {bench.irq_rises[-1:]}"
+        await bench.clear_record()
+    # Time 0 is off: the count alone decides
+    await bench.drain()
+    await bench.setup(count=2, time=0)
+    await bench.tick(RECORD)
+    await bench.ticks(500)
+    assert not bench.last_irq, "RECORD with IRQ_COAL_TIME 0"
+    assert await record_rise(bench, RECORD) == RECORD_PULSE_LATENCY
+
+
+@cocotb.test()
+async def test_record_count_and_time(dut):
+    """Both rules met in the same cycle make one event, and a record in the event's cycle starts a new count."""
+    bench = await cycle_bench(dut)
+    time, count = 6, 4
+    await bench.setup(count=count, time=time)
+    # Records at offsets 0, 2, 4 and 6 from the oldest: the fourth completes the
+    # count in the same cycle as the time rule fires.
+    start = bench.ref.edge + 1
+    for offset in range(time + 1):
+        await bench.tick(RECORD if offset % 2 == 0 else 0)
+    assert bench.ref.edge == start + time
+    events = bench.ref.events
+    await bench.ticks(RECORD_PULSE_LATENCY + 2)
+    assert bench.ref.events == events + 1, "both rules together did not make exactly one event"
+    assert bench.irq_rises[-1] == start + time + RECORD_PULSE_LATENCY
+    assert bench.ref.pending == 0
+    await bench.clear_record()
+    # A record sampled at the edge that ends the event's cycle belongs to the
+    # next count and starts its own time
+    await bench.ticks(count, RECORD)
+    await bench.tick(RECORD)
+    carried = bench.ref.edge
+    assert bench.ref.pending == 1, "the record in the event cycle was not carried over"
+    await bench.ticks(1)
+    assert bench.irq_rises[-1] == carried + 1, "no event for the count of four"
+    await bench.clear_record()
+    assert not bench.last_irq
+    await bench.ticks(time + RECORD_PULSE_LATENCY)
+    assert bench.irq_rises[-1] == carried + time + RECORD_PULSE_LATENCY, \
+        f"carried record at edge {carried}, irq rose at {bench.irq_rises[-1]}"
+
+
+@cocotb.test()
+async def test_record_lowered(dut):
+    """Lowering either register below what is pending makes the event at once."""
+    bench = await cycle_bench(dut)
+    await bench.setup(count=100, time=0)
+    await bench.ticks(5, RECORD)
+    await bench.ticks(20)
+    assert not bench.last_irq
+    bench.write(IRQ_COAL_COUNT, 3)
+    await bench.settle()
+    write_edge = bench.ref.edge
+    await bench.ticks(4)
+    assert bench.irq_rises[-1] == write_edge + RECORD_PULSE_LATENCY, \
+        f"count lowered at edge {write_edge}, irq rose at {bench.irq_rises[-1]}"
+    await bench.clear_record()
+    # The oldest record is 200 edges old when the time is set to 50
+    await bench.tick(RECORD)
+    await bench.ticks(200)
+    assert not bench.last_irq
+    bench.write(IRQ_COAL_TIME, 50)
+    await bench.settle()
+    write_edge = bench.ref.edge
+    await bench.ticks(4)
+    assert bench.irq_rises[-1] == write_edge + RECORD_PULSE_LATENCY
+    await bench.clear_record()
+    # Raising the count keeps the records already counted
+    await bench.setup(count=4, time=0)
+    await bench.ticks(3, RECORD)
+    bench.write(IRQ_COAL_COUNT, 6)
+    await bench.settle()
+    await bench.ticks(2, RECORD)
+    await bench.ticks(4)
+    assert not bench.last_irq, "RECORD at 5 records with the count raised to 6"
+    assert await record_rise(bench, RECORD) == RECORD_PULSE_LATENCY
+
+
+@cocotb.test()
+async def test_record_clear_same_cycle(dut):
+    """A clear of RECORD at the edge that sets it leaves it set; one edge later clears it."""
+    bench = await cycle_bench(dut)
+    outcomes = {}
+    for offset in range(-3, 4):
+        await bench.setup()
+        pulse_edge = bench.ref.edge + 5
+        set_edge = pulse_edge + RECORD_PULSE_LATENCY
+        clear_edge = set_edge + offset
+        # A write queued before a tick has its setup at that edge and its access at the next
+        while bench.ref.edge < clear_edge + 6:
+            if bench.ref.edge + 2 == clear_edge:
+                bench.write(IRQ_STATUS, RECORD)
+            await bench.tick(RECORD if bench.ref.edge + 1 == pulse_edge else 0)
+        assert bench.irq_rises[-1] == set_edge
+        outcomes[offset] = bench.last_irq
+    dut._log.info("RECORD after a clear at offsets from the set edge: %s", outcomes)
+    assert outcomes == {-3: 1, -2: 1, -1: 1, 0: 1, 1: 0, 2: 0, 3: 0}, outcomes
+
+
+@cocotb.test()
+async def test_record_reset_with_pending(dut):
+    """A reset empties the count and the age of the oldest record."""
+    bench = await cycle_bench(dut)
+    await bench.setup(count=4, time=30)
+    await bench.ticks(3, RECORD)
+    await bench.ticks(5)
+    await bench.reset()
+    # Reset values again: count 1, time 0
+    assert bench.ref.pending == 0
+    await bench.setup(count=4, time=30)
+    await bench.ticks(40)
+    assert not bench.last_irq, "records from before the reset raised RECORD"
+    await bench.ticks(3, RECORD)
+    await bench.ticks(10)
+    assert not bench.last_irq, "records from before the reset were still counted"
+    await bench.tick(RECORD)
+    await bench.ticks(RECORD_PULSE_LATENCY + 1)
+    assert bench.last_irq
+    # A reset between the record and its event drops the event
+    await bench.setup(count=1)
+    await bench.tick(RECORD)
+    await bench.reset(cycles=1)
+    await bench.ticks(5)
+    assert not bench.last_irq
+
+
+@cocotb.test()
+async def test_record_random(dut):
+    """Random records, other events, register writes, clears and resets against IrqRef, edge by edge."""
+    bench = await cycle_bench(dut)
+    rng = random.Random(33)
+    count_values = [0, 1, 2, 3, 5, 8, 40, 0xFFFF]
+    time_values = [0, 0, 1, 2, 7, 30, 200, 0xFFFFFF]
+    for round_index in range(12):
+        await bench.setup(enable=rng.choice([RECORD, RECORD | FAILED, IRQ_ALL]),
+                          count=rng.choice(count_values), time=rng.choice(time_values))
+        density = rng.choice([0.05, 0.3, 0.9])
+        for _ in range(1500):
+            if bench.idle and rng.random() < 0.03:
+                choice = rng.random()
+                if choice < 0.3:
+                    bench.write(IRQ_COAL_COUNT, rng.choice(count_values) | rng.getrandbits(32) & 0xFFFF0000)
+                elif choice < 0.55:
+                    bench.write(IRQ_COAL_TIME, rng.choice(time_values) | rng.getrandbits(32) & 0xFF000000)
+                elif choice < 0.9:
+                    bench.write(IRQ_STATUS, rng.choice([RECORD, IRQ_ALL, FAILED, rng.getrandbits(32)]))
+                else:
+                    bench.write(IRQ_ENABLE, rng.getrandbits(7))
+            events = RECORD if rng.random() < density else 0
+            if rng.random() < 0.05:
+                events |= rng.getrandbits(7) & ~RECORD
+            await bench.tick(events)
+        await bench.settle()
+        if round_index % 4 == 3:
+            await bench.reset()
+    dut._log.info("%d RECORD events over %d edges", bench.ref.events, bench.edges)
+    assert bench.ref.events > 100
 
 
 # Statistics
@@ -609,8 +976,12 @@ async def test_header_matches_map(dut):
     checks = []
     for name, (addr, _, reset_value, _) in REGISTERS.items():
         checks.append((f"CBT_REG_{name}", addr))
-    for name in ("ID", "SCREEN_THR", "WATCHDOG", "COMB_TIMEOUT", "RING_LOG2"):
+    for name in ("ID", "SCREEN_THR", "WATCHDOG", "COMB_TIMEOUT", "IRQ_COAL_COUNT", "IRQ_COAL_TIME",
+                 "RING_LOG2"):
         checks.append((f"CBT_RESET_{name}", REGISTERS[name][2]))
+    for name in ("SCREEN_THR", "WATCHDOG", "COMB_TIMEOUT", "IRQ_COAL_COUNT", "IRQ_COAL_TIME",
+                 "RING_LOG2"):
+        checks.append((f"CBT_{name}_MASK", REGISTERS[name][3]))
     for index, (name, _) in enumerate(STATISTICS):
         checks.append((f"CBT_REG_{name}", STAT_BASE + 4 * index))
     for p in (0, 1, 15):
