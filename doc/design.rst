@@ -172,6 +172,46 @@ the retried flag. A data write answered with an error makes its word FAILED
 with the bus-error flag, while a failed record write halts the DMA until a
 flush. The outcomes are listed in ``interface.rst``.
 
+Interrupts
+----------
+
+``cbt_irq`` holds ``IRQ_STATUS`` and ``IRQ_ENABLE`` and drives ``irq`` from a
+flop. Every source except RECORD sets its bit at the edge that samples its
+event. RECORD is coalesced, because at RS(40,32) a record completes every 40
+cycles, which would be eight million interrupts a second at 320 MHz. The
+reorder buffer pulses once for each record answered OKAY, and ``cbt_irq``
+counts the pulses and the age of the oldest one counted. In every cycle the
+count is compared with ``IRQ_COAL_COUNT`` (0 read as 1) and, when
+``IRQ_COAL_TIME`` is not 0, the age with ``IRQ_COAL_TIME``. A match empties
+the count and sets a one-cycle event flop, which sets RECORD at the next edge.
+A record pulsed in the cycle of the match opens the next count with age 0.
+
+.. list-table:: RECORD timing from a record's B handshake at edge b
+   :header-rows: 1
+
+   * - edge
+     - flop that changes
+   * - b
+     - the output DMA registers the OKAY record response
+   * - b + 1
+     - the reorder buffer's record pulse
+   * - b + 2
+     - the count, and the age set to 0 when the record is the oldest
+   * - b + 3
+     - the event flop, when the count rule matches
+   * - b + 4
+     - ``IRQ_STATUS.RECORD`` and ``irq``
+
+The age of the oldest record reaches ``IRQ_COAL_TIME`` = T in the cycle after
+edge b + 2 + T, so the time rule sets RECORD at edge b + T + 4. A write to
+either register takes effect at its APB access edge, and a lowered value that
+the pending count or age already meets sets RECORD two edges after that edge.
+The count never passes 65,535, because a count that reaches the threshold is
+emptied in the next cycle, and the age stops at 2^24 - 1, which is the largest
+``IRQ_COAL_TIME``. For example, at RS(40,32) a count of 64 gives 125,000
+interrupts a second, and a time of 2,000 cycles bounds the wait for the last
+records of a burst at 6.25 us.
+
 Escalation scheduler
 --------------------
 
