@@ -5,7 +5,9 @@
 // R is kept as a staircase of per-level counts (the number of R positions at
 // or above each level), which holds the whole R part of the matrix because
 // the multiplicities never rise along the sort order. The result is followed
-// by the matrix itself, one row per sort rank.
+// by the matrix itself, one row per sort rank. The entry a step puts back is
+// formed in the head stage and compared with the queue in the prepare stage,
+// so the take stage only decides whether the queue moves.
 module cbt_mult_assign
   import cbt_pkg::*;
   import cbt_soft_pkg::*;
@@ -29,7 +31,8 @@ module cbt_mult_assign
     output logic                            assign_mult_valid,
     input  logic                            assign_mult_ready,
     output mult_row_t                       assign_mult_row,
-    output logic                            parity_error
+    output logic                            parity_error,
+    input  logic                            clear
 );
 
   localparam int unsigned LEVELS = MULT_MAX + 3;
@@ -81,6 +84,7 @@ module cbt_mult_assign
   logic                                       queue_clear;
   logic                                       queue_pop;
   logic                                       queue_insert;
+  logic                                       queue_compared;
   greedy_entry_t                              queue_entry;
   greedy_entry_t                              queue_head;
   // Queue status, read by the bound assertions only
@@ -101,7 +105,8 @@ module cbt_mult_assign
   logic          [    CAND_W-1:0]             load_cand_q;
   logic                                       load_r_item_q;
   logic          [CANDIDATES-1:0][ PEN_W-1:0] load_key_q;
-  logic          [    LANE_W-1:0]             load_lane_q;
+  logic          [    LANE_W-1:0]             load_index_q;
+  logic          [    MULT_W-1:0]             load_mult_q;
   logic          [    LANE_W-1:0]             fetch_lane_q;
   logic                                       load_done;
 
@@ -123,19 +128,22 @@ module cbt_mult_assign
   logic          [     POS_W-1:0]             count_above_q;
   logic          [     POS_W-1:0]             count_two_above_q;
   logic          [     POS_W-1:0]             successor_rank_q;
-  logic          [     PEN_W-1:0]             key_next_q;
+  greedy_entry_t                              take_entry_q;
   logic          [     LOG_W-1:0]             log_level_q;
   logic                                       raise_q;
-  logic          [ UNIFORM_W-1:0]             constraints_same_q;
-  logic          [ UNIFORM_W-1:0]             constraints_raise_q;
+  logic          [ UNIFORM_W-1:0]             constraints_same;
+  logic          [ UNIFORM_W-1:0]             constraints_raise;
+  logic                                       fit_same_valid_q;
+  logic                                       fit_same_q;
+  logic                                       fit_raise_valid_q;
+  logic                                       fit_raise_q;
   logic                                       budget_ok_q;
   logic                                       level_up_new_q;
   logic                                       successor_q;
   logic                                       successor_read_q;
   logic          [     PEN_W-1:0]             successor_key_q;
-  logic          [   FLOOR_W-1:0]             take_floor;
   logic                                       take_limit_valid;
-  logic          [ UNIFORM_W-1:0]             take_constraints;
+  logic                                       take_fit;
   logic                                       take_accept;
   logic                                       take_stop;
   logic          [   LEVEL_W-1:0]             head_level;
@@ -197,6 +205,8 @@ module cbt_mult_assign
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ASSIGN_IDLE;
+    end else if (clear) begin
+      state_q <= ASSIGN_IDLE;
     end else begin
       case (state_q)
         ASSIGN_IDLE:      if (cmd_fire) state_q <= ASSIGN_BOUND;
@@ -226,6 +236,10 @@ module cbt_mult_assign
   // and its four inserts, which overlap the next item.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_active_q <= 1'b0;
+      fetch_phase_q  <= '0;
+      load_active_q  <= 1'b0;
+    end else if (clear) begin
       fetch_active_q <= 1'b0;
       fetch_phase_q  <= '0;
       load_active_q  <= 1'b0;
@@ -266,15 +280,20 @@ module cbt_mult_assign
     end
     if (fetch_active_q && fetch_phase_q == 2'd2) begin
       load_r_item_q <= fetch_r_item_q;
-      load_lane_q   <= fetch_lane_q;
       load_cand_q   <= '0;
       if (fetch_r_item_q) begin
         load_key_q[0] <= PEN_W'(fetch_normalizer_q) + PEN_W'(log_f(preassign ? MULT_W'(1) : '0));
+        load_index_q  <= preassign ? LANE_W'(1) : '0;
+        load_mult_q   <= preassign ? MULT_W'(1) : '0;
       end else begin
-        load_key_q <= rel_assign_rd_penalty;
+        load_key_q   <= rel_assign_rd_penalty;
+        load_index_q <= fetch_lane_q;
+        load_mult_q  <= '0;
       end
     end else if (load_active_q) begin
-      load_cand_q <= load_cand_q + 1'b1;
+      load_cand_q  <= load_cand_q + 1'b1;
+      load_index_q <= load_index_q + 1'b1;
+      load_key_q   <= load_key_q >> PEN_W;
     end
   end
 
@@ -292,11 +311,16 @@ module cbt_mult_assign
       .floor_level(limit_floor_q),
       .busy       (limit_busy),
       .done       (limit_done),
-      .limit      (limit_value)
+      .limit      (limit_value),
+      .clear      (clear)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      limit_start_q <= 1'b0;
+      limit_chain_q <= 1'b0;
+      limit_valid_q <= '0;
+    end else if (clear) begin
       limit_start_q <= 1'b0;
       limit_chain_q <= 1'b0;
       limit_valid_q <= '0;
@@ -325,45 +349,58 @@ module cbt_mult_assign
     end
   end
 
-  // Step, head stage: counts around the head's level and its next key
+  // Step, head stage: counts around the head's level and the entry that
+  // goes back into the queue if the step is taken
   assign head_level = LEVEL_W'(queue_head.mult);
 
   always_ff @(posedge clk) begin
     if (state_q == ASSIGN_HEAD) begin
-      head_open_q       <= queue_head.open;
-      head_index_q      <= queue_head.index;
-      head_mult_q       <= queue_head.mult;
-      new_cost_q        <= cost_q + NEW_COST_W'(queue_head.mult) + 1'b1;
-      count_level_q     <= level_table[head_level];
-      count_above_q     <= level_table[head_level+1'b1];
-      count_two_above_q <= level_table[head_level+LEVEL_W'(2)];
-      successor_rank_q  <= level_table[head_level+1'b1] + 1'b1;
-      key_next_q        <= queue_head.key + PEN_W'(log_step_f(queue_head.mult));
-      log_level_q       <= log_f(queue_head.mult);
+      head_open_q        <= queue_head.open;
+      head_index_q       <= queue_head.index;
+      head_mult_q        <= queue_head.mult;
+      new_cost_q         <= cost_q + NEW_COST_W'(queue_head.mult) + 1'b1;
+      count_level_q      <= level_table[head_level];
+      count_above_q      <= level_table[head_level+1'b1];
+      count_two_above_q  <= level_table[head_level+LEVEL_W'(2)];
+      successor_rank_q   <= level_table[head_level+1'b1] + 1'b1;
+      log_level_q        <= log_f(queue_head.mult);
+      take_entry_q.key   <= queue_head.key + PEN_W'(log_step_f(queue_head.mult));
+      take_entry_q.open  <= queue_head.open;
+      take_entry_q.index <= queue_head.open ? queue_head.index : LANE_W'(queue_head.mult) + 1'b1;
+      take_entry_q.mult  <= queue_head.mult + 1'b1;
     end
   end
 
-  // Prepare stage: budget, both constraint counts, R bookkeeping and the
-  // read of the R successor's normalizer
+  // Prepare stage: budget, R bookkeeping and the read of the R successor's
+  // normalizer
   always_ff @(posedge clk) begin
     if (state_q == ASSIGN_PREPARE) begin
-      raise_q             <= !head_open_q && head_mult_q == m_r_q && count_above_q == k_minus_q;
-      constraints_same_q  <= UNIFORM_W'(new_cost_q) - uniform_q;
-      constraints_raise_q <= UNIFORM_W'(new_cost_q) - uniform_next_q;
-      budget_ok_q         <= new_cost_q <= NEW_COST_W'(pass_budget_q);
-      level_up_new_q      <= !(count_two_above_q < count_above_q);
-      successor_q         <= successor_rank_q != count_level_q;
+      raise_q        <= !head_open_q && head_mult_q == m_r_q && count_above_q == k_minus_q;
+      budget_ok_q    <= new_cost_q <= NEW_COST_W'(pass_budget_q);
+      level_up_new_q <= !(count_two_above_q < count_above_q);
+      successor_q    <= successor_rank_q != count_level_q;
     end
+  end
+
+  // Capacity test of both constraint counts, for the unchanged and the
+  // raised m_R. The operands hold from the prepare stage until the step is
+  // taken, so the test is repeated every cycle and follows a limit that
+  // arrives while the take stage waits.
+  assign constraints_same  = UNIFORM_W'(new_cost_q) - uniform_q;
+  assign constraints_raise = UNIFORM_W'(new_cost_q) - uniform_next_q;
+
+  always_ff @(posedge clk) begin
+    fit_same_valid_q  <= limit_valid_q[floor_q];
+    fit_same_q        <= constraints_same <= UNIFORM_W'(limit_q[floor_q]);
+    fit_raise_valid_q <= limit_valid_q[floor_up_q];
+    fit_raise_q       <= constraints_raise <= UNIFORM_W'(limit_q[floor_up_q]);
   end
 
   // Take stage. A missing limit holds the step until the limit unit is done.
-  assign take_floor = raise_q ? floor_up_q : floor_q;
-  assign take_limit_valid = limit_valid_q[take_floor];
-  assign take_constraints = raise_q ? constraints_raise_q : constraints_same_q;
-  assign take_stop        = state_q == ASSIGN_TAKE && (!budget_ok_q
-      || (take_limit_valid && take_constraints > UNIFORM_W'(limit_q[take_floor])));
-  assign take_accept      = state_q == ASSIGN_TAKE && budget_ok_q && take_limit_valid
-      && take_constraints <= UNIFORM_W'(limit_q[take_floor]);
+  assign take_limit_valid = raise_q ? fit_raise_valid_q : fit_same_valid_q;
+  assign take_fit = raise_q ? fit_raise_q : fit_same_q;
+  assign take_stop = state_q == ASSIGN_TAKE && (!budget_ok_q || (take_limit_valid && !take_fit));
+  assign take_accept = state_q == ASSIGN_TAKE && budget_ok_q && take_limit_valid && take_fit;
 
   always_ff @(posedge clk) begin
     if (state_q == ASSIGN_START) begin
@@ -409,6 +446,8 @@ module cbt_mult_assign
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       successor_read_q <= 1'b0;
+    end else if (clear) begin
+      successor_read_q <= 1'b0;
     end else begin
       successor_read_q <= state_q == ASSIGN_PREPARE && !head_open_q;
     end
@@ -420,45 +459,42 @@ module cbt_mult_assign
     end
   end
 
-  // Queue traffic
+  // Queue traffic. The offered entry depends on flops alone, and in the
+  // prepare and take stages it is the step's own entry, whose compare the
+  // take stage then uses from the queue's flops.
   always_comb begin
-    queue_pop    = 1'b0;
-    queue_insert = 1'b0;
-    queue_entry  = '0;
     if (load_active_q) begin
-      queue_insert = 1'b1;
-      queue_entry.key = load_key_q[load_cand_q];
-      queue_entry.open = !load_r_item_q;
-      queue_entry.index = load_r_item_q ? (preassign ? LANE_W'(1) : '0) : load_lane_q + LANE_W'(load_cand_q);
-      queue_entry.mult = load_r_item_q ? (preassign ? MULT_W'(1) : '0) : '0;
-    end else if (take_accept) begin
-      queue_pop         = 1'b1;
-      queue_insert      = head_open_q || level_up_new_q;
-      queue_entry.key   = key_next_q;
-      queue_entry.open  = head_open_q;
-      queue_entry.index = head_open_q ? head_index_q : LANE_W'(head_mult_q) + 1'b1;
-      queue_entry.mult  = head_mult_q + 1'b1;
+      queue_entry.key   = load_key_q[0];
+      queue_entry.open  = !load_r_item_q;
+      queue_entry.index = load_index_q;
+      queue_entry.mult  = load_mult_q;
     end else if (state_q == ASSIGN_SUCCESSOR) begin
-      queue_insert      = 1'b1;
       queue_entry.key   = successor_key_q;
       queue_entry.open  = 1'b0;
       queue_entry.index = LANE_W'(head_mult_q);
       queue_entry.mult  = head_mult_q;
+    end else begin
+      queue_entry = take_entry_q;
     end
   end
 
-  assign queue_clear = (state_q == ASSIGN_START);
+  assign queue_pop = take_accept;
+  assign queue_insert   = load_active_q || state_q == ASSIGN_SUCCESSOR
+      || (take_accept && (head_open_q || level_up_new_q));
+  assign queue_compared = state_q == ASSIGN_TAKE;
+  assign queue_clear = clear || state_q == ASSIGN_START;
 
   cbt_mult_queue u_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (queue_clear),
-      .pop         (queue_pop),
-      .insert_valid(queue_insert),
-      .insert_entry(queue_entry),
-      .head_valid  (queue_head_valid),
-      .head_entry  (queue_head),
-      .full        (queue_full)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pop            (queue_pop),
+      .insert_valid   (queue_insert),
+      .insert_entry   (queue_entry),
+      .insert_compared(queue_compared),
+      .head_valid     (queue_head_valid),
+      .head_entry     (queue_head),
+      .full           (queue_full),
+      .clear          (queue_clear)
   );
 
   // RAM reads
@@ -530,6 +566,9 @@ module cbt_mult_assign
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      parity_seen_q  <= 1'b0;
+      parity_error_q <= 1'b0;
+    end else if (clear) begin
       parity_seen_q  <= 1'b0;
       parity_error_q <= 1'b0;
     end else begin

@@ -1,7 +1,9 @@
 // Sorted queue of greedy entries, smallest first. Every slot compares its
-// entry with the one being inserted, so a pop, an insert or both take one
-// cycle whatever the fill, and the head is always the entry the greedy takes
-// next.
+// entry with the one offered for insertion, so a pop, an insert or both take
+// one cycle whatever the fill, and the head is always the entry the greedy
+// takes next. The compares are also registered, so an insert that the user
+// offers one cycle early (insert_compared) takes its slot from flops and the
+// compare tree stays off the path of its late control.
 module cbt_mult_queue
   import cbt_soft_pkg::*;
 #(
@@ -9,30 +11,41 @@ module cbt_mult_queue
 ) (
     input  logic          clk,
     input  logic          rst_n,
-    input  logic          clear,
     input  logic          pop,
     input  logic          insert_valid,
     input  greedy_entry_t insert_entry,
+    input  logic          insert_compared,
     output logic          head_valid,
     output greedy_entry_t head_entry,
-    output logic          full
+    output logic          full,
+    input  logic          clear
 );
 
   greedy_entry_t [DEPTH-1:0] slot_q;
   logic          [DEPTH-1:0] slot_valid_q;
+  logic          [DEPTH-1:0] ahead_now;
+  logic          [DEPTH-1:0] ahead_q;
   logic          [DEPTH-1:0] ahead;
   greedy_entry_t [DEPTH-1:0] slot_d;
   logic          [DEPTH-1:0] slot_valid_d;
   logic                      update;
 
-  // Slots that stay ahead of the inserted entry
+  // Slots that stay ahead of the offered entry
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      ahead[slot] = slot_valid_q[slot]
+      ahead_now[slot] = slot_valid_q[slot]
           && ({slot_q[slot].key, slot_q[slot].open, slot_q[slot].index}
               < {insert_entry.key, insert_entry.open, insert_entry.index});
     end
   end
+
+  // The registered compare holds only while the queue and the offered entry
+  // stay as they were, which the user guarantees for insert_compared
+  always_ff @(posedge clk) begin
+    ahead_q <= ahead_now;
+  end
+
+  assign ahead = insert_compared ? ahead_q : ahead_now;
 
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin

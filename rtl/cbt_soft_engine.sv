@@ -712,7 +712,8 @@ module cbt_soft_engine
       .assign_mult_valid          (assign_mult_valid),
       .assign_mult_ready          (assign_mult_ready),
       .assign_mult_row            (assign_mult_row),
-      .parity_error               (assign_parity_error)
+      .parity_error               (assign_parity_error),
+      .clear                      (1'b0)
   );
 
   always_ff @(posedge clk) begin

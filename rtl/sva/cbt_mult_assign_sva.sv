@@ -29,7 +29,10 @@ module cbt_mult_assign_sva
     input logic                                       queue_full,
     input logic                                       queue_head_valid,
     input logic                                       limit_start_q,
-    input logic                                       limit_busy
+    input logic                                       limit_busy,
+    input logic                                       queue_compared,
+    input greedy_entry_t                              queue_entry,
+    input logic                                       clear
 );
 
   // Coefficients the interpolation basis needs, from the spec's basis table
@@ -81,7 +84,7 @@ module cbt_mult_assign_sva
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear);
 
   // Handshakes
   a_cmd_stable :
@@ -134,6 +137,15 @@ module cbt_mult_assign_sva
   a_queue_head :
   assert property (head_stage |-> queue_head_valid);
 
+  // An insert on the registered compare finds the queue and the entry as
+  // they were compared one cycle before
+  a_queue_compared :
+  assert property (queue_compared |-> $past(
+      !queue_pop && !queue_insert && !clear
+  ) && $stable(
+      queue_entry
+  ));
+
   a_limit_start_idle :
   assert property (limit_start_q |-> !limit_busy);
 
@@ -167,5 +179,8 @@ bind cbt_mult_assign cbt_mult_assign_sva u_cbt_mult_assign_sva (
     .queue_full(queue_full),
     .queue_head_valid(queue_head_valid),
     .limit_start_q(limit_start_q),
-    .limit_busy(limit_busy)
+    .limit_busy(limit_busy),
+    .queue_compared(queue_compared),
+    .queue_entry(queue_entry),
+    .clear(clear)
 );

@@ -42,6 +42,7 @@ module tb_softfe
     input  logic                              assign_row_ready,
     output logic [     $bits(mult_row_t)-1:0] assign_row,
     output logic                              assign_parity_error,
+    input  logic                              assign_clear,
     // Test read ports of the position RAM and the sorted list
     input  logic                              tb_rel_rd_en,
     input  logic [                 POS_W-1:0] tb_rel_rd_addr,
@@ -208,7 +209,8 @@ module tb_softfe
       .assign_mult_valid          (assign_row_valid),
       .assign_mult_ready          (assign_row_ready),
       .assign_mult_row            (row),
-      .parity_error               (assign_parity_error)
+      .parity_error               (assign_parity_error),
+      .clear                      (assign_clear)
   );
 
 endmodule

@@ -102,7 +102,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for name in ("tb_ret_wr_en", "fe_cmd_valid", "fe_done_ready", "sort_cmd_valid",
                      "sort_done_ready", "assign_cmd_valid", "assign_result_ready",
-                     "assign_row_ready", "tb_rel_rd_en", "tb_list_rd_en"):
+                     "assign_row_ready", "tb_rel_rd_en", "tb_list_rd_en", "assign_clear"):
             getattr(dut, name).value = 0
         for name in ("tb_ret_wr_addr", "tb_ret_wr_data", "fe_cmd_n", "fe_cmd_slot", "sort_cmd_n",
                      "assign_cmd_n", "assign_cmd_k", "assign_cmd_budget", "assign_cmd_list_size",
@@ -213,6 +213,32 @@ class Bench:
         return out
 
 
+def assign_problems(rel, order, k, list_size, budget, result, rows):
+    """Differences between one assignment pass and the model."""
+    n = len(order)
+    problems = []
+    pass_budget = sp.pass_budget(budget, k, list_size)
+    ref = sp.assign(rel, order, k, list_size, pass_budget)
+    tag = f"L {list_size} B {budget}"
+    want = {"pass_budget": pass_budget, "cost": ref.cost, "m_r": ref.m_r,
+            "constraints": ref.constraints, "stop_capacity": int(ref.stop == "capacity"),
+            "steps": ref.steps, "parity_error": 0}
+    for name, value in want.items():
+        if result[name] != value:
+            problems.append(f"{tag}: {name} {result[name]}, model {value}")
+    if [row["rank"] for row in rows] != list(range(n)):
+        problems.append(f"{tag}: rows came for ranks {[row['rank'] for row in rows]}")
+    for row in rows:
+        rank = row["rank"]
+        if rank < n:
+            model_row = [int(v) for v in ref.mult[order[rank]]]
+            if row["mult"] != model_row:
+                problems.append(f"{tag}: rank {rank} multiplicities {row['mult']}, model {model_row}")
+    if sum(m * (m + 1) // 2 for row in rows for m in row["mult"]) != result["cost"]:
+        problems.append(f"{tag}: the rows do not add up to the cost")
+    return problems
+
+
 async def check_word(bench, llr, k, passes, label):
     """Run one word through the three units and compare every output with
     the model. passes is a list of (list size, budget). Returns the cycles."""
@@ -248,27 +274,9 @@ async def check_word(bench, llr, k, passes, label):
 
     assign_cycles = {}
     for list_size, budget in passes:
-        pass_budget = sp.pass_budget(budget, k, list_size)
-        ref = sp.assign(rel, order, k, list_size, pass_budget)
         result, rows, cycles = await bench.run_assign(n, k, budget, list_size)
         assign_cycles[(list_size, budget)] = cycles
-        tag = f"L {list_size} B {budget}"
-        want = {"pass_budget": pass_budget, "cost": ref.cost, "m_r": ref.m_r,
-                "constraints": ref.constraints, "stop_capacity": int(ref.stop == "capacity"),
-                "steps": ref.steps, "parity_error": 0}
-        for name, value in want.items():
-            if result[name] != value:
-                problems.append(f"{tag}: {name} {result[name]}, model {value}")
-        if [row["rank"] for row in rows] != list(range(n)):
-            problems.append(f"{tag}: rows came for ranks {[row['rank'] for row in rows]}")
-        for row in rows:
-            rank = row["rank"]
-            if rank < n:
-                model_row = [int(v) for v in ref.mult[order[rank]]]
-                if row["mult"] != model_row:
-                    problems.append(f"{tag}: rank {rank} multiplicities {row['mult']}, model {model_row}")
-        if sum(m * (m + 1) // 2 for row in rows for m in row["mult"]) != result["cost"]:
-            problems.append(f"{tag}: the rows do not add up to the cost")
+        problems += assign_problems(rel, order, k, list_size, budget, result, rows)
 
     problems += bench.failures
     bench.failures = []
@@ -430,3 +438,69 @@ async def test_parity_errors(dut):
     dut.u_frontend.u_position_ram.mem[bad].value = word ^ 1
     parity, _ = await bench.run_sort(n)
     assert parity == 1, "sort done without the parity flag"
+
+
+@cocotb.test()
+async def test_clear(dut):
+    """A one-cycle clear of the assigner during the load, the greedy steps, the
+    result and the rows returns it to idle with nothing offered and no RAM
+    read, and the next passes match the model."""
+    bench = Bench(dut, ready_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    n, k = 255, 223
+    llr = random_llrs(rng, n, "awgn")
+    await check_word(bench, llr, k, [(4, 640)], "clear RS(255,223) set-up")
+    rel = sp.reliabilities(llr)
+    order = sp.sort_positions(rel)
+    problems = []
+    # cycles after the command: the load, the first greedy steps, late steps,
+    # then the result offered and the rows, each taken with no ready
+    for at in (3, 40, 140, 160, 300, "result", "rows"):
+        list_size, budget = (4, 640) if at != 160 else (1, 256)
+        await bench.command(dut.assign_cmd_valid, dut.assign_cmd_ready,
+                            {"assign_cmd_n": n, "assign_cmd_k": k, "assign_cmd_budget": budget,
+                             "assign_cmd_list_size": list_size})
+        dut.assign_result_ready.value = 0
+        dut.assign_row_ready.value = 0
+        waited = 0
+        if at == "rows":
+            dut.assign_result_ready.value = 1
+        while True:
+            if at == "result" and int(dut.assign_result_valid.value):
+                break
+            if at == "rows" and int(dut.assign_row_valid.value):
+                break
+            if isinstance(at, int) and waited == at:
+                break
+            assert not (isinstance(at, int) and int(dut.assign_result_valid.value)), \
+                f"clear at {at}: the pass ended before the clear"
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < CYCLE_LIMIT, f"clear at {at}: never reached"
+        dut.assign_result_ready.value = 0
+        dut.assign_clear.value = 1
+        await FallingEdge(dut.clk)
+        dut.assign_clear.value = 0
+        await Timer(1, unit="ns")
+        if not int(dut.assign_cmd_ready.value):
+            problems.append(f"clear at {at}: not idle one cycle after the clear")
+        for cycle in range(40):
+            if int(dut.assign_result_valid.value) or int(dut.assign_row_valid.value):
+                problems.append(f"clear at {at}: a result or row {cycle} cycles after the clear")
+                break
+            if int(dut.u_assign.assign_list_rd_en.value) or int(dut.u_assign.assign_rel_rd_en.value):
+                problems.append(f"clear at {at}: a RAM read {cycle} cycles after the clear")
+                break
+            await FallingEdge(dut.clk)
+            await Timer(1, unit="ns")
+        await FallingEdge(dut.clk)
+        for list_size, budget in ((1, 256), (4, 640)):
+            result, rows, _ = await bench.run_assign(n, k, budget, list_size)
+            problems += [f"after a clear at {at}: {line}"
+                         for line in assign_problems(rel, order, k, list_size, budget, result, rows)]
+        dut._log.info(f"clear at {at} after {waited} cycles")
+    problems += bench.failures
+    for line in problems[:20]:
+        dut._log.error(line)
+    assert not problems, f"{len(problems)} problems after a clear"
