@@ -84,6 +84,10 @@ module cbt_out_dma
   localparam int unsigned SLOT_SHIFT = $clog2(SLOT_BYTES);
   localparam int unsigned RECORD_SHIFT = $clog2(RECORD_BYTES);
   localparam int unsigned INDEX_W = RING_LOG2_MAX;
+  localparam int unsigned DATA_LOW_W = SLOT_SHIFT + INDEX_W;
+  localparam int unsigned DATA_HIGH_W = AXI_ADDR_W - DATA_LOW_W;
+  localparam int unsigned REC_LOW_W = RECORD_SHIFT + INDEX_W;
+  localparam int unsigned REC_HIGH_W = AXI_ADDR_W - REC_LOW_W;
   localparam int unsigned REC_QUEUE_DEPTH = 2;
   localparam int unsigned W_QUEUE_DEPTH = 4;
   localparam int unsigned REC_COUNT_W = $clog2(REC_QUEUE_DEPTH + 1);
@@ -165,8 +169,12 @@ module cbt_out_dma
   logic                                      rec_in_window_q;
   logic    [            1:0]                 data_settle_q;
   logic    [            1:0]                 rec_settle_q;
-  logic    [ AXI_ADDR_W-1:0]                 data_addr_q;
-  logic    [ AXI_ADDR_W-1:0]                 rec_addr_q;
+  logic    [      INDEX_W:0]                 data_addr_low_q;
+  logic    [DATA_HIGH_W-1:0]                 data_addr_high_q;
+  logic    [ AXI_ADDR_W-1:0]                 data_addr;
+  logic    [      INDEX_W:0]                 rec_addr_low_q;
+  logic    [ REC_HIGH_W-1:0]                 rec_addr_high_q;
+  logic    [ AXI_ADDR_W-1:0]                 rec_addr;
   logic    [    INDEX_W-1:0]                 data_index;
   logic    [    INDEX_W-1:0]                 rec_index;
 
@@ -363,15 +371,22 @@ module cbt_out_dma
 
   always_ff @(posedge clk) begin
     data_distance_q <= data_head_seq_q - cons_idx;
-    rec_distance_q <= rob_dma_rec.seq - cons_idx;
-    data_addr_q <= {
-      slot_base[AXI_ADDR_W-1:SLOT_SHIFT] + (AXI_ADDR_W - SLOT_SHIFT)'(data_index), SLOT_SHIFT'(0)
-    };
-    rec_addr_q <= {
-      ring_base[AXI_ADDR_W-1:RECORD_SHIFT] + (AXI_ADDR_W - RECORD_SHIFT)'(rec_index),
-      RECORD_SHIFT'(0)
-    };
+    rec_distance_q  <= rob_dma_rec.seq - cons_idx;
   end
+
+  // The index reaches only the INDEX_W bits above the slot or record offset,
+  // so the base is added there and the carry goes into the upper bits one
+  // cycle later. The address is then ready after the same two settle cycles
+  // as the window test.
+  always_ff @(posedge clk) begin
+    data_addr_low_q <= {1'b0, slot_base[DATA_LOW_W-1:SLOT_SHIFT]} + {1'b0, data_index};
+    data_addr_high_q <= slot_base[AXI_ADDR_W-1:DATA_LOW_W] + DATA_HIGH_W'(data_addr_low_q[INDEX_W]);
+    rec_addr_low_q <= {1'b0, ring_base[REC_LOW_W-1:RECORD_SHIFT]} + {1'b0, rec_index};
+    rec_addr_high_q <= ring_base[AXI_ADDR_W-1:REC_LOW_W] + REC_HIGH_W'(rec_addr_low_q[INDEX_W]);
+  end
+
+  assign data_addr = {data_addr_high_q, data_addr_low_q[INDEX_W-1:0], SLOT_SHIFT'(0)};
+  assign rec_addr  = {rec_addr_high_q, rec_addr_low_q[INDEX_W-1:0], RECORD_SHIFT'(0)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -408,7 +423,7 @@ module cbt_out_dma
 
   always_comb begin
     if (rec_issue) begin
-      aw_in = '{addr: rec_addr_q, len: '0};
+      aw_in = '{addr: rec_addr, len: '0};
       burst_in = '{
           is_record: 1'b1,
           src: '0,
@@ -418,7 +433,7 @@ module cbt_out_dma
           rob_idx: '0
       };
     end else begin
-      aw_in = '{addr: data_addr_q, len: data_head_last_byte_q[SYM_W-1:LANE_W]};
+      aw_in = '{addr: data_addr, len: data_head_last_byte_q[SYM_W-1:LANE_W]};
       burst_in = '{
           is_record: 1'b0,
           src: data_head_src_q,

@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
+import rob_env
 from rob_env import (FAILED, OK, PATH_HARD, PATH_SOFT,
                      RESP_DECERR, RESP_OKAY, RESP_SLVERR, ROB_DEPTH, Env, Result, check,
                      make_word, record_status)
@@ -57,6 +58,24 @@ async def test_ring_sizes_wrap(dut):
     env.add_words(700, soft_rate=0.1)
     await env.run_to_end()
     check(env.next_seq - 300 > 512, "the larger ring did not wrap")
+
+
+@cocotb.test()
+async def test_address_carry(dut):
+    """Bases just under a 4 GiB line, so that the slot and record addresses of
+    a wrapping ring carry out of the bits that the index reaches and on into
+    the upper word."""
+    saved = rob_env.SLOT_BASE, rob_env.RING_BASE
+    # index 8 and up carries out of bit 23 of a slot and bit 19 of a record
+    rob_env.SLOT_BASE = 0x0000_0012_FFFF_F800
+    rob_env.RING_BASE = 0x0000_0034_FFFF_FF80
+    try:
+        env = await started(dut)
+        env.add_words(200, soft_rate=0.1)
+        await env.run_to_end()
+        check(env.next_seq > 64, "the ring did not wrap")
+    finally:
+        rob_env.SLOT_BASE, rob_env.RING_BASE = saved
 
 
 @cocotb.test()
