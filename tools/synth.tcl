@@ -1,12 +1,15 @@
 # gatesyn synthesis of one build for ASAP7 at the slow corner
-# Words: TOP FILELIST SDC OUT_DIR PLATFORM_DIR THREADS [DEFINE ..]
+# Words: TOP FILELIST SDC OUT_DIR PLATFORM_DIR THREADS MARGIN_PS [DEFINE ..]
 
-if {[llength $argv] < 6} {
-  puts stderr "synth.tcl: TOP FILELIST SDC OUT_DIR PLATFORM_DIR THREADS \[DEFINE ..\]"
+if {[llength $argv] < 7} {
+  puts stderr "synth.tcl: TOP FILELIST SDC OUT_DIR PLATFORM_DIR THREADS MARGIN_PS \[DEFINE ..\]"
   exit 2
 }
-lassign $argv top filelist sdc out_dir platform threads
-set defines [lrange $argv 6 end]
+lassign $argv top filelist sdc out_dir platform threads margin
+set defines [lrange $argv 7 end]
+if {![string is double -strict $margin] || $margin < 0} {
+  error "synth.tcl: margin $margin is not a slack in ps"
+}
 
 set lib_dir $platform/lib/NLDM
 set lef_dir $platform/lef
@@ -71,6 +74,11 @@ set_design_rules -same_polarity
 # built here instead of being left to layout. Without them the timing report
 # of the netlist charges whole nanoseconds to single unbuffered nets.
 set_layout_estimate -figures {pin_trees 8}
+
+# Units stay apart in the netlist so that cells, area and flops can be
+# reported per instance. Logic is still optimised over their borders, and
+# modules under 2,000 gates are flattened into their parents.
+set_keep_hierarchy -all -across -min_size 2000
 
 set read_options [list -top $top]
 foreach dir $includes {
@@ -188,4 +196,113 @@ puts $summary "tns_ps [format %.1f $tns]"
 puts $summary "unconstrained_endpoints [llength $untimed]"
 puts $summary "tied_endpoints $tied"
 puts $summary "timing [expr {$wns >= 0 ? {met} : {not met}}]"
+close $summary
+
+# Register groups
+# A register or pin name without the cell suffix, the pin and the bit
+# indices of its last part, so that all bits of one array fall together
+proc register_group {name} {
+  regsub {\$[^/]*(/[^/]*)?$} $name {} name
+  while {[regsub {\[[0-9]+\]$} $name {} name]} {}
+  return $name
+}
+
+# Endpoints below the margin
+# Every endpoint with less setup slack than the margin, then the same grouped
+# by the registers at both ends. A report that may have been cut short, or a
+# line that is not understood, fails the run.
+set margin_limit 500000
+report_checks -slack_max $margin -path_count $margin_limit -format end -as_given > $out_dir/margin_ends.txt
+set channel [open $out_dir/margin_ends.txt r]
+set margin_lines [split [read $channel] "\n"]
+close $channel
+set margin_groups [dict create]
+set margin_count 0
+foreach line $margin_lines {
+  if {[string trim $line] eq "" || [string match "#*" $line]} {
+    continue
+  }
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack start]} {
+    error "$out_dir/margin_ends.txt: line not understood: $line"
+  }
+  incr margin_count
+  set key [list [register_group $start] [register_group $end]]
+  if {[dict exists $margin_groups $key]} {
+    lassign [dict get $margin_groups $key] worst count
+    dict set margin_groups $key [list [expr {min($worst, $slack)}] [incr count]]
+  } else {
+    dict set margin_groups $key [list $slack 1]
+  }
+}
+if {$margin_count >= $margin_limit} {
+  error "$out_dir/margin_ends.txt: $margin_count endpoints, the report may be cut short"
+}
+set rows {}
+dict for {key value} $margin_groups {
+  lappend rows [concat $value $key]
+}
+set channel [open $out_dir/margin.txt w]
+puts $channel "# worst_slack_ps\tendpoints\tstart\tend (margin $margin ps)"
+foreach row [lsort -real -index 0 $rows] {
+  lassign $row worst count start end
+  puts $channel [format "%.1f\t%d\t%s\t%s" $worst $count $start $end]
+}
+close $channel
+
+# Units and arrays
+# Cells, area, flops and macros of every kept instance, each with everything
+# below it, and the flop bits of every register, largest first
+set flop_cells [dict create]
+foreach cell [all_registers -edge_triggered -cells] {
+  if {![get_property $cell is_macro]} {
+    dict set flop_cells [get_full_name $cell] 1
+  }
+}
+set units [dict create]
+set arrays [dict create]
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set area [get_property $cell area]
+  set flop [dict exists $flop_cells $name]
+  set macro [expr {[get_property $cell is_macro] ? 1 : 0}]
+  set levels [lrange [split $name /] 0 end-1]
+  for {set depth 0} {$depth <= [llength $levels]} {incr depth} {
+    set path [join [lrange $levels 0 [expr {$depth - 1}]] /]
+    if {$path eq ""} {
+      set path $top
+    }
+    if {[dict exists $units $path]} {
+      lassign [dict get $units $path] unit_cells unit_area unit_flops unit_macros
+    } else {
+      lassign {0 0.0 0 0} unit_cells unit_area unit_flops unit_macros
+    }
+    dict set units $path [list [incr unit_cells] [expr {$unit_area + $area}] \
+      [incr unit_flops $flop] [incr unit_macros $macro]]
+  }
+  if {$flop} {
+    dict incr arrays [register_group $name]
+  }
+}
+set channel [open $out_dir/units.txt w]
+puts $channel "# instance\tcells\tarea_um2\tflops\tmacros"
+foreach path [lsort [dict keys $units]] {
+  lassign [dict get $units $path] unit_cells unit_area unit_flops unit_macros
+  puts $channel [format "%s\t%d\t%.1f\t%d\t%d" $path $unit_cells $unit_area $unit_flops $unit_macros]
+}
+close $channel
+set rows {}
+dict for {name bits} $arrays {
+  lappend rows [list $bits $name]
+}
+set channel [open $out_dir/flops.txt w]
+puts $channel "# bits\tregister"
+foreach row [lsort -integer -decreasing -index 0 $rows] {
+  puts $channel [join $row "\t"]
+}
+close $channel
+
+set summary [open $out_dir/summary.txt a]
+puts $summary "margin_ps $margin"
+puts $summary "endpoints_below_margin $margin_count"
+puts $summary "groups_below_margin [dict size $margin_groups]"
 close $summary

@@ -25,19 +25,19 @@ TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr --version; eqcheck -
 
 # Synthesis
 # tools/synth.tcl takes the top, file list, constraints, output folder,
-# platform, thread count and defines as words. The log is searched as well as
-# the exit code: a constraint that failed or matched nothing (SDC-002), a
+# platform, thread count, slack margin and defines as words. The log is
+# searched as well as the exit code: a constraint that failed or matched nothing (SDC-002), a
 # register that no clock reaches (SDC-003) or a port without a clock
 # (SDC-006) fails the run, since gatesyn only warns of them.
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS  ?= $(shell nproc)
 SYNTH_FINDINGS := ^ERROR:|\[SDC-00(2|3|6)\]
 
-# $(call synth_run,TOP,FILELIST,SDC,OUT_DIR,DEFINES)
+# $(call synth_run,TOP,FILELIST,SDC,OUT_DIR,DEFINES,MARGIN_PS)
 define synth_run
 rm -rf $(4) && mkdir -p $(4); \
 gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) \
-  $(SYNTH_PLATFORM) $(SYNTH_THREADS) $(5) > $(4)/synth.log 2>&1; \
+  $(SYNTH_PLATFORM) $(SYNTH_THREADS) $(6) $(5) > $(4)/synth.log 2>&1; \
 status=$$?; \
 grep -E '^(ERROR|Warning)|\[FLOW-04[02]\]' $(4)/synth.log; \
 if grep -Eq '$(SYNTH_FINDINGS)' $(4)/synth.log; then echo "synth: findings in $(4)/synth.log"; status=1; fi; \
