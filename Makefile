@@ -114,13 +114,17 @@ SYNTH_FILELIST ?= rtl/$(SYNTH_TOP).f
 SYNTH_SDC      ?= syn/$(SYNTH_TOP).sdc
 SYNTH_DIR      ?= build/synth/$(SYNTH_TOP)
 SYNTH_DEFINES  ?= CBT_SRAM_MACROS
+# Setup slack aimed at after synthesis, 10% of the 3,125 ps period. Every
+# endpoint below it is listed in SYNTH_DIR/margin.txt.
+SYNTH_MARGIN_PS ?= 312
 
 .PHONY: synth
 
 synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 	@echo "synth: $(SYNTH_TOP) into $(SYNTH_DIR)"
-	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_DEFINES))
+	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_DEFINES),$(SYNTH_MARGIN_PS))
 	@test -s $(SYNTH_DIR)/paths.txt && test -f $(SYNTH_DIR)/unconstrained.txt
+	@test -s $(SYNTH_DIR)/margin.txt && test -s $(SYNTH_DIR)/units.txt && test -s $(SYNTH_DIR)/flops.txt
 	@cat $(SYNTH_DIR)/summary.txt
 
 # Soft-pass model rescue figures (RS(40,32), 4,000 words), outside CI
