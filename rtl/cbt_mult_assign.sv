@@ -5,9 +5,10 @@
 // R is kept as a staircase of per-level counts (the number of R positions at
 // or above each level), which holds the whole R part of the matrix because
 // the multiplicities never rise along the sort order. The result is followed
-// by the matrix itself, one row per sort rank. The entry a step puts back is
-// formed in the head stage and compared with the queue in the prepare stage,
-// so the take stage only decides whether the queue moves.
+// by the matrix itself, one row per sort rank. The entry offered to the queue
+// always comes from one register, and the entry a step puts back is compared
+// with the queue in the prepare stage, so the take stage only decides whether
+// the queue moves.
 module cbt_mult_assign
   import cbt_pkg::*;
   import cbt_soft_pkg::*;
@@ -85,7 +86,7 @@ module cbt_mult_assign
   logic                                       queue_pop;
   logic                                       queue_insert;
   logic                                       queue_compared;
-  greedy_entry_t                              queue_entry;
+  greedy_entry_t                              queue_entry_q;
   greedy_entry_t                              queue_head;
   // Queue status, read by the bound assertions only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,8 +106,6 @@ module cbt_mult_assign
   logic          [    CAND_W-1:0]             load_cand_q;
   logic                                       load_r_item_q;
   logic          [CANDIDATES-1:0][ PEN_W-1:0] load_key_q;
-  logic          [    LANE_W-1:0]             load_index_q;
-  logic          [    MULT_W-1:0]             load_mult_q;
   logic          [    LANE_W-1:0]             fetch_lane_q;
   logic                                       load_done;
 
@@ -128,7 +127,6 @@ module cbt_mult_assign
   logic          [     POS_W-1:0]             count_above_q;
   logic          [     POS_W-1:0]             count_two_above_q;
   logic          [     POS_W-1:0]             successor_rank_q;
-  greedy_entry_t                              take_entry_q;
   logic          [     LOG_W-1:0]             log_level_q;
   logic                                       raise_q;
   logic          [ UNIFORM_W-1:0]             constraints_same;
@@ -142,6 +140,7 @@ module cbt_mult_assign
   logic                                       successor_q;
   logic                                       successor_read_q;
   logic          [     PEN_W-1:0]             successor_key_q;
+  logic          [     PEN_W-1:0]             successor_key;
   logic                                       take_limit_valid;
   logic                                       take_fit;
   logic                                       take_accept;
@@ -281,19 +280,10 @@ module cbt_mult_assign
     if (fetch_active_q && fetch_phase_q == 2'd2) begin
       load_r_item_q <= fetch_r_item_q;
       load_cand_q   <= '0;
-      if (fetch_r_item_q) begin
-        load_key_q[0] <= PEN_W'(fetch_normalizer_q) + PEN_W'(log_f(preassign ? MULT_W'(1) : '0));
-        load_index_q  <= preassign ? LANE_W'(1) : '0;
-        load_mult_q   <= preassign ? MULT_W'(1) : '0;
-      end else begin
-        load_key_q   <= rel_assign_rd_penalty;
-        load_index_q <= fetch_lane_q;
-        load_mult_q  <= '0;
-      end
+      load_key_q    <= rel_assign_rd_penalty;
     end else if (load_active_q) begin
-      load_cand_q  <= load_cand_q + 1'b1;
-      load_index_q <= load_index_q + 1'b1;
-      load_key_q   <= load_key_q >> PEN_W;
+      load_cand_q <= load_cand_q + 1'b1;
+      load_key_q  <= load_key_q >> PEN_W;
     end
   end
 
@@ -349,25 +339,20 @@ module cbt_mult_assign
     end
   end
 
-  // Step, head stage: counts around the head's level and the entry that
-  // goes back into the queue if the step is taken
+  // Step, head stage: counts around the head's level
   assign head_level = LEVEL_W'(queue_head.mult);
 
   always_ff @(posedge clk) begin
     if (state_q == ASSIGN_HEAD) begin
-      head_open_q        <= queue_head.open;
-      head_index_q       <= queue_head.index;
-      head_mult_q        <= queue_head.mult;
-      new_cost_q         <= cost_q + NEW_COST_W'(queue_head.mult) + 1'b1;
-      count_level_q      <= level_table[head_level];
-      count_above_q      <= level_table[head_level+1'b1];
-      count_two_above_q  <= level_table[head_level+LEVEL_W'(2)];
-      successor_rank_q   <= level_table[head_level+1'b1] + 1'b1;
-      log_level_q        <= log_f(queue_head.mult);
-      take_entry_q.key   <= queue_head.key + PEN_W'(log_step_f(queue_head.mult));
-      take_entry_q.open  <= queue_head.open;
-      take_entry_q.index <= queue_head.open ? queue_head.index : LANE_W'(queue_head.mult) + 1'b1;
-      take_entry_q.mult  <= queue_head.mult + 1'b1;
+      head_open_q       <= queue_head.open;
+      head_index_q      <= queue_head.index;
+      head_mult_q       <= queue_head.mult;
+      new_cost_q        <= cost_q + NEW_COST_W'(queue_head.mult) + 1'b1;
+      count_level_q     <= level_table[head_level];
+      count_above_q     <= level_table[head_level+1'b1];
+      count_two_above_q <= level_table[head_level+LEVEL_W'(2)];
+      successor_rank_q  <= level_table[head_level+1'b1] + 1'b1;
+      log_level_q       <= log_f(queue_head.mult);
     end
   end
 
@@ -453,30 +438,51 @@ module cbt_mult_assign
     end
   end
 
+  assign successor_key = successor_read_q
+      ? PEN_W'(list_assign_rd_data.normalizer) + PEN_W'(log_level_q) : successor_key_q;
+
   always_ff @(posedge clk) begin
     if (successor_read_q) begin
-      successor_key_q <= PEN_W'(list_assign_rd_data.normalizer) + PEN_W'(log_level_q);
+      successor_key_q <= successor_key;
     end
   end
 
-  // Queue traffic. The offered entry depends on flops alone, and in the
-  // prepare and take stages it is the step's own entry, whose compare the
-  // take stage then uses from the queue's flops.
-  always_comb begin
-    if (load_active_q) begin
-      queue_entry.key   = load_key_q[0];
-      queue_entry.open  = !load_r_item_q;
-      queue_entry.index = load_index_q;
-      queue_entry.mult  = load_mult_q;
-    end else if (state_q == ASSIGN_SUCCESSOR) begin
-      queue_entry.key   = successor_key_q;
-      queue_entry.open  = 1'b0;
-      queue_entry.index = LANE_W'(head_mult_q);
-      queue_entry.mult  = head_mult_q;
-    end else begin
-      queue_entry = take_entry_q;
+  // Offered entry: each loaded entry in turn, the step's own entry from the
+  // head stage until the step is taken, then the R successor. The take stage
+  // inserts with the compare made in the cycle before, so the entry must not
+  // change while a step waits for its limit.
+  always_ff @(posedge clk) begin
+    if (fetch_active_q && fetch_phase_q == 2'd2) begin
+      if (fetch_r_item_q) begin
+        queue_entry_q.key <= PEN_W'(fetch_normalizer_q) + PEN_W'(log_f(
+            preassign ? MULT_W'(1) : '0
+        ));
+        queue_entry_q.open <= 1'b0;
+        queue_entry_q.index <= preassign ? LANE_W'(1) : '0;
+        queue_entry_q.mult <= preassign ? MULT_W'(1) : '0;
+      end else begin
+        queue_entry_q.key   <= rel_assign_rd_penalty[0];
+        queue_entry_q.open  <= 1'b1;
+        queue_entry_q.index <= fetch_lane_q;
+        queue_entry_q.mult  <= '0;
+      end
+    end else if (load_active_q) begin
+      queue_entry_q.key   <= load_key_q[1];
+      queue_entry_q.index <= queue_entry_q.index + 1'b1;
+    end else if (state_q == ASSIGN_HEAD) begin
+      queue_entry_q.key   <= queue_head.key + PEN_W'(log_step_f(queue_head.mult));
+      queue_entry_q.open  <= queue_head.open;
+      queue_entry_q.index <= queue_head.open ? queue_head.index : LANE_W'(queue_head.mult) + 1'b1;
+      queue_entry_q.mult  <= queue_head.mult + 1'b1;
+    end else if (take_accept) begin
+      queue_entry_q.key   <= successor_key;
+      queue_entry_q.open  <= 1'b0;
+      queue_entry_q.index <= LANE_W'(head_mult_q);
+      queue_entry_q.mult  <= head_mult_q;
     end
   end
+
+  // Queue traffic
 
   assign queue_pop = take_accept;
   assign queue_insert   = load_active_q || state_q == ASSIGN_SUCCESSOR
@@ -489,7 +495,7 @@ module cbt_mult_assign
       .rst_n          (rst_n),
       .pop            (queue_pop),
       .insert_valid   (queue_insert),
-      .insert_entry   (queue_entry),
+      .insert_entry   (queue_entry_q),
       .insert_compared(queue_compared),
       .head_valid     (queue_head_valid),
       .head_entry     (queue_head),

@@ -181,6 +181,6 @@ bind cbt_mult_assign cbt_mult_assign_sva u_cbt_mult_assign_sva (
     .limit_start_q(limit_start_q),
     .limit_busy(limit_busy),
     .queue_compared(queue_compared),
-    .queue_entry(queue_entry),
+    .queue_entry(queue_entry_q),
     .clear(clear)
 );
