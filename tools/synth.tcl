@@ -218,8 +218,13 @@ set margin_lines [split [read $channel] "\n"]
 close $channel
 set margin_groups [dict create]
 set margin_count 0
+set margin_none 0
 foreach line $margin_lines {
   if {[string trim $line] eq "" || [string match "#*" $line]} {
+    continue
+  }
+  if {[string equal -nocase [string trim $line] "no path is found"]} {
+    set margin_none 1
     continue
   }
   if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack start]} {
@@ -233,6 +238,9 @@ foreach line $margin_lines {
   } else {
     dict set margin_groups $key [list $slack 1]
   }
+}
+if {$margin_none && $margin_count > 0} {
+  error "$out_dir/margin_ends.txt: endpoints beside the note that there are none"
 }
 if {$margin_count >= $margin_limit} {
   error "$out_dir/margin_ends.txt: $margin_count endpoints, the report may be cut short"
