@@ -1,12 +1,23 @@
 Implementation
 ==============
 
-Chubut-RS is synthesized as one flat netlist for the ASAP7 PDK at 320 MHz
-(3.125 ns), timed with the RVT standard cells at the slow corner (SS). Every
-RAM wrapper that holds more than 4,096 bits, parity included, is built from
-the PDK's SRAM macros, and smaller arrays stay flops. ``make synth`` runs the
-whole step and writes its netlist and reports to ``build/synth/cbt_top``.
-``tools/README.rst`` describes the command line and each report file.
+Chubut-RS is synthesized for the ASAP7 PDK at 320 MHz (3.125 ns), timed with
+the RVT standard cells at the slow corner (SS). Every RAM wrapper that holds
+more than 4,096 bits, parity included, is built from the PDK's SRAM macros,
+and smaller arrays stay flops. ``make synth`` runs the whole step and writes
+its netlist and reports to ``build/synth/cbt_top``. ``tools/README.rst``
+describes the command line and each report file.
+
+The netlist keeps every module of 2,000 gates or more as its own module, so
+that cells, area and flops can be counted per instance. Logic is still
+optimised across the module borders, so the result is close to a flat run.
+On the same RTL a flat run gave 0.1% more area and a worst slack 34 ps
+better, which is within what small RTL changes move it by.
+
+We aim at a setup slack of 10% of the period (312 ps, ``SYNTH_MARGIN_PS`` in
+the ``Makefile``) after synthesis, so that layout starts with room for real
+wires and the clock tree. ``make synth`` lists every endpoint below that
+margin in ``margin_ends.txt`` and groups them by register in ``margin.txt``.
 
 Constraints
 -----------
@@ -50,17 +61,28 @@ behavioural array ``mem`` and the macros at elaboration. The macros are used
 only when ``CBT_SRAM_MACROS`` is defined and the wrapper holds more than
 4,096 bits, so simulation and lint keep ``mem`` at its usual hierarchical
 path. The parity bit is stored in the macro word. Each wrapper is split by
-width only, with every slice on the same address and enables, so no bank
-multiplexer is added after the macros.
+width into slices on the same address and enables. A 1R1W wrapper deeper
+than 128 words is also split by depth into banks of 128 words, and the read
+bank is registered for the output multiplexer.
 
-=====================================  =========  ============  ========================  ======
-Instances                              Wrapper    Words x bits  Macro per instance        Macros
-=====================================  =========  ============  ========================  ======
-``u_deinterleave`` banks (8)           single     512 x 49      7 ``fakeram_512x8``       56
-``u_retention`` slots (16)             single     256 x 65      2 ``fakeram7_256x34``     32
-``u_correct.u_hard_buf`` slots (4)     single     256 x 17      1 ``fakeram7_256x34``     4
-``u_out_dma`` queue RAMs (3)           1R1W       64 x 129      3 ``fakeregfile_64x64``   9
-=====================================  =========  ============  ========================  ======
+=========================================  =========  ============  ==========================  ======
+Instances                                  Wrapper    Words x bits  Macros per instance         Macros
+=========================================  =========  ============  ==========================  ======
+``u_deinterleave`` banks (8)               single     512 x 49      7 ``fakeram_512x8``         56
+``u_retention`` slots (16)                 single     256 x 65      2 ``fakeram7_256x34``       32
+``u_correct.u_hard_buf`` slots (4)         single     256 x 17      1 ``fakeram7_256x34``       4
+``u_out_dma`` queue RAMs (3)               1R1W       64 x 129      3 ``fakeregfile_64x64``     9
+``u_frontend.u_position_ram`` (2)          single     256 x 101     3 ``fakeram7_256x34``       6
+``u_reencode.u_rank_ram`` (2)              single     256 x 65      2 ``fakeram7_256x34``       4
+``u_table_ram`` of each engine (2)         single     256 x 18      1 ``fakeram7_256x34``       2
+``u_row_ram`` of each engine (2)           1R1W       256 x 33      2 ``fakeregfile_128x64``    4
+``u_sort.u_list_ram`` (2)                  1R1W       256 x 17      2 ``fakeregfile_128x64``    4
+Total                                                                                           121
+=========================================  =========  ============  ==========================  ======
+
+The last five rows are in the two soft engines, one instance in each. The
+register files are used two per wrapper as banks of 128 words, each with one
+64-bit slice.
 
 For the single-port macros ``ce_in`` is the OR of the read and write enables
 and ``we_in`` is the write enable. The macro's output register takes the
@@ -69,26 +91,75 @@ as the flop version does. For the register files both clocks are ``clk`` and
 every ``wmask_in`` bit is set, and a read of the address that is being
 written must return the old word, as the wrapper promises. The PDK gives no
 simulation model of the macros, so these are requirements on the models that
-the testbench brings. A wrapper whose depth has no macro shape (over 512
-words single-port, over 128 words 1R1W) stops elaboration with ``$error``.
+the testbench brings. A single-port wrapper over 512 words stops elaboration
+with ``$error``.
 
-The largest arrays that stay flops are FIFOs of 1,962 bits and less.
+Flop arrays
+~~~~~~~~~~~
+
+Of the 182,773 flops, 129,701 are in 44 arrays of 1,024 bits or more
+(``flops.txt``). Three arrays hold more than 4,096 bits. Two of them need
+flops for the way they are accessed and the third is specified as flops, so
+none went behind a wrapper.
+
+=======================================  ==========  ============  ===========================================
+Array                                    Bits        Words x bits  Access
+=======================================  ==========  ============  ===========================================
+``u_interp.memory_q`` (one per engine)   10,240      8 x 1,280     one chunk of all five elements read per
+                                                                   cycle, one chunk per element written, and
+                                                                   all 40 chunks written together at the
+                                                                   start of a pass
+``u_regs.prof_table_q``                  6,240       16 x 390      any profile read in the same cycle by the
+                                                                   encoder and by ingest, each at an index
+                                                                   from its input stream
+``u_esc_sched.queue_q``                  5,344       8 x 668       one request written, the head read
+                                                                   combinationally
+=======================================  ==========  ============  ===========================================
+
+The interpolation memory is eight words deep, while the smallest macro has
+64 words, and its initialization writes every word at once. The profile
+table has two independent reads inside the cycle of the stream beat that
+names the profile, and 16 words. The escalation queue could be a 1R1W RAM if
+the scheduler took its head a cycle earlier, but 8 words of 669 bits would
+fill eleven ``fakeregfile_64x64`` (45,056 bits of macro), and the queue is
+specified as flops. All three belong to units whose owners are changing
+them, so they are reported here and not edited. ``u_regs.prof_gen_q`` holds
+exactly 4,096 bits and the assigner's sorted queue 4,031, both below the
+limit, and the queue needs every slot at once for its compares.
+
+Most of the remaining flops are wrapper RAMs below the 4,096-bit limit in
+the soft engines. These are flop arrays by the rule above:
+
+==========================================  ============  =====  ======
+Array                                       Words x bits  Count  Flops
+==========================================  ============  =====  ======
+``u_factor.g_row[*].u_node_ram`` (1R1W)     387 x 9       10     34,830
+``u_select.g_slot[*].u_word_ram`` (1R1W)    256 x 9       10     23,040
+``u_sort.u_hist_ram`` (1R1W)                256 x 9       2      4,608
+==========================================  ============  =====  ======
+
+Together they hold 62,478 flops, a third of the design. Each would take two
+or four 128-word register files if the limit were lowered, at 7 to 9 times
+its size in macro bits, so that is a trade of macro count and placement
+against flop area that has not been decided.
 
 Results
 -------
 
-The figures below were measured by ``make synth``. It runs in about 50 s on
-eight threads.
+The figures below were measured by ``make synth`` on the RTL of this
+revision. The run took 2 to 7 minutes with ``SYNTH_THREADS=2`` on a shared
+machine.
 
 =================================  =================================
 Figure                             Value
 =================================  =================================
-Cells                              996,012
-Area                               172,347 um\ :sup:`2`
-Flops                              182,633
+Cells                              998,052
+Area                               172,538 um\ :sup:`2`
+Flops                              182,773
 Macros                             121
-Worst slack (setup, SS)            +0.2 ps
+Worst slack (setup, SS)            +322.4 ps
 Total negative slack               0 ps
+Endpoints below 312 ps             0
 Unconstrained endpoints            0
 Timing met                         yes
 =================================  =================================
@@ -97,37 +168,121 @@ The slacks come from the timing report of the netlist with ideal clocks and
 wires estimated by fan-out, after the synthesis tool has built buffer trees
 on nets to eight or more data pins. The tool's own estimate of the layout,
 which adds the remaining buffers and a clock tree, calls the clock met with
-16 ps to spare. The macro timing comes from the single characterization that
+67 ps to spare. The macro timing comes from the single characterization that
 the PDK gives for the macros (0.7 V, 25 C), not from a slow corner.
 
-These are the worst endpoints. Depth counts the cells after the launching
-flop or port.
+Per unit
+~~~~~~~~
 
-=========  ====================================================  ===========================================  =====
-Slack      Start                                                 End                                          Depth
-=========  ====================================================  ===========================================  =====
-0.2 ps     ``g_engine[1].u_engine.u_assign.raise_q``             ``u_assign.u_queue.slot_q`` (many bits)      44
-=========  ====================================================  ===========================================  =====
+Each line counts the instance with everything below it, from ``units.txt``.
+The two soft engines are the same, so only engine 0 is broken down.
+
+=============================================  =========  ===================  ========  ======
+Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
+=============================================  =========  ===================  ========  ======
+``g_engine[0].u_engine``                       384,226    57,219.6             69,965    10
+``g_engine[1].u_engine``                       384,226    57,219.6             69,965    10
+``u_regs``                                     46,878     7,001.3              12,698    0
+``u_chien``                                    44,787     5,931.2              3,854     0
+``u_kes``                                      26,465     3,383.2              1,764     0
+``u_correct``                                  16,002     3,954.2              3,240     4
+``u_rob``                                      15,398     2,340.7              4,073     0
+``u_esc_sched``                                14,974     2,560.6              5,573     0
+``u_word_entry``                               12,333     1,925.2              3,916     0
+``u_syndrome``                                 11,988     1,663.6              1,435     0
+``u_encoder``                                  11,357     1,529.7              682       0
+``u_out_dma``                                  10,516     3,684.7              2,850     9
+``u_ingest``                                   4,320      670.4                529       0
+``u_deinterleave``                             3,937      10,351.3             1,345     56
+``u_combine.u_desc_fifo``                      2,252      435.9                834       0
+``u_retention``                                672        11,777.0             47        32
+top level and smaller units                    7,721      890.2                3         0
+Total                                          998,052    172,538.4            182,773   121
+=============================================  =========  ===================  ========  ======
+
+=============================================  =========  ===================  ========  ======
+Instance in ``g_engine[0].u_engine``           Cells      Area (um\ :sup:`2`)  Flops     Macros
+=============================================  =========  ===================  ========  ======
+``u_select``                                   105,567    14,312.5             16,917    0
+``u_interp``                                   105,025    15,253.7             16,353    0
+``u_factor``                                   86,544     12,080.2             19,362    0
+``u_assign``                                   30,318     4,272.8              6,182     0
+``u_reencode``                                 25,295     4,260.7              3,994     2
+``u_sort``                                     10,512     2,085.5              2,673     2
+``u_frontend``                                 3,895      1,685.1              1,061     3
+``u_row_ram``                                  38         555.5                2         2
+``u_table_ram``                                16         367.7                1         1
+controller and smaller units                   17,016     2,345.9              3,420     0
+=============================================  =========  ===================  ========  ======
+
+Within the assigner the sorted queue (``u_queue``) takes 22,256 cells,
+3,145.8 um\ :sup:`2` and 4,309 flops, and the limit unit (``u_limit``) 729
+cells and 149 flops.
+
+Slack margin
+~~~~~~~~~~~~
+
+No endpoint is below 312 ps in this run. These are the closest groups, from
+``timing_ends.txt``, with the endpoints of each group:
+
+=========  =========  ====================================  ==========================================
+Slack      Endpoints  Start                                 End
+=========  =========  ====================================  ==========================================
+322.4 ps   24         ``u_retention/reader_slot_q``         ``u_correct/u_item_fifo.entry_q``
+335.7 ps   1          ``paddr``                             ``pslverr``
+368.1 ps   32         ``paddr``                             ``u_regs/apb_rdata_q``
+404.9 ps   2          ``u_reencode/k_q`` (both engines)     ``u_reencode/u_rank_ram`` macro data
+436.7 ps   1          ``s_axis_soft_tuser``                 ``s_axis_soft_tready``
+484.2 ps   8          ``s_axis_soft_tuser``                 ``u_ingest/row_q``
+520.0 ps   16         ``paddr``                             ``u_regs/u_stats/g_counter[16].high_q``
+=========  =========  ====================================  ==========================================
+
+The margin is thin and moves between runs. The run before the last
+assigner change, with no RTL change in these units, had 16 endpoints below
+it, all from ``paddr`` to ``u_regs/u_stats/g_counter[16].high_q`` at
+215.8 ps. The APB address drives about 400 loads through the register
+decode, with 940 ps of input delay already spent, so registering the
+decoded address in the APB setup phase would take these paths off the list.
+The paths from ``paddr``, ``s_axis_soft_tuser`` and ``u_retention`` are in
+units that other designers own (``cbt_regs``, ``cbt_stats``,
+``cbt_ingest``, ``cbt_retention`` and ``cbt_correct``) and are left to them.
+
+Timing fixes
+~~~~~~~~~~~~
+
+The assigner's sorted queue had no margin at all (0.2 ps). The take stage
+decided the accept from the capacity limit and then muxed the entry that
+went back into the queue, whose compare ran through all 139 slot
+comparators to the slot multiplexers, 44 cells deep. The entry now comes
+from one register, it is compared with every slot in the prepare stage, and
+the compares are registered inside the queue. The take stage inserts with
+these compares, and its capacity tests are registered too, so the accept
+only steers the slot multiplexers. Loaded entries and the R successor are
+still compared in their own cycle, but from a register. No greedy step takes
+a cycle more, and the pass times of ``make test SUITE=engine``
+(``test_rs255_cycles``) did not change: at most 3,402 cycles at list size 1
+and cost 256 (limit 4,000) and at most 8,045 cycles at list size 4 and cost
+640 (limit 12,000).
+
+The output DMA's ``rec_addr_q`` and ``data_addr_q`` were 64-bit sums of a
+base and the ring index, at 55 ps and 309 ps of slack in a run of the old
+RTL. The index reaches only 16 bits above the slot or record offset, so
+the base is now added over those bits and the carry goes into the upper bits
+one cycle later. Both halves are ready after the two settle cycles that the
+window test already waits, so no burst is issued later, and the frame
+latency of ``make test SUITE=top`` (``test_line_rate_255_223_depth8``)
+stays at 588 cycles (target 600). The rob test ``test_address_carry`` puts
+both bases just under a 4 GiB line so that the carry is taken.
 
 The run with both soft engines in the top level first missed the clock by
 324 ps in the interpolation engine, where the smallest weighted degree was
 found by a chain of compares through the running choice. The choice is now
-made by comparing every pair at once. The remaining worst path is the
-assigner's sorted queue, where one inserted entry fans out to every slot
-comparator, and it has no margin left, so it must be pipelined before
-layout.
+made by comparing every pair at once.
 
 The first run of the flow failed by 658 ps on the reliability of word entry,
 a chain of eight compares that fed the parity bit of the hard word buffer
 macros. Word entry now registers the bit magnitudes and takes their minimum
 in a tree of three compare levels one stage later.
-
-The ``rec_addr_q`` and ``data_addr_q`` paths in ``rtl/cbt_out_dma.sv`` are
-64-bit sums of a base register and the masked, shifted index. They meet
-timing with 97 ps to spare, and the margin moved by over 100 ps between two
-runs with small unrelated RTL changes, so they are the first paths to fix
-before layout. The index only reaches bit 23, so the sum can be split into a
-24-bit add and a registered increment of the upper bits.
 
 Not run
 -------
@@ -138,6 +293,10 @@ Not run
   uncertainty are unchecked until layout.
 * Equivalence of the netlist against the RTL. The run keeps register
   polarity so that the check can pair registers, but it has not been run.
+* A second run of the same RTL. The slack of the paths near the margin moved
+  by over 100 ps between runs with small unrelated RTL changes, so the
+  figures above are one sample, and the final synthesis after integration
+  must be read the same way.
 * Gate-level simulation, and any simulation with the macros, whose models
   the testbench does not have yet.
 * The fast corner. Only the slow corner was timed.

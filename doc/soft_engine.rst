@@ -172,8 +172,12 @@ more than 11 levels are present on R at once. Each entry holds its key,
 whether it is open, an index and its multiplicity. The index is the level for
 an R entry and 4 (rank - k) + candidate rank for an open entry, so the field
 {key, open, index} orders the entries exactly by the spec's tie rules. Every
-slot compares its entry with the entry being inserted, so a pop, an insert or
-both take one cycle and the head is always the entry to take next.
+slot compares its entry with the entry offered for insertion, so a pop, an
+insert or both take one cycle and the head is always the entry to take next.
+The offered entry always comes from one register. The compares are also
+registered inside the queue, and the take stage inserts with the compares
+of the cycle before, so the late accept decision only steers the slot
+multiplexers (see the step below).
 
 R is held as a staircase. For each level h from 1 to 64 a counter holds the
 number of R positions at or above h. Because the multiplicities never rise
@@ -194,10 +198,13 @@ A pass runs through these phases:
    position.
 3. Each greedy step takes three cycles, or four when an R entry leaves a
    successor behind: the head stage reads the head and forms the new cost
-   and next key, the prepare stage forms the budget test and the constraint
-   count for both the unchanged and the raised m_R, and the take stage tests
-   the capacity and updates the queue and the matrix. The first refusal ends
-   the pass.
+   and the entry that goes back with its next key, the prepare stage forms
+   the budget test and compares that entry with every slot, and the take
+   stage updates the queue and the matrix. The capacity test of both the
+   unchanged and the raised m_R is registered in every cycle from the
+   prepare stage on, so a limit that arrives while the take stage waits is
+   seen one cycle later. The first refusal ends the pass. Loaded entries and
+   the R successor are compared in the cycle of their insert.
 4. The result beat carries C_L, the cost, m_R, K, the stop cause and the step
    count, and the matrix follows as one row per sort rank.
 
@@ -220,7 +227,10 @@ Interfaces
 
 All three units use ``clk`` and the active-low asynchronous ``rst_n``. A
 command is taken only while the unit is idle, and the order of the units is
-the controller's job. The key stream from the front end to the sort has no
+the controller's job. The assigner also takes a synchronous ``clear``, which
+returns it to idle in one cycle and drops its pass, the limit chain
+included. The controller ties it low until it moves from the gated reset to
+clears. The key stream from the front end to the sort has no
 ready, because the histogram takes one key per cycle.
 
 .. list-table:: ``cbt_rel_frontend``
@@ -311,6 +321,9 @@ ready, because the histogram takes one key per cycle.
    * - ``parity_error``
      - out
      - one-cycle pulse per bad list or position word
+   * - ``clear``
+     - in
+     - synchronous clear, active high, the last port
 
 .. list-table:: ``assign_result_t``
    :header-rows: 1
