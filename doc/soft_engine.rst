@@ -420,13 +420,18 @@ backpressure on every done, result and row beat. The words are random at n =
 reliabilities, codewords with a few weak positions, k = 1 with n = 2t + 1,
 and budgets of 0, below, at and above k and 2,047 at every list size. A
 further test flips a parity bit in the retention stand-in and in the position
-RAM.
+RAM. ``test_clear`` pulses the assigner's ``clear`` during the load, early and
+late greedy steps, a waiting result and the rows of an RS(255,223) word, and
+checks that the assigner is idle one cycle later, offers nothing and reads no
+RAM for 40 cycles, and that the next two passes match the model.
 
 The bound checkers hold the handshake rules and, for the assigner, that the
 cost never exceeds C_L and that the need of the spec's basis plan for the
 current m_R and K never exceeds 256, computed from the basis table itself
 rather than from the limit unit. They also check the staircase, m_R, the
-queue room and the key count per word.
+queue room and the key count per word, and that an insert on the queue's
+registered compares finds the queue and the offered entry as they were one
+cycle before.
 
 
 Not built
