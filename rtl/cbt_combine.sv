@@ -4,7 +4,8 @@
 // passes to word entry with its LLRs sign-extended and a word header on the
 // first symbol of each codeword, and every other frame is consumed at full
 // rate and counted. The combining store will add routes that open, add into
-// and replay slots.
+// and replay slots. This build holds no slots, so the flush drain has nothing
+// to release and the unit is idle once its frame queue is empty.
 module cbt_combine
   import cbt_pkg::*;
 (
@@ -32,6 +33,11 @@ module cbt_combine
     output logic                           comb_entry_last,
     output logic                           comb_entry_poison,
     output word_hdr_t                      comb_entry_hdr,
+    // Flush
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                           flush_drain,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           combine_idle,
     // Events
     output logic                           frame_multicopy_dropped
 );
@@ -106,6 +112,8 @@ module cbt_combine
     comb_entry_hdr.poisoned     = 1'b0;
     comb_entry_hdr.aborted      = 1'b0;
   end
+
+  assign combine_idle = (desc_count == '0);
 
   // Events
   always_ff @(posedge clk or negedge rst_n) begin

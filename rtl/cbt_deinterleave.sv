@@ -45,7 +45,8 @@ module cbt_deinterleave
     output logic                                         buffer_combine_frame_last,
     output logic        [    CW_IDX_W-1:0]               buffer_combine_cw_index,
     output logic                                         buffer_combine_incomplete,
-    // Events
+    // Status and events
+    output logic                                         buffer_idle,
     output logic                                         parity_error
 );
 
@@ -240,6 +241,9 @@ module cbt_deinterleave
 
   assign buffer_ingest_subbank_free = free_q;
   assign buffer_ingest_bank_free = ~busy_q;
+
+  // Empty once no closed frame holds a bank and the output FIFO has drained
+  assign buffer_idle = (busy_q == '0) && (out_count == '0);
 
   // Position counters
   assign final_s0 = (symbol_s0_q == plan_s0_q.last_symbol) && (cw_s0_q == plan_s0_q.last_cw);

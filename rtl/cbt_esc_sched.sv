@@ -5,8 +5,9 @@
 // flag. A full queue stalls the stream or, when the word's profile asks for
 // bypass, completes the word at once. Done, timeout and bypass completions
 // wait in one register per source and leave one per cycle in round-robin
-// order, each with the release of the word's retention slot. Flush is not
-// built: flush_abort is ignored.
+// order, each with the release of the word's retention slot. During a flush
+// nothing is dispatched: queued and newly escalated words leave through the
+// bypass register and running words are aborted, all completing ABORTED.
 module cbt_esc_sched
   import cbt_pkg::*;
 #(
@@ -28,6 +29,8 @@ module cbt_esc_sched
     output esc_req_t     [ENGINES-1:0] sched_engine_start_req,
     output logic         [ENGINES-1:0] sched_engine_abort,
     input  logic         [ENGINES-1:0] engine_sched_pass_start,
+    input  logic         [ENGINES-1:0] engine_sched_dma_fire,
+    input  logic         [ENGINES-1:0] engine_sched_dma_last,
     input  logic         [ENGINES-1:0] engine_sched_done_valid,
     output logic         [ENGINES-1:0] engine_sched_done_ready,
     input  word_result_t [ENGINES-1:0] engine_sched_done_result,
@@ -79,6 +82,7 @@ module cbt_esc_sched
   logic                                         req_overload;
   logic                                         req_push;
   logic                                         req_bypass;
+  logic                                         flush_pop;
   esc_req_t     [QUEUE_DEPTH-1:0]                queue_q;
   logic         [  QUEUE_PTR_W-1:0]             queue_wr_ptr_q;
   logic         [  QUEUE_PTR_W-1:0]             queue_rd_ptr_q;
@@ -100,6 +104,10 @@ module cbt_esc_sched
   logic         [      ENGINES-1:0][WDOG_W-1:0] wdog_count_q;
   logic         [      ENGINES-1:0]             wdog_expire;
   logic         [      ENGINES-1:0]             abort_q;
+  logic         [      ENGINES-1:0]             flush_kill;
+  logic         [      ENGINES-1:0]             flushed_q;
+  logic         [      ENGINES-1:0]             mid_word_q;
+  logic         [      ENGINES-1:0]             mid_word_next;
   logic         [      ENGINES-1:0]             pass_seen;
   logic         [      ENGINES-1:0]             done_fire;
   logic         [      ENGINES-1:0]             timeout_fire;
@@ -126,10 +134,16 @@ module cbt_esc_sched
   // choice never waits for a dispatch in the same cycle.
   assign queue_full = (queue_count_q == QUEUE_FULL);
   assign req_overload = correct_esc_req.ctx.hdr.prof.user.overload;
-  assign correct_esc_ready = accept_en_q && (!queue_full || (req_overload && comp_free[BYPASS_SRC]));
+  // A flush keeps the bypass register for the queue drain, so a request
+  // that meets a full queue then waits
+  assign correct_esc_ready = accept_en_q &&
+      (!queue_full || (!flush_abort && req_overload && comp_free[BYPASS_SRC]));
   assign req_push = correct_esc_valid && accept_en_q && !queue_full;
-  assign req_bypass = correct_esc_valid && accept_en_q && queue_full && req_overload &&
-      comp_free[BYPASS_SRC];
+  assign req_bypass = correct_esc_valid && accept_en_q && queue_full && !flush_abort &&
+      req_overload && comp_free[BYPASS_SRC];
+
+  // Flush drain, the queue head into the bypass register
+  assign flush_pop = flush_abort && queue_head_valid && comp_free[BYPASS_SRC];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,10 +166,10 @@ module cbt_esc_sched
       if (req_push) begin
         queue_wr_ptr_q <= (queue_wr_ptr_q == QUEUE_LAST) ? '0 : queue_wr_ptr_q + 1'b1;
       end
-      if (dispatch) begin
+      if (dispatch || flush_pop) begin
         queue_rd_ptr_q <= (queue_rd_ptr_q == QUEUE_LAST) ? '0 : queue_rd_ptr_q + 1'b1;
       end
-      if (req_push != dispatch) begin
+      if (req_push != (dispatch || flush_pop)) begin
         queue_count_q <= req_push ? queue_count_q + 1'b1 : queue_count_q - 1'b1;
       end
     end
@@ -181,8 +195,8 @@ module cbt_esc_sched
     end
   end
 
-  assign dispatch = queue_head_valid && (eng_free != '0);
-  assign sched_engine_start_valid = queue_head_valid ? dispatch_sel : '0;
+  assign dispatch = queue_head_valid && !flush_abort && (eng_free != '0);
+  assign sched_engine_start_valid = (queue_head_valid && !flush_abort) ? dispatch_sel : '0;
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     assign sched_engine_start_req[e] = queue_head;
@@ -195,6 +209,13 @@ module cbt_esc_sched
     assign wdog_expire[e] = (eng_state_q[e] == ENG_RUN) && wdog_armed_q[e] &&
         !engine_sched_pass_start[e] && !engine_sched_done_valid[e] &&
         (wdog_count_q[e] >= watchdog);
+    // A flush aborts a running engine only between words of its data
+    // output. The abort pulse masks the engine's byte stream at the top, so
+    // no partial word is left in the output DMA's packer.
+    assign mid_word_next[e] = engine_sched_dma_fire[e] ? !engine_sched_dma_last[e] : mid_word_q[e];
+    assign flush_kill[e] = flush_abort && (eng_state_q[e] == ENG_RUN) && !done_fire[e] &&
+        !wdog_expire[e] && !mid_word_next[e];
+
     // After the abort pulse, the word ends when the engine is idle again
     assign timeout_fire[e] = (eng_state_q[e] == ENG_ABORT) && !abort_q[e] &&
         sched_engine_start_ready[e] && comp_free[e];
@@ -202,10 +223,10 @@ module cbt_esc_sched
     always_comb begin
       eng_state_d[e] = eng_state_q[e];
       case (eng_state_q[e])
-        ENG_IDLE:  if (dispatch_sel[e] && queue_head_valid) eng_state_d[e] = ENG_RUN;
+        ENG_IDLE:  if (sched_engine_start_valid[e]) eng_state_d[e] = ENG_RUN;
         ENG_RUN: begin
           if (done_fire[e]) eng_state_d[e] = ENG_IDLE;
-          else if (wdog_expire[e]) eng_state_d[e] = ENG_ABORT;
+          else if (wdog_expire[e] || flush_kill[e]) eng_state_d[e] = ENG_ABORT;
         end
         ENG_ABORT: if (timeout_fire[e]) eng_state_d[e] = ENG_IDLE;
         default:   eng_state_d[e] = ENG_IDLE;
@@ -265,12 +286,32 @@ module cbt_esc_sched
       end
     end
 
-    // Abort pulse, one cycle after the expiry
+    // Abort pulse, one cycle after the expiry or the flush decision
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         abort_q[e] <= 1'b0;
-      end else if (abort_q[e] || wdog_expire[e]) begin
-        abort_q[e] <= wdog_expire[e];
+      end else if (abort_q[e] || wdog_expire[e] || flush_kill[e]) begin
+        abort_q[e] <= wdog_expire[e] || flush_kill[e];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        flushed_q[e] <= 1'b0;
+      end else if (sched_engine_start_valid[e] || flush_kill[e]) begin
+        flushed_q[e] <= flush_kill[e];
+      end
+    end
+
+    // Data output of the running word. A watchdog abort can cut a word, so
+    // the pulse clears the state.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mid_word_q[e] <= 1'b0;
+      end else if (abort_q[e]) begin
+        mid_word_q[e] <= 1'b0;
+      end else if (engine_sched_dma_fire[e]) begin
+        mid_word_q[e] <= !engine_sched_dma_last[e];
       end
     end
 
@@ -299,6 +340,18 @@ module cbt_esc_sched
             passes: engine_sched_done_result[e].passes
         };
         comp_timeout_q[e] <= 1'b0;
+      end else if (timeout_fire[e] && flushed_q[e]) begin
+        comp_result_q[e] <= '{
+            rob_idx: eng_ctx_q[e].rob_idx,
+            ret_slot: eng_ctx_q[e].ret_slot,
+            status: STATUS_ABORTED,
+            path: PATH_SOFT,
+            flags: eng_ctx_q[e].flags,
+            corrected: '0,
+            list_size: '0,
+            passes: eng_passes_q[e]
+        };
+        comp_timeout_q[e] <= 1'b0;
       end else if (timeout_fire[e]) begin
         comp_result_q[e] <= '{
             rob_idx: eng_ctx_q[e].rob_idx,
@@ -317,12 +370,12 @@ module cbt_esc_sched
 
   assign sched_engine_abort = abort_q;
 
-  // Bypass completion register
+  // Bypass completion register, also the exit of the flush drain
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       comp_valid_q[BYPASS_SRC] <= 1'b0;
-    end else if (req_bypass || comp_grant[BYPASS_SRC]) begin
-      comp_valid_q[BYPASS_SRC] <= req_bypass;
+    end else if (req_bypass || flush_pop || comp_grant[BYPASS_SRC]) begin
+      comp_valid_q[BYPASS_SRC] <= req_bypass || flush_pop;
     end
   end
 
@@ -337,6 +390,18 @@ module cbt_esc_sched
           status: STATUS_FAILED,
           path: PATH_BYPASS,
           flags: correct_esc_req.flags,
+          corrected: '0,
+          list_size: '0,
+          passes: '0
+      };
+      comp_timeout_q[BYPASS_SRC] <= 1'b0;
+    end else if (flush_pop) begin
+      comp_result_q[BYPASS_SRC] <= '{
+          rob_idx: queue_head.ctx.rob_idx,
+          ret_slot: queue_head.ctx.ret_slot,
+          status: STATUS_ABORTED,
+          path: PATH_HARD,
+          flags: queue_head.flags,
           corrected: '0,
           list_size: '0,
           passes: '0
@@ -409,8 +474,7 @@ module cbt_esc_sched
 
   assign word_escalated = escalated_q;
 
-  // The engines' copies of rob_idx and ret_slot are not needed, and flush is
-  // not built
-  assign unused_inputs  = ^{engine_sched_done_result, flush_abort};
+  // The engines' copies of rob_idx and ret_slot are not needed
+  assign unused_inputs  = ^{engine_sched_done_result};
 
 endmodule

@@ -3,7 +3,8 @@
 // of its frame, and a closing beat hands the frame descriptor (profile
 // snapshot, tag, copy, length) to the deinterleaver. We take a beat only when
 // every action it causes can finish in that cycle, so s_axis_soft_tready
-// looks at tuser and tlast of the beat on offer.
+// looks at tuser and tlast of the beat on offer. A flush holds the input and
+// closes an open frame with the beats it has, as a tlast would.
 module cbt_ingest
   import cbt_pkg::*;
 #(
@@ -92,6 +93,8 @@ module cbt_ingest
   logic                           do_close_previous;
   logic                           do_close_current;
   logic                           do_close_due;
+  logic                           do_close_flush;
+  logic                           do_discard_flush;
   logic                           close_long;
   logic                           close_normal;
   logic                           do_drop_count;
@@ -186,13 +189,17 @@ module cbt_ingest
   end
 
   // A one-beat frame closes in the following cycle, which keeps one close per cycle
-  assign do_close_due         = close_due_q && close_free;
+  assign do_close_due = close_due_q && close_free;
+
+  // Flush close of the open frame. The input is held, so no beat competes.
+  assign do_close_flush = flush_hold && (state_q == INGEST_OPEN) && !close_due_q && close_free;
+  assign do_discard_flush = flush_hold && (state_q == INGEST_DISCARD);
 
   // Position of the beat in its frame
-  assign write_bank           = do_open ? next_bank_q : bank_q;
-  assign write_address        = do_open ? '0 : address_q;
-  assign position_row         = do_open ? '0 : row_q;
-  assign position_column      = do_open ? '0 : column_q;
+  assign write_bank = do_open ? next_bank_q : bank_q;
+  assign write_address = do_open ? '0 : address_q;
+  assign position_row = do_open ? '0 : row_q;
+  assign position_column = do_open ? '0 : column_q;
   assign position_last_column = do_open ? beat_snap.user.depth - 1'b1 : last_column_q;
 
   // Control state
@@ -207,7 +214,7 @@ module cbt_ingest
       enable_q <= 1'b1;
       if (take) begin
         state_q <= state_next;
-      end else if (do_close_due) begin
+      end else if (do_close_due || do_close_flush || do_discard_flush) begin
         state_q <= INGEST_IDLE;
       end
       if (do_open) begin
@@ -279,9 +286,10 @@ module cbt_ingest
   // Close. The descriptor leaves in the beat's own cycle, which is still one
   // cycle ahead of the earliest read of the last write.
   always_comb begin
-    ingest_buffer_close_valid             = do_close_previous || do_close_current || do_close_due;
-    ingest_buffer_close_bank              = bank_q;
-    ingest_buffer_close_desc              = desc_q;
+    ingest_buffer_close_valid = do_close_previous || do_close_current || do_close_due
+        || do_close_flush;
+    ingest_buffer_close_bank = bank_q;
+    ingest_buffer_close_desc = desc_q;
     ingest_buffer_close_desc.length_error = !close_normal;
     if (do_close_current) begin
       ingest_buffer_close_desc.beats = BEAT_CNT_W'(address_q) + 1'b1;

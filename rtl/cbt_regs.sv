@@ -335,12 +335,14 @@ module cbt_regs
     end
   end
 
-  // Flush start, ignored while a flush runs
+  // Flush start. A write while a flush runs is ignored, except that it
+  // restarts an output that halted again during the flush.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_start_q <= 1'b0;
     end else begin
-      flush_start_q <= write_ctrl && pwdata[CTRL_FLUSH] && !flush_active && !flush_start_q;
+      flush_start_q <= write_ctrl && pwdata[CTRL_FLUSH] && (!flush_active || dma_halted)
+          && !flush_start_q;
     end
   end
 

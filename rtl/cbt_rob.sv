@@ -4,6 +4,9 @@
 // the output DMA has queued and answered. The head entry's completion record
 // goes to the DMA once its result is final and none of its data writes is
 // outstanding, and the entry frees when the DMA reports the record answered.
+// A flush marks every entry not yet final, and every entry allocated while
+// it runs, to complete ABORTED. A marked entry still waits for its result,
+// because the result is what says that no more data writes will come.
 module cbt_rob
   import cbt_pkg::*;
 #(
@@ -21,6 +24,9 @@ module cbt_rob
     input  logic         [PROF_IDX_W-1:0]                entry_rob_profile,
     input  logic         [     SYM_W-1:0]                entry_rob_k,
     input  rec_flags_t                                   entry_rob_flags,
+    // Flush
+    input  logic                                         flush_mark,
+    input  logic                                         flush_active,
     // Final results
     // The retention slot in a result is not ours to keep
     /* verilator lint_off UNUSEDSIGNAL */
@@ -75,6 +81,8 @@ module cbt_rob
   entry_info_t                   info_q         [ROB_DEPTH];
   entry_result_t                 result_q       [ROB_DEPTH];
   logic          [ROB_DEPTH-1:0] final_q;
+  logic          [ROB_DEPTH-1:0] aborted_q;
+  logic          [ROB_DEPTH-1:0] entry_aborted;
   logic          [ROB_DEPTH-1:0] bus_error_q;
   logic          [ROB_DEPTH-1:0] poisoned_q;
   logic          [PENDING_W-1:0] pending_q      [ROB_DEPTH];
@@ -93,7 +101,7 @@ module cbt_rob
   logic                          rec_load;
   entry_info_t                   head_info;
   entry_result_t                 head_result;
-  logic                          head_failed;
+  logic                          head_aborted;
   status_e                       head_status;
   rec_flags_t                    head_flags;
   record_t                       head_record;
@@ -101,6 +109,7 @@ module cbt_rob
   record_t                       rec_q;
 
   logic          [ROB_IDX_W-1:0] retire_idx;
+  logic                          retire_aborted;
   status_e                       retire_status;
   logic                          word_ok_q;
   logic                          word_failed_q;
@@ -166,17 +175,23 @@ module cbt_rob
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         final_q[e]     <= 1'b0;
+        aborted_q[e]   <= 1'b0;
         bus_error_q[e] <= 1'b0;
         poisoned_q[e]  <= 1'b0;
         pending_q[e]   <= '0;
       end else if (entry_alloc) begin
         final_q[e]     <= 1'b0;
+        aborted_q[e]   <= flush_active;
         bus_error_q[e] <= 1'b0;
         poisoned_q[e]  <= 1'b0;
         pending_q[e]   <= '0;
       end else begin
         if (hard_hit || soft_hit) begin
           final_q[e] <= 1'b1;
+        end
+        // Free entries may be marked too, since allocation clears the mark
+        if (flush_mark && !final_q[e]) begin
+          aborted_q[e] <= 1'b1;
         end
         if (resp_hit) begin
           bus_error_q[e] <= bus_error_q[e] || dma_rob_resp_bus_error;
@@ -214,6 +229,13 @@ module cbt_rob
     end
   end
 
+  // An entry completes ABORTED when marked by a flush or when the
+  // scheduler aborted it, unless a data write of it failed on the bus
+  for (genvar e = 0; e < ROB_DEPTH; e++) begin : g_aborted
+    assign entry_aborted[e] = (aborted_q[e] || (result_q[e].status == STATUS_ABORTED))
+        && !bus_error_q[e];
+  end
+
   // Record issue, head of the sequence
 
   assign head_idx = issue_seq_q[ROB_IDX_W-1:0];
@@ -223,8 +245,16 @@ module cbt_rob
 
   assign head_info = info_q[head_idx];
   assign head_result = result_q[head_idx];
-  assign head_failed = bus_error_q[head_idx] || poisoned_q[head_idx];
-  assign head_status = head_failed ? STATUS_FAILED : head_result.status;
+  assign head_aborted = entry_aborted[head_idx];
+  always_comb begin
+    if (head_aborted) begin
+      head_status = STATUS_ABORTED;
+    end else if (bus_error_q[head_idx] || poisoned_q[head_idx]) begin
+      head_status = STATUS_FAILED;
+    end else begin
+      head_status = head_result.status;
+    end
+  end
 
   always_comb begin
     head_flags           = head_info.flags | head_result.flags;
@@ -245,6 +275,12 @@ module cbt_rob
     head_record.list_size = head_result.list_size;
     head_record.passes    = head_result.passes;
     head_record.k         = head_info.k;
+    if (head_aborted) begin
+      head_record.path      = PATH_NONE;
+      head_record.flags     = '0;
+      head_record.list_size = '0;
+      head_record.passes    = '0;
+    end
   end
 
   // A rewind after a halted output drops the record on offer and starts
@@ -278,8 +314,17 @@ module cbt_rob
   // Retirement at the record's OKAY
 
   assign retire_idx = retire_seq_q[ROB_IDX_W-1:0];
-  assign retire_status = (bus_error_q[retire_idx] || poisoned_q[retire_idx]) ? STATUS_FAILED :
-      result_q[retire_idx].status;
+  assign retire_aborted = entry_aborted[retire_idx];
+
+  always_comb begin
+    if (retire_aborted) begin
+      retire_status = STATUS_ABORTED;
+    end else if (bus_error_q[retire_idx] || poisoned_q[retire_idx]) begin
+      retire_status = STATUS_FAILED;
+    end else begin
+      retire_status = result_q[retire_idx].status;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -46,4 +46,5 @@ rtl/cbt_esc_sched.sv
 rtl/cbt_dma_pack.sv
 rtl/cbt_rob.sv
 rtl/cbt_out_dma.sv
+rtl/cbt_flush.sv
 rtl/cbt_top.sv

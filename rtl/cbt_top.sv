@@ -211,9 +211,23 @@ module cbt_top
   logic [RET_READERS-1:0][RET_SLOT_W-1:0] reader_ret_rd_slot;
   logic [RET_READERS-1:0][POS_W-1:0] reader_ret_rd_addr;
 
-  // Flush and the combining store read these, and this build has neither.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // flush
   logic ctrl_flush_start;
+  logic flush_active;
+  logic flush_done;
+  logic flush_hold;
+  logic flush_drain;
+  logic flush_abort;
+  logic flush_mark;
+  logic flush_restart;
+  logic buffer_idle;
+  logic combine_idle;
+  logic [SOFT_ENGINES-1:0] engine_dma_valid;
+  logic [SOFT_ENGINES-1:0] engine_dma_ready;
+  logic [SOFT_ENGINES-1:0] engine_dma_fire;
+
+  // The combining store reads these, and this build has none.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [23:0] regs_comb_timeout;
   logic correct_word_escalated;
   logic sched_word_timeout;
@@ -298,7 +312,7 @@ module cbt_top
       .ctrl_in_en      (ctrl_in_en),
       .ctrl_enc_en     (ctrl_enc_en),
       .ctrl_flush_start(ctrl_flush_start),
-      .flush_active    (1'b0),
+      .flush_active    (flush_active),
       .screen_thr      (regs_screen_thr),
       .watchdog        (regs_watchdog),
       .comb_timeout    (regs_comb_timeout),
@@ -351,7 +365,7 @@ module cbt_top
       .s_axis_soft_tuser          (s_axis_soft_tuser),
       .s_axis_soft_tlast          (s_axis_soft_tlast),
       .in_en                      (ctrl_in_en),
-      .flush_hold                 (1'b0),
+      .flush_hold                 (flush_hold),
       .prof_table                 (prof_table),
       .prof_state                 (prof_state),
       .ingest_buffer_write_valid  (ingest_buffer_write_valid),
@@ -404,6 +418,7 @@ module cbt_top
       .buffer_combine_frame_last  (buffer_combine_frame_last),
       .buffer_combine_cw_index    (buffer_combine_cw_index),
       .buffer_combine_incomplete  (buffer_combine_incomplete),
+      .buffer_idle                (buffer_idle),
       .parity_error               (buffer_parity_error)
   );
 
@@ -430,6 +445,8 @@ module cbt_top
       .comb_entry_last          (comb_entry_last),
       .comb_entry_poison        (comb_entry_poison),
       .comb_entry_hdr           (comb_entry_hdr),
+      .flush_drain              (flush_drain),
+      .combine_idle             (combine_idle),
       .frame_multicopy_dropped  (combine_multicopy_dropped)
   );
 
@@ -612,6 +629,8 @@ module cbt_top
       .sched_engine_start_req  (sched_engine_start_req),
       .sched_engine_abort      (sched_engine_abort),
       .engine_sched_pass_start (engine_sched_pass_start),
+      .engine_sched_dma_fire   (engine_dma_fire),
+      .engine_sched_dma_last   (src_dma_last[SOFT_ENGINES:1]),
       .engine_sched_done_valid (engine_sched_done_valid),
       .engine_sched_done_ready (engine_sched_done_ready),
       .engine_sched_done_result(engine_sched_done_result),
@@ -619,7 +638,7 @@ module cbt_top
       .soft_rob_result         (soft_rob_result),
       .sched_ret_free_valid    (sched_ret_free_valid),
       .sched_ret_free_slot     (sched_ret_free_slot),
-      .flush_abort             (1'b0),
+      .flush_abort             (flush_abort),
       .word_escalated          (sched_word_escalated),
       .word_timeout            (sched_word_timeout)
   );
@@ -640,8 +659,8 @@ module cbt_top
         .ret_engine_rd_valid       (ret_reader_rd_valid[1+engine]),
         .ret_engine_rd_data        (ret_reader_rd_data[1+engine]),
         .ret_engine_rd_parity_error(ret_reader_rd_parity_error[1+engine]),
-        .engine_dma_valid          (src_dma_valid[1+engine]),
-        .engine_dma_ready          (src_dma_ready[1+engine]),
+        .engine_dma_valid          (engine_dma_valid[engine]),
+        .engine_dma_ready          (engine_dma_ready[engine]),
         .engine_dma_byte           (src_dma_byte[1+engine]),
         .engine_dma_last           (src_dma_last[1+engine]),
         .engine_dma_seq            (src_dma_seq[1+engine]),
@@ -652,6 +671,12 @@ module cbt_top
         .parity_error              (engine_parity_error[engine])
     );
   end
+
+  // An aborted engine's byte is never taken, so an abort leaves no partial
+  // word in the output DMA
+  assign src_dma_valid[SOFT_ENGINES:1] = engine_dma_valid & ~sched_engine_abort;
+  assign engine_dma_ready = src_dma_ready[SOFT_ENGINES:1] & ~sched_engine_abort;
+  assign engine_dma_fire = src_dma_valid[SOFT_ENGINES:1] & src_dma_ready[SOFT_ENGINES:1];
 
   // output source 0, the correction stream
   assign src_dma_valid[0] = correct_dma_valid;
@@ -676,6 +701,8 @@ module cbt_top
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .flush_mark            (flush_mark),
+      .flush_active          (flush_abort),
       .hard_rob_valid        (correct_rob_valid),
       .hard_rob_result       (correct_rob_result),
       .soft_rob_valid        (soft_rob_valid),
@@ -718,7 +745,7 @@ module cbt_top
       .dma_err_seq           (dma_err_seq),
       .irq_dma_error         (dma_irq_error),
       .parity_error          (dma_parity_error),
-      .flush_restart         (1'b0),
+      .flush_restart         (flush_restart),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
       .dma_rob_resp_valid    (dma_rob_resp_valid),
@@ -752,6 +779,26 @@ module cbt_top
       .m_axi_bready          (m_axi_bready)
   );
 
+  // flush sequencer
+  cbt_flush u_flush (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .ctrl_flush_start(ctrl_flush_start),
+      .flush_active    (flush_active),
+      .flush_done      (flush_done),
+      .input_idle      (input_idle),
+      .buffer_idle     (buffer_idle),
+      .combine_idle    (combine_idle),
+      .rob_next_seq    (rob_entry_seq),
+      .dma_prod_idx    (dma_prod_idx),
+      .dma_halted      (dma_halted),
+      .flush_hold      (flush_hold),
+      .flush_drain     (flush_drain),
+      .flush_abort     (flush_abort),
+      .flush_mark      (flush_mark),
+      .flush_restart   (flush_restart)
+  );
+
   // statistics events
   always_comb begin
     stat_events = '0;
@@ -765,6 +812,7 @@ module cbt_top
     stat_events.word_ok = rob_word_ok;
     stat_events.word_failed = rob_word_failed;
     stat_events.word_aborted = rob_word_aborted;
+    stat_events.flush_dropped_word = rob_word_aborted;
     stat_events.word_escalated = sched_word_escalated;
     stat_events.word_screened = correct_word_screened;
     stat_events.parity_error = buffer_parity_error || correct_parity_error || dma_parity_error
@@ -783,6 +831,7 @@ module cbt_top
     irq_events[IRQ_DROP] = ingest_drop_event || combine_multicopy_dropped || enc_invalid_profile;
     irq_events[IRQ_PARITY] = stat_events.parity_error;
     irq_events[IRQ_DMA_ERROR] = dma_irq_error;
+    irq_events[IRQ_FLUSH_DONE] = flush_done;
   end
 
 endmodule

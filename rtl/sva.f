@@ -7,6 +7,7 @@ rtl/sva/cbt_encoder_sva.sv
 rtl/sva/cbt_esc_sched_sva.sv
 rtl/sva/cbt_factor_sva.sv
 rtl/sva/cbt_fifo_sva.sv
+rtl/sva/cbt_flush_sva.sv
 rtl/sva/cbt_ingest_sva.sv
 rtl/sva/cbt_interp_sva.sv
 rtl/sva/cbt_kes_sva.sv

@@ -83,6 +83,8 @@ module cbt_rob_formal
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .flush_mark            (1'b0),
+      .flush_active          (1'b0),
       .hard_rob_valid        (hard_rob_valid),
       .hard_rob_result       (hard_rob_result),
       .soft_rob_valid        (soft_rob_valid),

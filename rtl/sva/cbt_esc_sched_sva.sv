@@ -35,6 +35,9 @@ module cbt_esc_sched_sva
     input logic                                  sched_ret_free_valid,
     input logic         [   RET_SLOT_W-1:0]      sched_ret_free_slot,
     input logic                                  flush_abort,
+    input logic                                  flush_pop,
+    input logic         [      ENGINES-1:0]      engine_sched_dma_fire,
+    input logic         [      ENGINES-1:0]      engine_sched_dma_last,
     input logic                                  word_escalated,
     input logic                                  word_timeout,
     input logic         [QUEUE_COUNT_W-1:0]      queue_count_q,
@@ -53,6 +56,7 @@ module cbt_esc_sched_sva
   logic                                      accept;
   logic                                      accept_full;
   logic                                      start_any;
+  logic                                      queue_pop;
   logic [      ENGINES-1:0]                  start_fire;
   logic [      ENGINES-1:0]                  done_fire;
   logic [      ENGINES-1:0]                  free_here;
@@ -79,12 +83,16 @@ module cbt_esc_sched_sva
   logic [      ENGINES-1:0][      AGE_W-1:0] pass_age_q;
   logic [      ENGINES-1:0]                  pass_due;
   logic [      ENGINES-1:0]                  abort_end;
+  logic [      ENGINES-1:0]                  mid_word_q;
+  logic [    ROB_DEPTH-1:0]                  flushed_q;
+  logic [      ENGINES-1:0]                  pass_due_q;
 
   assign accept      = correct_esc_valid && correct_esc_ready;
   assign accept_full = (order_count_q == QUEUE_FULL);
   assign start_fire  = sched_engine_start_valid & sched_engine_start_ready;
   assign done_fire   = engine_sched_done_valid & engine_sched_done_ready;
   assign start_any   = (start_fire != '0);
+  assign queue_pop   = start_any || flush_pop;
 
   // Queue order: the rob index and slot of each queued word, in accept order
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,11 +106,11 @@ module cbt_esc_sched_sva
         order_slot_q[order_wr_q] <= correct_esc_req.ctx.ret_slot;
         order_wr_q               <= (order_wr_q == QUEUE_LAST) ? '0 : order_wr_q + 1'b1;
       end
-      if (start_any) begin
+      if (queue_pop) begin
         order_rd_q <= (order_rd_q == QUEUE_LAST) ? '0 : order_rd_q + 1'b1;
       end
-      if ((accept && !accept_full) != start_any) begin
-        order_count_q <= start_any ? order_count_q - 1'b1 : order_count_q + 1'b1;
+      if ((accept && !accept_full) != queue_pop) begin
+        order_count_q <= queue_pop ? order_count_q - 1'b1 : order_count_q + 1'b1;
       end
     end
   end
@@ -135,6 +143,7 @@ module cbt_esc_sched_sva
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         busy_q[e]      <= 1'b0;
+        mid_word_q[e]  <= 1'b0;
         busy_rob_q[e]  <= '0;
         busy_slot_q[e] <= '0;
         aborting_q[e]  <= 1'b0;
@@ -142,6 +151,12 @@ module cbt_esc_sched_sva
         pass_open_q[e] <= 1'b0;
         pass_age_q[e]  <= '0;
       end else begin
+        // the top level masks the byte stream of an engine in its abort cycle
+        if (sched_engine_abort[e]) begin
+          mid_word_q[e] <= 1'b0;
+        end else if (engine_sched_dma_fire[e]) begin
+          mid_word_q[e] <= !engine_sched_dma_last[e];
+        end
         if (start_fire[e]) begin
           busy_q[e]      <= 1'b1;
           busy_rob_q[e]  <= sched_engine_start_req[e].ctx.rob_idx;
@@ -157,7 +172,7 @@ module cbt_esc_sched_sva
         end else if (aborting_q[e] && (abort_age_q[e] <= ABORT_BOUND)) begin
           abort_age_q[e] <= abort_age_q[e] + 1'b1;
         end
-        if (start_fire[e]) begin
+        if (start_fire[e] || sched_engine_abort[e]) begin
           pass_open_q[e] <= 1'b0;
         end else if (engine_sched_pass_start[e] && busy_q[e] && !aborting_q[e] &&
                      !sched_engine_abort[e]) begin
@@ -179,9 +194,37 @@ module cbt_esc_sched_sva
     (engine_sched_done_ready == '0) && !soft_rob_valid && !sched_ret_free_valid &&
     !word_escalated && !word_timeout);
 
-  // Flush is not built, so its input must stay low
-  a_flush_not_built :
-  assert property (!flush_abort);
+  // Words that a flush took from the queue or from an engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flushed_q  <= '0;
+      pass_due_q <= '0;
+    end else begin
+      pass_due_q <= pass_due;
+      if (soft_rob_valid) flushed_q[soft_rob_result.rob_idx] <= 1'b0;
+      if (flush_pop) flushed_q[order_rob_q[order_rd_q]] <= 1'b1;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (sched_engine_abort[e] && !pass_due_q[e]) flushed_q[busy_rob_q[e]] <= 1'b1;
+      end
+    end
+  end
+
+  // Flush: no dispatch, the queue drains only while flushing, and every word
+  // taken by the flush completes ABORTED with nothing reached
+  a_flush_no_dispatch :
+  assert property (flush_abort |-> sched_engine_start_valid == '0);
+
+  a_flush_pop_only :
+  assert property (flush_pop |-> flush_abort && (order_count_q != '0));
+
+  a_flush_result :
+  assert property (soft_rob_valid && flushed_q[soft_rob_result.rob_idx] |->
+    (soft_rob_result.status == STATUS_ABORTED) && (soft_rob_result.corrected == '0) &&
+    (soft_rob_result.list_size == '0) && !soft_rob_result.flags.timeout);
+
+  a_aborted_only_flushed :
+  assert property (soft_rob_valid && (soft_rob_result.status == STATUS_ABORTED) |->
+    flushed_q[soft_rob_result.rob_idx]);
 
   // Correction stream holds a refused request
   a_esc_hold :
@@ -214,7 +257,7 @@ module cbt_esc_sched_sva
 
   // Work conserving: a queued word and an idle engine never wait together
   a_dispatch_eager :
-  assert property ((order_count_q != '0) && (free_here != '0) |-> start_any);
+  assert property ((order_count_q != '0) && (free_here != '0) && !flush_abort |-> start_any);
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
     // In queue order, to the lowest free engine, never to a busy one
@@ -257,7 +300,14 @@ module cbt_esc_sched_sva
     assert property (pass_due[e] |=> sched_engine_abort[e]);
 
     a_abort_only_due :
-    assert property (sched_engine_abort[e] |-> $past(pass_due[e]));
+    assert property (sched_engine_abort[e] |-> $past(pass_due[e] || flush_abort));
+
+    // A flush abort never cuts a word of the engine's data output
+    a_flush_abort_between_words :
+    assert property (sched_engine_abort[e] && !$past(pass_due[e]) |-> !mid_word_q[e]);
+
+    a_abort_busy :
+    assert property (sched_engine_abort[e] |-> busy_q[e]);
 
     a_abort_pulse :
     assert property (sched_engine_abort[e] |=> !sched_engine_abort[e]);
@@ -340,6 +390,9 @@ bind cbt_esc_sched cbt_esc_sched_sva #(
     .sched_ret_free_valid    (sched_ret_free_valid),
     .sched_ret_free_slot     (sched_ret_free_slot),
     .flush_abort             (flush_abort),
+    .flush_pop               (flush_pop),
+    .engine_sched_dma_fire   (engine_sched_dma_fire),
+    .engine_sched_dma_last   (engine_sched_dma_last),
     .word_escalated          (word_escalated),
     .word_timeout            (word_timeout),
     .queue_count_q           (queue_count_q),

@@ -36,6 +36,8 @@ module cbt_ingest_sva
     input logic                                       ingest_buffer_close_bank,
     input logic        [           1:0]               buffer_ingest_bank_free,
     input logic        [           1:0][SUBBANKS-1:0] buffer_ingest_subbank_free,
+    input logic                                       flush_close,
+    input logic                                       input_idle,
     input logic                                       frame_short,
     input logic                                       frame_long,
     input logic                                       frame_accepted,
@@ -96,6 +98,24 @@ module cbt_ingest_sva
   a_accept_or_invalid :
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_accepted && frame_invalid_profile));
 
+  // Flush: the input is held, an open frame closes short and uncounted, and
+  // a held input leaves no frame open once nothing else closes
+  a_flush_no_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_hold |-> !s_axis_soft_tready);
+
+  a_flush_close_short :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_close |-> ingest_buffer_close_valid && close_length_error);
+
+  a_flush_close_uncounted :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_close |=> !frame_short);
+
+  a_flush_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_close |=> input_idle);
+
+  c_flush_close :
+  cover property (@(posedge clk) disable iff (!rst_n) flush_close);
+
   c_tlast_close :
   cover property (@(posedge clk) disable iff (!rst_n)
     s_axis_soft_tvalid && s_axis_soft_tready && s_axis_soft_tlast && ingest_buffer_close_valid);
@@ -133,6 +153,8 @@ bind cbt_ingest cbt_ingest_sva #(
     .ingest_buffer_close_bank   (ingest_buffer_close_bank),
     .buffer_ingest_bank_free    (buffer_ingest_bank_free),
     .buffer_ingest_subbank_free (buffer_ingest_subbank_free),
+    .flush_close                (do_close_flush),
+    .input_idle                 (input_idle),
     .frame_short                (frame_short),
     .frame_long                 (frame_long),
     .frame_accepted             (frame_accepted),

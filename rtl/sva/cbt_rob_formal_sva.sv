@@ -17,6 +17,8 @@ module cbt_rob_formal_sva
     input logic    [    SEQ_W-1:0]                rob_entry_seq,
     input logic    [ROB_IDX_W-1:0]                rob_entry_idx,
     input logic    [    TAG_W-1:0]                entry_rob_tag,
+    input logic                                   flush_mark,
+    input logic                                   flush_active,
     input logic                                   hard_rob_valid,
     input logic    [ROB_IDX_W-1:0]                hard_rob_idx,
     input status_e                                hard_rob_status,
@@ -58,6 +60,8 @@ module cbt_rob_formal_sva
   logic [    DEPTH-1:0] owned_q;
   logic [    DEPTH-1:0] final_q;
   logic [    DEPTH-1:0] failed_q;
+  logic [    DEPTH-1:0] bus_error_q;
+  logic [    DEPTH-1:0] aborted_q;
   logic [    DEPTH-1:0] taken_q;
   logic [    SEQ_W-1:0] seq_q                [DEPTH];
   logic [    TAG_W-1:0] tag_q                [DEPTH];
@@ -97,7 +101,18 @@ module cbt_rob_formal_sva
     assign following_hit[e] = owned_q[e] && (seq_q[e] == following_seq);
     assign entry_done[e]    = final_q[e] && (pending_q[e] == '0);
 
-    assign expected_status = failed_q[e] ? STATUS_FAILED : status_q[e];
+    // A bus error beats a flush abort, which beats a poisoned read
+    always_comb begin
+      if (bus_error_q[e]) begin
+        expected_status = STATUS_FAILED;
+      end else if (aborted_q[e] || (status_q[e] == STATUS_ABORTED)) begin
+        expected_status = STATUS_ABORTED;
+      end else if (failed_q[e]) begin
+        expected_status = STATUS_FAILED;
+      end else begin
+        expected_status = status_q[e];
+      end
+    end
     assign rec_fields_match[e] = (rob_dma_rec_tag == tag_q[e]) &&
         (rob_dma_rec_status == expected_status);
 
@@ -119,6 +134,8 @@ module cbt_rob_formal_sva
         owned_q[e]   <= 1'b0;
         final_q[e]   <= 1'b0;
         failed_q[e]  <= 1'b0;
+        bus_error_q[e] <= 1'b0;
+        aborted_q[e] <= 1'b0;
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= '0;
         tag_q[e]     <= '0;
@@ -128,6 +145,8 @@ module cbt_rob_formal_sva
         owned_q[e]   <= 1'b1;
         final_q[e]   <= 1'b0;
         failed_q[e]  <= 1'b0;
+        bus_error_q[e] <= 1'b0;
+        aborted_q[e] <= flush_active;
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= rob_entry_seq;
         tag_q[e]     <= entry_rob_tag;
@@ -145,6 +164,12 @@ module cbt_rob_formal_sva
         end
         if (resp_hit[e] && (dma_rob_resp_bus_error || dma_rob_resp_poisoned)) begin
           failed_q[e] <= 1'b1;
+        end
+        if (resp_hit[e] && dma_rob_resp_bus_error) begin
+          bus_error_q[e] <= 1'b1;
+        end
+        if (flush_mark && owned_q[e] && !final_q[e]) begin
+          aborted_q[e] <= 1'b1;
         end
         if (rec_hit[e]) begin
           taken_q[e] <= 1'b1;
@@ -280,6 +305,8 @@ bind cbt_rob cbt_rob_formal_sva #(
     .rob_entry_seq         (rob_entry_seq),
     .rob_entry_idx         (rob_entry_idx),
     .entry_rob_tag         (entry_rob_tag),
+    .flush_mark            (flush_mark),
+    .flush_active          (flush_active),
     .hard_rob_valid        (hard_rob_valid),
     .hard_rob_idx          (hard_rob_result.rob_idx),
     .hard_rob_status       (hard_rob_result.status),

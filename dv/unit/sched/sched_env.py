@@ -41,7 +41,7 @@ PROF_USER = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget
 PROF_SNAP = [("user", PROF_USER), ("index", 4), ("red", 56), ("alpha_fcr", 8),
              ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 WORD_HDR = [("prof", PROF_SNAP), ("tag", 16), ("cw_index", 3), ("copies", 2),
-            ("length_error", 1), ("incomplete", 1), ("poisoned", 1)]
+            ("length_error", 1), ("incomplete", 1), ("poisoned", 1), ("aborted", 1)]
 WORD_CTX = [("hdr", WORD_HDR), ("seq", 32), ("rob_idx", 6), ("ret_slot", 4), ("hard_slot", 2)]
 ESC_REQ = [("ctx", WORD_CTX), ("syndromes", 256), ("reason", 2), ("flags", 7), ("corrected", 8)]
 WORD_RESULT = [("rob_idx", 6), ("ret_slot", 4), ("status", 2), ("path", 2), ("flags", 7),
@@ -130,6 +130,7 @@ class Request:
     result_cycle: int = None
     released: bool = False
     timed_out: bool = False
+    flushed: bool = False
 
 
 class Engine:
@@ -162,6 +163,16 @@ class Engine:
         pulse = int(cycle in self.pass_cycles)
         done = int(self.done_cycle is not None and cycle >= self.done_cycle)
         return pulse, done
+
+    def release_values(self, cycle):
+        """A word of data bytes in the cycles just before the done beat, as the engine writes it."""
+        count = self.env.release_bytes
+        if self.word is None or self.abort_seen is not None or not count or self.done_cycle is None:
+            return 0, 0
+        first = self.done_cycle - count
+        if first <= cycle < self.done_cycle and first > self.start_cycle:
+            return 1, int(cycle == self.done_cycle - 1)
+        return 0, 0
 
     def start(self, request, cycle, watchdog):
         """The start handshake happened at the end of this cycle."""
@@ -238,6 +249,13 @@ class Env:
         self.abort_idle_seen = []
         self.prev_dispatch = False
         self.reset_done_cycle = None
+        # flush: level driven to the scheduler, and what it ended
+        self.flushing = False
+        self.flushing_seen = False
+        self.flushed_words = 0
+        self.flush_aborts = 0
+        # data output of the running words: cycles of bytes before the done beat
+        self.release_bytes = 0
 
     # ------------------------------------------------------------------
     # Requests
@@ -300,6 +318,9 @@ class Env:
         dut.esc_req.value = 0
         dut.start_ready.value = 0
         dut.pass_start.value = 0
+        dut.dma_fire.value = 0
+        dut.dma_last.value = 0
+        dut.flush_abort.value = 0
         dut.done_valid.value = 0
         dut.done_result.value = 0
         await Timer(3 * CLOCK_NS, unit="ns")
@@ -358,6 +379,7 @@ class Env:
             dut.esc_req.value = rng.getrandbits(REQ_W)
 
         ready = pulse = done = 0
+        fire = last = 0
         result = 0
         for engine in self.engines:
             engine.tick(self.cycle - 1)
@@ -367,12 +389,19 @@ class Env:
             e = engine.index
             ready |= engine.start_ready << e
             p, d = engine.drive_values(self.cycle)
+            f, l = engine.release_values(self.cycle)
+            fire |= f << e
+            last |= l << e
             pulse |= p << e
             done |= d << e
             value = engine.done_result if d else rng.getrandbits(RESULT_W)
             result |= value << (RESULT_W * e)
         dut.start_ready.value = ready
         dut.pass_start.value = pulse
+        dut.dma_fire.value = fire
+        dut.dma_last.value = last
+        self.flushing_seen = self.flushing
+        dut.flush_abort.value = int(self.flushing)
         dut.done_valid.value = done
         dut.done_result.value = result
 
@@ -418,7 +447,25 @@ class Env:
         # Engine aborts, as the reference predicts them
         for engine in self.engines:
             e = engine.index
-            if (aborts >> e) & 1:
+            if (aborts >> e) & 1 and engine.expected_abort != cycle and self.flushing_seen:
+                # A flush abort, never inside the engine's data output
+                word = engine.word
+                check(word is not None and engine.abort_seen is None,
+                      f"cycle {cycle}: flush abort to engine {e} without a running word")
+                count = self.release_bytes
+                if count and engine.done_cycle is not None:
+                    first = engine.done_cycle - count
+                    inside = first > engine.start_cycle and first <= cycle - 1 < engine.done_cycle - 1
+                    check(not inside, f"cycle {cycle}: flush abort inside a data word of engine {e}")
+                passes = sum(1 for p in engine.pass_cycles if p < cycle)
+                engine.abort(cycle)
+                word.flushed = True
+                self.flush_aborts += 1
+                word.expected = dict(rob_idx=word.rob_idx, ret_slot=word.ret_slot, status=ABORTED,
+                                     path=PATH_SOFT, flags=word.flags, corrected=0, list_size=0,
+                                     passes=passes)
+                word.final_cycle = engine.ready_from
+            elif (aborts >> e) & 1:
                 word = engine.word
                 check(word is not None and engine.abort_seen is None,
                       f"cycle {cycle}: abort to engine {e} without a running word")
@@ -461,7 +508,9 @@ class Env:
         # Dispatch against the reference queue, before this cycle's accept
         fired = start_valid & start_ready
         check(fired & (fired - 1) == 0, f"cycle {cycle}: two dispatches at once ({fired:b})")
-        if self.queue and available:
+        if self.flushing_seen:
+            check(fired == 0, f"cycle {cycle}: dispatch during a flush")
+        elif self.queue and available:
             check(fired != 0, f"cycle {cycle}: queue holds {len(self.queue)} words and engines "
                   f"{available} are free, but nothing is dispatched")
         self.prev_dispatch = fired != 0
@@ -481,8 +530,22 @@ class Env:
             engine.start(request, cycle, self.watchdog)
             self.dispatches.append((cycle, e, request.number))
 
+        # A flush ends every queued word ABORTED, without dispatch
+        if self.flushing_seen:
+            for request in self.queue:
+                self.end_flushed(request, cycle)
+            self.queue = []
+
         # The request port, with the occupancy at the start of this cycle
-        if esc_valid:
+        if esc_valid and self.flushing_seen:
+            # the drain shares the bypass register, so the port may stall
+            if esc_ready:
+                request = self.driving
+                self.driving = None
+                self.awaiting[request.rob_idx] = request
+                request.route = "queue"
+                self.end_flushed(request, cycle)
+        elif esc_valid:
             request = self.driving
             if occupancy == QUEUE_DEPTH:
                 if request.overload:
@@ -506,6 +569,13 @@ class Env:
                     request.route = "queue"
                     self.queue.append(request)
 
+    def end_flushed(self, request, cycle):
+        request.flushed = True
+        self.flushed_words += 1
+        request.expected = dict(rob_idx=request.rob_idx, ret_slot=request.ret_slot, status=ABORTED,
+                                path=PATH_HARD, flags=request.flags, corrected=0, list_size=0, passes=0)
+        request.final_cycle = cycle
+
     def engine_free(self, index):
         """The reference's view: the engine's last word has had its done taken or its timeout result out."""
         return not any(r.engine == index and (r.expected is None or r.timed_out)
@@ -522,8 +592,13 @@ class Env:
         self.timeout_pulses += timeout
         latency = cycle - word.final_cycle
         kind = "timeout" if word.timed_out else ("bypass" if word.route == "bypass" else "done")
-        self.max_latency[kind] = max(self.max_latency[kind], latency)
+        if word.flushed:
+            kind = "flush"
+        self.max_latency[kind] = max(self.max_latency.get(kind, 0), latency)
         bound = COMPLETION_BOUND + (COMPLETION_CYCLES if kind == "timeout" else 0)
+        if kind == "flush":
+            # queued words leave one at a time through the shared bypass register
+            bound = (QUEUE_DEPTH + 2) * (ENGINES + 1) + COMPLETION_CYCLES
         check(latency <= bound, f"cycle {cycle}: word {word.number} ({kind}) result after {latency} cycles")
         # overtaking: a word dispatched later finishes first
         if word.route == "queue":
@@ -554,8 +629,9 @@ class Env:
               f"{self.escalated_pulses} word_escalated pulses for {len(self.dispatches)} dispatches")
         check(self.timeout_pulses == self.timeouts,
               f"{self.timeout_pulses} word_timeout pulses for {self.timeouts} timeouts")
-        check(len(self.dispatches) + self.bypasses == len(self.requests),
-              "dispatches and bypasses do not add up to the requests")
+        flushed_queued = sum(1 for r in self.requests if r.flushed and r.engine is None)
+        check(len(self.dispatches) + self.bypasses + flushed_queued == len(self.requests),
+              "dispatches, bypasses and flushed words do not add up to the requests")
 
     def summary(self):
         return (f"{len(self.requests)} words, {len(self.dispatches)} dispatched, {self.bypasses} bypassed, "

@@ -22,6 +22,9 @@ module tb_sched
     output logic [     ENGINES*REQ_W-1:0] start_req,
     output logic [           ENGINES-1:0] engine_abort,
     input  logic [           ENGINES-1:0] pass_start,
+    input  logic [           ENGINES-1:0] dma_fire,
+    input  logic [           ENGINES-1:0] dma_last,
+    input  logic                          flush_abort,
     input  logic [           ENGINES-1:0] done_valid,
     output logic [           ENGINES-1:0] done_ready,
     input  logic [  ENGINES*RESULT_W-1:0] done_result,
@@ -84,6 +87,8 @@ module tb_sched
       .sched_engine_start_req  (engine_req),
       .sched_engine_abort      (engine_abort),
       .engine_sched_pass_start (pass_start),
+      .engine_sched_dma_fire   (dma_fire),
+      .engine_sched_dma_last   (dma_last),
       .engine_sched_done_valid (done_valid),
       .engine_sched_done_ready (done_ready),
       .engine_sched_done_result(engine_result),
@@ -91,7 +96,7 @@ module tb_sched
       .soft_rob_result         (result),
       .sched_ret_free_valid    (ret_free_valid),
       .sched_ret_free_slot     (ret_free_slot),
-      .flush_abort             (1'b0),
+      .flush_abort             (flush_abort),
       .word_escalated          (word_escalated),
       .word_timeout            (word_timeout)
   );

@@ -174,3 +174,51 @@ async def test_dispatch_order(dut):
     check(to_one > 30, "engine 1 was hardly used")
     numbers = [n for _, _, n in env.dispatches]
     check(numbers == sorted(numbers), "dispatch out of queue order")
+
+
+async def flush_window(env, length):
+    """Hold the flush level for a number of cycles with requests still coming, then, as the block's
+    flush does, until every word held here has left."""
+    env.flushing = True
+    await env.run(cycles=length)
+    rate = env.send_rate
+    env.send_rate = 0.0
+    await env.run(until=lambda: env.driving is None and not env.awaiting and not env.unreleased)
+    env.flushing = False
+    env.send_rate = rate
+
+
+@cocotb.test()
+async def test_flush_under_traffic(dut):
+    """Flushes at random times under traffic: queued, escalating and running words end ABORTED, the
+    others as usual, and every word leaves once with its slot."""
+    env = await started(dut, watchdog=60)
+    env.send_rate = 0.7
+    env.release_bytes = 6
+    for _ in range(400):
+        env.make_request()
+    while env.to_send or env.driving is not None:
+        await env.run(cycles=env.rng.randint(20, 300), until=lambda: not env.to_send and env.driving is None)
+        await flush_window(env, env.rng.randint(1, 80))
+    await env.run_to_end()
+    dut._log.info(f"{env.flushed_words} queued words and {env.flush_aborts} running words ended by "
+                  f"flushes; {env.summary()}")
+    check(env.flushed_words > 20, "too few queued words ended by a flush")
+    check(env.flush_aborts > 5, "too few running words aborted by a flush")
+
+
+@cocotb.test()
+async def test_flush_full_queue(dut):
+    """A flush meets a full queue, slow engines and a bypass profile: the queue drains ABORTED and
+    requests that meet a full queue wait instead of bypassing."""
+    env = await started(dut, watchdog=400)
+    for _ in range(40):
+        env.make_request(overload=1, plan=Plan(pre=5, passes=[300], corrected=1, list_size=1))
+    await env.run(cycles=60)
+    check(env.bypasses > 0, "the queue never filled")
+    bypasses = env.bypasses
+    await flush_window(env, 200)
+    check(env.bypasses == bypasses, "a word was bypassed during the flush")
+    await env.run_to_end()
+    check(env.flushed_words >= QUEUE_DEPTH, f"only {env.flushed_words} words drained by the flush")
+    check(env.flush_aborts == 2, f"{env.flush_aborts} engines aborted by the flush, expected 2")
