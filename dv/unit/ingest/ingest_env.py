@@ -25,7 +25,7 @@ USER_FIELDS = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budg
 SNAP_FIELDS = [("user", sum(width for _, width in USER_FIELDS)), ("index", 4), ("red", 56),
                ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 SNAP_W = sum(width for _, width in SNAP_FIELDS)
-HDR_LOW_W = 16 + 3 + 2 + 3  # tag, cw_index, copies, length_error, incomplete, poisoned
+HDR_LOW_W = 16 + 3 + 2 + 4  # tag, cw_index, copies, length_error, incomplete, poisoned, aborted
 
 
 def pack(fields, values):
@@ -94,8 +94,11 @@ def frame_beats(rng, profile, length, tag=0, copy=0, last_copy=1, profile_index=
 
 
 def header(snap, tag, cw_index, length_error, incomplete):
-    return ((snap << HDR_LOW_W) | (tag << 8) | (cw_index << 5) | (length_error << 2)
-            | (incomplete << 1))
+    return ((snap << HDR_LOW_W) | (tag << 9) | (cw_index << 6) | (length_error << 3)
+            | (incomplete << 2))
+
+
+FLUSH = "flush"
 
 
 def reference(accepted):
@@ -129,6 +132,13 @@ def reference(accepted):
             words.append(word)
 
     for beat, profile in accepted:
+        if beat == FLUSH:
+            # a flush closes the open frame as a tlast would, uncounted
+            if state == "open":
+                close("flush")
+            if state in ("open", "discard"):
+                state = "idle"
+            continue
         if beat.sof:
             if state == "open":
                 close("short")
@@ -175,6 +185,8 @@ class Env:
         self.ready_prob = 1.0
         self.in_en = 1
         self.flush_hold = 0
+        self.flush_hold_driven = 0
+        self.flushes = 0
         self.table = [Profile(255, 223, 8, 0, PROF_INVALID) for _ in range(PROFILES)]
         self.table_dirty = True
         self.accepted = []
@@ -240,6 +252,10 @@ class Env:
             if self.table_dirty:
                 self.drive_table()
             dut.in_en.value = self.in_en
+            if self.flush_hold and not self.flush_hold_driven:
+                self.accepted.append((FLUSH, None))
+                self.flushes += 1
+            self.flush_hold_driven = self.flush_hold
             dut.flush_hold.value = self.flush_hold
             if self.current is None and self.queue and self.rng.random() < self.valid_prob:
                 self.current = self.queue.popleft()

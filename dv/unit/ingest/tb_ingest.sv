@@ -34,7 +34,9 @@ module tb_ingest
     output logic                           beat_dropped,
     output logic                           drop_event,
     output logic                           parity_error,
-    output logic                           frame_multicopy_dropped
+    output logic                           frame_multicopy_dropped,
+    output logic                           buffer_idle,
+    output logic                           combine_idle
 );
 
   // Ingest to frame buffer
@@ -129,6 +131,7 @@ module tb_ingest
       .buffer_combine_frame_last  (buffer_combine_frame_last),
       .buffer_combine_cw_index    (buffer_combine_cw_index),
       .buffer_combine_incomplete  (buffer_combine_incomplete),
+      .buffer_idle                (buffer_idle),
       .parity_error               (parity_error)
   );
 
@@ -154,6 +157,8 @@ module tb_ingest
       .comb_entry_last          (comb_entry_last),
       .comb_entry_poison        (comb_entry_poison),
       .comb_entry_hdr           (comb_entry_hdr),
+      .flush_drain              (flush_hold),
+      .combine_idle             (combine_idle),
       .frame_multicopy_dropped  (frame_multicopy_dropped)
   );
 

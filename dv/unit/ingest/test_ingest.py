@@ -113,7 +113,7 @@ async def test_early_tlast(dut):
     for tag, (profile, index, length) in enumerate(lengths):
         env.send(frame_beats(env.rng, profile, length, tag=tag, profile_index=index))
     words = await env.finish()
-    flags = [(w.hdr >> 1) & 1 for w in words[8:16]]
+    flags = [(w.hdr >> 2) & 1 for w in words[8:16]]
     assert flags == [0, 1, 1, 1, 1, 1, 1, 1], f"incomplete flags of the second frame {flags}"
     assert env.events["frame_short"] == len(lengths)
 
@@ -258,7 +258,7 @@ async def test_multicopy_dropped(dut):
     await env.finish()
     assert env.events["frame_multicopy_dropped"] == 5
     assert len(env.words) == 2 * 3
-    assert [(w.hdr >> 8) & 0xFFFF for w in env.words[::3]] == [2, 5]
+    assert [(w.hdr >> 9) & 0xFFFF for w in env.words[::3]] == [2, 5]
 
 
 async def parity_case(dut, seed, persistent):
@@ -313,7 +313,8 @@ async def test_parity_poison(dut):
 
 @cocotb.test()
 async def test_in_en_pauses(dut):
-    """IN_EN low and the flush hold pause a frame, which then continues."""
+    """IN_EN low pauses a frame, which then continues. The flush hold stops the input too, and
+    closes the frame at the beats it has, so the rest of it is dropped as beats outside a frame."""
     env = Env(dut, 24)
     await env.start()
     profile = env.add_profile(15, 100, 90, 5)
@@ -390,3 +391,37 @@ async def test_tiny_code_rates(dut):
         dut._log.info(f"RS({n},{k}) depth {depth}: {beats} beats in {cycles[-1] - cycles[0] + 1} "
                       f"cycles, tready ratio {rate:.3f}")
         position += beats
+
+
+@cocotb.test()
+async def test_flush_closes_frames(dut):
+    """Flushes at random points of a random stream: an open frame closes at the beats received, with
+    the length-error flag and without a FRAMES_SHORT count, a dropped invalid frame ends, nothing is
+    taken while held, and the buffer and combining unit report idle once drained."""
+    env = Env(dut, 26)
+    await env.start()
+    codes = [(255, 223, 8), (31, 25, 3), (12, 4, 7), (40, 20, 6)]
+    profiles = [env.add_profile(i, *code) for i, code in enumerate(codes)]
+    env.add_profile(len(codes), 20, 10, 2, state=PROF_INVALID)
+    rng = env.rng
+    for tag in range(30):
+        index = rng.randrange(len(codes) + 1)
+        profile = profiles[index] if index < len(codes) else env.table[index]
+        full = profile.depth * profile.n
+        env.send(frame_beats(rng, profile, full, tag=tag, profile_index=index))
+    idle_seen = 0
+    while env.queue or env.current is not None:
+        await env.wait_cycles(rng.randint(20, 600))
+        env.flush_hold = 1
+        await env.wait_cycles(2)
+        taken = len(env.accepted)
+        for _ in range(30000):
+            await FallingEdge(dut.clk)
+            if int(dut.buffer_idle.value) and int(dut.combine_idle.value) and int(dut.input_idle.value):
+                idle_seen += 1
+                break
+        assert len(env.accepted) == taken, "beats taken during a flush hold"
+        env.flush_hold = 0
+    await env.finish()
+    assert env.flushes >= 3, f"only {env.flushes} flushes"
+    assert idle_seen == env.flushes, f"idle reported in {idle_seen} of {env.flushes} flushes"
