@@ -49,6 +49,10 @@ Units
      - ``cbt_rob``, ``cbt_out_dma``, ``cbt_dma_pack``
      - 64 words in flight, data slot writes in production order, completion
        records in sequence order, ring flow control
+   * - flush
+     - ``cbt_flush``
+     - flush sequencer: input hold, frame close, drain, abort and output
+       restart, end condition
    * - 12 encoder and registers
      - ``cbt_encoder``, ``cbt_regs``, ``cbt_profile_compile``, ``cbt_stats``,
        ``cbt_irq``
@@ -172,6 +176,54 @@ the retried flag. A data write answered with an error makes its word FAILED
 with the bus-error flag, while a failed record write halts the DMA until a
 flush. The outcomes are listed in ``interface.rst``.
 
+Flush
+-----
+
+``cbt_flush`` runs a flush from the register block's start pulse. It counts
+as active from that pulse, so the soft input drops ``tready`` in the cycle
+after the CTRL write. The sequencer then steps through four states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - leaves when
+     - what happens
+   * - close
+     - ``input_idle``
+     - ingest closes an open frame at the beats it has, with the
+       length-error flag and no ``FRAMES_SHORT`` count, and ends the
+       dropping of an invalid frame
+   * - buffer
+     - ``buffer_idle``
+     - the frame buffer reads its frames out as usual
+   * - combine
+     - ``combine_idle``
+     - ``flush_drain`` is high, and the combining unit releases what it
+       holds (the single-copy unit holds nothing)
+   * - output
+     - the end condition
+     - every word given a sequence number is answered
+       (``PROD_IDX`` equals the reorder buffer's next sequence number) and
+       the output is not halted
+
+In the cycle the end condition holds, ``flush_done`` raises
+``IRQ_STATUS.FLUSH_DONE``, and the input takes beats again from the next
+cycle. The specification allows 64 cycles for a flush with nothing in
+flight, which ``test_top_flush_smoke`` checks.
+
+The reorder buffer gets a one-cycle mark at the start and the flush level
+throughout. The mark flags every entry that has no final result yet, and the
+level flags every entry allocated during the flush. A flagged entry still
+waits for its result, because only the result tells us that no more data
+writes of the word will come, and its record is then ABORTED with path none
+and zero flags, unless a data write of it failed on the bus. The escalation
+scheduler aborts its words as described above, so every word it holds does
+produce a result. The start also pulses ``flush_restart`` to the DMA, which
+rewinds a halted output to the failed record. A CTRL write during a flush is
+passed on by the register block only while the output is halted, and it
+restarts the output again.
+
 Escalation scheduler
 --------------------
 
@@ -233,7 +285,15 @@ low). The retention slot is released in the same cycle as the result, with
      - timeout ``soft_rob_valid`` and slot release
      - 2, more while the engine's register or the port is busy
 
-Flush is not built: ``flush_abort`` is ignored, and the checker requires it
-to stay 0. The retention store has one release port, which the hard path uses
+During a flush (``flush_abort`` high) nothing is dispatched. The queue head
+leaves through the bypass register, one word per grant, as ABORTED with path
+hard, and a request that meets a full queue waits instead of bypassing. A
+running engine gets the abort pulse once it is between words of its data
+output, which the scheduler follows on the engine's byte handshakes, and the
+word completes ABORTED with path soft when the engine shows ``start_ready``.
+The top level masks an engine's byte stream in its abort cycle, so no partial
+word is left in the DMA packer. The path of an aborted word matters only if a
+data write of it fails, because the record then shows FAILED with the path
+reached. The retention store has one release port, which the hard path uses
 today, so the top level has to merge the two release streams, since both
 can release in the same cycle.
