@@ -16,6 +16,9 @@ module cbt_rob_formal
     input logic    [PROF_IDX_W-1:0]               entry_rob_profile,
     input logic    [    SYM_W-1:0]                entry_rob_k,
     input rec_flags_t                             entry_rob_flags,
+    // Flush
+    input logic                                   flush_mark,
+    input logic                                   flush_active,
     // Final results
     input logic                                   hard_rob_valid,
     input word_result_t                           hard_rob_result,
@@ -83,8 +86,8 @@ module cbt_rob_formal
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
-      .flush_mark            (1'b0),
-      .flush_active          (1'b0),
+      .flush_mark            (flush_mark),
+      .flush_active          (flush_active),
       .hard_rob_valid        (hard_rob_valid),
       .hard_rob_result       (hard_rob_result),
       .soft_rob_valid        (soft_rob_valid),
@@ -161,6 +164,8 @@ module cbt_rob_formal
   logic [    DEPTH-1:0] owned_q;
   logic [    DEPTH-1:0] final_q;
   logic [    DEPTH-1:0] failed_q;
+  logic [    DEPTH-1:0] bus_error_q;
+  logic [    DEPTH-1:0] aborted_q;
   logic [    DEPTH-1:0] taken_q;
   logic [    SEQ_W-1:0] seq_q           [DEPTH];
   logic [    TAG_W-1:0] tag_q           [DEPTH];
@@ -198,7 +203,18 @@ module cbt_rob_formal
     assign following_hit[e] = owned_q[e] && (seq_q[e] == following_seq);
     assign entry_done[e] = final_q[e] && (pending_q[e] == '0);
 
-    assign expected_status = failed_q[e] ? STATUS_FAILED : status_q[e];
+    // A bus error beats a flush abort, which beats a poisoned read
+    always_comb begin
+      if (bus_error_q[e]) begin
+        expected_status = STATUS_FAILED;
+      end else if (aborted_q[e] || (status_q[e] == STATUS_ABORTED)) begin
+        expected_status = STATUS_ABORTED;
+      end else if (failed_q[e]) begin
+        expected_status = STATUS_FAILED;
+      end else begin
+        expected_status = status_q[e];
+      end
+    end
     assign rec_fields_match[e] = (rob_dma_rec.tag == tag_q[e]) &&
         (rob_dma_rec.status == expected_status);
 
@@ -219,6 +235,8 @@ module cbt_rob_formal
         owned_q[e]   <= 1'b0;
         final_q[e]   <= 1'b0;
         failed_q[e]  <= 1'b0;
+        bus_error_q[e] <= 1'b0;
+        aborted_q[e] <= 1'b0;
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= '0;
         tag_q[e]     <= '0;
@@ -228,6 +246,8 @@ module cbt_rob_formal
         owned_q[e]   <= 1'b1;
         final_q[e]   <= 1'b0;
         failed_q[e]  <= 1'b0;
+        bus_error_q[e] <= 1'b0;
+        aborted_q[e] <= flush_active;
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= rob_entry_seq;
         tag_q[e]     <= entry_rob_tag;
@@ -245,6 +265,12 @@ module cbt_rob_formal
         end
         if (resp_hit[e] && (dma_rob_resp_bus_error || dma_rob_resp_poisoned)) begin
           failed_q[e] <= 1'b1;
+        end
+        if (resp_hit[e] && dma_rob_resp_bus_error) begin
+          bus_error_q[e] <= 1'b1;
+        end
+        if (flush_mark && !final_q[e]) begin
+          aborted_q[e] <= 1'b1;
         end
         if (rec_hit[e]) begin
           taken_q[e] <= 1'b1;
@@ -504,6 +530,12 @@ module cbt_rob_formal
     h_failed :
     assert property (@(posedge clk) !rst_n || !owned_q[e] ||
         ((u_rob.bus_error_q[e] || u_rob.poisoned_q[e]) == failed_q[e]));
+
+    h_bus_error :
+    assert property (@(posedge clk) !rst_n || !owned_q[e] || (u_rob.bus_error_q[e] == bus_error_q[e]));
+
+    h_aborted :
+    assert property (@(posedge clk) !rst_n || !owned_q[e] || (u_rob.aborted_q[e] == aborted_q[e]));
 
     h_tag :
     assert property (@(posedge clk) !rst_n || !owned_q[e] || (u_rob.info_q[e].tag == tag_q[e]));
