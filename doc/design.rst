@@ -218,8 +218,8 @@ level flags every entry allocated during the flush. A flagged entry still
 waits for its result, because only the result tells us that no more data
 writes of the word will come, and its record is then ABORTED with path none
 and zero flags, unless a data write of it failed on the bus. The escalation
-scheduler aborts its words as described above, so every word it holds does
-produce a result. The start also pulses ``flush_restart`` to the DMA, which
+scheduler ends its words as described in its own section below, so every
+word it holds does produce a result. The start also pulses ``flush_restart`` to the DMA, which
 rewinds a halted output to the failed record. A CTRL write during a flush is
 passed on by the register block only while the output is halted, and it
 restarts the output again.
