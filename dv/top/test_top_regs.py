@@ -27,6 +27,8 @@ RW_MASKS = {
     SLOT_BASE_LO: 0xFFFFFF00, SLOT_BASE_HI: 0xFFFFFFFF, RING_BASE_LO: 0xFFFFFFF0, RING_BASE_HI: 0xFFFFFFFF,
     CONS_IDX: 0xFFFFFFFF,
 }
+CTRL_FLUSH = 1 << 4
+IRQ_FLUSH_DONE = 1 << 6
 PSOFT_MASK = 0xF | 0x7FF << 8 | 0x7 << 20 | 1 << 24 | 1 << 25
 
 READ_ONLY = [ID, STATUS, PROD_IDX, DMA_ERR_SEQ] + list(STATISTICS.values())
@@ -68,6 +70,12 @@ async def test_register_access(dut):
     for address, mask in RW_MASKS.items():
         for value in (0xFFFFFFFF, 0, rng.getrandbits(32), rng.getrandbits(32)):
             await bench.write(address, value)
+            if address == CTRL and value & CTRL_FLUSH:
+                # a flush with nothing in flight reads FLUSH 1 until it ends, within 64 cycles
+                start = bench.cycle
+                while (await bench.read(CTRL)) & CTRL_FLUSH:
+                    bench.check(bench.cycle - start < 64, "flush with nothing in flight still running")
+                bench.model.irq_status |= IRQ_FLUSH_DONE
             got = await bench.read(address)
             bench.check(got == value & mask, f"{address:#05x}: wrote {value:#x}, read {got:#x}, mask {mask:#x}")
     await bench.write(CTRL, 0)
