@@ -76,10 +76,26 @@ class Word:
     consumed: bool = False
     write_cycles: list = field(default_factory=list)
     record_issued: bool = False
+    result_sent: bool = False
+    flush_aborted: bool = False
+
+
+def aborted(word):
+    """ABORTED by a flush or by its result, unless a data write failed on the bus."""
+    return (word.flush_aborted or word.result.status == ABORTED) and not word.bus_error
 
 
 def expected_record(word):
     """The 16-byte record the specification asks for, as an integer (byte 0 in bits 7:0)."""
+    if aborted(word):
+        value = word.seq & SEQ_MASK
+        value |= word.tag << 32
+        value |= word.cw_index << 48
+        value |= word.profile << 52
+        value |= ABORTED << 56
+        value |= PATH_NONE << 58
+        value |= word.k << 88
+        return value
     failed = word.bus_error or word.poisoned
     status = FAILED if failed else word.result.status
     flags = word.entry_flags | word.result.flags
@@ -103,6 +119,8 @@ def expected_record(word):
 
 
 def record_status(word):
+    if aborted(word):
+        return ABORTED
     return FAILED if (word.bus_error or word.poisoned) else word.result.status
 
 
@@ -224,6 +242,10 @@ class Env:
         self.ring_log2_port = Port(dut.ring_log2, ring_log2)
         self.cons_port = Port(dut.cons_idx)
         self.flush_restart = Port(dut.flush_restart)
+        self.flush_mark = Port(dut.flush_mark)
+        self.flush_active = Port(dut.flush_active)
+        self.flushing = False
+        self.mark_pending = False
         self.aw_ready = Port(dut.m_axi_awready)
         self.w_ready = Port(dut.m_axi_wready)
         self.b_valid = Port(dut.m_axi_bvalid)
@@ -303,6 +325,16 @@ class Env:
         self.words.append(word)
         self.to_allocate.append(word)
         return word
+
+    def mark_flush(self):
+        """Called in the drive phase of the mark cycle: every word without a result seen before this
+        cycle completes ABORTED. A result driven in this very cycle loses to the mark."""
+        for word in self.words:
+            if word.seq is not None and not word.result_sent:
+                word.flush_aborted = True
+        driven = [w for w in self.result_driven.values() if w is not None]
+        for word in driven:
+            word.flush_aborted = True
 
     def schedule(self, delay, action):
         self.event_order += 1
@@ -398,6 +430,7 @@ class Env:
                 ports["corrected"].set(result.corrected)
                 ports["list_size"].set(result.list_size)
                 ports["passes"].set(result.passes)
+                word.result_sent = True
                 self.result_driven[name] = word
             else:
                 ports["valid"].set(0)
@@ -417,6 +450,15 @@ class Env:
 
         self.cons_port.set(self.cons)
 
+        # Flush level and the one-cycle mark at its start
+        self.flush_active.set(int(self.flushing))
+        if self.mark_pending:
+            self.mark_flush()
+            self.mark_pending = False
+            self.flush_mark.set(1)
+        else:
+            self.flush_mark.set(0)
+
     # ------------------------------------------------------------------
     # Sample phase: what is seen here is taken at the next rising edge
 
@@ -430,6 +472,7 @@ class Env:
             check(seq == self.next_seq, f"allocation gave seq {seq}, expected {self.next_seq}")
             check(int(dut.rob_entry_idx.value) == seq % ROB_DEPTH, "entry index is not seq mod 64")
             word.seq = seq
+            word.flush_aborted = self.flushing
             self.by_seq[seq] = word
             self.next_seq = (seq + 1) & SEQ_MASK
             self.start_word(word)

@@ -16,6 +16,9 @@ module tb_rob
     input  logic [       PROF_IDX_W-1:0] entry_rob_profile,
     input  logic [            SYM_W-1:0] entry_rob_k,
     input  logic [                  6:0] entry_rob_flags,
+    // Flush
+    input  logic                         flush_mark,
+    input  logic                         flush_active,
     // Hard result
     input  logic                         hard_rob_valid,
     input  logic [        ROB_IDX_W-1:0] hard_rob_idx,
@@ -140,6 +143,8 @@ module tb_rob
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .flush_mark            (flush_mark),
+      .flush_active          (flush_active),
       .hard_rob_valid        (hard_rob_valid),
       .hard_rob_result       (hard_result),
       .soft_rob_valid        (soft_rob_valid),

@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from rob_env import (FAILED, OK, PATH_HARD, PATH_SOFT,
+from rob_env import (ABORTED, FAILED, OK, PATH_HARD, PATH_SOFT,
                      RESP_DECERR, RESP_OKAY, RESP_SLVERR, ROB_DEPTH, Env, Result, check,
                      make_word, record_status)
 
@@ -292,3 +292,71 @@ async def test_reset_mid_traffic(dut):
     await env.reset(start_clock=False)
     env.add_words(150)
     await env.run_to_end()
+
+
+async def flush(env, length):
+    """A flush as the sequencer drives it: the mark in its first cycle and the level throughout."""
+    env.flushing = True
+    env.mark_pending = True
+    await env.run(cycles=length)
+    env.flushing = False
+
+
+@cocotb.test()
+async def test_flush_under_traffic(dut):
+    """Flushes under traffic: words without a result at the mark and words allocated during the
+    flush complete ABORTED, final words keep their outcome, a bus error still makes a word FAILED."""
+    env = await started(dut)
+    env.add_words(600)
+
+    def rule(burst):
+        if burst["kind"] == "data" and env.rng.random() < 0.03:
+            return RESP_SLVERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    for _ in range(4):
+        await env.run(cycles=env.rng.randint(200, 800), until=lambda: not env.to_allocate)
+        await flush(env, env.rng.randint(1, 300))
+    await env.run_to_end()
+    flushed = sum(1 for w in env.words if w.flush_aborted)
+    aborted = sum(1 for w in env.words if record_status(w) == ABORTED)
+    bus_over_flush = sum(1 for w in env.words if w.flush_aborted and w.bus_error)
+    dut._log.info(f"{flushed} words marked by flushes, {aborted} ABORTED records, {bus_over_flush} "
+                  f"marked words FAILED by a bus error")
+    check(flushed > 50, "too few words marked by the flushes")
+    check(env.counts["word_aborted"] == aborted, "word_aborted count")
+
+
+@cocotb.test()
+async def test_flush_halted_output(dut):
+    """A flush of a halted output: the restart writes the failed record again first, and the words
+    still without a result complete ABORTED."""
+    env = await started(dut)
+    env.add_words(300)
+    bad_seq = 57
+    failures = []
+
+    def rule(burst):
+        if burst["kind"] == "record" and burst["seq"] == bad_seq and not failures:
+            failures.append(env.cycle)
+            return RESP_SLVERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    await env.run(until=lambda: int(dut.dma_halted.value) == 1, limit=200000)
+    await env.run(cycles=200)
+    check(int(dut.prod_idx.value) == bad_seq, "PROD_IDX not at the failed record")
+    env.restart_records(bad_seq)
+    env.flush_restart.set(1)
+    env.flushing = True
+    env.mark_pending = True
+    await env.step()
+    env.flush_restart.set(0)
+    await env.run(cycles=400)
+    env.flushing = False
+    await env.run_to_end()
+    check(int(dut.dma_halted.value) == 0, "still halted after the flush")
+    aborted = sum(1 for w in env.words if record_status(w) == ABORTED)
+    check(aborted > 0, "the flush aborted nothing")
+    check(env.by_seq[bad_seq].record_written, "the failed record was not written again")
