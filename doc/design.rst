@@ -282,9 +282,12 @@ request's flags. The choice depends only on the queue's own occupancy and
 the request, never on a dispatch in the same cycle.
 
 Each engine has a watchdog that starts at a ``pass_start`` pulse and restarts
-at the next one. It is not armed between dispatch and the first pass, and it
-holds while a done beat waits. With a pass start in cycle c and neither a
-pass start nor a done beat in cycles c + 1 to c + WATCHDOG, the pass is known
+at the next one. It is not armed between dispatch and the first pass, it
+holds while a done beat waits, and the first byte of the engine's released
+word disarms it. A slow consumer can hold that word in the output DMA for
+longer than any pass, and an abort there would leave part of a word in the
+packer. With a pass start in cycle c and neither a pass start, a data byte nor
+a done beat in cycles c + 1 to c + WATCHDOG, the pass is known
 to be longer than WATCHDOG in cycle c + WATCHDOG, and the one-cycle abort
 pulse comes in cycle c + WATCHDOG + 1. From then on the engine's done beat is
 never taken. The word completes when the engine shows ``start_ready`` again

@@ -507,10 +507,18 @@ empty, no frame is open, and ``PROD_IDX`` has reached the next sequence
 number, the flush ends: ``CTRL.FLUSH`` reads 0, ``IRQ_STATUS.FLUSH_DONE`` is
 set, and the soft input takes beats again from the next cycle (if
 ``CTRL.IN_EN`` is set). A flush with nothing in flight ends within 64
-cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect. If a
-record write fails again during the flush, the output halts again and the
-flush waits for the next flush write, which restarts it (the flush does not
-end until every record is answered OKAY).
+cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect, except
+when a record write has failed again during the flush: the output has then
+halted again, and the flush waits until a write of 1 to ``CTRL.FLUSH``
+restarts the output, which issues that record again first. The flush does
+not end until every record is answered OKAY.
+
+A word that is ABORTED by the flush and also poisoned in the output data
+queue completes ABORTED. An ABORTED word whose data write fails completes
+FAILED with the bus-error flag and the flags it had gathered, with path hard
+if it had not reached an engine and soft if it had. Beats that arrive after
+the flush has closed their frame are beats outside a frame, dropped and
+counted in ``BEATS_DROPPED`` until the next SOF beat.
 
 Encoder
 -------

@@ -206,9 +206,11 @@ module cbt_esc_sched
     assign engine_sched_done_ready[e] = (eng_state_q[e] == ENG_RUN) && comp_free[e];
     assign done_fire[e] = engine_sched_done_valid[e] && engine_sched_done_ready[e];
     // A pass ends at the next pass start or at the done beat
+    // and the watchdog is disarmed by the first byte of the released word, so
+    // a slow consumer can never make it cut a word in the output DMA's packer
     assign wdog_expire[e] = (eng_state_q[e] == ENG_RUN) && wdog_armed_q[e] &&
         !engine_sched_pass_start[e] && !engine_sched_done_valid[e] &&
-        (wdog_count_q[e] >= watchdog);
+        !engine_sched_dma_fire[e] && (wdog_count_q[e] >= watchdog);
     // A flush aborts a running engine only between words of its data
     // output. The abort pulse masks the engine's byte stream at the top, so
     // no partial word is left in the output DMA's packer.
@@ -270,7 +272,7 @@ module cbt_esc_sched
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         wdog_armed_q[e] <= 1'b0;
-      end else if (sched_engine_start_valid[e] || pass_seen[e]) begin
+      end else if (sched_engine_start_valid[e] || pass_seen[e] || engine_sched_dma_fire[e]) begin
         wdog_armed_q[e] <= pass_seen[e];
       end
     end

@@ -138,7 +138,8 @@ module cbt_esc_sched_sva
     assign abort_end[e] = aborting_q[e] && sched_engine_start_ready[e];
     // the pass is longer than WATCHDOG cycles
     assign pass_due[e] = pass_open_q[e] && !engine_sched_pass_start[e] &&
-        !engine_sched_done_valid[e] && (pass_age_q[e] >= AGE_W'(watchdog));
+        !engine_sched_done_valid[e] && !engine_sched_dma_fire[e] &&
+        (pass_age_q[e] >= AGE_W'(watchdog));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -178,7 +179,8 @@ module cbt_esc_sched_sva
                      !sched_engine_abort[e]) begin
           pass_open_q[e] <= 1'b1;
           pass_age_q[e]  <= AGE_W'(1);
-        end else if (pass_open_q[e] && (engine_sched_done_valid[e] || pass_due[e])) begin
+        end else if (pass_open_q[e] &&
+                     (engine_sched_done_valid[e] || engine_sched_dma_fire[e] || pass_due[e])) begin
           pass_open_q[e] <= 1'b0;
         end else if (pass_open_q[e] && (pass_age_q[e] != '1)) begin
           pass_age_q[e] <= pass_age_q[e] + 1'b1;
@@ -302,9 +304,9 @@ module cbt_esc_sched_sva
     a_abort_only_due :
     assert property (sched_engine_abort[e] |-> $past(pass_due[e] || flush_abort));
 
-    // A flush abort never cuts a word of the engine's data output
-    a_flush_abort_between_words :
-    assert property (sched_engine_abort[e] && !$past(pass_due[e]) |-> !mid_word_q[e]);
+    // No abort, by flush or watchdog, cuts a word of the engine's data output
+    a_abort_between_words :
+    assert property (sched_engine_abort[e] |-> !mid_word_q[e]);
 
     a_abort_busy :
     assert property (sched_engine_abort[e] |-> busy_q[e]);

@@ -192,13 +192,17 @@ class Engine:
             flags=request.flags | plan.extra_flags, corrected=plan.corrected if plan.status == OK else 0,
             list_size=plan.list_size, passes=len(plan.passes))
         # Reference: the first pass longer than WATCHDOG cycles is aborted one
-        # cycle after it is known to be longer
+        # cycle after it is known to be longer, unless the released word's
+        # first data byte came by then, which disarms the watchdog
+        count = self.env.release_bytes
+        first_byte = self.done_cycle - count if count and self.done_cycle - count > cycle else None
         self.expected_abort = None
         self.passes_before_abort = 0
         for number, (begin, length) in enumerate(zip(self.pass_cycles, plan.passes)):
             if length > watchdog:
-                self.expected_abort = begin + watchdog + 1
-                self.passes_before_abort = number + 1
+                if first_byte is None or begin + watchdog < first_byte:
+                    self.expected_abort = begin + watchdog + 1
+                    self.passes_before_abort = number + 1
                 break
 
     def done(self, cycle):
