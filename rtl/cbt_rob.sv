@@ -21,6 +21,7 @@ module cbt_rob
     input  logic         [PROF_IDX_W-1:0]                entry_rob_profile,
     input  logic         [     SYM_W-1:0]                entry_rob_k,
     input  rec_flags_t                                   entry_rob_flags,
+    input  logic         [           2:0]                entry_rob_copies,
     // Final results
     // The retention slot in a result is not ours to keep
     /* verilator lint_off UNUSEDSIGNAL */
@@ -60,6 +61,7 @@ module cbt_rob
     logic [PROF_IDX_W-1:0] profile;
     logic [SYM_W-1:0]      k;
     rec_flags_t            flags;
+    logic [2:0]            copies;
   } entry_info_t;
 
   // Fields taken from the final result
@@ -119,7 +121,8 @@ module cbt_rob
           cw_index: entry_rob_cw_index,
           profile: entry_rob_profile,
           k: entry_rob_k,
-          flags: entry_rob_flags
+          flags: entry_rob_flags,
+          copies: entry_rob_copies
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,6 +241,7 @@ module cbt_rob
     head_record.tag       = head_info.tag;
     head_record.cw_index  = head_info.cw_index;
     head_record.profile   = head_info.profile;
+    head_record.copies    = head_info.copies;
     head_record.status    = head_status;
     head_record.path      = head_result.path;
     head_record.flags     = head_flags;

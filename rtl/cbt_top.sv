@@ -150,6 +150,7 @@ module cbt_top
   logic [PROF_IDX_W-1:0] entry_rob_profile;
   logic [SYM_W-1:0] entry_rob_k;
   rec_flags_t entry_rob_flags;
+  logic [2:0] entry_rob_copies;
   logic ret_entry_slot_valid;
   logic [RET_SLOT_W-1:0] ret_entry_slot;
   logic entry_ret_alloc;
@@ -453,6 +454,7 @@ module cbt_top
       .entry_rob_profile         (entry_rob_profile),
       .entry_rob_k               (entry_rob_k),
       .entry_rob_flags           (entry_rob_flags),
+      .entry_rob_copies          (entry_rob_copies),
       .ret_entry_slot_valid      (ret_entry_slot_valid),
       .ret_entry_slot            (ret_entry_slot),
       .entry_ret_alloc           (entry_ret_alloc),
@@ -676,6 +678,7 @@ module cbt_top
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .entry_rob_copies      (entry_rob_copies),
       .hard_rob_valid        (correct_rob_valid),
       .hard_rob_result       (correct_rob_result),
       .soft_rob_valid        (soft_rob_valid),

@@ -28,6 +28,7 @@ module cbt_word_entry
     output logic [PROF_IDX_W-1:0] entry_rob_profile,
     output logic [    SYM_W-1:0] entry_rob_k,
     output rec_flags_t           entry_rob_flags,
+    output logic [            2:0] entry_rob_copies,
 
     // retention slot allocation and writes
     input  logic                  ret_entry_slot_valid,
@@ -152,6 +153,7 @@ module cbt_word_entry
     entry_rob_flags.length_error = comb_entry_hdr.length_error;
     entry_rob_flags.combined = (comb_entry_hdr.copies != '0);
   end
+  assign entry_rob_copies = 3'(comb_entry_hdr.copies) + 3'd1;
   assign word_entered = accept_first;
 
   // credit mask

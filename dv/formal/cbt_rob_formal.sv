@@ -16,6 +16,7 @@ module cbt_rob_formal
     input logic    [PROF_IDX_W-1:0]               entry_rob_profile,
     input logic    [    SYM_W-1:0]                entry_rob_k,
     input rec_flags_t                             entry_rob_flags,
+    input logic    [          2:0]                entry_rob_copies,
     // Final results
     input logic                                   hard_rob_valid,
     input word_result_t                           hard_rob_result,
@@ -83,6 +84,7 @@ module cbt_rob_formal
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .entry_rob_copies      (entry_rob_copies),
       .hard_rob_valid        (hard_rob_valid),
       .hard_rob_result       (hard_rob_result),
       .soft_rob_valid        (soft_rob_valid),

@@ -23,6 +23,7 @@ module cbt_word_entry_env
     output logic [PROF_IDX_W-1:0] entry_rob_profile,
     output logic [     SYM_W-1:0] entry_rob_k,
     output rec_flags_t            entry_rob_flags,
+    output logic [           2:0] entry_rob_copies,
 
     input  logic                  ret_entry_slot_valid,
     input  logic [RET_SLOT_W-1:0] ret_entry_slot,
@@ -107,6 +108,7 @@ module cbt_word_entry_env
       .entry_rob_profile         (entry_rob_profile),
       .entry_rob_k               (entry_rob_k),
       .entry_rob_flags           (entry_rob_flags),
+      .entry_rob_copies          (entry_rob_copies),
       .ret_entry_slot_valid      (ret_entry_slot_valid),
       .ret_entry_slot            (ret_entry_slot),
       .entry_ret_alloc           (entry_ret_alloc),

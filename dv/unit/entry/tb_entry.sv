@@ -32,6 +32,7 @@ module tb_entry
     output logic [PROF_IDX_W-1:0]  rob_profile,
     output logic [     POS_W-1:0]  rob_k,
     output logic [$bits(rec_flags_t)-1:0] rob_flags,
+    output logic [                   2:0] rob_copies,
 
     // retention store
     input  logic                   ret_slot_valid,
@@ -114,6 +115,7 @@ module tb_entry
       .entry_rob_profile         (rob_profile),
       .entry_rob_k               (rob_k),
       .entry_rob_flags           (flags),
+      .entry_rob_copies          (rob_copies),
       .ret_entry_slot_valid      (ret_slot_valid),
       .ret_entry_slot            (ret_slot),
       .entry_ret_alloc           (ret_alloc),

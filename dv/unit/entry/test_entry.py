@@ -213,6 +213,9 @@ class Bench:
             flags = int(dut.rob_flags.value) & (FLAG_LENGTH_ERROR | FLAG_COMBINED)
             want = (FLAG_LENGTH_ERROR if length_error else 0) | (FLAG_COMBINED if copies else 0)
             assert flags == want, f"cycle {self.cycle}: record flags {flags:#x}, want {want:#x}"
+            record_copies = int(dut.rob_copies.value)
+            assert record_copies == copies + 1, \
+                f"cycle {self.cycle}: record copies {record_copies}, header copies field {copies}"
             self.context = Context(self.word.hdr, self.seq, self.rob_idx, self.ret_slot,
                                    busy_at_take=frozenset(self.held))
             self.pending.append(self.context)

@@ -60,6 +60,7 @@ class Word:
     profile: int
     k: int
     entry_flags: int
+    copies: int = 1
     hard_data: bytes = None
     soft_data: bytes = None
     soft_source: int = 1
@@ -92,6 +93,7 @@ def expected_record(word):
     value |= word.tag << 32
     value |= word.cw_index << 48
     value |= word.profile << 52
+    value |= word.copies << 60
     value |= status << 56
     value |= word.result.path << 58
     value |= flags << 64
@@ -119,7 +121,8 @@ def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None):
     if rng.random() < 0.1:
         entry_flags |= rng.choice([FLAG_LENGTH_ERROR, FLAG_COMBINED, FLAG_RETRIED])
     word = Word(number=number, tag=rng.getrandbits(16), cw_index=rng.getrandbits(3),
-                profile=rng.getrandbits(4), k=k, entry_flags=entry_flags)
+                profile=rng.getrandbits(4), k=k, entry_flags=entry_flags,
+                copies=rng.randint(1, 4))
     roll = rng.random()
     if roll < aborted_rate:
         # A word ended by a flush, with or without data
@@ -202,6 +205,7 @@ class Env:
         self.alloc_profile = Port(dut.entry_rob_profile)
         self.alloc_k = Port(dut.entry_rob_k)
         self.alloc_flags = Port(dut.entry_rob_flags)
+        self.alloc_copies = Port(dut.entry_rob_copies)
         self.result_ports = {}
         for name in ("hard", "soft"):
             self.result_ports[name] = {
@@ -355,6 +359,7 @@ class Env:
             self.alloc_profile.set(word.profile)
             self.alloc_k.set(word.k)
             self.alloc_flags.set(word.entry_flags)
+            self.alloc_copies.set(word.copies)
         else:
             self.alloc_valid.set(0)
 

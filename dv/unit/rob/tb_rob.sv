@@ -16,6 +16,7 @@ module tb_rob
     input  logic [       PROF_IDX_W-1:0] entry_rob_profile,
     input  logic [            SYM_W-1:0] entry_rob_k,
     input  logic [                  6:0] entry_rob_flags,
+    input  logic [                  2:0] entry_rob_copies,
     // Hard result
     input  logic                         hard_rob_valid,
     input  logic [        ROB_IDX_W-1:0] hard_rob_idx,
@@ -140,6 +141,7 @@ module tb_rob
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .entry_rob_copies      (entry_rob_copies),
       .hard_rob_valid        (hard_rob_valid),
       .hard_rob_result       (hard_result),
       .soft_rob_valid        (soft_rob_valid),
