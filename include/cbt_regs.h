@@ -44,8 +44,7 @@
 #define CBT_REG_FLUSH_WORDS        0x0C8u
 #define CBT_REG_ENC_LENGTH_ERRORS  0x0CCu
 #define CBT_REG_ENC_INVALID        0x0D0u
-#define CBT_REG_FRAMES_UNCOMBINED  0x0D4u
-#define CBT_STAT_COUNT             22u
+#define CBT_STAT_COUNT             21u
 
 /* Profile p, 0 to 15 */
 #define CBT_PROFILES               16u

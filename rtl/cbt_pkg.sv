@@ -252,7 +252,6 @@ package cbt_pkg;
     logic frame_short;
     logic frame_long;
     logic beat_dropped;
-    logic frame_multicopy_dropped;
     logic copy_late;
     logic copy_duplicate;
     logic copy_profile_mismatch;

@@ -20,7 +20,6 @@ module cbt_stats
   logic [STAT_EVENTS-1:0] count_events;
 
   assign count_events = {
-    stat_events.frame_multicopy_dropped,
     stat_events.enc_invalid_profile,
     stat_events.enc_length_error,
     stat_events.flush_dropped_word,

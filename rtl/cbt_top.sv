@@ -129,7 +129,18 @@ module cbt_top
   logic [CW_IDX_W-1:0] buffer_combine_cw_index;
   logic buffer_combine_incomplete;
   logic buffer_parity_error;
-  logic combine_multicopy_dropped;
+  logic combine_copy_late;
+  logic combine_copy_duplicate;
+  logic combine_copy_profile_mismatch;
+  logic combine_slot_evicted;
+  logic combine_slot_timeout;
+  logic combine_drop_event;
+  logic combine_parity_error;
+  // Flush sequencer side of the combining store, not built yet
+  logic combine_flush_drain;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic combine_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // combining unit to word entry
   logic comb_entry_valid;
@@ -409,6 +420,8 @@ module cbt_top
   );
 
   // combining unit
+  assign combine_flush_drain = 1'b0;
+
   cbt_combine u_combine (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
@@ -431,7 +444,16 @@ module cbt_top
       .comb_entry_last          (comb_entry_last),
       .comb_entry_poison        (comb_entry_poison),
       .comb_entry_hdr           (comb_entry_hdr),
-      .frame_multicopy_dropped  (combine_multicopy_dropped)
+      .comb_timeout             (regs_comb_timeout),
+      .flush_drain              (combine_flush_drain),
+      .combine_idle             (combine_idle),
+      .copy_late                (combine_copy_late),
+      .copy_duplicate           (combine_copy_duplicate),
+      .copy_profile_mismatch    (combine_copy_profile_mismatch),
+      .slot_evicted             (combine_slot_evicted),
+      .slot_timeout             (combine_slot_timeout),
+      .drop_event               (combine_drop_event),
+      .parity_error             (combine_parity_error)
   );
 
   // word entry
@@ -763,14 +785,18 @@ module cbt_top
     stat_events.frame_short = ingest_frame_short;
     stat_events.frame_long = ingest_frame_long;
     stat_events.beat_dropped = ingest_beat_dropped;
-    stat_events.frame_multicopy_dropped = combine_multicopy_dropped;
+    stat_events.copy_late = combine_copy_late;
+    stat_events.copy_duplicate = combine_copy_duplicate;
+    stat_events.copy_profile_mismatch = combine_copy_profile_mismatch;
+    stat_events.slot_evicted = combine_slot_evicted;
+    stat_events.slot_timeout = combine_slot_timeout;
     stat_events.word_entered = entry_word_entered;
     stat_events.word_ok = rob_word_ok;
     stat_events.word_failed = rob_word_failed;
     stat_events.word_aborted = rob_word_aborted;
     stat_events.word_escalated = sched_word_escalated;
     stat_events.word_screened = correct_word_screened;
-    stat_events.parity_error = buffer_parity_error || correct_parity_error || dma_parity_error
+    stat_events.parity_error = buffer_parity_error || combine_parity_error || correct_parity_error || dma_parity_error
         || (|engine_parity_error);
     stat_events.word_poisoned = (correct_rob_valid && correct_rob_result.flags.poisoned)
         || (soft_rob_valid && soft_rob_result.flags.poisoned);
@@ -783,7 +809,7 @@ module cbt_top
     irq_events = '0;
     irq_events[IRQ_RECORD] = rob_irq_record;
     irq_events[IRQ_FAILED] = rob_irq_failed;
-    irq_events[IRQ_DROP] = ingest_drop_event || combine_multicopy_dropped || enc_invalid_profile;
+    irq_events[IRQ_DROP] = ingest_drop_event || combine_drop_event || enc_invalid_profile;
     irq_events[IRQ_PARITY] = stat_events.parity_error;
     irq_events[IRQ_DMA_ERROR] = dma_irq_error;
   end

@@ -25,7 +25,8 @@ USER_FIELDS = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budg
 SNAP_FIELDS = [("user", sum(width for _, width in USER_FIELDS)), ("index", 4), ("red", 56),
                ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 SNAP_W = sum(width for _, width in SNAP_FIELDS)
-HDR_LOW_W = 16 + 3 + 2 + 3  # tag, cw_index, copies, length_error, incomplete, poisoned
+# tag, cw_index, copies, length_error, incomplete, poisoned, aborted
+HDR_LOW_W = 16 + 3 + 2 + 4
 
 
 def pack(fields, values):
@@ -93,40 +94,126 @@ def frame_beats(rng, profile, length, tag=0, copy=0, last_copy=1, profile_index=
     return beats
 
 
-def header(snap, tag, cw_index, length_error, incomplete):
-    return ((snap << HDR_LOW_W) | (tag << 8) | (cw_index << 5) | (length_error << 2)
-            | (incomplete << 1))
+SLOTS = 4
+RELEASED_TAGS = 16
 
 
-def reference(accepted):
+def header(snap, tag, cw_index, length_error, incomplete, copies=0):
+    """copies is the header's field, the number of copies added minus 1."""
+    return ((snap << HDR_LOW_W) | (tag << 9) | (cw_index << 6) | (copies << 4)
+            | (length_error << 3) | (incomplete << 2))
+
+
+def saturate(value):
+    return max(-128, min(127, value))
+
+
+@dataclass
+class Slot:
+    tag: int
+    profile: Profile
+    index: int
+    seen: set
+    length_error: int
+    incomplete: list
+    sums: list
+
+
+class Combiner:
+    """The combining rules of the specification over frames in read-out order.
+
+    timeouts maps a frame's position in read-out order to the tags whose slots
+    a test makes time out just before that frame is judged (None for after the
+    last frame), and flush releases every slot left at the end in the order
+    they were opened.
+    """
+
+    def __init__(self, timeouts=None, flush=False):
+        self.timeouts = timeouts or {}
+        self.flush = flush
+        self.slots = []
+        self.released = deque(maxlen=RELEASED_TAGS)
+        self.words = []
+        self.stats = Counter()
+
+    def release(self, slot, cause):
+        self.slots.remove(slot)
+        self.released.append(slot.tag)
+        self.stats[cause] += 1
+        self.emit(slot.profile, slot.tag, len(slot.seen) - 1, slot.length_error, slot.incomplete,
+                  slot.sums)
+
+    def emit(self, profile, tag, copies, length_error, incomplete, sums):
+        for c in range(profile.depth):
+            word = Word(header(profile.snap, tag, c, length_error, incomplete[c], copies))
+            word.llrs = [list(symbol) for symbol in sums[c]]
+            word.poison = [0] * profile.n
+            self.words.append(word)
+
+    def time_out(self, position):
+        for tag in self.timeouts.get(position, []):
+            slot = next(s for s in self.slots if s.tag == tag)
+            self.release(slot, "timeout")
+
+    def frame(self, position, profile, index, beats, tag, copy, last_copy, length_error):
+        self.time_out(position)
+        depth, n = profile.depth, profile.n
+        count = len(beats)
+        incomplete = [int(not count > depth * (n - 1) + c) for c in range(depth)]
+        sums = [[list(beats[i * depth + c]) if i * depth + c < count else [0] * BITS_PER_SYM
+                 for i in range(n)] for c in range(depth)]
+        slot = next((s for s in self.slots if s.tag == tag), None)
+        if slot is not None:
+            if copy in slot.seen:
+                self.stats["duplicate"] += 1
+            elif slot.index != index:
+                self.stats["mismatch"] += 1
+            else:
+                slot.seen.add(copy)
+                slot.length_error |= length_error
+                slot.incomplete = [a & b for a, b in zip(slot.incomplete, incomplete)]
+                for c in range(slot.profile.depth):
+                    for i in range(slot.profile.n):
+                        slot.sums[c][i] = [saturate(a + b) for a, b in zip(slot.sums[c][i],
+                                                                          sums[c][i])]
+                if last_copy or copy == 3:
+                    self.release(slot, "added_last")
+        elif copy != 0:
+            self.stats["late"] += 1
+        elif last_copy:
+            self.emit(profile, tag, 0, length_error, incomplete, sums)
+        elif tag in self.released:
+            self.stats["late"] += 1
+        else:
+            if len(self.slots) == SLOTS:
+                self.release(self.slots[0], "evicted")
+            self.slots.append(Slot(tag, profile, index, {0}, length_error, incomplete, sums))
+
+    def finish(self, position):
+        self.time_out(None)
+        if self.flush:
+            while self.slots:
+                self.release(self.slots[0], "flushed")
+
+
+def reference(accepted, combiner=None):
     """Words and event counts for the beats in the order they were accepted.
 
     accepted holds (beat, profile) pairs, the profile being the table entry as
     driven in the cycle the beat was taken (only looked at on SOF beats).
     """
-    words, frames = [], []
+    frames = []
     stats = Counter()
     state = "idle"
     frame = None
+    combiner = combiner or Combiner()
 
     def close(kind):
-        profile, beats, tag, copy, last_copy = frame
-        depth, n = profile.depth, profile.n
-        count = len(beats)
+        profile, beats, tag, copy, last_copy, index = frame
         stats[kind] += 1
-        length_error = int(kind != "normal")
-        frames.append((tag, count, kind))
-        if not (copy == 0 and last_copy):
-            stats["multicopy"] += 1
-            return
-        for c in range(depth):
-            complete = count > depth * (n - 1) + c
-            word = Word(header(profile.snap, tag, c, length_error, int(not complete)))
-            for i in range(n):
-                position = i * depth + c
-                word.llrs.append(list(beats[position]) if position < count else [0] * BITS_PER_SYM)
-                word.poison.append(0)
-            words.append(word)
+        frames.append((tag, len(beats), kind))
+        combiner.frame(len(frames) - 1, profile, index, beats, tag, copy, last_copy,
+                       int(kind != "normal"))
 
     for beat, profile in accepted:
         if beat.sof:
@@ -134,7 +221,8 @@ def reference(accepted):
                 close("short")
             if profile.state == PROF_VALID:
                 stats["accepted"] += 1
-                frame = (profile, [beat.llrs], beat.tag, beat.copy, beat.last_copy)
+                frame = (profile, [beat.llrs], beat.tag, beat.copy, beat.last_copy,
+                         beat.profile)
                 state = "open"
                 if beat.tlast:
                     close("short")
@@ -158,7 +246,10 @@ def reference(accepted):
             stats["dropped"] += 1
             if state == "overrun" and beat.tlast:
                 state = "idle"
-    return words, stats, frames
+    combiner.finish(len(frames))
+    for name in ("late", "duplicate", "mismatch", "evicted", "timeout"):
+        stats[name] = combiner.stats[name]
+    return combiner.words, stats, frames
 
 
 class Env:
@@ -175,6 +266,10 @@ class Env:
         self.ready_prob = 1.0
         self.in_en = 1
         self.flush_hold = 0
+        self.comb_timeout = 0
+        self.flush_drain = 0
+        self.timeouts = {}
+        self.flush = False
         self.table = [Profile(255, 223, 8, 0, PROF_INVALID) for _ in range(PROFILES)]
         self.table_dirty = True
         self.accepted = []
@@ -203,6 +298,8 @@ class Env:
         dut.s_axis_soft_tlast.value = 0
         dut.in_en.value = 0
         dut.flush_hold.value = 0
+        dut.comb_timeout.value = 0
+        dut.flush_drain.value = 0
         dut.comb_entry_ready.value = 0
         self.drive_table()
         await Timer(35, unit="ns")
@@ -241,6 +338,8 @@ class Env:
                 self.drive_table()
             dut.in_en.value = self.in_en
             dut.flush_hold.value = self.flush_hold
+            dut.comb_timeout.value = self.comb_timeout
+            dut.flush_drain.value = self.flush_drain
             if self.current is None and self.queue and self.rng.random() < self.valid_prob:
                 self.current = self.queue.popleft()
             if self.current is not None:
@@ -269,7 +368,9 @@ class Env:
         if int(dut.comb_entry_valid.value) and int(dut.comb_entry_ready.value):
             self._capture_symbol()
         for name in ("frame_accepted", "frame_invalid_profile", "frame_short", "frame_long",
-                     "beat_dropped", "drop_event", "parity_error", "frame_multicopy_dropped"):
+                     "beat_dropped", "drop_event", "parity_error", "copy_late", "copy_duplicate",
+                     "copy_profile_mismatch", "slot_evicted", "slot_timeout", "comb_drop_event",
+                     "comb_parity_error"):
             if int(getattr(dut, name).value):
                 self.events[name] += 1
         if self.watch_ram is not None:
@@ -305,19 +406,23 @@ class Env:
         for _ in range(count):
             await FallingEdge(self.dut.clk)
 
+    def copies_dropped(self):
+        return sum(self.events[name] for name in ("copy_late", "copy_duplicate",
+                                                  "copy_profile_mismatch"))
+
     async def drain(self, expected_words, expected_dropped, limit=200000, settle=64):
         """Wait until the stream is sent and the expected words and drops are out."""
         for _ in range(limit):
             await FallingEdge(self.dut.clk)
             if (not self.queue and self.current is None and len(self.words) >= expected_words
-                    and self.events["frame_multicopy_dropped"] >= expected_dropped):
+                    and self.copies_dropped() >= expected_dropped):
                 break
         else:
             raise AssertionError(f"time-out: {len(self.words)} of {expected_words} words after "
                                  f"{limit} cycles, {len(self.queue)} beats unsent")
         await self.wait_cycles(settle)
 
-    def check(self, words, stats, poison=None, parity_errors=0):
+    def check(self, words, stats, poison=None, parity_errors=0, comb_parity_errors=0):
         """Compare every word and event count with the reference."""
         poison = poison or {}
         log = self.dut._log
@@ -345,18 +450,28 @@ class Env:
             "frame_long": stats["long"],
             "beat_dropped": stats["dropped"],
             "drop_event": stats["invalid"],
-            "frame_multicopy_dropped": stats["multicopy"],
             "parity_error": parity_errors,
+            "copy_late": stats["late"],
+            "copy_duplicate": stats["duplicate"],
+            "copy_profile_mismatch": stats["mismatch"],
+            "slot_evicted": stats["evicted"],
+            "slot_timeout": stats["timeout"],
+            "comb_drop_event": stats["late"] + stats["duplicate"] + stats["mismatch"],
+            "comb_parity_error": comb_parity_errors,
         }
         for name, count in expected_events.items():
             assert self.events[name] == count, f"{name}: {self.events[name]} pulses, want {count}"
         log.info(f"{len(words)} words and {sum(expected_events.values())} events match")
 
-    async def finish(self, poison=None, parity_errors=0, limit=200000):
-        words, stats, _ = reference(self.accepted_preview())
-        await self.drain(len(words), stats["multicopy"], limit=limit)
-        words, stats, _ = reference(self.accepted)
-        self.check(words, stats, poison, parity_errors)
+    def combiner(self):
+        return Combiner(self.timeouts, self.flush)
+
+    async def finish(self, poison=None, parity_errors=0, comb_parity_errors=0, limit=200000):
+        words, stats, _ = reference(self.accepted_preview(), self.combiner())
+        dropped = stats["late"] + stats["duplicate"] + stats["mismatch"]
+        await self.drain(len(words), dropped, limit=limit)
+        words, stats, _ = reference(self.accepted, self.combiner())
+        self.check(words, stats, poison, parity_errors, comb_parity_errors)
         return words
 
     def accepted_preview(self):

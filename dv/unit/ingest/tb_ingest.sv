@@ -1,4 +1,4 @@
-// Testbench top: ingest, deinterleaver and combining unit in a chain
+// Testbench top: ingest, deinterleaver and combining store in a chain
 module tb_ingest
   import cbt_pkg::*;
 #(
@@ -15,6 +15,8 @@ module tb_ingest
     // Control and profile table stub
     input  logic                           in_en,
     input  logic                           flush_hold,
+    input  logic        [            23:0] comb_timeout,
+    input  logic                           flush_drain,
     input  prof_snap_t  [    PROFILES-1:0] prof_table,
     input  prof_state_e [    PROFILES-1:0] prof_state,
     // Word entry
@@ -34,7 +36,14 @@ module tb_ingest
     output logic                           beat_dropped,
     output logic                           drop_event,
     output logic                           parity_error,
-    output logic                           frame_multicopy_dropped
+    output logic                           combine_idle,
+    output logic                           copy_late,
+    output logic                           copy_duplicate,
+    output logic                           copy_profile_mismatch,
+    output logic                           slot_evicted,
+    output logic                           slot_timeout,
+    output logic                           comb_drop_event,
+    output logic                           comb_parity_error
 );
 
   // Ingest to frame buffer
@@ -154,7 +163,16 @@ module tb_ingest
       .comb_entry_last          (comb_entry_last),
       .comb_entry_poison        (comb_entry_poison),
       .comb_entry_hdr           (comb_entry_hdr),
-      .frame_multicopy_dropped  (frame_multicopy_dropped)
+      .comb_timeout             (comb_timeout),
+      .flush_drain              (flush_drain),
+      .combine_idle             (combine_idle),
+      .copy_late                (copy_late),
+      .copy_duplicate           (copy_duplicate),
+      .copy_profile_mismatch    (copy_profile_mismatch),
+      .slot_evicted             (slot_evicted),
+      .slot_timeout             (slot_timeout),
+      .drop_event               (comb_drop_event),
+      .parity_error             (comb_parity_error)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-"""Ingest, deinterleaver and single-copy combining against the Python reference."""
+"""Ingest, deinterleaver and combining store against the Python reference."""
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -113,7 +113,7 @@ async def test_early_tlast(dut):
     for tag, (profile, index, length) in enumerate(lengths):
         env.send(frame_beats(env.rng, profile, length, tag=tag, profile_index=index))
     words = await env.finish()
-    flags = [(w.hdr >> 1) & 1 for w in words[8:16]]
+    flags = [(w.hdr >> 2) & 1 for w in words[8:16]]
     assert flags == [0, 1, 1, 1, 1, 1, 1, 1], f"incomplete flags of the second frame {flags}"
     assert env.events["frame_short"] == len(lengths)
 
@@ -242,23 +242,6 @@ async def test_snapshot_kept(dut):
     assert all(w.hdr >> HDR_LOW_W == first.snap for w in env.words[:4])
     assert all(w.hdr >> HDR_LOW_W == second.snap for w in env.words[4:])
     assert first.snap != second.snap
-
-
-@cocotb.test()
-async def test_multicopy_dropped(dut):
-    """Only copy 0 with LAST_COPY passes; every other frame is consumed and counted."""
-    env = Env(dut, 21)
-    await env.start()
-    profile = env.add_profile(13, 30, 20, 3)
-    copies = [(0, 0), (1, 1), (0, 1), (2, 0), (3, 1), (0, 1), (1, 0)]
-    for tag, (copy, last_copy) in enumerate(copies):
-        env.send(frame_beats(env.rng, profile, 90, tag=tag, copy=copy, last_copy=last_copy,
-                             profile_index=13))
-    env.ready_prob = 0.6
-    await env.finish()
-    assert env.events["frame_multicopy_dropped"] == 5
-    assert len(env.words) == 2 * 3
-    assert [(w.hdr >> 8) & 0xFFFF for w in env.words[::3]] == [2, 5]
 
 
 async def parity_case(dut, seed, persistent):

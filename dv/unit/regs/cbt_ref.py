@@ -78,14 +78,13 @@ STATISTICS = [
     ("FLUSH_WORDS", "flush_dropped_word"),
     ("ENC_LENGTH_ERRORS", "enc_length_error"),
     ("ENC_INVALID", "enc_invalid_profile"),
-    ("FRAMES_UNCOMBINED", "frame_multicopy_dropped"),
 ]
 STAT_BASE = 0x080
 
 # stat_events_t as declared in cbt_pkg, first field in the most significant bit
 STAT_EVENT_FIELDS = [
     "frame_accepted", "frame_invalid_profile", "frame_short", "frame_long", "beat_dropped",
-    "frame_multicopy_dropped", "copy_late", "copy_duplicate", "copy_profile_mismatch",
+    "copy_late", "copy_duplicate", "copy_profile_mismatch",
     "slot_evicted", "slot_timeout", "word_entered", "word_ok", "word_failed", "word_aborted",
     "word_escalated", "word_screened", "parity_error", "word_poisoned", "flush_dropped_word",
     "enc_length_error", "enc_invalid_profile",

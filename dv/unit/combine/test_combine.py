@@ -1,0 +1,328 @@
+"""Combining store behind ingest and the frame buffer, against the combining reference."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "ingest"))
+
+from ingest_env import Env, frame_beats, reference  # noqa: E402
+
+SUB_WORDS = 256
+SLOT_PARITY_BIT = 130
+RATE_TARGET = 0.98
+
+
+def copies_of(env, profile, index, tag, count, length=None):
+    """count copies of one tag, LAST_COPY on the last, each with its own noise."""
+    full = profile.depth * profile.n
+    beats = []
+    for copy in range(count):
+        beats += frame_beats(env.rng, profile, length or full, tag=tag, copy=copy,
+                             last_copy=int(copy == count - 1), profile_index=index)
+    return beats
+
+
+def slot_ram(dut, slot, symbol):
+    word = symbol // 2
+    ram = dut.u_combine.g_slot[slot].g_sub[word // SUB_WORDS].u_ram
+    return ram, word % SUB_WORDS
+
+
+async def wait_until(env, condition, limit=100000):
+    for _ in range(limit):
+        await FallingEdge(env.dut.clk)
+        if condition():
+            return
+    raise AssertionError("time-out waiting for the bench")
+
+
+def accept_fraction(env):
+    cycles = env.accept_cycles
+    return len(cycles) / (cycles[-1] - cycles[0] + 1)
+
+
+@cocotb.test()
+async def test_two_to_four_copies(dut):
+    """Tags of two, three and four copies with single copies between, under backpressure."""
+    env = Env(dut, 101)
+    await env.start()
+    small = env.add_profile(1, 31, 25, 3)
+    odd = env.add_profile(2, 15, 11, 5)
+    tag = 0
+    for count in (2, 3, 4, 1, 4, 2, 3):
+        for profile, index in ((small, 1), (odd, 2)):
+            env.send(copies_of(env, profile, index, tag, count))
+            env.send(copies_of(env, small, 1, 1000 + tag, 1))
+            tag += 1
+    env.ready_prob = 0.7
+    env.valid_prob = 0.9
+    words = await env.finish()
+    copies = {(w.hdr >> 4) & 3 for w in words}
+    assert copies == {0, 1, 2, 3}, f"copy counts seen {copies}"
+
+
+@cocotb.test()
+async def test_copy_three_and_short_copies(dut):
+    """Copy 3 releases without LAST_COPY; short copies combine by the incomplete rule."""
+    env = Env(dut, 102)
+    await env.start()
+    profile = env.add_profile(3, 40, 30, 4)
+    full = profile.depth * profile.n
+    for copy in range(4):
+        env.send(frame_beats(env.rng, profile, full, tag=5, copy=copy, last_copy=0,
+                             profile_index=3))
+    # Codewords 2 and 3 are incomplete in the first copy only, so they end complete
+    env.send(frame_beats(env.rng, profile, full - 3, tag=6, copy=0, last_copy=0, profile_index=3))
+    env.send(frame_beats(env.rng, profile, full, tag=6, copy=1, last_copy=1, profile_index=3))
+    # Codeword 3 is incomplete in both
+    env.send(frame_beats(env.rng, profile, full - 1, tag=7, copy=0, last_copy=0, profile_index=3))
+    env.send(frame_beats(env.rng, profile, full - 2, tag=7, copy=1, last_copy=1, profile_index=3))
+    words = await env.finish()
+    incomplete = [(w.hdr >> 2) & 1 for w in words]
+    assert incomplete == [0] * 4 + [0] * 4 + [0, 0, 0, 1], f"incomplete flags {incomplete}"
+
+
+@cocotb.test()
+async def test_drop_rules(dut):
+    """Late, duplicate and mismatched copies are dropped and counted, in the rules' order."""
+    env = Env(dut, 103)
+    await env.start()
+    first = env.add_profile(4, 20, 14, 2)
+    env.add_profile(5, 20, 14, 2)
+    second = env.table[5]
+
+    def one(tag, copy, last_copy, profile=first, index=4):
+        env.send(frame_beats(env.rng, profile, 40, tag=tag, copy=copy, last_copy=last_copy,
+                             profile_index=index))
+
+    one(1, 1, 0)                      # late: no slot and not copy 0
+    one(2, 0, 0)                      # opens
+    one(2, 0, 0)                      # duplicate copy 0
+    one(2, 1, 0, second, 5)           # profile mismatch
+    one(2, 1, 0)                      # added
+    one(2, 1, 1)                      # duplicate, even with LAST_COPY
+    one(2, 2, 1)                      # added and released
+    one(2, 3, 1)                      # late: released
+    one(2, 0, 0)                      # late: among the released tags
+    one(2, 0, 1)                      # a single copy passes
+    env.ready_prob = 0.5
+    await env.finish()
+    assert env.events["copy_late"] == 3
+    assert env.events["copy_duplicate"] == 2
+    assert env.events["copy_profile_mismatch"] == 1
+
+
+@cocotb.test()
+async def test_released_table_holds_sixteen(dut):
+    """A copy 0 is late while its tag is among the last 16 released, then opens again."""
+    env = Env(dut, 104)
+    await env.start()
+    profile = env.add_profile(6, 6, 4, 1)
+    for tag in range(17):
+        env.send(copies_of(env, profile, 6, tag, 2))
+    env.send(frame_beats(env.rng, profile, 6, tag=1, copy=0, last_copy=0, profile_index=6))
+    env.send(frame_beats(env.rng, profile, 6, tag=0, copy=0, last_copy=0, profile_index=6))
+    env.send(frame_beats(env.rng, profile, 6, tag=0, copy=1, last_copy=1, profile_index=6))
+    await env.finish()
+    assert env.events["copy_late"] == 1
+
+
+@cocotb.test()
+async def test_eviction_replay_under_backpressure(dut):
+    """A fifth copy 0 evicts the oldest slot and fills it behind the replay's reads."""
+    env = Env(dut, 105)
+    await env.start()
+    profile = env.add_profile(7, 255, 223, 8)
+    full = profile.depth * profile.n
+    for tag in range(5):
+        env.send(frame_beats(env.rng, profile, full, tag=tag, copy=0, last_copy=0,
+                             profile_index=7))
+    env.send(copies_of(env, profile, 7, 90, 1))
+    for tag in (1, 4):
+        env.send(frame_beats(env.rng, profile, full, tag=tag, copy=1, last_copy=1,
+                             profile_index=7))
+    env.send(frame_beats(env.rng, profile, full, tag=0, copy=1, last_copy=1, profile_index=7))
+    env.ready_prob = 0.25
+    behind = []
+
+    async def watch():
+        combine = dut.u_combine
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(combine.ram_write.value) & int(combine.drain_pending_q.value):
+                behind.append(int(combine.replay_done_words.value))
+
+    watcher = cocotb.start_soon(watch())
+    await env.finish(limit=400000)
+    watcher.cancel()
+    assert env.events["slot_evicted"] == 1
+    assert env.events["copy_late"] == 1
+    assert behind, "no write into the evicted slot while its replay was pending"
+
+
+@cocotb.test()
+async def test_timeout_release(dut):
+    """A slot left alone times out, its late copy is dropped, and a later tag still combines."""
+    env = Env(dut, 106)
+    await env.start()
+    profile = env.add_profile(8, 31, 27, 2)
+    env.comb_timeout = 400
+    env.send(frame_beats(env.rng, profile, 62, tag=3, copy=0, last_copy=0, profile_index=8))
+    await wait_until(env, lambda: env.events["slot_timeout"] == 1, limit=2000)
+    env.send(frame_beats(env.rng, profile, 62, tag=3, copy=1, last_copy=1, profile_index=8))
+    env.send(copies_of(env, profile, 8, 4, 3))
+    env.timeouts = {1: [3]}
+    await env.finish()
+    assert env.events["copy_late"] == 1
+
+
+@cocotb.test()
+async def test_flush_drain(dut):
+    """Under flush_drain every resident slot is released in opening order, uncounted."""
+    env = Env(dut, 107)
+    await env.start()
+    profile = env.add_profile(9, 50, 40, 3)
+    for tag in (9, 4, 7):
+        env.send(frame_beats(env.rng, profile, 150, tag=tag, copy=0, last_copy=0,
+                             profile_index=9))
+    env.send(frame_beats(env.rng, profile, 150, tag=4, copy=1, last_copy=0, profile_index=9))
+    await wait_until(env, lambda: not env.queue and env.current is None)
+    await env.wait_cycles(400)
+    assert not env.words and not int(dut.combine_idle.value)
+    env.flush = True
+    env.flush_drain = 1
+    words = await env.finish()
+    assert [(w.hdr >> 9) & 0xFFFF for w in words[::3]] == [9, 4, 7]
+    assert [(w.hdr >> 4) & 3 for w in words[::3]] == [0, 1, 0]
+    assert env.events["slot_evicted"] == 0 and env.events["slot_timeout"] == 0
+    assert int(dut.combine_idle.value) == 1
+
+
+async def slot_parity_case(dut, seed, persistent):
+    env = Env(dut, seed)
+    await env.start()
+    profile = env.add_profile(10, 25, 19, 3)
+    full = profile.depth * profile.n
+    env.send(frame_beats(env.rng, profile, full, tag=1, copy=0, last_copy=0, profile_index=10))
+    await wait_until(env, lambda: not env.queue and env.current is None)
+    await env.wait_cycles(200)
+    # Read-out symbols 30 and 31 (codeword 1, symbols 5 and 6) share pair word 15 of slot 0
+    ram, row = slot_ram(dut, 0, 31)
+    stored = int(ram.mem[row].value)
+    ram.mem[row].value = stored ^ (1 << SLOT_PARITY_BIT)
+    env.send(frame_beats(env.rng, profile, full, tag=1, copy=1, last_copy=1, profile_index=10))
+    reads = 0
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(ram.read_enable.value) and int(ram.address.value) == row:
+            reads += 1
+            if not persistent:
+                await FallingEdge(dut.clk)
+                ram.mem[row].value = stored
+            break
+    if not persistent:
+        await env.finish(comb_parity_errors=1)
+        return
+    words, stats, _ = reference(env.accepted_preview(), env.combiner())
+    await env.drain(len(words), 0)
+    words, stats, _ = reference(env.accepted, env.combiner())
+    poison = {(1, i): (1, words[1].llrs[i]) for i in (5, 6)}
+    env.check(words, stats, poison, comb_parity_errors=2)
+
+
+@cocotb.test()
+async def test_slot_parity_reread_recovers(dut):
+    """A slot parity error that does not repeat is cured by the second read."""
+    await slot_parity_case(dut, 108, persistent=False)
+
+
+@cocotb.test()
+async def test_slot_parity_poison(dut):
+    """A slot parity error on both reads poisons both symbols of the pair word."""
+    await slot_parity_case(dut, 109, persistent=True)
+
+
+async def rate_case(dut, seed, counts, prefill=0, filler=False, timeout=0):
+    """Copies of RS(255,223) depth 8 back to back, a single copy after every tag.
+
+    prefill copies 0 open slots ahead of the traffic, and filler puts another
+    never-completed copy 0 ahead of each tag, so that four slots stay taken.
+    """
+    env = Env(dut, seed)
+    await env.start()
+    profile = env.add_profile(0, 255, 223, 8)
+    env.comb_timeout = timeout
+
+    def stale(tag):
+        env.send(frame_beats(env.rng, profile, 2040, tag=tag, copy=0, last_copy=0,
+                             profile_index=0))
+
+    for opened in range(prefill):
+        stale(500 + opened)
+    for tag, count in enumerate(counts):
+        if filler:
+            stale(600 + tag)
+        env.send(copies_of(env, profile, 0, tag, count))
+        env.send(copies_of(env, profile, 0, 1000 + tag, 1))
+    if not timeout:
+        await env.finish(limit=600000)
+    else:
+        await wait_until(env, lambda: not env.queue and env.current is None, limit=600000)
+        await env.wait_cycles(3000)
+    fraction = accept_fraction(env)
+    dut._log.info("COMBINE_RATE accept fraction %.4f (%d beats in %d cycles, target >= %.2f), "
+                  "%d evicted, %d timed out", fraction, len(env.accept_cycles),
+                  env.accept_cycles[-1] - env.accept_cycles[0] + 1, RATE_TARGET,
+                  env.events["slot_evicted"], env.events["slot_timeout"])
+    return env, fraction
+
+
+@cocotb.test()
+async def test_rate_copies_back_to_back(dut):
+    """RS(255,223) depth 8, two to four copies per tag with single copies between."""
+    env, fraction = await rate_case(dut, 110, (2, 3, 4, 2, 3, 4))
+    assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
+
+
+@cocotb.test()
+async def test_rate_with_evictions(dut):
+    """As above with four slots kept taken, so that every tag evicts.
+
+    The filler and the copy 0 of the first tag both evict. Each later tag
+    finds the slot of the previous tag free for its filler and evicts with
+    its copy 0.
+    """
+    counts = (2, 3, 4, 2)
+    env, fraction = await rate_case(dut, 111, counts, prefill=4, filler=True)
+    assert env.events["slot_evicted"] == len(counts) + 1
+    assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
+
+
+@cocotb.test()
+async def test_rate_with_timeout(dut):
+    """As above with one stale slot that times out while the copies stream.
+
+    Words are not checked here, because the reference cannot know the frame
+    that a timeout falls before; test_timeout_release checks a timeout's words.
+    """
+    env, fraction = await rate_case(dut, 112, (2, 3, 4, 2), prefill=1, timeout=6000)
+    assert env.events["slot_timeout"] == 1
+    assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
+
+
+@cocotb.test()
+async def test_rate_with_clustered_timeouts(dut):
+    """Four stale slots opened back to back time out one after another.
+
+    Their replays hold word entry for four frame times in a row, and the
+    single copies behind them wait in the two frame banks, so the input stalls.
+    This case is listed as a known issue: the rate falls under the target.
+    """
+    env, fraction = await rate_case(dut, 113, (2, 3, 2, 3), prefill=4, timeout=3000)
+    assert env.events["slot_timeout"] == 4
+    assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
