@@ -1,13 +1,10 @@
-// Combining store. Frames leave the frame buffer in arrival order and are
-// judged at their first symbol: a single copy passes to word entry, copy 0
-// opens one of four slots, later copies are added into their tag's slot, and
-// the rest are dropped. Each slot is a RAM of pair words (two symbols of eight
-// 8-bit sums and a poison bit), so an add reads one word and writes one word
-// per two symbols and keeps one symbol per cycle on a single port. Releases go
-// to word entry in the order they were decided: the frame whose last copy is
-// being added streams its sums straight out, while an evicted, timed-out or
-// flushed slot is replayed from its RAM, and a copy 0 that takes that slot
-// writes behind the replay's read pointer.
+// Combining store. Frames are judged in read-out order: a single copy passes
+// to word entry, copy 0 opens one of four slots, later copies are added into
+// their tag's slot at one symbol per cycle (a RAM word holds two symbols, so a
+// pair costs one read and one write), and the rest are dropped. Releases reach
+// word entry in the order they were decided, either streamed while the last
+// copy is added or replayed from the slot, and a copy 0 that takes a slot
+// still being replayed writes behind the replay's reads.
 module cbt_combine
   import cbt_pkg::*;
 (
@@ -77,21 +74,23 @@ module cbt_combine
   localparam int unsigned SLOT_WORD_W = $bits(slot_word_t);
 
   typedef enum logic [2:0] {
-    MODE_DROP     = 3'd0,
-    MODE_PASS     = 3'd1,
-    MODE_OPEN     = 3'd2,
-    MODE_ADD      = 3'd3,
-    MODE_ADD_LAST = 3'd4
+    MODE_DROP       = 3'd0,
+    MODE_PASS       = 3'd1,
+    MODE_OPEN       = 3'd2,
+    MODE_ADD        = 3'd3,
+    MODE_ADD_LAST   = 3'd4,
+    MODE_ADD_DEFER  = 3'd5,
+    MODE_PASS_DEFER = 3'd6
   } mode_e;
 
   // What a slot holds while resident, and again while it is replayed
   typedef struct packed {
-    prof_snap_t              prof;
-    logic [TAG_W-1:0]        tag;
-    logic [COPY_W-1:0]       copies;
-    logic                    length_error;
-    logic [DEPTH_MAX-1:0]    incomplete;
-    logic [BEAT_IDX_W-1:0]   last_symbol;
+    prof_snap_t            prof;
+    logic [TAG_W-1:0]      tag;
+    logic [COPY_W-1:0]     copies;
+    logic                  length_error;
+    logic [DEPTH_MAX-1:0]  incomplete;
+    logic [BEAT_IDX_W-1:0] last_symbol;
   } slot_meta_t;
 
   // Release order towards word entry
@@ -114,150 +113,154 @@ module cbt_combine
   } out_item_t;
 
   // Frame queue
-  logic                                 desc_head_valid;
-  logic                                 desc_pop;
-  logic        [     DESC_COUNT_W-1:0]  desc_count;
-  // Read by the bound checker only
+  logic                                             desc_head_valid;
+  logic                                             desc_pop;
+  logic        [ DESC_COUNT_W-1:0]                  desc_count;
+  // Partly read here, the rest by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  frame_desc_t                          desc_head;
-  logic                                 replay_reader_active;
-  logic                                 desc_in_ready;
-  logic                                 order_in_ready;
-  logic                                 write_in_ready;
+  frame_desc_t                                      desc_head;
+  logic                                             replay_reader_active;
+  logic                                             desc_in_ready;
+  logic                                             order_in_ready;
+  logic                                             write_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot state
-  logic        [            SLOTS-1:0]  resident_q;
-  slot_meta_t  [            SLOTS-1:0]  meta_q;
-  logic        [            SLOTS-1:0][SLOTS-1:0] seen_q;
-  logic        [            SLOTS-1:0][TIMEOUT_W-1:0] age_q;
-  logic        [            SLOTS-1:0][SLOTS-1:0] older_q;
-  logic        [            SLOTS-1:0]  drain_pending_q;
-  slot_meta_t  [            SLOTS-1:0]  drain_meta_q;
+  logic        [        SLOTS-1:0]                  resident_q;
+  slot_meta_t  [        SLOTS-1:0]                  meta_q;
+  logic        [        SLOTS-1:0][      SLOTS-1:0] seen_q;
+  logic        [        SLOTS-1:0][  TIMEOUT_W-1:0] age_q;
+  logic        [        SLOTS-1:0][      SLOTS-1:0] older_q;
+  logic        [        SLOTS-1:0]                  drain_pending_q;
+  slot_meta_t  [        SLOTS-1:0]                  drain_meta_q;
 
   // Released tags
-  logic        [    RELEASED_TAGS-1:0]  released_valid_q;
-  logic        [    RELEASED_TAGS-1:0][TAG_W-1:0] released_tag_q;
-  logic        [       RELEASED_W-1:0]  released_next_q;
-  logic                                 released_insert;
-  logic        [            TAG_W-1:0]  released_insert_tag;
-  logic                                 released_hit;
+  logic        [RELEASED_TAGS-1:0]                  released_valid_q;
+  logic        [RELEASED_TAGS-1:0][      TAG_W-1:0] released_tag_q;
+  logic        [   RELEASED_W-1:0]                  released_next_q;
+  logic                                             released_insert;
+  logic        [        TAG_W-1:0]                  released_insert_tag;
+  logic                                             released_hit;
 
   // Judgment
-  logic        [            SLOTS-1:0]  hit_vector;
-  logic                                 hit;
-  logic        [           SLOT_W-1:0]  hit_slot;
-  logic        [            SLOTS-1:0]  oldest_vector;
-  logic        [           SLOT_W-1:0]  oldest_slot;
-  logic                                 oldest_valid;
-  logic        [           SLOT_W-1:0]  open_slot;
-  logic                                 open_evict;
-  logic                                 open_blocked;
-  mode_e                                judge_mode;
-  logic                                 judge_ready;
-  logic                                 judge;
-  logic                                 judge_late;
-  logic                                 judge_duplicate;
-  logic                                 judge_mismatch;
-  logic        [      BEAT_IDX_W-1:0]   judge_last_symbol;
+  logic        [        SLOTS-1:0]                  hit_vector;
+  logic                                             hit;
+  logic        [       SLOT_W-1:0]                  hit_slot;
+  logic        [        SLOTS-1:0]                  oldest_vector;
+  logic        [       SLOT_W-1:0]                  oldest_slot;
+  logic                                             oldest_valid;
+  logic        [       SLOT_W-1:0]                  open_slot;
+  logic                                             open_evict;
+  logic                                             open_blocked;
+  logic        [       SLOT_W-1:0]                  clean_slot;
+  logic                                             clean_valid;
+  logic                                             order_ahead;
+  mode_e                                            judge_mode;
+  logic                                             judge_ready;
+  logic                                             judge;
+  logic                                             judge_late;
+  logic                                             judge_duplicate;
+  logic                                             judge_mismatch;
+  logic        [   BEAT_IDX_W-1:0]                  judge_last_symbol;
 
   // Timeout and flush releases
-  logic        [            SLOTS-1:0]  slot_writing;
-  logic        [            SLOTS-1:0]  timeout_due;
-  logic                                 timeout_fire;
-  logic        [           SLOT_W-1:0]  timeout_slot;
-  logic                                 flush_fire;
-  logic                                 slot_release;
-  logic        [           SLOT_W-1:0]  slot_release_slot;
+  logic        [        SLOTS-1:0]                  slot_writing;
+  logic        [        SLOTS-1:0]                  timeout_due;
+  logic                                             timeout_fire;
+  logic        [       SLOT_W-1:0]                  timeout_slot;
+  logic                                             flush_fire;
+  logic                                             slot_release;
+  logic        [       SLOT_W-1:0]                  slot_release_slot;
 
   // Release order
-  logic                                 order_push;
-  release_t                             order_in;
-  logic                                 order_head_valid;
-  release_t                             order_head;
-  logic                                 order_pop;
-  logic        [    ORDER_COUNT_W-1:0]  order_count;
-  logic                                 order_space;
+  logic                                             order_push;
+  release_t                                         order_in;
+  logic                                             order_head_valid;
+  release_t                                         order_head;
+  logic                                             order_pop;
+  logic        [ORDER_COUNT_W-1:0]                  order_count;
+  logic                                             order_space;
 
   // Frame stream
-  logic                                 stream_active_q;
-  mode_e                                stream_mode_q;
-  logic        [           SLOT_W-1:0]  stream_slot_q;
-  word_hdr_t                            stream_hdr_q;
-  logic        [        DEPTH_MAX-1:0]  stream_incomplete_q;
-  logic        [       BEAT_IDX_W-1:0]  stream_index_q;
-  logic                                 stream_reads;
-  logic                                 stream_writes;
-  logic                                 stream_outputs;
-  logic                                 stream_take;
-  logic                                 stream_ending;
-  logic                                 stream_emit;
-  sym_llr_t                             stream_in_llr;
-  slot_sym_t                            stream_operand;
-  slot_sym_t                            stream_sum;
-  logic                                 stream_word_end;
+  logic                                             stream_active_q;
+  logic                                             stream_deferred;
+  mode_e                                            stream_mode_q;
+  logic        [       SLOT_W-1:0]                  stream_slot_q;
+  word_hdr_t                                        stream_hdr_q;
+  logic        [    DEPTH_MAX-1:0]                  stream_incomplete_q;
+  logic        [   BEAT_IDX_W-1:0]                  stream_index_q;
+  logic                                             stream_reads;
+  logic                                             stream_writes;
+  logic                                             stream_outputs;
+  logic                                             stream_take;
+  logic                                             stream_ending;
+  logic                                             stream_emit;
+  sym_llr_t                                         stream_in_llr;
+  slot_sym_t                                        stream_operand;
+  slot_sym_t                                        stream_sum;
+  logic                                             stream_word_end;
 
   // Write path
-  logic                                 pair_valid_q;
-  slot_sym_t                            pair_low_q;
-  logic                                 write_push;
-  write_item_t                          write_entry;
-  logic                                 write_head_valid;
-  write_item_t                          write_head;
-  logic        [    WRITE_COUNT_W-1:0]  write_count;
-  logic                                 write_allowed;
-  logic                                 write_issue;
-  logic                                 writes_idle;
+  logic                                             pair_valid_q;
+  slot_sym_t                                        pair_low_q;
+  logic                                             write_push;
+  write_item_t                                      write_entry;
+  logic                                             write_head_valid;
+  write_item_t                                      write_head;
+  logic        [WRITE_COUNT_W-1:0]                  write_count;
+  logic                                             write_allowed;
+  logic                                             write_issue;
+  logic                                             writes_idle;
 
   // Readers
-  logic                                 stream_read_request;
-  logic        [           SLOT_W-1:0]  stream_read_slot;
-  logic        [      WORD_ADDR_W-1:0]  stream_read_address;
-  logic                                 stream_read_grant;
-  logic                                 stream_word_valid;
-  logic                                 stream_word_ready;
-  slot_word_t                           stream_word_data;
-  logic                                 stream_word_poison;
+  logic                                             stream_read_request;
+  logic        [       SLOT_W-1:0]                  stream_read_slot;
+  logic        [  WORD_ADDR_W-1:0]                  stream_read_address;
+  logic                                             stream_read_grant;
+  logic                                             stream_word_valid;
+  logic                                             stream_word_ready;
+  slot_word_t                                       stream_word_data;
+  logic                                             stream_word_poison;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 stream_reader_active;
-  logic        [        WORD_ADDR_W:0]  stream_done_words;
+  logic                                             stream_reader_active;
+  logic        [    WORD_ADDR_W:0]                  stream_done_words;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 stream_parity_event;
+  logic                                             stream_parity_event;
 
-  logic                                 replay_start;
-  logic                                 replay_active_q;
-  logic        [           SLOT_W-1:0]  replay_slot_q;
-  logic                                 replay_read_request;
-  logic        [           SLOT_W-1:0]  replay_read_slot;
-  logic        [      WORD_ADDR_W-1:0]  replay_read_address;
-  logic                                 replay_read_grant;
-  logic                                 replay_word_valid;
-  logic                                 replay_word_ready;
-  slot_word_t                           replay_word_data;
-  logic                                 replay_word_poison;
-  logic        [        WORD_ADDR_W:0]  replay_done_words;
-  logic                                 replay_parity_event;
-  logic        [       BEAT_IDX_W-1:0]  replay_index_q;
-  logic        [            POS_W-1:0]  replay_symbol_q;
-  logic        [         CW_IDX_W-1:0]  replay_cw_q;
-  slot_meta_t                           replay_meta;
-  logic                                 replay_emit;
-  logic                                 replay_final;
-  slot_sym_t                            replay_sym;
+  logic                                             replay_start;
+  logic                                             replay_active_q;
+  logic        [       SLOT_W-1:0]                  replay_slot_q;
+  logic                                             replay_read_request;
+  logic        [       SLOT_W-1:0]                  replay_read_slot;
+  logic        [  WORD_ADDR_W-1:0]                  replay_read_address;
+  logic                                             replay_read_grant;
+  logic                                             replay_word_valid;
+  logic                                             replay_word_ready;
+  slot_word_t                                       replay_word_data;
+  logic                                             replay_word_poison;
+  logic        [    WORD_ADDR_W:0]                  replay_done_words;
+  logic                                             replay_parity_event;
+  logic        [   BEAT_IDX_W-1:0]                  replay_index_q;
+  logic        [        POS_W-1:0]                  replay_symbol_q;
+  logic        [     CW_IDX_W-1:0]                  replay_cw_q;
+  slot_meta_t                                       replay_meta;
+  logic                                             replay_emit;
+  logic                                             replay_final;
+  slot_sym_t                                        replay_sym;
 
   // Slot RAMs
-  logic        [            SLOTS-1:0]  ram_read;
-  logic        [            SLOTS-1:0]  ram_write;
-  logic        [            SLOTS-1:0][WORD_ADDR_W-1:0] ram_address;
-  logic        [            SLOTS-1:0][SLOT_WORD_W-1:0] ram_read_data;
-  logic        [            SLOTS-1:0]  ram_parity_error;
+  logic        [        SLOTS-1:0]                  ram_read;
+  logic        [        SLOTS-1:0]                  ram_write;
+  logic        [        SLOTS-1:0][WORD_ADDR_W-1:0] ram_address;
+  logic        [        SLOTS-1:0][SLOT_WORD_W-1:0] ram_read_data;
+  logic        [        SLOTS-1:0]                  ram_parity_error;
 
   // Output
-  logic                                 out_valid;
-  logic                                 out_ready;
-  out_item_t                            out_entry;
-  out_item_t                            out_head;
-  logic                                 out_head_valid;
+  logic                                             out_valid;
+  logic                                             out_ready;
+  out_item_t                                        out_entry;
+  out_item_t                                        out_head;
+  logic                                             out_head_valid;
 
   // Frame queue
   cbt_fifo #(
@@ -315,8 +318,8 @@ module cbt_combine
   // Slot for a new copy 0: a free slot, else one still being replayed, else
   // the oldest resident slot, whose replay must not have an older one waiting
   always_comb begin
-    open_slot    = oldest_slot;
-    open_evict   = 1'b1;
+    open_slot  = oldest_slot;
+    open_evict = 1'b1;
     for (int slot = SLOTS - 1; slot >= 0; slot--) begin
       if (!resident_q[slot]) begin
         open_slot  = SLOT_W'(slot);
@@ -331,6 +334,23 @@ module cbt_combine
     open_blocked = open_evict && drain_pending_q[oldest_slot];
   end
 
+  always_comb begin
+    clean_slot  = '0;
+    clean_valid = 1'b0;
+    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+      if (!resident_q[slot] && !drain_pending_q[slot]) begin
+        clean_slot  = SLOT_W'(slot);
+        clean_valid = 1'b1;
+      end
+    end
+  end
+
+  // A release judged while replays wait ahead of it is written into a slot
+  // and queued as a replay of its own, so the frame buffer is not held for
+  // the replays. The frame being read out that pops the queue now is not
+  // ahead.
+  assign order_ahead = order_head_valid && !((order_count == ORDER_COUNT_W'(1)) && order_pop);
+
   // Rules in the specification's order
   always_comb begin
     judge_late      = 1'b0;
@@ -344,7 +364,7 @@ module cbt_combine
         judge_mode     = MODE_DROP;
         judge_mismatch = 1'b1;
       end else if (desc_head.last_copy || (desc_head.copy == COPY_W'(3))) begin
-        judge_mode = MODE_ADD_LAST;
+        judge_mode = (order_ahead && !drain_pending_q[hit_slot]) ? MODE_ADD_DEFER : MODE_ADD_LAST;
       end else begin
         judge_mode = MODE_ADD;
       end
@@ -352,7 +372,7 @@ module cbt_combine
       judge_mode = MODE_DROP;
       judge_late = 1'b1;
     end else if (desc_head.last_copy) begin
-      judge_mode = MODE_PASS;
+      judge_mode = (order_ahead && clean_valid) ? MODE_PASS_DEFER : MODE_PASS;
     end else if (released_hit) begin
       judge_mode = MODE_DROP;
       judge_late = 1'b1;
@@ -412,6 +432,14 @@ module cbt_combine
       order_push      = 1'b1;
       order_in.replay = 1'b1;
       order_in.slot   = open_slot;
+    end else if (judge && (judge_mode == MODE_ADD_DEFER)) begin
+      order_push      = 1'b1;
+      order_in.replay = 1'b1;
+      order_in.slot   = hit_slot;
+    end else if (judge && (judge_mode == MODE_PASS_DEFER)) begin
+      order_push      = 1'b1;
+      order_in.replay = 1'b1;
+      order_in.slot   = clean_slot;
     end else if (judge && ((judge_mode == MODE_PASS) || (judge_mode == MODE_ADD_LAST))) begin
       order_push = 1'b1;
     end
@@ -441,7 +469,7 @@ module cbt_combine
     end else if (judge && (judge_mode == MODE_OPEN) && open_evict) begin
       released_insert     = 1'b1;
       released_insert_tag = meta_q[open_slot].tag;
-    end else if (judge && (judge_mode == MODE_ADD_LAST)) begin
+    end else if (judge && ((judge_mode == MODE_ADD_LAST) || (judge_mode == MODE_ADD_DEFER))) begin
       released_insert     = 1'b1;
       released_insert_tag = meta_q[hit_slot].tag;
     end
@@ -489,8 +517,14 @@ module cbt_combine
       if (judge && (judge_mode == MODE_ADD)) begin
         seen_q[hit_slot][desc_head.copy] <= 1'b1;
       end
-      if (judge && (judge_mode == MODE_ADD_LAST)) begin
+      if (judge && ((judge_mode == MODE_ADD_LAST) || (judge_mode == MODE_ADD_DEFER))) begin
         resident_q[hit_slot] <= 1'b0;
+      end
+      if (judge && (judge_mode == MODE_ADD_DEFER)) begin
+        drain_pending_q[hit_slot] <= 1'b1;
+      end
+      if (judge && (judge_mode == MODE_PASS_DEFER)) begin
+        drain_pending_q[clean_slot] <= 1'b1;
       end
       if (judge && (judge_mode == MODE_OPEN)) begin
         resident_q[open_slot] <= 1'b1;
@@ -525,12 +559,30 @@ module cbt_combine
       meta_q[hit_slot].copies       <= meta_q[hit_slot].copies + 1'b1;
       meta_q[hit_slot].length_error <= meta_q[hit_slot].length_error || desc_head.length_error;
     end
+    if (judge && (judge_mode == MODE_ADD_DEFER)) begin
+      drain_meta_q[hit_slot] <= meta_q[hit_slot];
+      drain_meta_q[hit_slot].copies <= meta_q[hit_slot].copies + 1'b1;
+      drain_meta_q[hit_slot].length_error <= meta_q[hit_slot].length_error
+          || desc_head.length_error;
+    end
+    if (judge && (judge_mode == MODE_PASS_DEFER)) begin
+      drain_meta_q[clean_slot].prof         <= desc_head.prof;
+      drain_meta_q[clean_slot].tag          <= desc_head.tag;
+      drain_meta_q[clean_slot].copies       <= '0;
+      drain_meta_q[clean_slot].length_error <= desc_head.length_error;
+      drain_meta_q[clean_slot].last_symbol  <= judge_last_symbol;
+    end
     // A codeword stays incomplete only while it is incomplete in every copy
     if (stream_take && buffer_combine_first
         && ((stream_mode_q == MODE_OPEN) || (stream_mode_q == MODE_ADD))) begin
       meta_q[stream_slot_q].incomplete[buffer_combine_cw_index] <= buffer_combine_incomplete
           && ((stream_mode_q == MODE_ADD)
               ? meta_q[stream_slot_q].incomplete[buffer_combine_cw_index] : 1'b1);
+    end
+    if (stream_take && buffer_combine_first && stream_deferred) begin
+      drain_meta_q[stream_slot_q].incomplete[buffer_combine_cw_index] <= buffer_combine_incomplete
+          && ((stream_mode_q == MODE_ADD_DEFER)
+              ? drain_meta_q[stream_slot_q].incomplete[buffer_combine_cw_index] : 1'b1);
     end
   end
 
@@ -543,9 +595,10 @@ module cbt_combine
       stream_index_q  <= '0;
     end else if (judge) begin
       stream_active_q <= 1'b1;
-      stream_mode_q   <= judge_mode;
-      stream_slot_q   <= (judge_mode == MODE_OPEN) ? open_slot : hit_slot;
-      stream_index_q  <= '0;
+      stream_mode_q <= judge_mode;
+      stream_slot_q   <= (judge_mode == MODE_OPEN) ? open_slot
+          : ((judge_mode == MODE_PASS_DEFER) ? clean_slot : hit_slot);
+      stream_index_q <= '0;
     end else if (stream_take) begin
       stream_index_q <= stream_index_q + 1'b1;
       if (buffer_combine_frame_last) begin
@@ -571,8 +624,11 @@ module cbt_combine
     end
   end
 
-  assign stream_reads = (stream_mode_q == MODE_ADD) || (stream_mode_q == MODE_ADD_LAST);
-  assign stream_writes = (stream_mode_q == MODE_OPEN) || (stream_mode_q == MODE_ADD);
+  assign stream_reads = (stream_mode_q == MODE_ADD) || (stream_mode_q == MODE_ADD_LAST)
+      || (stream_mode_q == MODE_ADD_DEFER);
+  assign stream_writes = (stream_mode_q == MODE_OPEN) || (stream_mode_q == MODE_ADD)
+      || stream_deferred;
+  assign stream_deferred = (stream_mode_q == MODE_ADD_DEFER) || (stream_mode_q == MODE_PASS_DEFER);
   assign stream_outputs = (stream_mode_q == MODE_PASS) || (stream_mode_q == MODE_ADD_LAST);
 
   assign stream_emit = stream_outputs && order_head_valid && !order_head.replay;
@@ -600,8 +656,8 @@ module cbt_combine
     for (int bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
       total = $signed({stream_in_llr[bit_index][LLR_W-1], stream_in_llr[bit_index]});
       if (stream_reads) begin
-        total = total + $signed({stream_operand.llr[bit_index][LLR_W-1],
-                                 stream_operand.llr[bit_index]});
+        total = total +
+            $signed({stream_operand.llr[bit_index][LLR_W-1], stream_operand.llr[bit_index]});
       end
       if (total > $signed((LLR_W + 1)'(127))) begin
         stream_sum.llr[bit_index] = 8'sd127;
@@ -657,13 +713,16 @@ module cbt_combine
   assign writes_idle = !write_head_valid && !pair_valid_q;
 
   // A write stays behind the read pointer of a replay of the same slot, which
-  // reads 0 words until it starts
-  assign write_allowed = !drain_pending_q[stream_slot_q]
+  // reads 0 words until it starts. A deferred release writes the content that
+  // its own replay reads later, so it is not held.
+  assign write_allowed = stream_deferred || !drain_pending_q[stream_slot_q]
       || (replay_active_q && (replay_slot_q == stream_slot_q) && !replay_start
           && ({1'b0, write_head.address} < replay_done_words));
 
   // Readers
-  assign replay_start = order_head_valid && order_head.replay && !replay_active_q;
+  assign replay_start = order_head_valid && order_head.replay && !replay_active_q
+      && !(stream_deferred && (stream_slot_q == order_head.slot)
+           && (stream_active_q || !writes_idle));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -682,24 +741,25 @@ module cbt_combine
       .ADDR_W(WORD_ADDR_W),
       .SLOT_W(SLOT_W)
   ) u_stream_read (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (judge && ((judge_mode == MODE_ADD) || (judge_mode == MODE_ADD_LAST))),
-      .start_slot       (hit_slot),
-      .start_last_word  (judge_last_symbol[BEAT_IDX_W-1:1]),
-      .read_request     (stream_read_request),
-      .read_slot        (stream_read_slot),
-      .read_address     (stream_read_address),
-      .read_grant       (stream_read_grant),
-      .read_data        (ram_read_data[stream_read_slot]),
+      .clk(clk),
+      .rst_n(rst_n),
+      .start            (judge && ((judge_mode == MODE_ADD) || (judge_mode == MODE_ADD_LAST)
+                                   || (judge_mode == MODE_ADD_DEFER))),
+      .start_slot(hit_slot),
+      .start_last_word(judge_last_symbol[BEAT_IDX_W-1:1]),
+      .read_request(stream_read_request),
+      .read_slot(stream_read_slot),
+      .read_address(stream_read_address),
+      .read_grant(stream_read_grant),
+      .read_data(ram_read_data[stream_read_slot]),
       .read_parity_error(ram_parity_error[stream_read_slot]),
-      .word_valid       (stream_word_valid),
-      .word_ready       (stream_word_ready),
-      .word_data        (stream_word_data),
-      .word_poison      (stream_word_poison),
-      .active           (stream_reader_active),
-      .done_words       (stream_done_words),
-      .parity_event     (stream_parity_event)
+      .word_valid(stream_word_valid),
+      .word_ready(stream_word_ready),
+      .word_data(stream_word_data),
+      .word_poison(stream_word_poison),
+      .active(stream_reader_active),
+      .done_words(stream_done_words),
+      .parity_event(stream_parity_event)
   );
 
   cbt_combine_read #(
@@ -791,8 +851,8 @@ module cbt_combine
   end
 
   // Replay stream
-  assign replay_meta  = drain_meta_q[replay_slot_q];
-  assign replay_sym   = replay_word_data[replay_index_q[0]];
+  assign replay_meta = drain_meta_q[replay_slot_q];
+  assign replay_sym = replay_word_data[replay_index_q[0]];
   assign replay_final = (replay_index_q == replay_meta.last_symbol);
   assign replay_emit  = replay_active_q && !replay_start && order_head_valid && order_head.replay
       && replay_word_valid && out_ready;
@@ -838,14 +898,14 @@ module cbt_combine
       out_entry.first            = (replay_symbol_q == '0);
       out_entry.last             = (replay_symbol_q == replay_meta.prof.user.n - 1'b1);
     end else begin
-      out_entry.hdr            = stream_hdr_q;
-      out_entry.hdr.cw_index   = buffer_combine_cw_index;
+      out_entry.hdr = stream_hdr_q;
+      out_entry.hdr.cw_index = buffer_combine_cw_index;
       out_entry.hdr.incomplete = buffer_combine_incomplete
           && stream_incomplete_q[buffer_combine_cw_index];
-      out_entry.llr            = stream_sum.llr;
-      out_entry.poison         = stream_sum.poison;
-      out_entry.first          = buffer_combine_first;
-      out_entry.last           = buffer_combine_last;
+      out_entry.llr = stream_sum.llr;
+      out_entry.poison = stream_sum.poison;
+      out_entry.first = buffer_combine_first;
+      out_entry.last = buffer_combine_last;
     end
   end
 
@@ -862,12 +922,12 @@ module cbt_combine
       .out_data (out_head)
   );
 
-  assign comb_entry_valid  = out_head_valid;
-  assign comb_entry_llr    = out_head.llr;
-  assign comb_entry_first  = out_head.first;
-  assign comb_entry_last   = out_head.last;
+  assign comb_entry_valid = out_head_valid;
+  assign comb_entry_llr = out_head.llr;
+  assign comb_entry_first = out_head.first;
+  assign comb_entry_last = out_head.last;
   assign comb_entry_poison = out_head.poison;
-  assign comb_entry_hdr    = out_head.hdr;
+  assign comb_entry_hdr = out_head.hdr;
 
   assign combine_idle = !desc_head_valid && !stream_active_q && (resident_q == '0)
       && (drain_pending_q == '0) && !order_head_valid && !replay_active_q && writes_idle

@@ -6,11 +6,11 @@
 module cbt_combine_read
   import cbt_pkg::*;
 #(
-    parameter  int unsigned WIDTH    = 130,
-    parameter  int unsigned ADDR_W   = 10,
-    parameter  int unsigned SLOT_W   = 2,
-    localparam int unsigned DEPTH    = 3,
-    localparam int unsigned COUNT_W  = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH   = 130,
+    parameter  int unsigned ADDR_W  = 10,
+    parameter  int unsigned SLOT_W  = 2,
+    localparam int unsigned DEPTH   = 3,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -42,69 +42,69 @@ module cbt_combine_read
     logic             poison;
   } read_word_t;
 
-  logic                 active_q;
-  logic [ SLOT_W-1:0]   slot_q;
-  logic [ ADDR_W-1:0]   last_word_q;
-  logic [   ADDR_W:0]   next_q;
-  logic [   ADDR_W:0]   done_q;
+  logic                     active_q;
+  logic       [ SLOT_W-1:0] slot_q;
+  logic       [ ADDR_W-1:0] last_word_q;
+  logic       [   ADDR_W:0] next_q;
+  logic       [   ADDR_W:0] done_q;
 
-  logic                 flight_q;
-  logic                 flight_retried_q;
-  logic [ ADDR_W-1:0]   flight_address_q;
-  logic                 check_q;
-  logic                 check_retried_q;
-  logic [ ADDR_W-1:0]   check_address_q;
-  logic [  WIDTH-1:0]   check_data_q;
-  logic                 check_error_q;
-  logic                 retry_wait_q;
-  logic [ ADDR_W-1:0]   retry_address_q;
+  logic                     flight_q;
+  logic                     flight_retried_q;
+  logic       [ ADDR_W-1:0] flight_address_q;
+  logic                     check_q;
+  logic                     check_retried_q;
+  logic       [ ADDR_W-1:0] check_address_q;
+  logic       [  WIDTH-1:0] check_data_q;
+  logic                     check_error_q;
+  logic                     retry_wait_q;
+  logic       [ ADDR_W-1:0] retry_address_q;
 
-  logic                 check_retry;
-  logic                 check_push;
-  logic                 want_retry;
-  logic                 want_next;
-  logic                 space_ok;
-  logic                 issue;
-  logic                 issue_retry;
+  logic                     check_retry;
+  logic                     check_push;
+  logic                     want_retry;
+  logic                     want_next;
+  logic                     space_ok;
+  logic                     issue;
+  logic                     issue_retry;
 
-  read_word_t           fifo_in;
-  read_word_t           fifo_out;
+  read_word_t               fifo_in;
+  read_word_t               fifo_out;
   logic       [COUNT_W-1:0] fifo_count;
   // Space is reserved before each read, so the push always finds room
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 fifo_in_ready;
+  logic                     fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Check stage
   assign check_retry = check_q && check_error_q && !check_retried_q;
-  assign check_push  = check_q && !check_retry;
+  assign check_push = check_q && !check_retry;
 
   // Requests, a retry ahead of the next word
-  assign want_retry  = check_retry || retry_wait_q;
-  assign space_ok    = (32'(fifo_count) + 32'(check_q)) < DEPTH;
-  assign want_next   = (next_q <= {1'b0, last_word_q}) && space_ok;
+  assign want_retry = check_retry || retry_wait_q;
+  assign space_ok = (32'(fifo_count) + 32'(check_q)) < DEPTH;
+  assign want_next = (next_q <= {1'b0, last_word_q}) && space_ok;
   assign read_request = active_q && !flight_q && (want_retry || want_next);
-  assign read_slot    = slot_q;
+  assign read_slot = slot_q;
   assign read_address = retry_wait_q ? retry_address_q
       : (check_retry ? check_address_q : next_q[ADDR_W-1:0]);
-  assign issue        = read_request && read_grant;
-  assign issue_retry  = issue && want_retry;
+  assign issue = read_request && read_grant;
+  assign issue_retry = issue && want_retry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q         <= 1'b0;
-      next_q           <= '0;
-      done_q           <= '0;
-      flight_q         <= 1'b0;
-      check_q          <= 1'b0;
-      retry_wait_q     <= 1'b0;
+      active_q     <= 1'b0;
+      next_q       <= '0;
+      done_q       <= '0;
+      flight_q     <= 1'b0;
+      check_q      <= 1'b0;
+      retry_wait_q <= 1'b0;
     end else if (start) begin
-      active_q         <= 1'b1;
-      next_q           <= '0;
-      done_q           <= '0;
-      flight_q         <= 1'b0;
-      check_q          <= 1'b0;
-      retry_wait_q     <= 1'b0;
+      active_q     <= 1'b1;
+      next_q       <= '0;
+      done_q       <= '0;
+      flight_q     <= 1'b0;
+      check_q      <= 1'b0;
+      retry_wait_q <= 1'b0;
     end else begin
       flight_q <= issue;
       check_q  <= flight_q;

@@ -8,57 +8,58 @@ module cbt_combine_sva
     parameter int unsigned SLOTS       = 4,
     parameter int unsigned WORD_ADDR_W = 10
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     buffer_combine_desc_valid,
-    input logic                                     combine_buffer_desc_ready,
-    input logic                                     desc_in_ready,
-    input logic                                     desc_head_valid,
-    input logic                                     head_length_error,
-    input logic [ BEAT_CNT_W-1:0]                   head_beats,
-    input logic [    DEPTH_W-1:0]                   head_depth,
-    input logic [      POS_W-1:0]                   head_n,
-    input logic                                     buffer_combine_valid,
-    input logic                                     combine_buffer_ready,
-    input logic                                     buffer_combine_frame_last,
-    input logic                                     buffer_combine_last,
-    input logic                                     stream_active_q,
-    input logic                                     comb_entry_valid,
-    input logic                                     comb_entry_ready,
-    input sym_llr_t                                 comb_entry_llr,
-    input logic                                     comb_entry_first,
-    input logic                                     comb_entry_last,
-    input logic                                     comb_entry_poison,
-    input word_hdr_t                                comb_entry_hdr,
-    input logic                                     combine_idle,
-    input logic                                     flush_drain,
-    input logic [      SLOTS-1:0]                   resident_q,
-    input logic [      SLOTS-1:0][     TAG_W-1:0]   resident_tags,
-    input logic [      SLOTS-1:0]                   drain_pending_q,
-    input logic [      SLOTS-1:0]                   slot_writing,
-    input logic [      SLOTS-1:0]                   ram_read,
-    input logic [      SLOTS-1:0]                   ram_write,
-    input logic [      SLOTS-1:0][WORD_ADDR_W-1:0]  ram_address,
-    input logic                                     replay_active_q,
-    input logic [            1:0]                   replay_slot_q,
-    input logic [  WORD_ADDR_W:0]                   replay_done_words,
-    input logic                                     replay_reader_active,
-    input logic                                     order_push,
-    input logic                                     order_in_replay,
-    input logic [            1:0]                   order_in_slot,
-    input logic                                     order_in_ready,
-    input logic [            3:0]                   order_count,
-    input logic                                     write_push,
-    input logic                                     write_in_ready,
-    input logic                                     slot_release,
-    input logic [            1:0]                   slot_release_slot,
-    input logic                                     copy_late,
-    input logic                                     copy_duplicate,
-    input logic                                     copy_profile_mismatch,
-    input logic                                     slot_evicted,
-    input logic                                     slot_timeout,
-    input logic                                     drop_event,
-    input logic                                     parity_error
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        buffer_combine_desc_valid,
+    input logic                                        combine_buffer_desc_ready,
+    input logic                                        desc_in_ready,
+    input logic                                        desc_head_valid,
+    input logic                                        head_length_error,
+    input logic      [BEAT_CNT_W-1:0]                  head_beats,
+    input logic      [   DEPTH_W-1:0]                  head_depth,
+    input logic      [     POS_W-1:0]                  head_n,
+    input logic                                        buffer_combine_valid,
+    input logic                                        combine_buffer_ready,
+    input logic                                        buffer_combine_frame_last,
+    input logic                                        buffer_combine_last,
+    input logic                                        stream_active_q,
+    input logic                                        stream_deferred,
+    input logic                                        comb_entry_valid,
+    input logic                                        comb_entry_ready,
+    input sym_llr_t                                    comb_entry_llr,
+    input logic                                        comb_entry_first,
+    input logic                                        comb_entry_last,
+    input logic                                        comb_entry_poison,
+    input word_hdr_t                                   comb_entry_hdr,
+    input logic                                        combine_idle,
+    input logic                                        flush_drain,
+    input logic      [     SLOTS-1:0]                  resident_q,
+    input logic      [     SLOTS-1:0][      TAG_W-1:0] resident_tags,
+    input logic      [     SLOTS-1:0]                  drain_pending_q,
+    input logic      [     SLOTS-1:0]                  slot_writing,
+    input logic      [     SLOTS-1:0]                  ram_read,
+    input logic      [     SLOTS-1:0]                  ram_write,
+    input logic      [     SLOTS-1:0][WORD_ADDR_W-1:0] ram_address,
+    input logic                                        replay_active_q,
+    input logic      [           1:0]                  replay_slot_q,
+    input logic      [ WORD_ADDR_W:0]                  replay_done_words,
+    input logic                                        replay_reader_active,
+    input logic                                        order_push,
+    input logic                                        order_in_replay,
+    input logic      [           1:0]                  order_in_slot,
+    input logic                                        order_in_ready,
+    input logic      [           3:0]                  order_count,
+    input logic                                        write_push,
+    input logic                                        write_in_ready,
+    input logic                                        slot_release,
+    input logic      [           1:0]                  slot_release_slot,
+    input logic                                        copy_late,
+    input logic                                        copy_duplicate,
+    input logic                                        copy_profile_mismatch,
+    input logic                                        slot_evicted,
+    input logic                                        slot_timeout,
+    input logic                                        drop_event,
+    input logic                                        parity_error
 );
 
   logic [POS_W-1:0] word_symbols_q;
@@ -67,9 +68,19 @@ module cbt_combine_sva
   // Known control
   a_control_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {comb_entry_valid, combine_buffer_desc_ready, combine_buffer_ready, combine_idle,
-       copy_late, copy_duplicate, copy_profile_mismatch, slot_evicted, slot_timeout,
-       drop_event, parity_error}
+      {
+        comb_entry_valid,
+        combine_buffer_desc_ready,
+        combine_buffer_ready,
+        combine_idle,
+        copy_late,
+        copy_duplicate,
+        copy_profile_mismatch,
+        slot_evicted,
+        slot_timeout,
+        drop_event,
+        parity_error
+      }
   ));
 
   // Queues never overflow
@@ -117,10 +128,11 @@ module cbt_combine_sva
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) !(ram_read[slot] && ram_write[slot]));
 
-    // A write into a slot with a replay pending stays behind the replay's reads
+    // A write into a slot with a replay pending stays behind the replay's
+    // reads, unless it writes the deferred release that the replay will read
     a_write_behind_replay :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write[slot] && drain_pending_q[slot]
+      ram_write[slot] && drain_pending_q[slot] && !stream_deferred
           |-> replay_active_q && (32'(replay_slot_q) == slot)
               && ({1'b0, ram_address[slot]} < replay_done_words));
   end
@@ -166,14 +178,21 @@ module cbt_combine_sva
 
   a_header_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    comb_entry_valid && comb_entry_first |-> !$isunknown(comb_entry_hdr) && !comb_entry_hdr.aborted);
+    comb_entry_valid && comb_entry_first |-> !$isunknown(
+      comb_entry_hdr
+  ) && !comb_entry_hdr.aborted);
 
   // Handshake
   a_entry_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     comb_entry_valid && !comb_entry_ready
-        |=> comb_entry_valid && $stable(comb_entry_llr) && $stable(comb_entry_hdr)
-            && $stable({comb_entry_first, comb_entry_last, comb_entry_poison}));
+        |=> comb_entry_valid && $stable(
+      comb_entry_llr
+  ) && $stable(
+      comb_entry_hdr
+  ) && $stable(
+      {comb_entry_first, comb_entry_last, comb_entry_poison}
+  ));
 
   c_evicted :
   cover property (@(posedge clk) disable iff (!rst_n) slot_evicted);
@@ -184,6 +203,9 @@ module cbt_combine_sva
   c_write_behind :
   cover property (@(posedge clk) disable iff (!rst_n)
     (ram_write & drain_pending_q) != '0 && replay_reader_active);
+
+  c_deferred :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_deferred && stream_active_q);
 
   c_combined_word :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -207,6 +229,7 @@ bind cbt_combine cbt_combine_sva u_cbt_combine_sva (
     .buffer_combine_frame_last(buffer_combine_frame_last),
     .buffer_combine_last      (buffer_combine_last),
     .stream_active_q          (stream_active_q),
+    .stream_deferred          (stream_deferred),
     .comb_entry_valid         (comb_entry_valid),
     .comb_entry_ready         (comb_entry_ready),
     .comb_entry_llr           (comb_entry_llr),

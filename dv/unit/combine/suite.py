@@ -20,6 +20,3 @@ SOURCES = [
 MODULES = ["test_combine"]
 SIMS = ["poppy", "verilator"]
 TIMEOUT_S = 1800
-# Four timeout replays in a row hold word entry for four frame times, which two
-# frame banks cannot cover
-KNOWN_FAIL = ["test_rate_with_clustered_timeouts"]

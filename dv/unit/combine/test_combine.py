@@ -39,6 +39,24 @@ async def wait_until(env, condition, limit=100000):
     raise AssertionError("time-out waiting for the bench")
 
 
+def follow_timeouts(env):
+    """Note each timeout with the tag it releases and the frames judged before it."""
+    dut = env.dut
+    combine = dut.u_combine
+
+    async def watch():
+        judged = 0
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(combine.timeout_fire.value):
+                tag = int(combine.released_insert_tag.value)
+                env.timeouts.setdefault(judged, []).append(tag)
+            judged += int(combine.judge.value)
+
+    return cocotb.start_soon(watch())
+
+
 def accept_fraction(env):
     cycles = env.accept_cycles
     return len(cycles) / (cycles[-1] - cycles[0] + 1)
@@ -165,6 +183,43 @@ async def test_eviction_replay_under_backpressure(dut):
 
 
 @cocotb.test()
+async def test_deferred_release_behind_replay(dut):
+    """Releases judged while a replay waits go through slots and replay behind it, in order."""
+    env = Env(dut, 114)
+    await env.start()
+    profile = env.add_profile(11, 60, 50, 4)
+    full = profile.depth * profile.n
+    env.comb_timeout = 1000
+    watcher = follow_timeouts(env)
+    modes = []
+
+    async def watch_modes():
+        combine = dut.u_combine
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(combine.judge.value):
+                modes.append(int(combine.judge_mode.value))
+
+    mode_watcher = cocotb.start_soon(watch_modes())
+    env.ready_prob = 0.0
+    env.send(frame_beats(env.rng, profile, full, tag=1, copy=0, last_copy=0, profile_index=11))
+    await wait_until(env, lambda: env.events["slot_timeout"] == 1, limit=3000)
+    env.send(copies_of(env, profile, 11, 2, 2))
+    env.send(copies_of(env, profile, 11, 6, 1))
+    await wait_until(env, lambda: not env.queue and env.current is None, limit=3000)
+    await env.wait_cycles(500)
+    assert not env.words
+    env.ready_prob = 0.6
+    await env.finish()
+    watcher.cancel()
+    mode_watcher.cancel()
+    order = [(w.hdr >> 9) & 0xFFFF for w in env.words[::profile.depth]]
+    assert order == [1, 2, 6], f"release order {order}"
+    assert modes == [2, 2, 5, 6], f"judged modes {modes}"
+
+
+@cocotb.test()
 async def test_timeout_release(dut):
     """A slot left alone times out, its late copy is dropped, and a later tag still combines."""
     env = Env(dut, 106)
@@ -257,6 +312,7 @@ async def rate_case(dut, seed, counts, prefill=0, filler=False, timeout=0):
     await env.start()
     profile = env.add_profile(0, 255, 223, 8)
     env.comb_timeout = timeout
+    watcher = follow_timeouts(env)
 
     def stale(tag):
         env.send(frame_beats(env.rng, profile, 2040, tag=tag, copy=0, last_copy=0,
@@ -269,11 +325,12 @@ async def rate_case(dut, seed, counts, prefill=0, filler=False, timeout=0):
             stale(600 + tag)
         env.send(copies_of(env, profile, 0, tag, count))
         env.send(copies_of(env, profile, 0, 1000 + tag, 1))
-    if not timeout:
-        await env.finish(limit=600000)
-    else:
+    if timeout:
+        # Every timeout has to be known to the reference before it counts words
         await wait_until(env, lambda: not env.queue and env.current is None, limit=600000)
-        await env.wait_cycles(3000)
+        await env.wait_cycles(3 * timeout)
+    await env.finish(limit=600000)
+    watcher.cancel()
     fraction = accept_fraction(env)
     dut._log.info("COMBINE_RATE accept fraction %.4f (%d beats in %d cycles, target >= %.2f), "
                   "%d evicted, %d timed out", fraction, len(env.accept_cycles),
@@ -307,10 +364,10 @@ async def test_rate_with_evictions(dut):
 async def test_rate_with_timeout(dut):
     """As above with one stale slot that times out while the copies stream.
 
-    Words are not checked here, because the reference cannot know the frame
-    that a timeout falls before; test_timeout_release checks a timeout's words.
+    The frame that each timeout falls before is taken from the store's own
+    timing and given to the reference.
     """
-    env, fraction = await rate_case(dut, 112, (2, 3, 4, 2), prefill=1, timeout=6000)
+    env, fraction = await rate_case(dut, 112, (2, 3, 4, 2), prefill=1, timeout=8000)
     assert env.events["slot_timeout"] == 1
     assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
 
@@ -319,10 +376,11 @@ async def test_rate_with_timeout(dut):
 async def test_rate_with_clustered_timeouts(dut):
     """Four stale slots opened back to back time out one after another.
 
-    Their replays hold word entry for four frame times in a row, and the
-    single copies behind them wait in the two frame banks, so the input stalls.
-    This case is listed as a known issue: the rate falls under the target.
+    Their replays hold word entry for four frame times in a row, so the
+    releases judged meanwhile go through slots and replay behind them. Some
+    three-copy tags time out as well at this short limit, and their last
+    copies are late.
     """
     env, fraction = await rate_case(dut, 113, (2, 3, 2, 3), prefill=4, timeout=3000)
-    assert env.events["slot_timeout"] == 4
+    assert env.events["slot_timeout"] >= 4
     assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"

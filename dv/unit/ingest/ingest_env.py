@@ -123,7 +123,7 @@ class Combiner:
     """The combining rules of the specification over frames in read-out order.
 
     timeouts maps a frame's position in read-out order to the tags whose slots
-    a test makes time out just before that frame is judged (None for after the
+    time out just before that frame is judged (the frame count for after the
     last frame), and flush releases every slot left at the end in the order
     they were opened.
     """
@@ -190,7 +190,7 @@ class Combiner:
             self.slots.append(Slot(tag, profile, index, {0}, length_error, incomplete, sums))
 
     def finish(self, position):
-        self.time_out(None)
+        self.time_out(position)
         if self.flush:
             while self.slots:
                 self.release(self.slots[0], "flushed")
