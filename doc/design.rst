@@ -28,9 +28,10 @@ Units
      - stream slave, frame checks, profile snapshot, double-buffered frame
        SRAM written in arrival order and read out codeword by codeword
    * - 2 combining
-     - ``cbt_combine``
-     - sign extension to 8-bit sums, word headers, the single stream into word
-       entry (the combining store itself is not built yet)
+     - ``cbt_combine``, ``cbt_combine_read``
+     - the combining rules, four slots of LLR sums in SRAM, replay of evicted,
+       timed-out and flushed slots, word headers, the single stream into word
+       entry
    * - word entry
      - ``cbt_word_entry``
      - sequence number, reorder buffer entry, retention slot and hard-path
@@ -87,8 +88,10 @@ Life of a word
 2. When a frame closes, the deinterleaver reads its bank codeword by codeword
    (beat i D + c for symbol i of codeword c), one symbol per cycle and with
    no gap between codewords or frames. Positions that a short frame never
-   received read as zero LLRs. The combining unit sign-extends the LLRs to
-   8-bit sums and builds the word header.
+   received read as zero LLRs. The combining store judges the frame by its
+   tag and copy number. A single copy goes on with its LLRs sign-extended to
+   8-bit sums, while the copies of a multi-copy frame are summed in a slot
+   and released as one frame (see the combining store below).
 3. Word entry takes the next reorder buffer entry (which carries the 32-bit
    sequence number), a retention slot and a hard-path credit. All three are
    kept as ready-to-take state, so the first symbol of a word follows the last
@@ -140,6 +143,11 @@ for dual ports.
      - ``cbt_retention``
      - 16 slots x 256 x 64 bits, one single-port RAM per slot
      - written at entry, read by the correction retry and later the engines
+   * - combining slots
+     - ``cbt_combine``
+     - 4 slots x 4 sub-banks x 256 x 130 bits (two symbols per word)
+     - one read or write per slot per cycle, shared by the frame being added
+       and the replay
    * - hard word buffer
      - ``cbt_hard_buf``
      - 4 slots x 256 x 16 bits
@@ -150,6 +158,146 @@ for dual ports.
      - whole words of message bytes in production order
 
 The profile table, the reorder buffer entries and the small queues are flops.
+
+Combining store
+---------------
+
+``cbt_combine`` sees every frame in the order the frame buffer reads it out.
+The frame descriptor arrives ahead of the symbols, and the frame is judged
+when it reaches the head of a two-entry queue and the previous frame is
+leaving: its tag is looked up in the four slots and in the table of the last
+16 released tags, and the rules of ``interface.rst`` give one of seven modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - when
+     - what the symbols do
+   * - pass
+     - copy 0 with LAST_COPY
+     - sign-extended and sent to word entry, as before the store existed
+   * - open
+     - copy 0 without LAST_COPY, tag not resident and not recently released
+     - written into a free slot, or into the oldest slot after evicting it
+   * - add
+     - a new copy of a resident tag with the slot's profile index
+     - added to the slot's sums and written back
+   * - add and release
+     - as add, with LAST_COPY set or copy 3
+     - added to the slot's sums and sent to word entry, with no write-back
+   * - drop
+     - late, duplicate or mismatched copy
+     - consumed at one per cycle and counted
+   * - deferred add
+     - add and release, while a replay waits ahead of it
+     - added to the slot's sums, written back and replayed later
+   * - deferred pass
+     - pass, while a replay waits ahead of it and a slot is free
+     - written into the free slot and replayed later
+
+A slot keeps its tag, the profile snapshot of copy 0, the copy numbers seen,
+the copy count, the length-error flag and one incomplete bit per codeword
+(ANDed over the copies) in flops. The sums live in the slot's RAM in
+codeword read-out order, so symbol i of codeword c is sum number c n + i.
+Each RAM word holds two sums (65 bits each, the eight 8-bit LLR sums and a
+poison bit), which lets an add run at one symbol per cycle on a single-port
+RAM: a pair costs one read and one write. The frame buffer poison and a
+second slot parity error are kept in the poison bit, so a word entry symbol
+is poisoned when any copy's read of it was.
+
+Reads go through ``cbt_combine_read``, which reads the pair words of one
+slot in order with one read in flight, checks parity in the cycle after the
+RAM returns the word and reads a failed word once more before it passes it
+on poisoned. One instance prefetches for the frame being added, and a second
+one serves replays. The slot port gives the replay first choice, then the
+add's read, then the add's write. Because a reader issues at most every other
+cycle, the write gets the cycles in between.
+
+Release order
+~~~~~~~~~~~~~
+
+A release is queued in an eight-entry order queue when it is decided: a pass
+or an add-and-release frame at its judgment, an evicted slot at the judgment
+of the copy 0 that evicts it, a timed-out slot when its timeout fires, and a
+flushed slot when the flush releases it. Word entry takes symbols only from
+the head entry, and frames that only write (open, add and drop) keep
+streaming during a replay. A timeout is never decided in the same cycle as a
+judgment, and it waits while the frame in read-out is writing its slot, so a
+slot is always released with all of its copies' writes done.
+
+A replay holds word entry for a whole frame time. If a pass or an
+add-and-release frame judged behind it waited at the head of the frame
+buffer, ingest would fill the other bank and then stall for most of that
+time. Such a frame is therefore deferred: it is written into a slot (its own
+slot for an add, a free slot for a pass) and its release is queued as a
+replay of that slot, decided at its judgment like any other release. The
+replay waits until those writes are done. A pass with no free slot, or an
+add whose slot still has an older replay pending, waits instead.
+
+The replayed slot's state is copied aside when it is released, and a copy 0
+can take the slot at once. Its writes stay behind the replay: a write into a
+slot with a replay pending is allowed only below the number of words that
+the replay has read and checked, and that number is 0 until the replay
+reaches the head of the queue. When word entry holds the replay back, the
+new copy stalls behind it and the frame buffer stalls behind that. We allow
+only one pending replay per slot, so an eviction, timeout or flush release
+of a slot whose previous content is still being replayed waits.
+
+For example, with tags 1 to 4 resident in slots 0 to 3 in that order, a copy
+0 of tag 5 evicts tag 1 from slot 0. Tag 1's words go to word entry from
+slot 0 while tag 5's copy 0 is written into slot 0 a few words behind. If
+the last copy of tag 2 follows while tag 1's replay is still running, it is
+added into slot 1 and slot 1 is queued for replay behind slot 0. A single
+copy after it finds no free slot and waits at the head of the frame buffer
+until both replays have sent their last symbols.
+
+Flush side
+~~~~~~~~~~
+
+While ``flush_drain`` is high, no new descriptor arrives. Once the frame in
+read-out and its writes are done, the store releases the resident slots one
+per cycle, oldest first, into the order queue, without counting them and
+without timeouts. ``combine_idle`` is high when no slot is resident, no
+replay is pending or running, no frame is queued or streaming, no write is
+waiting and the output register is empty. The top level ties
+``flush_drain`` to 0 until the flush sequencer exists.
+
+Slot RAMs
+~~~~~~~~~
+
+A slot is 1,024 pair words in four sub-banks of 256, each a ``cbt_ram_sp``
+of 130 bits, which maps to four 256 x 34 macros under ``CBT_SRAM_MACROS``
+(16 macros per slot). Sum number j of a frame is in pair word j div 2,
+sub-bank (j div 2) div 256, row (j div 2) mod 256. An even j takes bits
+[64:0] and an odd j bits [129:65], each as the poison bit above the eight
+LLR sums (bit b's sum in bits [8b+7:8b]), and bit 130 is the parity bit.
+The storage arrays are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - storage arrays
+   * - s (0 to 3)
+     - ``u_combine.g_slot[s].g_sub[b].u_ram.mem[row]`` under ``cbt_top``, b
+       from 0 to 3
+
+Throughput
+~~~~~~~~~~
+
+A judgment follows the previous frame's last symbol in the same cycle when
+neither writes a slot, so single copies stream without a gap. A frame that
+writes holds the next judgment until its last pair word is written (two or
+three cycles), and an add starts with the reader's prefetch. The two frame
+banks hide both. With copies of RS(255,223) at depth 8 back to back (two to
+four copies per tag and a single copy after each tag), the soft input of the
+ingest, frame buffer and store chain took a beat in every cycle (100%, target
+98%) in four cases: no replays, an eviction for every tag, one timeout replay,
+and four timeouts in a row (``make test SUITE=combine TESTS=rate``, word entry
+always ready). These runs measure the store with the frame buffer only.
+Downstream of word entry the combined frames need less than the input rate,
+and the single copies need what ``test_line_rate_255_223_depth8`` measures.
 
 Flow control
 ------------
@@ -166,7 +314,9 @@ Error handling
 --------------
 
 A frame buffer parity error is read again once, and a second error poisons the
-symbol and so the word. A hard word buffer parity error makes the correction
+symbol and so the word. A combining slot word is handled the same way, except
+that a second error poisons both symbols of the pair word, which belong to
+two codewords when the pair straddles a codeword boundary. A hard word buffer parity error makes the correction
 stream read the word again from the retention store, and the record carries
 the retried flag. A data write answered with an error makes its word FAILED
 with the bus-error flag, while a failed record write halts the DMA until a

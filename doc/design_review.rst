@@ -89,9 +89,9 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - critical
      - Superseded by R-4: only copy 0 opens a slot, and any other copy
        without a resident slot is late.
-     - Specified in ``interface.rst``. The combining store is not built, and
-       this build drops every multi-copy frame
-       (``top::test_multicopy_dropped``).
+     - Specified in ``interface.rst`` and built in ``cbt_combine``.
+       ``combine::test_drop_rules`` and ``combine::test_two_to_four_copies``
+       check it at unit level. No top-level test combines yet.
    * - DR-7
      - A reset of the block alone with a burst half sent leaves W beats and B
        responses in the fabric, which land as the next word's data.
@@ -179,7 +179,10 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - critical
      - Only copy 0 opens a slot and must be sent first. Any other copy without
        a resident slot is late and dropped, however late it is.
-     - Specified in ``interface.rst``. The combining store is not built.
+     - Specified in ``interface.rst`` and built in ``cbt_combine``.
+       ``combine::test_drop_rules`` sends a copy after release and a copy 0
+       of a released tag, and ``combine::test_released_table_holds_sixteen``
+       the 17th. No top-level test combines yet.
    * - R-5
      - A profile committed while the encoder was inside a message changed the
        generator half way, and the parity belonged to neither code.

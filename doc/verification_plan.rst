@@ -200,8 +200,62 @@ Tests
      - ``test_parity_hard_buffer_and_retention``
      - flips in both memories give FAILED with poisoned and retried
 
+Combining store unit suite
+--------------------------
+
+``dv/unit/combine`` (``make test SUITE=combine``) runs the ingest bench
+(ingest, frame buffer and combining store) with a reference that applies the
+combining rules to the frames in read-out order. Every test compares every
+word (header, sums and poison flags) and the copy, slot, drop and parity
+events with the reference. The reference cannot know on its own which frame a
+timeout falls before, so the timeout cases either make the order certain by
+waiting or take it from the store's timeout pulse and the judgments before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``test_two_to_four_copies``
+     - tags of one to four copies on two codes, an odd n, single copies
+       between, random ``tvalid`` and ``comb_entry_ready``
+   * - ``test_copy_three_and_short_copies``
+     - copy 3 without LAST_COPY, short copies and the incomplete rule
+   * - ``test_drop_rules``
+     - late, duplicate and mismatched copies, a copy after release, a copy 0
+       of a released tag and a single copy of it
+   * - ``test_released_table_holds_sixteen``
+     - a copy 0 of the 17th last released tag opens, of the 16th is late
+   * - ``test_eviction_replay_under_backpressure``
+     - five tags at RS(255,223) depth 8, ``comb_entry_ready`` at 25%, writes
+       into the evicted slot behind its replay are seen
+   * - ``test_deferred_release_behind_replay``
+     - a timeout replay held by word entry, a last copy and a single copy
+       judged behind it go through slots in decision order
+   * - ``test_timeout_release``
+     - a lone copy 0 times out and its copy 1 is late
+   * - ``test_flush_drain``
+     - three resident slots released in opening order, uncounted, then
+       ``combine_idle``
+   * - ``test_slot_parity_reread_recovers``, ``test_slot_parity_poison``
+     - a parity flip in a slot word, once and twice
+   * - ``test_rate_*``
+     - the input rate figures below
+
+The ``ingest`` suite runs on the same bench and reference, and its random mix
+includes copies. The top-level model does not combine yet, so no top-level
+test reaches the store with more than one copy.
+
 Measured figures
 ----------------
+
+``make test SUITE=combine TESTS=rate`` prints lines that begin with
+``COMBINE_RATE``, with ``comb_entry_ready`` held at 1. On the simulator with
+seed 1 the soft input took a beat in every cycle (target at least 98%) with
+RS(255,223) at depth 8, two to four copies per tag and a single copy after
+each: 48,960 beats with no replay, 46,920 beats with five evictions, 32,640
+beats with one timeout and 36,720 beats with six timeouts, four of them in a
+row.
 
 ``make test SUITE=top TESTS=test_line_rate_255_223_depth8`` prints the
 figures in lines that begin with ``LINE_RATE``. On the simulator with seed 1:
@@ -233,9 +287,9 @@ database is written to ``coverage_top.yml`` in the suite's build folder.
 Open items
 ----------
 
-* Flush, combining and the soft engines are not in this build, so ABORTED,
-  the soft and bypass paths, the timeout and combined-copies flags, and the
-  copy and slot counters are not reached.
+* Flush is not in this build, and the top-level model does not combine, so
+  ABORTED, the combined-copies flag, COPIES above 1 and the copy and slot
+  counters are not reached at the top level.
 * WORDS_ESCALATED is only logged, since no word reaches an engine in this
   build. WORDS_SCREENED is compared by the random tests.
 * The set-against-clear sweep of IRQ_STATUS shows the offset where a record
@@ -360,7 +414,9 @@ Results
 ``entry``, ``factor``, ``fifo``, ``gf``, ``ingest``, ``interp``, ``kes``,
 ``ram``, ``reenc``, ``regs``, ``rob``, ``softfe``, ``syndrome``, ``top``).
 Every scored file reached 100% of its lines and branches after the
-exclusions:
+exclusions. The ``cbt_combine`` row predates the combining store, and neither
+it nor ``cbt_combine_read`` has been measured since, nor is the ``combine``
+suite in the run:
 
 .. list-table::
    :header-rows: 1
@@ -575,7 +631,8 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_soft_engine_faults``
    * - DR-6 and R-4: copies out of order, a copy after release however late,
        duplicates, profile mismatch, eviction and the residency timeout
-     - planned, ``top::test_combining_copies``
+     - planned, ``top::test_combining_copies``. The unit suite ``combine``
+       covers these rules against its own reference
    * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
        every accepted codeword completes, ABORTED where not final
      - planned, ``top::test_flush_under_traffic``
