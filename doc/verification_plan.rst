@@ -232,6 +232,12 @@ waiting or take it from the store's timeout pulse and the judgments before it.
    * - ``test_deferred_release_behind_replay``
      - a timeout replay held by word entry, a last copy and a single copy
        judged behind it go through slots in decision order
+   * - ``test_random_copies``
+     - 200 frames over six live tags on two codes, random copy numbers,
+       duplicates, copies under a third profile index (mismatches), reuse of
+       old tags, short frames and backpressure, then a flush
+   * - ``test_random_copies_with_timeouts``
+     - the same stream with a 1,500-cycle residency limit
    * - ``test_timeout_release``
      - a lone copy 0 times out and its copy 1 is late
    * - ``test_flush_drain``

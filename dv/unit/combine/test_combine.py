@@ -219,6 +219,80 @@ async def test_deferred_release_behind_replay(dut):
     assert modes == [2, 2, 5, 6], f"judged modes {modes}"
 
 
+async def random_copies(dut, seed, timeout=0, flush=False):
+    env = Env(dut, seed)
+    await env.start()
+    rng = env.rng
+    env.comb_timeout = timeout
+    watcher = follow_timeouts(env)
+    # Profile 14 has profile 12's code under another index, for mismatches
+    profiles = [(12, env.add_profile(12, 31, 25, 3)), (13, env.add_profile(13, 40, 34, 2)),
+                (14, env.add_profile(14, 31, 25, 3))]
+    active = list(range(6))
+    fresh = 6
+    next_copy = {}
+    for _ in range(200):
+        slot = rng.randrange(len(active))
+        tag = active[slot]
+        copy = next_copy.get(tag, 0)
+        roll = rng.random()
+        if roll < 0.06:
+            copy = max(copy - 1, 0)
+        elif roll < 0.12:
+            copy = rng.randrange(4)
+        elif roll < 0.16:
+            tag, copy = rng.randrange(fresh), 0
+        last_copy = int(rng.random() < 0.3)
+        index, profile = profiles[0] if tag % 2 else profiles[1]
+        if rng.random() < 0.1:
+            index, profile = profiles[2]
+        full = profile.depth * profile.n
+        length = full if rng.random() < 0.8 else rng.randint(1, full - 1)
+        env.send(frame_beats(rng, profile, length, tag=tag, copy=copy, last_copy=last_copy,
+                             profile_index=index))
+        next_copy[tag] = max(next_copy.get(tag, 0), copy + 1)
+        if last_copy or copy >= 3:
+            active[slot] = fresh
+            fresh += 1
+    env.ready_prob = 0.5
+    env.valid_prob = 0.9
+    if timeout or flush:
+        await wait_until(env, lambda: not env.queue and env.current is None, limit=400000)
+        await env.wait_cycles(3 * timeout + 3000)
+    if flush:
+        assert int(dut.u_combine.desc_head_valid.value) == 0
+        env.flush = True
+        env.flush_drain = 1
+    await env.finish(limit=400000)
+    watcher.cancel()
+    if flush:
+        assert int(dut.combine_idle.value) == 1
+    names = ("copy_late", "copy_duplicate", "copy_profile_mismatch", "slot_evicted",
+             "slot_timeout")
+    dut._log.info("random copies: %d words, %s", len(env.words),
+                  {name: env.events[name] for name in names})
+    return env
+
+
+@cocotb.test()
+async def test_random_copies(dut):
+    """Interleaved tags with random copy numbers, lengths, profiles and backpressure.
+
+    A flush at the end releases the slots still resident.
+    """
+    env = await random_copies(dut, 115, flush=True)
+    for name in ("copy_late", "copy_duplicate", "copy_profile_mismatch", "slot_evicted"):
+        assert env.events[name] > 0, f"no {name} in the random stream"
+
+
+@cocotb.test()
+async def test_random_copies_with_timeouts(dut):
+    """As above with a residency limit shorter than some tags take, against the same reference."""
+    env = await random_copies(dut, 116, timeout=1500)
+    for name in ("copy_late", "slot_evicted", "slot_timeout"):
+        assert env.events[name] > 0, f"no {name} in the random stream"
+
+
 @cocotb.test()
 async def test_timeout_release(dut):
     """A slot left alone times out, its late copy is dropped, and a later tag still combines."""
