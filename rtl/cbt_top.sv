@@ -132,7 +132,13 @@ module cbt_top
   logic [CW_IDX_W-1:0] buffer_combine_cw_index;
   logic buffer_combine_incomplete;
   logic buffer_parity_error;
-  logic combine_multicopy_dropped;
+  logic combine_copy_late;
+  logic combine_copy_duplicate;
+  logic combine_copy_profile_mismatch;
+  logic combine_slot_evicted;
+  logic combine_slot_timeout;
+  logic combine_drop_event;
+  logic combine_parity_error;
 
   // combining unit to word entry
   logic comb_entry_valid;
@@ -153,6 +159,7 @@ module cbt_top
   logic [PROF_IDX_W-1:0] entry_rob_profile;
   logic [SYM_W-1:0] entry_rob_k;
   rec_flags_t entry_rob_flags;
+  logic [2:0] entry_rob_copies;
   logic ret_entry_slot_valid;
   logic [RET_SLOT_W-1:0] ret_entry_slot;
   logic entry_ret_alloc;
@@ -448,9 +455,16 @@ module cbt_top
       .comb_entry_last          (comb_entry_last),
       .comb_entry_poison        (comb_entry_poison),
       .comb_entry_hdr           (comb_entry_hdr),
+      .comb_timeout             (regs_comb_timeout),
       .flush_drain              (flush_drain),
       .combine_idle             (combine_idle),
-      .frame_multicopy_dropped  (combine_multicopy_dropped)
+      .copy_late                (combine_copy_late),
+      .copy_duplicate           (combine_copy_duplicate),
+      .copy_profile_mismatch    (combine_copy_profile_mismatch),
+      .slot_evicted             (combine_slot_evicted),
+      .slot_timeout             (combine_slot_timeout),
+      .drop_event               (combine_drop_event),
+      .parity_error             (combine_parity_error)
   );
 
   // word entry
@@ -473,6 +487,7 @@ module cbt_top
       .entry_rob_profile         (entry_rob_profile),
       .entry_rob_k               (entry_rob_k),
       .entry_rob_flags           (entry_rob_flags),
+      .entry_rob_copies          (entry_rob_copies),
       .ret_entry_slot_valid      (ret_entry_slot_valid),
       .ret_entry_slot            (ret_entry_slot),
       .entry_ret_alloc           (entry_ret_alloc),
@@ -704,6 +719,7 @@ module cbt_top
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .entry_rob_copies      (entry_rob_copies),
       .flush_mark            (flush_mark),
       .flush_active          (flush_abort),
       .hard_rob_valid        (correct_rob_valid),
@@ -810,7 +826,11 @@ module cbt_top
     stat_events.frame_short = ingest_frame_short;
     stat_events.frame_long = ingest_frame_long;
     stat_events.beat_dropped = ingest_beat_dropped;
-    stat_events.frame_multicopy_dropped = combine_multicopy_dropped;
+    stat_events.copy_late = combine_copy_late;
+    stat_events.copy_duplicate = combine_copy_duplicate;
+    stat_events.copy_profile_mismatch = combine_copy_profile_mismatch;
+    stat_events.slot_evicted = combine_slot_evicted;
+    stat_events.slot_timeout = combine_slot_timeout;
     stat_events.word_entered = entry_word_entered;
     stat_events.word_ok = rob_word_ok;
     stat_events.word_failed = rob_word_failed;
@@ -818,7 +838,7 @@ module cbt_top
     stat_events.flush_dropped_word = rob_word_aborted;
     stat_events.word_escalated = sched_word_escalated;
     stat_events.word_screened = correct_word_screened;
-    stat_events.parity_error = buffer_parity_error || correct_parity_error || dma_parity_error
+    stat_events.parity_error = buffer_parity_error || combine_parity_error || correct_parity_error || dma_parity_error
         || (|engine_parity_error);
     stat_events.word_poisoned = (correct_rob_valid && correct_rob_result.flags.poisoned)
         || (soft_rob_valid && soft_rob_result.flags.poisoned);
@@ -831,7 +851,7 @@ module cbt_top
     irq_events = '0;
     irq_events[IRQ_RECORD] = rob_irq_record;
     irq_events[IRQ_FAILED] = rob_irq_failed;
-    irq_events[IRQ_DROP] = ingest_drop_event || combine_multicopy_dropped || enc_invalid_profile;
+    irq_events[IRQ_DROP] = ingest_drop_event || combine_drop_event || enc_invalid_profile;
     irq_events[IRQ_PARITY] = stat_events.parity_error;
     irq_events[IRQ_DMA_ERROR] = dma_irq_error;
     irq_events[IRQ_FLUSH_DONE] = flush_done;

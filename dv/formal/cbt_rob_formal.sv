@@ -16,6 +16,7 @@ module cbt_rob_formal
     input logic    [PROF_IDX_W-1:0]               entry_rob_profile,
     input logic    [    SYM_W-1:0]                entry_rob_k,
     input rec_flags_t                             entry_rob_flags,
+    input logic    [          2:0]                entry_rob_copies,
     // Flush
     input logic                                   flush_mark,
     input logic                                   flush_active,
@@ -86,6 +87,7 @@ module cbt_rob_formal
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .entry_rob_copies      (entry_rob_copies),
       .flush_mark            (flush_mark),
       .flush_active          (flush_active),
       .hard_rob_valid        (hard_rob_valid),

@@ -16,6 +16,7 @@ module tb_rob
     input  logic [       PROF_IDX_W-1:0] entry_rob_profile,
     input  logic [            SYM_W-1:0] entry_rob_k,
     input  logic [                  6:0] entry_rob_flags,
+    input  logic [                  2:0] entry_rob_copies,
     // Flush
     input  logic                         flush_mark,
     input  logic                         flush_active,
@@ -143,6 +144,7 @@ module tb_rob
       .entry_rob_profile     (entry_rob_profile),
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
+      .entry_rob_copies      (entry_rob_copies),
       .flush_mark            (flush_mark),
       .flush_active          (flush_active),
       .hard_rob_valid        (hard_rob_valid),
