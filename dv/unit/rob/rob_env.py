@@ -93,6 +93,7 @@ def expected_record(word):
         value |= word.tag << 32
         value |= word.cw_index << 48
         value |= word.profile << 52
+        value |= word.copies << 60
         value |= ABORTED << 56
         value |= PATH_NONE << 58
         value |= word.k << 88
