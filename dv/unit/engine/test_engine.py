@@ -408,6 +408,25 @@ async def test_rs255_cycles(dut):
 
 
 @cocotb.test()
+async def test_rs255_list1_occupancy(dut):
+    """Engine time per word at RS(255,223), list size 1 and cost 256 (the line-rate escalation
+    profile), start handshake to done handshake, on words just past t errors."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 0, 255, 223)
+    prof = sp.Profile(poly=0x11D, fcr=0, n=255, k=223, budget=256, max_list=1, stop_rule="A")
+    occupancy = []
+    for word in range(12):
+        llr = channel_word(code, rng, 5.5, code.t + 1, code.t + 2)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"RS(255,223) L 1 B 256 word {word}")
+        occupancy.append(got["cycles"])
+        assert got["pass_ends"][-1] <= 4000, f"word {word}: pass result at {got['pass_ends'][-1]} cycles"
+    dut._log.info(f"OCCUPANCY RS(255,223) L 1 B 256, start to done in cycles: {occupancy}")
+
+
+@cocotb.test()
 async def test_abort(dut):
     """Abort in mid-pass at several points; the engine is idle within the bound
     and the next word decodes as the model says."""
