@@ -45,6 +45,8 @@ help:
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make venv    Python environment in $(VENV)"
+	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_TIMEOUT=s)"
+	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
 
 venv: $(VENV)/.installed
 
@@ -128,6 +130,26 @@ synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 
 rescue: venv
 	PYTHONPATH=dv $(PYTHON) dv/model/rescue_run.py
+
+# Randomly placed escalations at line rate (design review DR-12), computed
+# from the engine times measured by the engine suite, outside CI
+.PHONY: placement
+
+placement: venv
+	PYTHONPATH=dv $(PYTHON) dv/model/placement_run.py
+
+# Use case 1 on the block at full size, every record and slot against the
+# model, outside CI. RESCUE_TESTS=test_rescue_rs40_32_list_size_1 runs list
+# size 1, and an empty RESCUE_TESTS runs both.
+RESCUE_TESTS   ?= test_rescue_rs40_32$$
+RESCUE_TIMEOUT ?= 43200
+RESCUE_THREADS ?= 1
+
+.PHONY: rescue-block
+
+rescue-block: venv
+	CBT_RESCUE_WORDS=4000 $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) \
+	  --suite top_soft --tests '$(if $(RESCUE_TESTS),$(RESCUE_TESTS),test_rescue_rs40_32)' --timeout $(RESCUE_TIMEOUT)
 
 # Coverage
 # Line and branch coverage of the shipped RTL over every Verilator suite that

@@ -535,6 +535,7 @@ def main():
     parser.add_argument("--root", type=Path, default=ROOT, help="repository to run (default: this one)")
     parser.add_argument("--list", action="store_true", help="list the suites and stop")
     parser.add_argument("--threads", type=int, default=0, help="simulator threads per suite (default: cores over jobs)")
+    parser.add_argument("--timeout", type=float, default=0, help="seconds per suite, over the suite's TIMEOUT_S")
     args = parser.parse_args()
     ROOT = args.root.resolve()
 
@@ -566,6 +567,9 @@ def main():
         if suite.sims is not None and args.sim not in suite.sims:
             print(f"{args.sim} {suite.name}: not run, the suite declares SIMS = {suite.sims}")
     selected = [suite for suite in selected if suite.sims is None or args.sim in suite.sims]
+    if args.timeout > 0:
+        for suite in selected:
+            suite.timeout_s = args.timeout
 
     # Longest suites first, from the last run's times
     history_path = ROOT / "build" / args.sim / "durations.json"
