@@ -54,7 +54,7 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
        ``model::test_stopping_rules_and_release_on_hard_failures`` cover
        both rules, ``make rescue`` measures the model's rescue fraction, and
        ``top_soft::test_rescue_rs40_32`` runs the block against the model
-       (480 words by default).
+       (480 words by default, 4,000 with ``make rescue-block``).
    * - DR-4
      - One uniform multiplicity over R never raises R above 1 at cost 640 and
        k = 223, and skipping that step overflows two 256-coefficient
@@ -142,8 +142,12 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
        run is reported as a figure.
      - ``top_soft::test_line_rate_with_escalations`` reports a
        random-placement run (3 escalations in 64 words, no input stall at
-       seed 1). A run of the size of the review's 1,000 trials has not been
-       done.
+       seed 1). ``make placement`` computes 1,000 runs from the engine times
+       that ``engine::test_rs255_list1_occupancy`` measures on the RTL
+       (2,614 to 3,645 cycles per word): the queue filled or entry would
+       stall in 0 of 1,000 runs of 64, 1,024 and 4,096 words. With every
+       word at 4,000 cycles it is 11 of 1,000 runs of 4,096 words. The 1,000
+       runs are a queueing computation, not a simulation of the block.
    * - R-1
      - RS(255,223) at depth 8 with ``tlast`` on the fourth beat: codewords 4
        to 7 are all-zero padding, which is a codeword, so they completed OK

@@ -199,6 +199,50 @@ Tests
    * -
      - ``test_parity_hard_buffer_and_retention``
      - flips in both memories give FAILED with poisoned and retried
+   * - ``test_top_irq``
+     - ``test_irq_reset_values``
+     - COAL registers after reset and their field widths, one RECORD per
+       record 4 cycles after its response
+   * -
+     - ``test_irq_count_reached``
+     - IRQ_COAL_COUNT of 3 over eight records, clears between events
+   * -
+     - ``test_irq_time_reached``
+     - IRQ_COAL_TIME of 150 from the oldest record counted
+   * -
+     - ``test_irq_count_and_time_same_cycle``
+     - the third record completes the count on the edge where the time
+       runs out, one event, and the next record starts a new count
+   * -
+     - ``test_irq_clear_meets_event``
+     - a RECORD clear one cycle before, on and one cycle after the edge of
+       the event
+   * -
+     - ``test_irq_lower_below_pending``
+     - IRQ_COAL_COUNT lowered to 2 and to 0, IRQ_COAL_TIME lowered, set to
+       0 and the count then lowered, each below what is pending
+   * -
+     - ``test_irq_reset_with_records_pending``
+     - a reset with two records counted, which must not count afterwards
+
+Interrupt coalescing
+--------------------
+
+``dv/model/coalesce.py`` steps IRQ_STATUS.RECORD one rising edge at a time.
+The rules are checked at every edge over the records whose B handshake is on
+that edge or earlier, with the register values written before that edge, and
+a check that fires sets RECORD 4 edges later, where a clear on the same edge
+loses. ``test_top_irq`` holds each record's B response so that the handshake
+lands on a planned edge, times its APB writes to planned edges, and samples
+``irq`` and both handshakes at every falling edge, so every cycle of ``irq``
+is compared with the model (only RECORD is enabled). A test also checks that
+each planned edge was met, so a collision the test aims at really happens.
+
+The Interrupts section does not say in which cycle a lowered register takes
+effect beyond "at once". The model reads it as the check one edge after the
+write, so RECORD is set 5 edges after the edge that takes the APB write. A
+record whose response lands on the edge where the time rule fires is counted
+in that event, and the tests avoid that case because the text leaves it open.
 
 Measured figures
 ----------------
@@ -556,13 +600,15 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_slow_consumer_screened_escalations``
    * - DR-3, use case 1: RS(40,32), fixed-seed BPSK words, every word, status
        and list size equal to the model, rescue fraction reported (480 words
-       by default, 4,000 with ``CBT_RESCUE_WORDS=4000``)
+       by default, 4,000 with ``make rescue-block``)
      - ``top_soft::test_rescue_rs40_32`` (maximum list size 4, one third
        asserted) and ``top_soft::test_rescue_rs40_32_list_size_1`` (figure
        only)
    * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
        256 with ``tready`` never dropping, and a random-placement figure
-     - ``top_soft::test_line_rate_with_escalations``
+     - ``top_soft::test_line_rate_with_escalations``, and ``make placement``
+       for 1,000 computed runs on the engine times of
+       ``engine::test_rs255_list1_occupancy``
    * - R-2: a faded RS(255,223) word at L = 1, cost 256
      - ``top_soft::test_faded_word_pass_time``, with the pass cycles from
        ``engine::test_rs255_cycles``
