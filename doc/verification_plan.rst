@@ -224,6 +224,10 @@ Tests
    * -
      - ``test_irq_reset_with_records_pending``
      - a reset with two records counted, which must not count afterwards
+   * -
+     - ``test_irq_failed_and_error_responses``
+     - FAILED set by its record while RECORD waits for the count, and a
+       record answered SLVERR left out of the count
 
 Interrupt coalescing
 --------------------

@@ -1,12 +1,14 @@
 """RECORD interrupt coalescing on the irq pin, cycle by cycle against the coalescing model."""
 
 import cocotb
+import numpy as np
 from cocotb.triggers import FallingEdge
 
 from model import channel
 from model.coalesce import COUNT_MASK, IRQ_COAL_COUNT, IRQ_COAL_TIME, TIME_MASK, RecordCoalescing
 from model.profiles import ProfileFields
-from model.top_model import IRQ_RECORD, frame_beats
+from model.hard import STATUS_FAILED
+from model.top_model import IRQ_DMA_ERROR, IRQ_FAILED, IRQ_RECORD, frame_beats
 
 from codes import encode
 from tb import AXI_OKAY, IRQ_ENABLE, IRQ_STATUS, random_message, start_bench
@@ -149,18 +151,23 @@ async def setup(bench, enable=IRQ_RECORD):
     await bench.enable(soft=True)
 
 
-def send_words(bench, count, tag=0):
+def send_words(bench, count, tag=0, broken=()):
+    """Clean words, except that the ones listed in ``broken`` have every symbol wrong."""
+    generator = np.random.default_rng(bench.rng.randrange(1 << 30))
     for i in range(count):
         codeword = encode(SHORT, random_message(bench.rng, SHORT.k))
-        bench.send_beats(frame_beats([channel.clean_llrs(codeword)], tag=(tag + i) & 0xFFFF, profile=INDEX))
+        llrs = channel.clean_llrs(codeword)
+        if i in broken:
+            llrs = channel.plant_errors(llrs, codeword, list(range(SHORT.n)), generator)
+        bench.send_beats(frame_beats([llrs], tag=(tag + i) & 0xFFFF, profile=INDEX))
 
 
-async def scenario(bench, watch, place, responses, actions=(), tail=40, tag=0):
+async def scenario(bench, watch, place, responses, actions=(), tail=40, tag=0, broken=()):
     """Send one word per entry of ``responses`` and place the record responses at the anchor plus those
     offsets, with the APB writes ``actions`` [(offset, address, value)] taken at their offsets too.
     Returns the anchor edge."""
     first = len(bench.record_bursts)
-    send_words(bench, len(responses), tag)
+    send_words(bench, len(responses), tag, broken)
     await bench.wait_for(lambda: len(bench.record_bursts) > first, "the first record of the scenario")
     anchor = bench.cycle + 10
     for i, offset in enumerate(responses):
@@ -328,3 +335,23 @@ async def test_irq_reset_with_records_pending(dut):
     bench.check(events(watch) == [(anchor + 120, 3, True, False), (anchor + 480, 1, False, True)],
                 f"model: events {events(watch)}")
     await finish(bench, watch, "reset with records pending")
+
+
+@cocotb.test()
+async def test_irq_failed_and_error_responses(dut):
+    """FAILED is set by its own record without coalescing, and a record answered SLVERR is not counted."""
+    bench, watch, place = await start(dut)
+    await bench.write(IRQ_COAL_COUNT, 3)
+    await scenario(bench, watch, place, [0, 60], broken=(1,), tail=60)
+    bench.check(bench.model.words[1].record.status == STATUS_FAILED, "model: the broken word is not FAILED")
+    status = await bench.read(IRQ_STATUS)
+    bench.check(status & (IRQ_FAILED | IRQ_RECORD) == IRQ_FAILED,
+                f"IRQ_STATUS {status:#x} with two records of three, one FAILED: FAILED alone expected")
+
+    bench.inject_slverr("record", 4)
+    anchor = await scenario(bench, watch, place, [0, 60, 120], tag=2, tail=300)
+    place.check(watch, "error responses")
+    bench.check(events(watch) == [(anchor, 3, True, False)], f"model: events {events(watch)}")
+    bench.check(len(watch.model.pending) == 1, "model: the OKAY record after the event pending alone")
+    bench.check(bench.model.irq_status & IRQ_DMA_ERROR, "model: DMA_ERROR not set")
+    await finish(bench, watch, "FAILED and error responses")
