@@ -208,7 +208,8 @@ Tests
      - IRQ_COAL_COUNT of 3 over eight records, clears between events
    * -
      - ``test_irq_time_reached``
-     - IRQ_COAL_TIME of 150 from the oldest record counted
+     - IRQ_COAL_TIME of 150 from the oldest record counted, records answered
+       on and one edge after the edge where the time runs out
    * -
      - ``test_irq_count_and_time_same_cycle``
      - the third record completes the count on the edge where the time
@@ -233,20 +234,25 @@ Interrupt coalescing
 --------------------
 
 ``dv/model/coalesce.py`` steps IRQ_STATUS.RECORD one rising edge at a time.
-The rules are checked at every edge over the records whose B handshake is on
-that edge or earlier, with the register values written before that edge, and
-a check that fires sets RECORD 4 edges later, where a clear on the same edge
-loses. ``test_top_irq`` holds each record's B response so that the handshake
+After each edge the rules are checked over the records whose B handshake is
+two edges back or earlier, with the register values written up to that edge,
+and a check that fires sets RECORD two edges later, where a clear on the
+same edge loses. A record therefore sets RECORD 4 edges after its handshake,
+and a register write that lowers a limit below what is pending sets it 2
+edges after the write. ``test_top_irq`` holds each record's B response so that the handshake
 lands on a planned edge, times its APB writes to planned edges, and samples
 ``irq`` and both handshakes at every falling edge, so every cycle of ``irq``
 is compared with the model (only RECORD is enabled). A test also checks that
 each planned edge was met, so a collision the test aims at really happens.
 
-The Interrupts section does not say in which cycle a lowered register takes
-effect beyond "at once". The model reads it as the check one edge after the
-write, so RECORD is set 5 edges after the edge that takes the APB write. A
-record whose response lands on the edge where the time rule fires is counted
-in that event, and the tests avoid that case because the text leaves it open.
+The Interrupts section of ``interface.rst`` gives the 4 edges from a
+handshake but says only "at once" for a lowered register, and leaves open
+which count takes a record answered next to the edge where the time rule
+runs out. The model follows the split of the 4 edges in ``design.rst``
+(Interrupts): a lowered register sets RECORD 2 edges after the edge that
+takes the APB write, a record answered on the edge where the oldest reaches
+IRQ_COAL_TIME is counted in that event, and one answered an edge later opens
+the next count.
 
 Measured figures
 ----------------
@@ -286,10 +292,6 @@ Open items
   copy and slot counters are not reached.
 * WORDS_ESCALATED is only logged, since no word reaches an engine in this
   build. WORDS_SCREENED is compared by the random tests.
-* The set-against-clear sweep of IRQ_STATUS shows the offset where a record
-  response stops being cleared, but the bench cannot see the internal cycle
-  in which the event lands, so it checks only that the bit is cleared before
-  and kept after.
 * For a poisoned word the path and, after a frame buffer error, the retried
   flag are taken as seen, because the outcome table gives them as "as
   reached". The data slot of a poisoned or bus-error word is not compared.

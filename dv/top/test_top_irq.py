@@ -98,7 +98,7 @@ class IrqWatch:
         detail = ", ".join(f"edge {edge}: irq {seen}, model {want}" for edge, seen, want in self.mismatches[:8])
         bench.check(not self.mismatches, f"{what}: irq differs from the model on {len(self.mismatches)} of "
                     f"{self.cycles} cycles ({detail}); model events "
-                    f"{[(e.check, e.records, e.by_count, e.by_time) for e in self.model.events[:8]]}")
+                    f"{[(e.set_edge, e.records, e.by_count, e.by_time) for e in self.model.events[:8]]}")
         self.mismatches = []
 
 
@@ -190,7 +190,8 @@ async def finish(bench, watch, what):
 
 
 def events(watch):
-    return [(e.check, e.records, e.by_count, e.by_time) for e in watch.model.events]
+    """(edge RECORD is set, records, by count, by time) of every model event."""
+    return [(e.set_edge, e.records, e.by_count, e.by_time) for e in watch.model.events]
 
 
 async def start(dut):
@@ -213,7 +214,7 @@ async def test_irq_reset_values(dut):
     clears = [(offset + 20, IRQ_STATUS, IRQ_RECORD) for offset in offsets[:4]]
     anchor = await scenario(bench, watch, place, offsets, clears)
     place.check(watch, "reset values")
-    bench.check([e[0] for e in events(watch)] == [anchor + offset for offset in offsets],
+    bench.check([e[0] for e in events(watch)] == [anchor + offset + 4 for offset in offsets],
                 f"model: one event per record expected, got {events(watch)}")
 
     # field widths
@@ -235,7 +236,7 @@ async def test_irq_count_reached(dut):
     clears = [(offsets[2] + 30, IRQ_STATUS, IRQ_RECORD), (offsets[4] + 30, IRQ_STATUS, IRQ_RECORD)]
     anchor = await scenario(bench, watch, place, offsets, clears)
     place.check(watch, "count")
-    bench.check([e[:2] for e in events(watch)] == [(anchor + offsets[2], 3), (anchor + offsets[5], 3)],
+    bench.check([e[:2] for e in events(watch)] == [(anchor + offsets[2] + 4, 3), (anchor + offsets[5] + 4, 3)],
                 f"model: events {events(watch)}")
     bench.check(len(watch.model.pending) == 2, "model: two records left pending")
     await finish(bench, watch, "count reached")
@@ -243,15 +244,17 @@ async def test_irq_count_reached(dut):
 
 @cocotb.test()
 async def test_irq_time_reached(dut):
+    """IRQ_COAL_TIME from the oldest record counted, with a record answered on the edge where the time
+    runs out (counted) and one on the edge after it (opens the next count)."""
     bench, watch, place = await start(dut)
     await bench.write(IRQ_COAL_COUNT, COUNT_MASK)
     await bench.write(IRQ_COAL_TIME, 150)
-    offsets = [0, 50, 100, 300, 500]
+    offsets = [0, 50, 100, 150, 300, 451, 520]
     clears = [(170, IRQ_STATUS, IRQ_RECORD), (470, IRQ_STATUS, IRQ_RECORD)]
     anchor = await scenario(bench, watch, place, offsets, clears, tail=200)
     place.check(watch, "time")
-    bench.check(events(watch) == [(anchor + 150, 3, False, True), (anchor + 450, 1, False, True),
-                                  (anchor + 650, 1, False, True)], f"model: events {events(watch)}")
+    bench.check(events(watch) == [(anchor + 154, 4, False, True), (anchor + 454, 1, False, True),
+                                  (anchor + 605, 2, False, True)], f"model: events {events(watch)}")
     await finish(bench, watch, "time reached")
 
 
@@ -265,7 +268,7 @@ async def test_irq_count_and_time_same_cycle(dut):
     clears = [(230, IRQ_STATUS, IRQ_RECORD)]
     anchor = await scenario(bench, watch, place, offsets, clears, tail=240)
     place.check(watch, "count and time")
-    bench.check(events(watch) == [(anchor + 200, 3, True, True), (anchor + 460, 1, False, True)],
+    bench.check(events(watch) == [(anchor + 204, 3, True, True), (anchor + 464, 1, False, True)],
                 f"model: events {events(watch)}")
     await finish(bench, watch, "count and time in one cycle")
 
@@ -305,8 +308,9 @@ async def test_irq_lower_below_pending(dut):
     offsets = [0, 50, 100, 250, 400, 700]
     anchor = await scenario(bench, watch, place, offsets, actions)
     place.check(watch, "lowering")
-    bench.check(events(watch) == [(anchor + 151, 3, True, False), (anchor + 301, 1, True, False),
-                                  (anchor + 601, 1, False, True), (anchor + 901, 1, True, False)],
+    # RECORD two edges after the write that lowers a register
+    bench.check(events(watch) == [(anchor + 152, 3, True, False), (anchor + 302, 1, True, False),
+                                  (anchor + 602, 1, False, True), (anchor + 902, 1, True, False)],
                 f"model: events {events(watch)}")
     await finish(bench, watch, "registers lowered below what is pending")
 
@@ -332,7 +336,7 @@ async def test_irq_reset_with_records_pending(dut):
     bench.check(not watch.model.events, "model: an event without records")
     anchor = await scenario(bench, watch, place, [0, 60, 120, 180], tail=400, tag=0x100)
     place.check(watch, "after the reset")
-    bench.check(events(watch) == [(anchor + 120, 3, True, False), (anchor + 480, 1, False, True)],
+    bench.check(events(watch) == [(anchor + 124, 3, True, False), (anchor + 484, 1, False, True)],
                 f"model: events {events(watch)}")
     await finish(bench, watch, "reset with records pending")
 
@@ -351,7 +355,7 @@ async def test_irq_failed_and_error_responses(dut):
     bench.inject_slverr("record", 4)
     anchor = await scenario(bench, watch, place, [0, 60, 120], tag=2, tail=300)
     place.check(watch, "error responses")
-    bench.check(events(watch) == [(anchor, 3, True, False)], f"model: events {events(watch)}")
+    bench.check(events(watch) == [(anchor + 4, 3, True, False)], f"model: events {events(watch)}")
     bench.check(len(watch.model.pending) == 1, "model: the OKAY record after the event pending alone")
     bench.check(bench.model.irq_status & IRQ_DMA_ERROR, "model: DMA_ERROR not set")
     await finish(bench, watch, "FAILED and error responses")

@@ -1,7 +1,7 @@
 """Register block, interrupts and the profile compiler seen over APB."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model import channel
 from model.hard import STATUS_FAILED
@@ -158,13 +158,16 @@ async def test_irq_w1c(dut):
     bench.check(int(dut.irq.value) == 0, "irq stays high after the clear")
 
     # Set against clear. A record's B response is held and then released so that its
-    # handshake lands at a swept offset from the access phase of the clear. Early events
-    # are cleared, and from the offset where event and clear meet on, RECORD stays set.
+    # handshake lands at a swept offset from the access phase of the clear. RECORD is set
+    # 4 edges after the handshake, so a handshake 5 or more edges before the clear is
+    # cleared, and from 4 edges before on the event meets or follows the clear and stays.
     await bench.program_profile(5, GOOD.with_(depth=1))
+    # the consumer's CONS_IDX writes would delay the clear behind the APB lock
+    bench.consumer.cancel()
     release = {"cycle": 1 << 40}
     bench.monitor.b_hold = lambda burst, cycle: hasattr(burst, "record") and cycle < release["cycle"]
     results = []
-    for offset in range(-4, 5):
+    for offset in range(-7, 3):
         release["cycle"] = 1 << 40
         await bench.write(IRQ_STATUS, 0x7F)
         bench.send_beats(frame_beats([channel.clean_llrs(codeword)], profile=5, tag=offset & 0xFFFF))
@@ -173,8 +176,10 @@ async def test_irq_w1c(dut):
                              "a record held for its response")
         now = bench.cycle + 8
         release["cycle"] = now + 2 + offset
+        # wait on falling edges, where the monitor has counted the rising edge, so the
+        # clear's access phase is taken at edge now + 3 exactly
         while bench.cycle < now:
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
         await bench.write(IRQ_STATUS, IRQ_RECORD)
         for _ in range(10):
             await RisingEdge(dut.clk)
@@ -182,9 +187,8 @@ async def test_irq_w1c(dut):
         results.append((offset, handshake - (now + 3), (await bench.read(IRQ_STATUS)) & IRQ_RECORD))
     bench.monitor.b_hold = None
     dut._log.info("RECORD after the clear, as (offset, response edge - clear edge, bit): %s", results)
-    values = [value for _, _, value in results]
-    bench.check(values[0] == 0 and values[-1] == IRQ_RECORD, f"RECORD by offset {results}")
-    bench.check(values == sorted(values), f"RECORD is not cleared before and kept after the event: {results}")
+    bench.check(all(value == (IRQ_RECORD if delta >= -4 else 0) for _, delta, value in results),
+                f"RECORD by offset {results}, expected set from a handshake 4 edges before the clear on")
     await bench.finish(stats=False, irq=False)
 
 
