@@ -6,8 +6,8 @@ from cocotb.triggers import FallingEdge
 
 from model import channel
 from model.coalesce import COUNT_MASK, IRQ_COAL_COUNT, IRQ_COAL_TIME, TIME_MASK, RecordCoalescing
-from model.profiles import ProfileFields
 from model.hard import STATUS_FAILED
+from model.profiles import ProfileFields
 from model.top_model import IRQ_DMA_ERROR, IRQ_FAILED, IRQ_RECORD, frame_beats
 
 from codes import encode
@@ -23,7 +23,8 @@ class IrqWatch:
     """Steps the coalescing model on the edges seen at the ports and compares irq after every edge.
 
     Sampling is at the falling edge, where the handshakes that the next rising
-    edge takes are already set up, so both simulators see the same values.
+    edge takes are already stable, so no read depends on the order in which
+    coroutines wake at the rising edge.
     """
 
     def __init__(self, bench):
