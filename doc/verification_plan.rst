@@ -199,6 +199,60 @@ Tests
    * -
      - ``test_parity_hard_buffer_and_retention``
      - flips in both memories give FAILED with poisoned and retried
+   * - ``test_top_irq``
+     - ``test_irq_reset_values``
+     - COAL registers after reset and their field widths, one RECORD per
+       record 4 cycles after its response
+   * -
+     - ``test_irq_count_reached``
+     - IRQ_COAL_COUNT of 3 over eight records, clears between events
+   * -
+     - ``test_irq_time_reached``
+     - IRQ_COAL_TIME of 150 from the oldest record counted, records answered
+       on and one edge after the edge where the time runs out
+   * -
+     - ``test_irq_count_and_time_same_cycle``
+     - the third record completes the count on the edge where the time
+       runs out, one event, and the next record starts a new count
+   * -
+     - ``test_irq_clear_meets_event``
+     - a RECORD clear one cycle before, on and one cycle after the edge of
+       the event
+   * -
+     - ``test_irq_lower_below_pending``
+     - IRQ_COAL_COUNT lowered to 2 and to 0, IRQ_COAL_TIME lowered, set to
+       0 and the count then lowered, each below what is pending
+   * -
+     - ``test_irq_reset_with_records_pending``
+     - a reset with two records counted, which must not count afterwards
+   * -
+     - ``test_irq_failed_and_error_responses``
+     - FAILED set by its record while RECORD waits for the count, and a
+       record answered SLVERR left out of the count
+
+Interrupt coalescing
+--------------------
+
+``dv/model/coalesce.py`` steps IRQ_STATUS.RECORD one rising edge at a time.
+After each edge the rules are checked over the records whose B handshake is
+two edges back or earlier, with the register values written up to that edge,
+and a check that fires sets RECORD two edges later, where a clear on the
+same edge loses. A record therefore sets RECORD 4 edges after its handshake,
+and a register write that lowers a limit below what is pending sets it 2
+edges after the write. ``test_top_irq`` holds each record's B response so that the handshake
+lands on a planned edge, times its APB writes to planned edges, and samples
+``irq`` and both handshakes at every falling edge, so every cycle of ``irq``
+is compared with the model (only RECORD is enabled). A test also checks that
+each planned edge was met, so a collision the test aims at really happens.
+
+The Interrupts section of ``interface.rst`` gives the 4 edges from a
+handshake but says only "at once" for a lowered register, and leaves open
+which count takes a record answered next to the edge where the time rule
+runs out. The model follows the split of the 4 edges in ``design.rst``
+(Interrupts): a lowered register sets RECORD 2 edges after the edge that
+takes the APB write, a record answered on the edge where the oldest reaches
+IRQ_COAL_TIME is counted in that event, and one answered an edge later opens
+the next count.
 
 Combining store unit suite
 --------------------------
@@ -298,10 +352,6 @@ Open items
   counters are not reached at the top level.
 * WORDS_ESCALATED is only logged, since no word reaches an engine in this
   build. WORDS_SCREENED is compared by the random tests.
-* The set-against-clear sweep of IRQ_STATUS shows the offset where a record
-  response stops being cleared, but the bench cannot see the internal cycle
-  in which the event lands, so it checks only that the bit is cleared before
-  and kept after.
 * For a poisoned word the path and, after a frame buffer error, the retried
   flag are taken as seen, because the outcome table gives them as "as
   reached". The data slot of a poisoned or bus-error word is not compared.
@@ -618,13 +668,15 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_slow_consumer_screened_escalations``
    * - DR-3, use case 1: RS(40,32), fixed-seed BPSK words, every word, status
        and list size equal to the model, rescue fraction reported (480 words
-       by default, 4,000 with ``CBT_RESCUE_WORDS=4000``)
+       by default, 4,000 with ``make rescue-block``)
      - ``top_soft::test_rescue_rs40_32`` (maximum list size 4, one third
        asserted) and ``top_soft::test_rescue_rs40_32_list_size_1`` (figure
        only)
    * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
        256 with ``tready`` never dropping, and a random-placement figure
-     - ``top_soft::test_line_rate_with_escalations``
+     - ``top_soft::test_line_rate_with_escalations``, and ``make placement``
+       for 1,000 computed runs on the engine times of
+       ``engine::test_rs255_list1_occupancy``
    * - R-2: a faded RS(255,223) word at L = 1, cost 256
      - ``top_soft::test_faded_word_pass_time``, with the pass cycles from
        ``engine::test_rs255_cycles``

@@ -1,9 +1,10 @@
 """Register block, interrupts and the profile compiler seen over APB."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model import channel
+from model.coalesce import IRQ_COAL_COUNT, IRQ_COAL_TIME
 from model.hard import STATUS_FAILED
 from model.profiles import (REJECT_DEPTH, REJECT_K_ZERO, REJECT_LIST, REJECT_N_RANGE, REJECT_NK_ODD,
                             REJECT_NK_RANGE, REJECT_POLY, STATE_INVALID, STATE_VALID, ProfileFields)
@@ -18,14 +19,14 @@ from tb import (CONS_IDX, CTRL, DMA_ERR_SEQ, ID, IRQ_ENABLE, IRQ_STATUS, PROD_ID
 RESET_VALUES = {
     ID: 0x43520100, CTRL: 0, SCREEN_THR: 0x18, WATCHDOG: 0x4000, COMB_TIMEOUT: 0x10000,
     PROFILE_COMMIT: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0, SLOT_BASE_LO: 0, SLOT_BASE_HI: 0, RING_BASE_LO: 0,
-    RING_BASE_HI: 0, RING_LOG2: 6, PROD_IDX: 0, CONS_IDX: 0, DMA_ERR_SEQ: 0,
+    RING_BASE_HI: 0, RING_LOG2: 6, PROD_IDX: 0, CONS_IDX: 0, DMA_ERR_SEQ: 0, IRQ_COAL_COUNT: 1, IRQ_COAL_TIME: 0,
 }
 
 # read-write registers and their writable bits
 RW_MASKS = {
     CTRL: 0x3, SCREEN_THR: 0xFF, WATCHDOG: 0xFFFFFF, COMB_TIMEOUT: 0xFFFFFF, IRQ_ENABLE: 0x7F,
     SLOT_BASE_LO: 0xFFFFFF00, SLOT_BASE_HI: 0xFFFFFFFF, RING_BASE_LO: 0xFFFFFFF0, RING_BASE_HI: 0xFFFFFFFF,
-    CONS_IDX: 0xFFFFFFFF,
+    CONS_IDX: 0xFFFFFFFF, IRQ_COAL_COUNT: 0xFFFF, IRQ_COAL_TIME: 0xFFFFFF,
 }
 CTRL_FLUSH = 1 << 4
 IRQ_FLUSH_DONE = 1 << 6
@@ -33,7 +34,7 @@ PSOFT_MASK = 0xF | 0x7FF << 8 | 0x7 << 20 | 1 << 24 | 1 << 25
 
 READ_ONLY = [ID, STATUS, PROD_IDX, DMA_ERR_SEQ] + list(STATISTICS.values())
 
-UNMAPPED = [0x01C, 0x028, 0x02C, 0x050, 0x060, 0x078, 0x0D8, 0x100, 0x3FC, 0x40C, 0x410, 0x41C, 0x5EC, 0x600,
+UNMAPPED = [0x01C, 0x050, 0x060, 0x078, 0x0D8, 0x100, 0x3FC, 0x40C, 0x410, 0x41C, 0x5EC, 0x600,
             0x800, 0xFFC]
 
 GOOD = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
@@ -166,13 +167,16 @@ async def test_irq_w1c(dut):
     bench.check(int(dut.irq.value) == 0, "irq stays high after the clear")
 
     # Set against clear. A record's B response is held and then released so that its
-    # handshake lands at a swept offset from the access phase of the clear. Early events
-    # are cleared, and from the offset where event and clear meet on, RECORD stays set.
+    # handshake lands at a swept offset from the access phase of the clear. RECORD is set
+    # 4 edges after the handshake, so a handshake 5 or more edges before the clear is
+    # cleared, and from 4 edges before on the event meets or follows the clear and stays.
     await bench.program_profile(5, GOOD.with_(depth=1))
+    # the consumer's CONS_IDX writes would delay the clear behind the APB lock
+    bench.consumer.cancel()
     release = {"cycle": 1 << 40}
     bench.monitor.b_hold = lambda burst, cycle: hasattr(burst, "record") and cycle < release["cycle"]
     results = []
-    for offset in range(-4, 5):
+    for offset in range(-7, 3):
         release["cycle"] = 1 << 40
         await bench.write(IRQ_STATUS, 0x7F)
         bench.send_beats(frame_beats([channel.clean_llrs(codeword)], profile=5, tag=offset & 0xFFFF))
@@ -181,8 +185,10 @@ async def test_irq_w1c(dut):
                              "a record held for its response")
         now = bench.cycle + 8
         release["cycle"] = now + 2 + offset
+        # wait on falling edges, where the monitor has counted the rising edge, so the
+        # clear's access phase is taken at edge now + 3 exactly
         while bench.cycle < now:
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
         await bench.write(IRQ_STATUS, IRQ_RECORD)
         for _ in range(10):
             await RisingEdge(dut.clk)
@@ -190,9 +196,8 @@ async def test_irq_w1c(dut):
         results.append((offset, handshake - (now + 3), (await bench.read(IRQ_STATUS)) & IRQ_RECORD))
     bench.monitor.b_hold = None
     dut._log.info("RECORD after the clear, as (offset, response edge - clear edge, bit): %s", results)
-    values = [value for _, _, value in results]
-    bench.check(values[0] == 0 and values[-1] == IRQ_RECORD, f"RECORD by offset {results}")
-    bench.check(values == sorted(values), f"RECORD is not cleared before and kept after the event: {results}")
+    bench.check(all(value == (IRQ_RECORD if delta >= -4 else 0) for _, delta, value in results),
+                f"RECORD by offset {results}, expected set from a handshake 4 edges before the clear on")
     await bench.finish(stats=False, irq=False)
 
 
