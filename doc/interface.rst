@@ -817,9 +817,12 @@ from the rising edge at which ``bvalid`` and ``bready`` are both high for a
 record's response: a record that completes the count makes ``IRQ_STATUS.RECORD``
 read 1 and ``irq`` rise (when enabled) 4 cycles after that edge, and the time
 rule does so ``IRQ_COAL_TIME`` + 4 cycles after the edge of the oldest
-record counted. Writing either register applies from the next cycle, and
-the rules are checked every cycle, so lowering a register below what is
-already pending makes the event at once. A reset empties the count. With the
+record counted. A write to either register is used from the cycle after its
+APB access edge, and the rules are checked every cycle, so a lowered value
+that the pending count or age already meets sets ``IRQ_STATUS.RECORD`` and
+raises ``irq`` 2 cycles after that edge. A record answered in the cycle in
+which the time rule fires is counted in that event, and one answered a cycle
+later opens the next count. A reset empties the count. With the
 reset values (count 1, time 0) every record raises RECORD, as without
 coalescing. FAILED and the other bits are not coalesced.
 
