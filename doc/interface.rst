@@ -820,8 +820,8 @@ rule does so ``IRQ_COAL_TIME`` + 4 cycles after the edge of the oldest
 record counted. A write to either register is used from the cycle after its
 APB access edge, and the rules are checked every cycle, so a lowered value
 that the pending count or age already meets sets ``IRQ_STATUS.RECORD`` and
-raises ``irq`` 2 cycles after that edge. A record answered in the cycle in
-which the time rule fires is counted in that event, and one answered a cycle
+raises ``irq`` 2 cycles after that edge. A record answered ``IRQ_COAL_TIME``
+cycles after the oldest is counted in that event, and one answered a cycle
 later opens the next count. A reset empties the count. With the
 reset values (count 1, time 0) every record raises RECORD, as without
 coalescing. FAILED and the other bits are not coalesced.
