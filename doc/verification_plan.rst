@@ -179,9 +179,6 @@ Tests
      - ``test_compiling_profile_waits``
      - recommit with a new FCR under traffic
    * -
-     - ``test_multicopy_dropped``
-     - FRAMES_UNCOMBINED for every frame that is not a single copy
-   * -
      - ``test_input_enable_pause``
      - IN_EN cleared inside a frame and set again
    * - ``test_top_reset``

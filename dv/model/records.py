@@ -22,6 +22,7 @@ FIELDS = (
     ("profile", 52, 4),
     ("status", 56, 2),
     ("path", 58, 2),
+    ("copies", 60, 3),
     ("flags", 64, 7),
     ("corrected", 72, 8),
     ("list_size", 80, 3),
@@ -39,6 +40,7 @@ class Record:
     profile: int = 0
     status: int = 0
     path: int = 0
+    copies: int = 1
     flags: int = 0
     corrected: int = 0
     list_size: int = 0

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import hard as hard_decoder
+from .combining import CombiningStore
 from .channel import pack_beat, unpack_beat
 from .hard import PATH_BYPASS, PATH_HARD, PATH_NONE, PATH_SOFT, STATUS_FAILED, STATUS_OK
 from .profiles import ProfileTable
@@ -36,7 +37,6 @@ STATISTICS = {
     "FLUSH_WORDS": 0x0C8,
     "ENC_LENGTH_ERRORS": 0x0CC,
     "ENC_INVALID": 0x0D0,
-    "FRAMES_UNCOMBINED": 0x0D4,
 }
 
 IRQ_RECORD = 1 << 0
@@ -136,6 +136,14 @@ class TopModel:
         self.open = None
         self.dropping = None
         self.beat_count = 0
+        self.combining = CombiningStore()
+        # cycle count of the bench, None when the test does not keep time
+        self.now = None
+
+    def advance(self, now):
+        """Time moves on to cycle ``now``: combining slots past COMB_TIMEOUT are released."""
+        self.now = now
+        self.combining.expire(self, now)
 
     # Soft input
     def accept_beat(self, tdata, tuser, tlast):
@@ -189,11 +197,7 @@ class TopModel:
             self.stats["FRAMES_SHORT"] += 1
         if long:
             self.stats["FRAMES_LONG"] += 1
-        if not (frame.copy == 0 and frame.last_copy == 1):
-            self.stats["FRAMES_UNCOMBINED"] += 1
-            self.irq_status |= IRQ_DROP
-            return
-        self._release(frame, length_error=short or long)
+        self.combining.judge(self, frame, length_error=short or long)
 
     def _release(self, frame, length_error):
         profile = frame.profile

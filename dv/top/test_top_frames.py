@@ -122,20 +122,6 @@ async def test_compiling_profile_waits(dut):
 
 
 @cocotb.test()
-async def test_multicopy_dropped(dut):
-    bench = await start_bench(dut)
-    await standard_setup(bench, {2: SMALL})
-    for copy, last in ((0, 0), (1, 1), (0, 1), (2, 0), (3, 1), (0, 1)):
-        beats = random_frame(bench, 2, SMALL, tag=0x77)
-        user = soft_tuser(tag=0x77, copy=copy, last_copy=last, profile=2)
-        beats = [(d, (user if i == 0 else user & ~(1 << 23)), l) for i, (d, _, l) in enumerate(beats)]
-        bench.send_beats(beats)
-    await bench.drain()
-    bench.check(bench.model.stats["FRAMES_UNCOMBINED"] == 4, "model: not four uncombined frames")
-    await bench.finish()
-
-
-@cocotb.test()
 async def test_input_enable_pause(dut):
     bench = await start_bench(dut)
     await standard_setup(bench, {2: SMALL})

@@ -54,13 +54,13 @@ def test_register_images_round_trip():
 
 
 def test_record_layout_by_hand():
-    record = records.Record(seq=0x12345678, tag=0xBEEF, cw=5, profile=0xA, status=1, path=3,
+    record = records.Record(seq=0x12345678, tag=0xBEEF, cw=5, profile=0xA, status=1, path=3, copies=4,
                             flags=0x55, corrected=0x21, list_size=4, passes=9, k=223)
     image = record.to_bytes()
     assert image[0:4] == bytes([0x78, 0x56, 0x34, 0x12])
     assert image[4:6] == bytes([0xEF, 0xBE])
     assert image[6] == 0x05 | 0xA << 4
-    assert image[7] == 1 | 3 << 2
+    assert image[7] == 1 | 3 << 2 | 4 << 4
     assert image[8] == 0x55
     assert image[9] == 0x21
     assert image[10] == 4 | 9 << 4

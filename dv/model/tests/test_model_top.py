@@ -81,7 +81,7 @@ def test_long_frame_and_dropped_beats():
     assert all(w.record.flags == records.FLAG_LENGTH_ERROR and w.record.status == STATUS_OK for w in model.words)
 
 
-def test_invalid_and_multicopy_frames():
+def test_invalid_frame_and_resident_copy():
     rng = np.random.default_rng(6)
     model = model_with()
     words = codewords(24, 16, 3, rng)
@@ -89,6 +89,6 @@ def test_invalid_and_multicopy_frames():
     model.accept_beats(top_model.frame_beats(llrs, profile=5))
     model.accept_beats(top_model.frame_beats(llrs, profile=2, copy=0, last_copy=0))
     model.accept_beats(top_model.frame_beats(llrs, profile=2, tag=3))
-    assert model.stats["FRAMES_INVALID"] == 1 and model.stats["FRAMES_UNCOMBINED"] == 1
-    assert model.stats["FRAMES_ACCEPTED"] == 2
+    assert model.stats["FRAMES_INVALID"] == 1 and model.stats["FRAMES_ACCEPTED"] == 2
     assert [w.tag for w in model.words] == [3, 3, 3] and model.words[0].seq == 0
+    assert [slot.tag for slot in model.combining.slots] == [0]
