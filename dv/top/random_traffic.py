@@ -99,6 +99,51 @@ def codeword_llrs(rng, fields, generator):
     return llrs
 
 
+def noisy_copy_llrs(rng, fields, codeword, generator):
+    """One copy of a codeword: clean, weak planted errors up to beyond t, or AWGN."""
+    t = (fields.n - fields.k) // 2
+    mode = rng.choices(("none", "within", "beyond", "awgn"), weights=(20, 45, 15, 20))[0]
+    if mode == "awgn":
+        return channel.awgn_llrs(codeword, rng.uniform(0.45, 0.75), generator)
+    llrs = channel.clean_llrs(codeword, rng.randint(6, 31))
+    errors = {"none": 0, "within": rng.randint(1, t), "beyond": min(fields.n, rng.randint(t + 1, 2 * t + 3))}[mode]
+    positions = generator.choice(fields.n, errors, replace=False) if errors else []
+    return channel.plant_errors(llrs, codeword, positions, generator, magnitude=rng.choice((None, 1, 2, 4)))
+
+
+def copy_sequence(rng, index, fields, tag):
+    """Frames of one tag sent as 2 to 4 copies, with now and then a duplicate, a copy 1 ahead of copy 0,
+    a short copy, copy 3 closing the slot without LAST_COPY, or a late copy after the release."""
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    codewords = [encode(fields, random_message(rng, fields.k)) for _ in range(fields.depth)]
+
+    def copy(number, last_copy):
+        llrs = [noisy_copy_llrs(rng, fields, codeword, generator) for codeword in codewords]
+        beats = frame_beats(llrs, tag=tag, profile=index, copy=number, last_copy=last_copy)
+        if rng.random() < 0.1:
+            beats = end_with_last(beats[:rng.randint(1, len(beats) - 1)])
+        return scramble_user(rng, beats)
+
+    count = rng.randint(2, 4)
+    numbers = list(range(count))
+    if count < 4 and rng.random() < 0.2:
+        numbers[-1] = 3
+    beats = []
+    if rng.random() < 0.1:
+        beats += copy(1, 0)
+    for position, number in enumerate(numbers):
+        last = position == len(numbers) - 1
+        beats += copy(number, int(last and not (number == 3 and rng.random() < 0.5)))
+        if not last and rng.random() < 0.15:
+            beats += copy(rng.choice(numbers[:position + 1]), rng.randrange(2))
+    extra = rng.random()
+    if extra < 0.15:
+        beats += copy(rng.randint(1, 3), rng.randrange(2))
+    elif extra < 0.25:
+        beats += copy(0, 0)
+    return beats
+
+
 def random_frame(rng, index, fields, tag):
     generator = np.random.default_rng(rng.randrange(1 << 30))
     llrs = [codeword_llrs(rng, fields, generator) for _ in range(fields.depth)]

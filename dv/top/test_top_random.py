@@ -14,8 +14,10 @@ from model.top_model import STATISTICS
 from codes import encode
 from random_traffic import (AwValidWatch, Bases, BusFaults, CommitTracker, Consumer, answer_until_error, broken_profile,
                             check_halted_output, check_issue_window, check_screened_bounds, check_screened_counter,
-                            crossing_bases, end_with_last, quiesce, random_frame, random_message_bytes, random_profile,
-                            report_stall, retag, set_input, set_screen, settle_output, strip_last, stray_beats)
+                            copy_sequence, crossing_bases, end_with_last, quiesce, random_frame, random_message_bytes,
+                            random_profile, report_stall, retag, set_input, set_screen, settle_output, strip_last,
+                            stray_beats)
+from combine_bench import set_comb_timeout
 from tb import STAT_CLEAR, CheckError, IRQ_STATUS, RING_LOG2, random_message, start_bench
 
 RING_SIZES = (6, 6, 7, 9, 12, 16)
@@ -88,6 +90,8 @@ async def bring_up(bench, profiles, ring_log2=6):
     await bench.setup_output(ring_log2)
     for index, fields in profiles.items():
         await bench.program_profile(index, fields)
+    # the model keeps no time here, so combining slots leave by copies and evictions only
+    await set_comb_timeout(bench, 0)
 
 
 def summary(bench, started):
@@ -139,7 +143,10 @@ async def mixed_profiles(dut):
         beats = 0
         while beats < 3300:
             index = rng.choices(indices, weights)[0]
-            frame = random_frame(rng, index, profiles[index], tag)
+            if rng.random() < 0.2:
+                frame = copy_sequence(rng, index, profiles[index], tag)
+            else:
+                frame = random_frame(rng, index, profiles[index], tag)
             tag = (tag + 1) & 0xFFFF
             beats += len(frame)
             bench.send_beats(frame)
@@ -163,8 +170,11 @@ async def mixed_profiles(dut):
 
 # Frame faults
 
-def faulty_items(rng, profiles, invalid, tag):
-    """One run of beats mixing good frames with every kind of framing fault, ending on tlast."""
+def faulty_items(rng, profiles, invalid, tag, copy_indices=None):
+    """One run of beats mixing good frames with every kind of framing fault, ending on tlast.
+
+    Profiles of the copy sequences go into ``copy_indices``.
+    """
     indices = list(profiles)
     weights = frame_weights(profiles)
 
@@ -178,7 +188,7 @@ def faulty_items(rng, profiles, invalid, tag):
     kinds = Counter()
     for _ in range(rng.randint(3, 8)):
         kind = rng.choice(("good", "good", "short", "short_near_end", "sof_tlast", "no_tlast", "sof_inside",
-                           "stray", "stray_then_sof", "invalid", "invalid_cut", "long", "copies"))
+                           "stray", "stray_then_sof", "invalid", "invalid_cut", "long", "copy_alone", "copies"))
         kinds[kind] += 1
         full, fields = frame()
         size = len(full)
@@ -206,6 +216,11 @@ def faulty_items(rng, profiles, invalid, tag):
             beats += bad if kind == "invalid" else strip_last(bad[:rng.randint(1, size)])
         elif kind == "long":
             beats += strip_last(full) + stray_beats(rng, rng.randint(1, 5))
+        elif kind == "copies":
+            index = rng.choices(indices, weights)[0]
+            beats += copy_sequence(rng, index, profiles[index], tag)
+            if copy_indices is not None:
+                copy_indices.add(index)
         else:
             copy, last_copy = rng.choice(((0, 0), (1, 1), (2, 0), (3, 1), (1, 0)))
             beats += retag(full, copy, last_copy)
@@ -257,7 +272,8 @@ async def test_random_frame_errors(dut):
         toggler = cocotb.start_soon(toggle_input(bench, rng, toggling))
         queued = 0
         while queued < 4000:
-            beats, used, tag = faulty_items(rng, profiles, invalid, tag)
+            copy_indices = set()
+            beats, used, tag = faulty_items(rng, profiles, invalid, tag, copy_indices)
             kinds.update(used)
             queued += len(beats)
             bench.send_beats(beats)
@@ -271,7 +287,13 @@ async def test_random_frame_errors(dut):
                     raise
                 for _ in range(rng.randint(0, 200)):
                     await RisingEdge(dut.clk)
-                index = rng.choice(list(profiles) + invalid[-1:])
+                # a recommit between the copies of a tag would leave the copies' layout to the
+                # slot's snapshot, which the specification does not settle, so those profiles are kept
+                combining = {slot.profile.index for slot in bench.model.combining.slots} | copy_indices
+                candidates = [i for i in list(profiles) + invalid[-1:] if i not in combining]
+                if not candidates:
+                    continue
+                index = rng.choice(candidates)
                 change = rng.choice(("fcr", "shape", "broken", "same"))
                 recommits[change] += 1
                 current = profiles.get(index) or random_profile(rng)
@@ -338,7 +360,10 @@ async def test_random_reset_storm(dut):
         messages = []
         for _ in range(rng.randint(4, 14)):
             index = rng.choices(indices, weights)[0]
-            bench.send_beats(random_frame(rng, index, profiles[index], tag))
+            if rng.random() < 0.3:
+                bench.send_beats(copy_sequence(rng, index, profiles[index], tag))
+            else:
+                bench.send_beats(random_frame(rng, index, profiles[index], tag))
             tag = (tag + 1) & 0xFFFF
             if rng.random() < 0.5:
                 message = random_message(rng, profiles[index].k)
