@@ -572,7 +572,8 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_soft_engine_faults``
    * - DR-6 and R-4: copies out of order, a copy after release however late,
        duplicates, profile mismatch, eviction and the residency timeout
-     - planned, ``top::test_combining_copies``
+     - ``top_combine::test_late_duplicate_mismatch``,
+       ``test_eviction_five_tags``, ``test_residency_timeout``
    * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
        every accepted codeword completes, ABORTED where not final
      - planned, ``top::test_flush_under_traffic``
@@ -604,3 +605,71 @@ the ``dv/top`` bench, extended in ``soft_bench.py`` for two writes per
 escalated word. The suite declares ``SIMS = []`` and is not run until the
 soft engines are wired into ``cbt_top``. ``CBT_RESCUE_WORDS`` sets the word
 count of the rescue run (480 by default, 4,000 for the full run).
+
+
+Combining in the model and the ``dv/top_combine`` suite
+-------------------------------------------------------
+
+``dv/model/combining.py`` judges every closed frame of a valid profile by the
+five combining rules in order. It keeps up to four slots in the order they
+were opened, each with the 8-bit saturating sums of every codeword, the copy
+numbers added, and whether a codeword is complete in any copy, beside the
+tags of the last 16 slot releases. A released slot enters decoding codeword by codeword through the
+same path as a single copy, and its records carry COPIES and, from two
+copies on, the combined-copies flag. A test marks a slot's codeword as
+poisoned with ``combining.poison(tag, cw)``, and ``release_all`` releases
+every resident slot without counting it, as the flush does.
+
+The residency timeout needs time, which the model takes from the bench:
+``CombineClock`` in ``dv/top/combine_bench.py`` gives the model every cycle
+and stamps every accepted beat. The model opens a slot when copy 0 closes,
+while the block opens it when copy 0 is read out of the frame buffer, so the
+two deadlines differ by the read-out delay. The model lists every timeout
+that falls within a margin of a judged frame as ambiguous, and the tests
+that use the timeout require that list to be empty. The random runs write
+``COMB_TIMEOUT`` = 0 and keep no time.
+
+``dv/model/tests/test_model_combining.py`` works each rule on small frames
+of RS(24,16) at depth 3, with the sums checked against the copies' LLRs and
+the rescued words against reedsolo's codewords.
+
+The top-level tests live in ``dv/top/test_top_combine.py`` and run as the
+suite ``dv/top_combine`` (``make test SUITE=top_combine``). Every record,
+data slot and counter is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``test_combine_two_copies``, ``three``, ``four``
+     - six tags of RS(64,48) at depth 4 over AWGN at sigma 0.55, 0.65 and
+       0.75, and the fraction of words that fail alone in some copy but are
+       OK combined, logged as ``COMBINE_RESCUE``
+   * - ``test_late_duplicate_mismatch``
+     - a copy after the release, a copy 0 in the table and after 16 further
+       releases, copy 1 before copy 0, duplicates, a profile mismatch, the
+       duplicate judged before the profile, copy 3 without LAST_COPY
+   * - ``test_eviction_five_tags``
+     - five tags interleaved, two evictions, a late copy of an evicted tag
+   * - ``test_residency_timeout``
+     - ``COMB_TIMEOUT`` 3,000: one copy and two copies timed out, a slot
+       completed in time, then the timeout off for three times the limit
+   * - ``test_sum_range``
+     - four copies of +31 and -32, corrections at reliabilities 124 and
+       128 against ``SCREEN_THR`` 124, 125, 128 and 129
+   * - ``test_parity_slot``, ``test_parity_slot_incomplete``
+     - a flipped parity bit in a slot word before copy 1 is added, for a
+       complete and an incomplete codeword, and ``PARITY_ERRORS`` = 2
+   * - ``test_reset_with_slots_resident``
+     - reset while copies of resident tags arrive, then a copy of a
+       resident tag (late) and a copy 0 of a released tag (opens) offered
+       with an APB access and an encoder message from the first cycle
+   * - ``test_copies_line_rate``
+     - RS(255,223) at depth 8 back to back: two, three and four copies with
+       single copies between them, a timeout and an eviction, and the input
+       accept fraction logged as ``COMBINE_LINE_RATE`` (at least 98%)
+
+The random runs of ``dv/top_random`` send 20% of their tags in the mixed
+test, and some of the fault items, as two to four copies with duplicates,
+early, short and late copies.
