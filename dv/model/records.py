@@ -40,7 +40,7 @@ class Record:
     profile: int = 0
     status: int = 0
     path: int = 0
-    copies: int = 1
+    copies: int = 0
     flags: int = 0
     corrected: int = 0
     list_size: int = 0

@@ -219,7 +219,7 @@ class TopModel:
         profile = frame.profile
         hard = [int(v) for v in hard_decoder.hard_decisions(llrs)]
         reliability = [int(v) for v in hard_decoder.reliabilities(llrs)]
-        record = Record(seq=self.next_seq & 0xFFFFFFFF, tag=frame.tag, cw=cw, profile=profile.index, k=profile.k)
+        record = Record(seq=self.next_seq & 0xFFFFFFFF, tag=frame.tag, cw=cw, profile=profile.index, copies=1, k=profile.k)
         word = Word(seq=self.next_seq, tag=frame.tag, cw=cw, profile=profile, record=record, slot=[],
                     hard=hard, reliability=reliability, llrs=llrs, frame=len(self.frames) - 1,
                     last_beat=last_beat, incomplete=not complete)
