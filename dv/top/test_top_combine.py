@@ -62,8 +62,10 @@ async def combine_setup(bench, profiles, timeout=0, screen=None):
 
 
 async def wait_cycles(bench, count):
+    """An idle wait that the bench's no-progress bound does not count."""
     for _ in range(count):
         await RisingEdge(bench.dut.clk)
+    bench.monitor.last_progress = max(bench.monitor.last_progress, bench.cycle)
 
 
 async def wait_accepted(bench):
@@ -222,7 +224,7 @@ async def test_residency_timeout(dut):
 
     async def idle_past_limit(tag):
         await wait_accepted(bench)
-        closed = bench.monitor.soft_cycles[-1]
+        closed = bench.model.combining.resident(tag).opened
         before = len(bench.model.words)
         await wait_cycles(bench, limit + 1500)
         bench.check(len(bench.model.words) > before, f"model: tag {tag:#x} not timed out")
@@ -234,6 +236,9 @@ async def test_residency_timeout(dut):
             dut._log.info("COMB_TIMEOUT %d: tag %#x released, first data write %d cycles after copy 0 closed",
                           limit, tag, delay)
             bench.check(delay > limit, f"tag {tag:#x} released {delay} cycles after its copy 0, within the limit")
+            # the frame latency target of 600 cycles, plus the read-out of copy 0 before the slot opens
+            latest = limit + 600 + SMALL.depth * SMALL.n
+            bench.check(delay <= latest, f"tag {tag:#x} released {delay} cycles after its copy 0, over {latest}")
 
     # copy 0 alone, then a late copy 1
     plan.send(0x10, 0, 0, OPENED)
@@ -308,30 +313,60 @@ async def test_sum_range(dut):
 
 # Parity in a combining slot
 
-# Storage arrays of the four combining slots, as design.rst's memory table gives them
+# Storage arrays of the four combining slots. design.rst's memory table gives
+# their size but not yet their paths, so the RAM wrappers' arrays (``mem``) are
+# looked up under the combining unit's instance.
 SLOT_ARRAYS = None
-SLOT_PARITY_BIT = 64
+COMBINE_INSTANCE = "u_combine"
 
 
 def slot_arrays(dut):
-    if SLOT_ARRAYS is None:
-        raise CheckError("the combining slots' storage paths are not in design.rst's memory table")
-    return [eval("dut." + path, {"dut": dut}) for path in SLOT_ARRAYS]  # noqa: S307
+    if SLOT_ARRAYS is not None:
+        return [eval("dut." + path, {"dut": dut}) for path in SLOT_ARRAYS]  # noqa: S307
+    found = []
+
+    def walk(handle, depth):
+        for child in handle:
+            name = child._name.split(".")[-1]
+            if name == "mem":
+                found.append(child)
+            elif depth < 6 and hasattr(child, "__iter__") and not name.startswith("mem"):
+                try:
+                    walk(child, depth + 1)
+                except TypeError:
+                    pass
+    try:
+        walk(getattr(dut, COMBINE_INSTANCE), 0)
+    except AttributeError as error:
+        raise CheckError(f"no combining instance {COMBINE_INSTANCE} in cbt_top: {error}") from error
+    if not found:
+        raise CheckError(f"no RAM array under {COMBINE_INSTANCE}")
+    return found
 
 
 def sums_word(llrs):
     return sum((int(v) & 0xFF) << (8 * bit) for bit, v in enumerate(llrs))
 
 
-async def find_slot_word(bench, arrays, value, bound=4000):
-    """Array and address that hold ``value`` in their low 64 bits, once written."""
+async def find_slot_word(bench, arrays, value, bound=1500):
+    """Array and address whose word holds ``value`` as one of its 64-bit symbols, once written."""
     for _ in range(bound):
         await RisingEdge(bench.dut.clk)
         for array in arrays:
             for address in range(len(array)):
-                if int(array[address].value) & ((1 << 64) - 1) == value:
+                word = int(array[address].value)
+                if any(word >> offset & ((1 << 64) - 1) == value for offset in (0, 64, 65)):
                     return array, address
-    raise CheckError(f"no slot word took {value:#018x}")
+    shapes = ", ".join(f"{array._path} ({len(array)} x {len(array[0].value)})" for array in arrays)
+    raise CheckError(f"no slot word took {value:#018x} in {shapes}")
+
+
+def flip_parity(array, address):
+    """The wrappers keep the parity bit above the data, in the word's top bit."""
+    handle = array[address]
+    width = len(handle.value)
+    handle.value = int(handle.value) ^ (1 << (width - 1))
+    return width
 
 
 @cocotb.test()
@@ -347,8 +382,8 @@ async def test_parity_slot(dut):
     first[1][7] = [23, -5, 17, -29, 11, -2, 9, -13]
     bench.send_beats(copy_beats(first, 0x77, 0, 0, 2))
     array, address = await find_slot_word(bench, arrays, sums_word(first[1][7]))
-    word = int(array[address].value)
-    array[address].value = word ^ (1 << SLOT_PARITY_BIT)
+    width = flip_parity(array, address)
+    dut._log.info("parity flipped in %s[%d], bit %d", array._path, address, width - 1)
     bench.model.combining.poison(0x77, 1)
 
     second = planted_copy(rng, SMALL, codewords, errors=1)
@@ -378,7 +413,7 @@ async def test_parity_slot_incomplete(dut):
     first[2][3] = [-23, 5, -17, 29, -11, 2, -9, 13]
     bench.send_beats(copy_beats(first, 0x78, 0, 0, 2, cut=cut))
     array, address = await find_slot_word(bench, arrays, sums_word(first[2][3]))
-    array[address].value = int(array[address].value) ^ (1 << SLOT_PARITY_BIT)
+    flip_parity(array, address)
     bench.model.combining.poison(0x78, 2)
     bench.send_beats(copy_beats(planted_copy(rng, SMALL, codewords, errors=0), 0x78, 1, 1, 2, cut=cut))
     await bench.drain()
