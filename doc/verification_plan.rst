@@ -670,6 +670,38 @@ data slot and counter is compared with the model.
        single copies between them, a timeout and an eviction, and the input
        accept fraction logged as ``COMBINE_LINE_RATE`` (at least 98%)
 
+The parity tests find the slot arrays as the RAM wrappers' ``mem`` arrays
+under ``u_combine``, wait for the word that holds the planted sums of copy 0
+in either of its two symbols, and flip the word's top bit, the parity bit.
+
 The random runs of ``dv/top_random`` send 20% of their tags in the mixed
 test, and some of the fault items, as two to four copies with duplicates,
-early, short and late copies.
+early, short and late copies. A profile that a resident slot or the copies
+just queued use is not recommitted, because the specification does not say
+how a copy whose snapshot changed shape is laid into the slot.
+
+``make test SUITE=top_combine`` prints these figures on the simulator with
+seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - input cycles that accept a beat, ``COMBINE_LINE_RATE``
+     - at least 98%
+     - 100% (51,000 beats in 51,000 cycles)
+   * - words failing alone in some copy that are OK combined,
+       ``COMBINE_RESCUE``
+     - none set
+     - 24 of 24 at two, three and four copies
+   * - first data write of a timed-out slot after copy 0 closed, at
+       ``COMB_TIMEOUT`` 3,000
+     - over 3,000 and at most 3,696
+     - 3,113 and 3,098 cycles
+
+The model's own deadline is not compared with the block's, since the tests
+keep every timeout far from other events. A model deadline moved by 400
+cycles still passes ``test_residency_timeout``, and only the two bounds
+above check the block's release time.

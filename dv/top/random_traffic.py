@@ -111,9 +111,10 @@ def noisy_copy_llrs(rng, fields, codeword, generator):
     return channel.plant_errors(llrs, codeword, positions, generator, magnitude=rng.choice((None, 1, 2, 4)))
 
 
-def copy_sequence(rng, index, fields, tag):
+def copy_sequence(rng, index, fields, tag, other=None):
     """Frames of one tag sent as 2 to 4 copies, with now and then a duplicate, a copy 1 ahead of copy 0,
-    a short copy, copy 3 closing the slot without LAST_COPY, or a late copy after the release."""
+    a short copy, copy 3 closing the slot without LAST_COPY, a late copy after the release, or a copy
+    under the profile ``other`` (index, fields), which does not match the slot's."""
     generator = np.random.default_rng(rng.randrange(1 << 30))
     codewords = [encode(fields, random_message(rng, fields.k)) for _ in range(fields.depth)]
 
@@ -133,6 +134,8 @@ def copy_sequence(rng, index, fields, tag):
         beats += copy(1, 0)
     for position, number in enumerate(numbers):
         last = position == len(numbers) - 1
+        if position and other is not None and rng.random() < 0.1:
+            beats += retag(random_frame(rng, other[0], other[1], tag), number, rng.randrange(2))
         beats += copy(number, int(last and not (number == 3 and rng.random() < 0.5)))
         if not last and rng.random() < 0.15:
             beats += copy(rng.choice(numbers[:position + 1]), rng.randrange(2))

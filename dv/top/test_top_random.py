@@ -144,7 +144,8 @@ async def mixed_profiles(dut):
         while beats < 3300:
             index = rng.choices(indices, weights)[0]
             if rng.random() < 0.2:
-                frame = copy_sequence(rng, index, profiles[index], tag)
+                other = rng.choice(indices)
+                frame = copy_sequence(rng, index, profiles[index], tag, (other, profiles[other]))
             else:
                 frame = random_frame(rng, index, profiles[index], tag)
             tag = (tag + 1) & 0xFFFF
@@ -218,7 +219,8 @@ def faulty_items(rng, profiles, invalid, tag, copy_indices=None):
             beats += strip_last(full) + stray_beats(rng, rng.randint(1, 5))
         elif kind == "copies":
             index = rng.choices(indices, weights)[0]
-            beats += copy_sequence(rng, index, profiles[index], tag)
+            other = rng.choice(indices)
+            beats += copy_sequence(rng, index, profiles[index], tag, (other, profiles[other]))
             if copy_indices is not None:
                 copy_indices.add(index)
         else:
