@@ -670,9 +670,10 @@ data slot and counter is compared with the model.
        single copies between them, a timeout and an eviction, and the input
        accept fraction logged as ``COMBINE_LINE_RATE`` (at least 98%)
 
-The parity tests find the slot arrays as the RAM wrappers' ``mem`` arrays
-under ``u_combine``, wait for the word that holds the planted sums of copy 0
-in either of its two symbols, and flip the word's top bit, the parity bit.
+The parity tests take the slot RAM paths and layout from the combining
+store's section of ``design.rst``, wait until one of the four slots holds the
+planted sums of copy 0 at the symbol's pair word and half, and flip the
+word's parity bit (bit 130).
 
 The random runs of ``dv/top_random`` send 20% of their tags in the mixed
 test, and some of the fault items, as two to four copies with duplicates,

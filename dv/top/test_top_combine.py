@@ -313,60 +313,41 @@ async def test_sum_range(dut):
 
 # Parity in a combining slot
 
-# Storage arrays of the four combining slots. design.rst's memory table gives
-# their size but not yet their paths, so the RAM wrappers' arrays (``mem``) are
-# looked up under the combining unit's instance.
-SLOT_ARRAYS = None
-COMBINE_INSTANCE = "u_combine"
+# Slot RAMs as design.rst gives them: sum number j = c n + i of a slot is in
+# pair word j div 2, sub-bank (j div 2) div 256, row (j div 2) mod 256, in bits
+# [64:0] for an even j and [129:65] for an odd one, with the parity in bit 130
+SLOTS = 4
+SUB_BANKS = 4
+ROWS = 256
+HALF_BITS = 65
+PARITY_BIT = 130
 
 
-def slot_arrays(dut):
-    if SLOT_ARRAYS is not None:
-        return [eval("dut." + path, {"dut": dut}) for path in SLOT_ARRAYS]  # noqa: S307
-    found = []
-
-    def walk(handle, depth):
-        for child in handle:
-            name = child._name.split(".")[-1]
-            if name == "mem":
-                found.append(child)
-            elif depth < 6 and hasattr(child, "__iter__") and not name.startswith("mem"):
-                try:
-                    walk(child, depth + 1)
-                except TypeError:
-                    pass
-    try:
-        walk(getattr(dut, COMBINE_INSTANCE), 0)
-    except AttributeError as error:
-        raise CheckError(f"no combining instance {COMBINE_INSTANCE} in cbt_top: {error}") from error
-    if not found:
-        raise CheckError(f"no RAM array under {COMBINE_INSTANCE}")
-    return found
+def slot_location(dut, slot, fields, cw, symbol):
+    number = cw * fields.n + symbol
+    pair = number // 2
+    array = dut.u_combine.g_slot[slot].g_sub[pair // ROWS].u_ram.mem
+    return array, pair % ROWS, HALF_BITS * (number % 2)
 
 
 def sums_word(llrs):
     return sum((int(v) & 0xFF) << (8 * bit) for bit, v in enumerate(llrs))
 
 
-async def find_slot_word(bench, arrays, value, bound=1500):
-    """Array and address whose word holds ``value`` as one of its 64-bit symbols, once written."""
+async def find_slot_word(bench, fields, cw, symbol, llrs, bound=1500):
+    """Slot RAM word that holds the sums of codeword ``cw``, symbol ``symbol`` once copy 0 is written."""
+    value = sums_word(llrs)
     for _ in range(bound):
         await RisingEdge(bench.dut.clk)
-        for array in arrays:
-            for address in range(len(array)):
-                word = int(array[address].value)
-                if any(word >> offset & ((1 << 64) - 1) == value for offset in (0, 64, 65)):
-                    return array, address
-    shapes = ", ".join(f"{array._path} ({len(array)} x {len(array[0].value)})" for array in arrays)
-    raise CheckError(f"no slot word took {value:#018x} in {shapes}")
+        for slot in range(SLOTS):
+            array, row, offset = slot_location(bench.dut, slot, fields, cw, symbol)
+            if int(array[row].value) >> offset & ((1 << 64) - 1) == value:
+                return array, row
+    raise CheckError(f"no slot took {value:#018x} at codeword {cw}, symbol {symbol}")
 
 
-def flip_parity(array, address):
-    """The wrappers keep the parity bit above the data, in the word's top bit."""
-    handle = array[address]
-    width = len(handle.value)
-    handle.value = int(handle.value) ^ (1 << (width - 1))
-    return width
+def flip_parity(array, row):
+    array[row].value = int(array[row].value) ^ (1 << PARITY_BIT)
 
 
 @cocotb.test()
@@ -374,16 +355,15 @@ async def test_parity_slot(dut):
     """A flipped parity bit in a slot word meets the add of copy 1 and its re-read: the word is poisoned."""
     bench = await start_bench(dut)
     await combine_setup(bench, {2: SMALL})
-    arrays = slot_arrays(dut)
     rng = bench.rng
     codewords = random_codewords(rng, SMALL)
     first = planted_copy(rng, SMALL, codewords, errors=0)
-    # a sum no other symbol of the slot holds: codeword 1, symbol 7
+    # sums no other symbol of the slot holds: codeword 1, symbol 7
     first[1][7] = [23, -5, 17, -29, 11, -2, 9, -13]
     bench.send_beats(copy_beats(first, 0x77, 0, 0, 2))
-    array, address = await find_slot_word(bench, arrays, sums_word(first[1][7]))
-    width = flip_parity(array, address)
-    dut._log.info("parity flipped in %s[%d], bit %d", array._path, address, width - 1)
+    array, row = await find_slot_word(bench, SMALL, 1, 7, first[1][7])
+    flip_parity(array, row)
+    dut._log.info("parity flipped in %s[%d], bit %d", array._path, row, PARITY_BIT)
     bench.model.combining.poison(0x77, 1)
 
     second = planted_copy(rng, SMALL, codewords, errors=1)
@@ -404,7 +384,6 @@ async def test_parity_slot_incomplete(dut):
     """A poisoned word that is incomplete in every copy completes with path none."""
     bench = await start_bench(dut)
     await combine_setup(bench, {2: SMALL})
-    arrays = slot_arrays(dut)
     rng = bench.rng
     codewords = random_codewords(rng, SMALL)
     # 94 of 96 beats: codeword 1 and 2 miss their last symbol in both copies
@@ -412,8 +391,9 @@ async def test_parity_slot_incomplete(dut):
     first = planted_copy(rng, SMALL, codewords, errors=0)
     first[2][3] = [-23, 5, -17, 29, -11, 2, -9, 13]
     bench.send_beats(copy_beats(first, 0x78, 0, 0, 2, cut=cut))
-    array, address = await find_slot_word(bench, arrays, sums_word(first[2][3]))
-    flip_parity(array, address)
+    array, row = await find_slot_word(bench, SMALL, 2, 3, first[2][3])
+    flip_parity(array, row)
+    dut._log.info("parity flipped in %s[%d], bit %d", array._path, row, PARITY_BIT)
     bench.model.combining.poison(0x78, 2)
     bench.send_beats(copy_beats(planted_copy(rng, SMALL, codewords, errors=0), 0x78, 1, 1, 2, cut=cut))
     await bench.drain()
