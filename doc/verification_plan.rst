@@ -572,8 +572,7 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_soft_engine_faults``
    * - DR-6 and R-4: copies out of order, a copy after release however late,
        duplicates, profile mismatch, eviction and the residency timeout
-     - ``top_combine::test_late_duplicate_mismatch``,
-       ``test_eviction_five_tags``, ``test_residency_timeout``
+     - planned, ``top::test_combining_copies``
    * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
        every accepted codeword completes, ABORTED where not final
      - planned, ``top::test_flush_under_traffic``
