@@ -252,7 +252,8 @@ by these rules taken in order:
    one.
 
 A resident slot is also released as it stands once ``COMB_TIMEOUT`` cycles
-have passed since it was opened (``SLOTS_TIMEOUT``). ``COMB_TIMEOUT`` = 0
+have passed since it was opened, counted from the cycle in which its copy 0
+was judged at the head of the frame buffer's read-out (``SLOTS_TIMEOUT``). ``COMB_TIMEOUT`` = 0
 turns the timeout off. Each slot release by any cause puts its tag into the
 table of the last 16 released tags, which a reset empties.
 
