@@ -382,6 +382,7 @@ class TopModel:
             self.irq_status |= IRQ_FAILED
         else:
             self.stats["WORDS_ABORTED"] += 1
+            self.stats["FLUSH_WORDS"] += 1
         if record.flags & FLAG_POISONED:
             self.stats["WORDS_POISONED"] += 1
 

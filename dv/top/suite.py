@@ -10,6 +10,7 @@ MODULES = [
     "test_top_frames",
     "test_top_reset",
     "test_top_parity",
+    "test_top_flush",
 ]
 TIMEOUT_S = 3000
 KNOWN_FAIL = []

@@ -11,7 +11,8 @@ from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStream
 from model import channel, top_model
 from model.hard import PATH_BYPASS, PATH_HARD, STATUS_FAILED, STATUS_OK
 from model.profiles import STATE_COMPILING, ProfileFields
-from model.records import FLAG_RETRIED, Record, reserved_bits
+from model.flush import FlushModel
+from model.records import Record, reserved_bits
 from model.top_model import IRQ_COMPILE_DONE, STATISTICS, TopModel, slot_beats
 
 import cover_points as coverage
@@ -563,7 +564,8 @@ class Bench:
             return
         for beat, ((_, strobe, _), (_, want_strobe)) in enumerate(zip(burst.beats, expected)):
             self.check(strobe == want_strobe, f"word {seq} beat {beat}: wstrb {strobe:#06x}, expected {want_strobe:#06x}")
-        if getattr(word, "slot_unchecked", False):
+        if getattr(word, "flush", None):
+            # judged at the record, where the outcome is known
             return
         position = len(writes) - 1
         content = burst_message(burst, word.k)
@@ -575,14 +577,14 @@ class Bench:
 
     def _check_writes(self, word):
         """At the word's record: its data writes match its outcome, in order, and leave the final slot."""
+        if getattr(word, "slot_undefined", False):
+            return
         bursts = self.writes.get(word.seq, [])
         if not bursts:
             self.check(False, f"record {word.seq} issued without a data write")
         for earlier, later in zip(bursts, bursts[1:]):
             self.check(earlier.aw_cycle < later.aw_cycle,
                        f"word {word.seq}: second data write issued before the first")
-        if getattr(word, "slot_unchecked", False):
-            return
         contents = [burst_message(b, word.k) for b in bursts]
         self.check(contents in self.sequences(word),
                    f"word {word.seq} ({word.outcome}): {len(contents)} data writes do not match the outcome")
@@ -625,19 +627,13 @@ class Bench:
             return
         word = self.model.words[seq]
         expected = word.record
-        loose = getattr(word, "loose", ())
         if getattr(word, "bus_error_first", False) and word.outcome == "soft" and record.path == PATH_HARD:
             # the hard write failed before the word reached the soft path: path as reached,
             # one data write, no soft result
             self.model.bus_error_before_soft(word)
             expected = word.record
-        if loose:
-            # fields the specification leaves open for this outcome are taken as seen
-            expected = Record(**vars(expected))
-            if "path" in loose:
-                expected.path = record.path
-            if "retried" in loose:
-                expected.flags = (expected.flags & ~FLAG_RETRIED) | (record.flags & FLAG_RETRIED)
+        if getattr(word, "flush", None):
+            expected = FlushModel.expected(word, record)
         word.seen = record
         self.check(record == expected, f"record {seq}: got {record}, expected {expected}")
 
@@ -651,7 +647,7 @@ class Bench:
 
     def _response(self, burst):
         record = getattr(burst, "record", None)
-        if record is not None:
+        if record is not None and not getattr(burst, "superseded", False):
             self.model.record_answered(record, burst.response == AXI_OKAY)
 
     # Waiting
@@ -693,7 +689,8 @@ class Bench:
 
     async def consume(self, lag=0):
         """Advance CONS_IDX behind the answered records."""
-        answered = sum(1 for b in self.record_bursts if b.b_cycle >= 0 and b.response == AXI_OKAY)
+        answered = sum(1 for b in self.record_bursts
+                       if b.b_cycle >= 0 and b.response == AXI_OKAY and not getattr(b, "superseded", False))
         target = max(0, answered - lag)
         if target != self.cons_idx:
             await self.write(CONS_IDX, target)
@@ -720,6 +717,8 @@ class Bench:
         self.check(len(self.records) == len(self.model.words),
                    f"{len(self.records)} records for {len(self.model.words)} words")
         for word in self.model.words:
+            if getattr(word, "slot_undefined", False):
+                continue
             count = len(self.writes.get(word.seq, []))
             allowed = {len(s) for s in self.admissible(word)}
             self.check(count in allowed, f"word {word.seq} ({word.outcome}): {count} data writes, "

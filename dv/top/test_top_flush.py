@@ -1,0 +1,230 @@
+"""Flush under traffic, of a halted output, with nothing in flight, and the ports at its end."""
+
+import cocotb
+import numpy as np
+from cocotb.triggers import FallingEdge, ReadOnly
+
+from model import channel
+from model.flush import ABORTED, EITHER
+from model.hard import STATUS_ABORTED
+from model.profiles import ProfileFields
+from model.top_model import STATISTICS, frame_beats
+
+from codes import encode
+from flush_bench import CTRL_FLUSH, FlushDriver, wait_cycles
+from tb import (CTRL, CTRL_ENC_EN, CTRL_IN_EN, DMA_ERR_SEQ, PROD_IDX, RING_BASE, STATUS, STATUS_DMA_HALTED,
+                random_message, start_bench, standard_setup)
+from traffic import random_frame
+
+# back-to-back traffic whose escalations fill both engines and the queue
+RS255 = ProfileFields(poly=0x1D, fcr=0, n=255, k=223, depth=8, budget=256, max_list=1, stop_rule=0, overload=0)
+SMALL = ProfileFields(poly=0x4D, fcr=3, n=40, k=32, depth=4)
+
+# a flush with nothing in flight ends within this many cycles
+IDLE_FLUSH_CYCLES = 64
+# both flags are polled, three cycles per read, so the end is seen up to six cycles late
+FLAG_POLL_CYCLES = 6
+
+
+def noisy_words(fields, rng, escalate):
+    """LLRs of one codeword per flag: t + 1 weak errors when set (the hard decoder fails), else 0 to t."""
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    t = (fields.n - fields.k) // 2
+    out = []
+    for flag in escalate:
+        codeword = encode(fields, random_message(rng, fields.k))
+        errors = t + 1 if flag else rng.randrange(t + 1)
+        positions = generator.choice(fields.n, errors, replace=False) if errors else []
+        out.append(channel.plant_errors(channel.clean_llrs(codeword, 20), codeword, positions, generator,
+                                        magnitude=2))
+    return out
+
+
+def outcome_summary(bench):
+    kinds = {}
+    for word in bench.model.words:
+        key = (getattr(word, "flush", None) or "before", "ABORTED" if word.record.status == STATUS_ABORTED else "normal")
+        kinds[key] = kinds.get(key, 0) + 1
+    return kinds
+
+
+def check_flush_outcomes(bench):
+    """Words released by the flush are ABORTED; records are one per word and in order."""
+    bench.check([r.seq for r in bench.records] == list(range(len(bench.model.words))),
+                "records are not one per word in sequence order")
+    for word in bench.model.words:
+        if getattr(word, "flush", None) == ABORTED:
+            bench.check(word.record.status == STATUS_ABORTED, f"model: word {word.seq} released by the flush "
+                        f"is not ABORTED")
+
+
+@cocotb.test()
+async def test_flush_nothing_in_flight(dut):
+    bench = await start_bench(dut)
+    await standard_setup(bench, {1: SMALL})
+    driver = FlushDriver(bench)
+    start = await driver.write()
+    end = await driver.wait_end(bound=2000)
+    if end is not None:
+        dut._log.info("FLUSH_IDLE end seen %d cycles after the write", end - start)
+        bench.check(end - start <= IDLE_FLUSH_CYCLES + FLAG_POLL_CYCLES,
+                    f"an empty flush ended {end - start} cycles after its write")
+
+    # traffic afterwards decodes as usual
+    for tag in range(2):
+        bench.send_beats(random_frame(bench, 1, SMALL, tag=tag))
+    await bench.drain()
+    await driver.check_counters()
+
+
+@cocotb.test()
+async def test_flush_under_traffic(dut):
+    bench = await start_bench(dut)
+    await standard_setup(bench, {0: RS255})
+    driver = FlushDriver(bench)
+    rng = bench.rng
+
+    # frames 0 and 1 escalate every word, frames 2 to 5 about one word in three
+    plan = [True] * 16 + [rng.random() < 1 / 3 for _ in range(32)]
+    llrs = noisy_words(RS255, rng, plan)
+    for frame in range(6):
+        bench.send_beats(frame_beats(llrs[8 * frame:8 * frame + 8], tag=0x500 + frame, profile=0))
+
+    # flush in the middle of frame 3, while frame 2 waits behind the escalations
+    beats = RS255.n * RS255.depth
+    await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= 3 * beats + 700, "frame 3 under way",
+                         bound=20000)
+    entered = await bench.read(STATISTICS["WORDS_ENTERED"])
+    handed = await bench.read(STATISTICS["WORDS_ESCALATED"])
+    waiting = [w.seq for w in bench.model.words[len(bench.records):entered] if w.escalated]
+    dut._log.info("FLUSH_TRAFFIC before the write: %d words released, %d entered, %d handed to an engine, "
+                  "%d records issued, escalated words without a record %s, open frame %s",
+                  len(bench.model.words), entered, handed, len(bench.records), waiting,
+                  bench.model.open is not None)
+    bench.check(bench.model.open is not None, "no frame partly received at the flush")
+    bench.check(entered < len(bench.model.words), "no released codeword waits for a sequence number")
+    bench.check(handed >= 2 and len(waiting) >= 3, "the engines and the escalation queue are not all in use")
+    start = await driver.write()
+
+    # a second write during the flush changes nothing
+    await wait_cycles(bench, 16)
+    await driver.write()
+    bench.check(driver.model.flushes == 1 and driver.write_cycle == start, "the second write started a flush")
+    end = await driver.wait_end(bound=20000)
+    dut._log.info("FLUSH_TRAFFIC end seen %s cycles after the write", None if end is None else end - start)
+
+    await bench.drain(bound=40000)
+    check_flush_outcomes(bench)
+    dut._log.info("FLUSH_TRAFFIC outcomes by class %s", outcome_summary(bench))
+    await driver.check_counters()
+
+
+@cocotb.test()
+async def test_flush_halted_output(dut):
+    bench = await start_bench(dut)
+    await standard_setup(bench, {3: SMALL})
+    driver = FlushDriver(bench)
+    bench.inject_slverr("record", 3)
+    for tag in range(3):
+        bench.send_beats(random_frame(bench, 3, SMALL, tag=tag))
+    await bench.wait_for(lambda: driver.halt.failed is not None, "the failing record")
+    await wait_cycles(bench, 500)
+
+    status = await bench.read(STATUS)
+    bench.check(status & STATUS_DMA_HALTED, f"STATUS {status:#x} without DMA_HALTED")
+    error_seq = await bench.read(DMA_ERR_SEQ)
+    bench.check(error_seq == 3, f"DMA_ERR_SEQ {error_seq}, expected 3")
+    produced = await bench.read(PROD_IDX)
+    bench.check(produced == 3, f"PROD_IDX {produced} while halted, expected 3")
+    issued_before = len(bench.records)
+    await driver.write()
+    bench.check(driver.restarted == 3, f"the output restarted at record {driver.restarted}, expected 3")
+
+    # the failed record is the first one written after the flush write
+    await bench.wait_for(lambda: len(bench.records) > 3, "the failed record again")
+    again = bench.record_bursts[3]
+    bench.check(again.aw_cycle > driver.write_cycle and again.address == RING_BASE + 16 * 3,
+                f"record 3 again at {again.address:#x}, cycle {again.aw_cycle}")
+    later = [b for b in bench.monitor.bursts if b.aw_cycle > driver.write_cycle and getattr(b, "record", None)]
+    bench.check(later and later[0] is again, "a record was written after the flush before the failed one")
+    end = await driver.wait_end(bound=5000)
+    dut._log.info("FLUSH_HALTED %d records issued before the flush, end seen %s cycles after the write",
+                  issued_before, None if end is None else end - driver.write_cycle)
+    status = await bench.read(STATUS)
+    bench.check(not status & STATUS_DMA_HALTED, f"STATUS {status:#x} still halted after the flush")
+
+    # new traffic after the flush
+    for tag in range(2):
+        bench.send_beats(random_frame(bench, 3, SMALL, tag=0x40 + tag))
+    await bench.drain()
+    check_flush_outcomes(bench)
+    dut._log.info("FLUSH_HALTED outcomes by class %s", outcome_summary(bench))
+    await driver.check_counters()
+
+
+@cocotb.test()
+async def test_flush_end_every_port(dut):
+    bench = await start_bench(dut)
+    await standard_setup(bench, {1: SMALL}, consumer=False, enc=True)
+    driver = FlushDriver(bench, ctrl=CTRL_IN_EN | CTRL_ENC_EN)
+    rng = bench.rng
+
+    # frame 0 whole, frame 1 cut by the flush, frame 2 offered when the flush ends
+    for tag in range(3):
+        bench.send_beats(random_frame(bench, 1, SMALL, tag=0x70 + tag))
+    messages = [random_message(rng, SMALL.k) for _ in range(80)]
+    for message in messages:
+        bench.send_message(1, message)
+    frame = SMALL.n * SMALL.depth
+    await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= frame + frame // 2, "frame 1 under way")
+    start = await driver.write()
+
+    # back-to-back CTRL reads from the cycle after the write, each dated after its last edge
+    reads = []
+    while True:
+        await FallingEdge(dut.clk)
+        rdata, error, waits = await bench.apb(CTRL, setup_now=True)
+        await ReadOnly()
+        reads.append((bench.cycle, rdata, error, waits))
+        after = [c for c in bench.monitor.soft_cycles if c > start]
+        if after and bench.cycle > after[0] + 8:
+            break
+        if bench.cycle - start > 5000:
+            bench.check(False, "no beat taken within 5000 cycles of the flush write")
+            break
+    taken = min(c for c in bench.monitor.soft_cycles if c > start) if reads else None
+    driver.flag_reads = [(cycle, "CTRL", bool(rdata & CTRL_FLUSH)) for cycle, rdata, _, _ in reads]
+    driver.check_flags()
+    driver.model.end()
+
+    # the flush ends in the cycle before the first beat: CTRL.FLUSH reads 0 from then on
+    for cycle, rdata, error, waits in reads:
+        bench.check(not error and waits == 0, f"CTRL read at cycle {cycle}: pslverr {int(error)}, {waits} waits")
+        if taken is not None:
+            expected = 0 if cycle >= taken - 1 else CTRL_FLUSH
+            bench.check(rdata & CTRL_FLUSH == expected,
+                        f"CTRL read {rdata:#x} at cycle {cycle}, first beat after the flush at {taken}")
+    enc_cycles = {cycle for *_, cycle in bench.monitor.enc_in}
+    dut._log.info("FLUSH_PORTS write %d, first beat %s, encoder byte in that cycle %s, reads at %s",
+                  start, taken, taken in enc_cycles, [(c, r & CTRL_FLUSH) for c, r, _, _ in reads[-8:]])
+    prior = [byte for byte in bench.monitor.enc_in if byte[3] < taken]
+    parity_gap = bool(prior) and prior[-1][2] and taken - prior[-1][3] <= SMALL.n - SMALL.k
+    bench.check(taken in enc_cycles or parity_gap, f"the encoder input took no byte in cycle {taken}")
+
+    bench.consumer = cocotb.start_soon(bench.run_consumer())
+    await bench.drain()
+    await bench.wait_for(lambda: sum(1 for b in bench.monitor.enc_out if b[1]) >= len(messages), "codewords")
+    words, current = [], []
+    for data, last, _ in bench.monitor.enc_out:
+        current.append(data)
+        if last:
+            words.append(current)
+            current = []
+    bench.check(words == [encode(SMALL, m) for m in messages], "encoder codewords around the flush are wrong")
+    check_flush_outcomes(bench)
+    kinds = outcome_summary(bench)
+    dut._log.info("FLUSH_PORTS outcomes by class %s", kinds)
+    bench.check(kinds.get((EITHER, "normal"), 0) + kinds.get((EITHER, "ABORTED"), 0) + kinds.get(("before", "normal"), 0)
+                >= SMALL.depth and kinds.get((ABORTED, "ABORTED"), 0) == SMALL.depth,
+                f"frame 0 not decoded or frame 1 not ABORTED: {kinds}")
+    await driver.check_counters()
