@@ -1,127 +1,465 @@
-"""Parity flips deposited into the frame buffer, the hard word buffer and the retention store."""
+"""Parity flips deposited into every memory of the block during traffic."""
+
+import re
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model import channel
-from model.hard import STATUS_FAILED, STATUS_OK
+from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK
 from model.profiles import ProfileFields
 from model.records import FLAG_POISONED, FLAG_RETRIED
-from model.top_model import IRQ_PARITY, frame_beats
+from model.top_model import IRQ_PARITY, TopModel, frame_beats
 
 from codes import encode
-from tb import IRQ_STATUS, random_message, start_bench, standard_setup
+from tb import IRQ_ENABLE, IRQ_STATUS, random_message, start_bench, standard_setup
 
-FIELDS = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
 PARITY_ERRORS = 0x0C0
 
+# Storage arrays of the RAM wrappers. Each word keeps its parity bit above its
+# data bits. An engine RAM whose path is gone (the engine is being split into
+# modules) is looked up by its instance name below the engine.
+ENGINE = "g_engine[{engine}]"
+MEMORIES = {
+    "frame buffer": "u_deinterleave.g_bank[{bank}].g_sub[{sub}].u_ram.mem",
+    "retention store": "u_retention.g_bank[{slot}].u_ram.mem",
+    "hard word buffer": "u_correct.u_hard_buf.g_bank[{slot}].u_ram.mem",
+    "output data queue": "u_out_dma.g_src[{source}].u_pack.u_queue_ram.mem",
+    "position RAM": ENGINE + ".u_engine.u_frontend.u_position_ram.mem",
+    "histogram": ENGINE + ".u_engine.u_sort.u_hist_ram.mem",
+    "sorted list": ENGINE + ".u_engine.u_sort.u_list_ram.mem",
+    "result RAM": ENGINE + ".u_engine.u_reencode.u_rank_ram.mem",
+    "v RAM": ENGINE + ".u_engine.u_reencode.u_vpoly_ram.mem",
+    "by-stream RAM": ENGINE + ".u_engine.u_table_ram.mem",
+    "row RAM": ENGINE + ".u_engine.u_row_ram.mem",
+    "node RAM": ENGINE + ".u_engine.u_factor.g_row[{row}].u_node_ram.mem",
+    "word RAM": ENGINE + ".u_engine.u_select.g_slot[{slot}].u_word_ram.mem",
+}
+ENGINE_RAMS = ("position RAM", "histogram", "sorted list", "result RAM", "by-stream RAM", "row RAM", "node RAM",
+               "word RAM")
+# hard-path source of the output data queue; engine e writes through source 1 + e
+HARD_SOURCE = 0
 
-def flip_parity(memory, address, width):
-    word = int(memory[address].value)
-    memory[address].value = word ^ (1 << width)
+HARD = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
+SOFT = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=2, budget=640, max_list=2, stop_rule=0, overload=0)
 
 
-async def wait_written(bench, memory, address, mask, value, bound=3000):
+# Memory handles
+def _follow(handle, path):
+    for part in path.split("."):
+        match = re.fullmatch(r"(\w+)\[(\d+)\]", part)
+        handle = getattr(handle, match.group(1))[int(match.group(2))] if match else getattr(handle, part)
+    return handle
+
+
+def _arrays(handle, instance, found):
+    for child in handle:
+        if child._name == "mem" and handle._name.split("[")[0] == instance:
+            found.append(child)
+        elif isinstance(child, (HierarchyObject, HierarchyArrayObject)):
+            _arrays(child, instance, found)
+    return found
+
+
+def memory(dut, name, index=0, **indices):
+    """Storage array of a memory; a stale engine path falls back to the index-th array of that instance name."""
+    path = MEMORIES[name].format(**indices)
+    try:
+        return _follow(dut, path)
+    except AttributeError:
+        if not path.startswith("g_engine"):
+            raise
+    engine = _follow(dut, ENGINE.format(**indices))
+    instance = path.split(".")[-2].split("[")[0]
+    found = _arrays(engine, instance, [])
+    if len(found) <= index:
+        raise AttributeError(f"no {name} ({instance}) below {ENGINE.format(**indices)}")
+    dut._log.info("%s found at %s", name, found[index]._path)
+    return found[index]
+
+
+def parity_bit(array):
+    return 1 << (len(array[0]) - 1)
+
+
+def flip(array, address):
+    array[address].value = int(array[address].value) ^ parity_bit(array)
+
+
+async def find_written(bench, arrays, address, mask, value, bound=4000):
+    """The array among ``arrays`` whose word at ``address`` takes ``value`` first."""
     for _ in range(bound):
-        await RisingEdge(bench.dut.clk)
-        if int(memory[address].value) & mask == value:
-            return
+        await FallingEdge(bench.dut.clk)
+        for array in arrays:
+            if int(array[address].value) & mask == value:
+                return array
     raise AssertionError(f"memory word {address} never took {value:#x}")
 
 
-def two_error_frame(bench, fields):
-    rng = bench.rng
+async def irq_seen(bench, bound=20000):
+    for _ in range(bound):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.irq.value):
+            return True
+    return False
+
+
+# Stimulus
+def hard_symbol(octet):
+    return sum(1 << bit for bit, v in enumerate(octet) if v < 0)
+
+
+def retention_word(octet):
+    return sum((int(v) & 0xFF) << (8 * bit) for bit, v in enumerate(octet))
+
+
+def planted_word(fields, rng, errors):
     generator = np.random.default_rng(rng.randrange(1 << 30))
-    llrs = []
-    for _ in range(fields.depth):
-        codeword = encode(fields, random_message(rng, fields.k))
-        llrs.append(channel.plant_errors(channel.clean_llrs(codeword, 20), codeword, [3, 30], generator, magnitude=2))
-    return llrs
+    codeword = encode(fields, random_message(rng, fields.k))
+    positions = generator.choice(fields.n, errors, replace=False) if errors else []
+    return channel.plant_errors(channel.clean_llrs(codeword, 20), codeword, positions, generator, magnitude=2)
 
 
-async def check_parity_outcome(bench, poisoned):
+def rescued_words(fields, rng, count):
+    """Words that fail the hard decoder and that the soft pass releases OK, per the model."""
+    t = (fields.n - fields.k) // 2
+    out = []
+    while len(out) < count:
+        llrs = planted_word(fields, rng, t + 1)
+        model = TopModel(soft_engines=True)
+        model.table.write(0, fields.with_(depth=1))
+        model.commit(0)
+        model.accept_beats(frame_beats([llrs], profile=0))
+        word = model.words[0]
+        if word.escalated and word.record.path == PATH_SOFT and word.record.status == STATUS_OK:
+            out.append(llrs)
+    return out
+
+
+async def parity_bench(dut, fields, index=2):
+    bench = await start_bench(dut)
+    await standard_setup(bench, {index: fields})
+    await bench.write(IRQ_ENABLE, IRQ_PARITY)
+    return bench
+
+
+async def finish_with_count(bench, count):
+    """Final checks, PARITY_ERRORS exactly ``count`` or in the (lowest, highest) pair given."""
     await bench.finish(skip_stats=("PARITY_ERRORS",))
-    count = await bench.read(PARITY_ERRORS)
-    bench.check(count >= 1 + int(poisoned), f"PARITY_ERRORS {count}")
-    bench.dut._log.info("PARITY_ERRORS %d; record of the word %s", count, bench.model.words[0].seen)
+    value = await bench.read(PARITY_ERRORS)
+    low, high = count if isinstance(count, tuple) else (count, count)
+    bench.check(low <= value <= high, f"PARITY_ERRORS {value}, expected {low} to {high}")
+    bench.dut._log.info("PARITY_ERRORS %d; records %s", value, [str(r) for r in bench.records])
     if bench.errors:
         raise AssertionError(bench.errors[0])
 
 
+def poison(bench, seq, retried=False, in_soft_pass=False, keep_passes=False):
+    def fixup(word):
+        bench.model.mark_poisoned(word, retried=retried, in_soft_pass=in_soft_pass)
+        if in_soft_pass:
+            # FAILED on the soft path: the hard decisions are the slot's last write. A word that the
+            # engine poisons reports no list size or passes
+            if not keep_passes:
+                word.record.list_size = 0
+                word.record.passes = 0
+            word.slot = list(word.hard[:word.k])
+            word.writes = [word.writes[0], list(word.slot)]
+    bench.fixups[seq] = fixup
+
+
+def retry(bench, seq):
+    bench.fixups[seq] = bench.model.mark_retried
+
+
+# Frame buffer
+async def frame_buffer_case(dut, fields, errors):
+    bench = await parity_bench(dut, fields)
+    rng = bench.rng
+    llrs = [planted_word(fields, rng, errors) for _ in range(fields.depth)]
+    poison(bench, 0)
+    # beat 10 is symbol 5 of codeword 0, in bank 0, sub-bank 0
+    array = memory(dut, "frame buffer", bank=0, sub=0)
+    bench.send_beats(frame_beats(llrs, profile=2, tag=1))
+    await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= 13, "beat 10 to be written")
+    await FallingEdge(dut.clk)
+    flip(array, 10)
+    await bench.drain(bound=20000)
+    # the stored flip fails the read and the read again
+    await finish_with_count(bench, 2)
+
+
 @cocotb.test()
 async def test_parity_frame_buffer(dut):
-    bench = await start_bench(dut)
-    await standard_setup(bench, {2: FIELDS})
-    llrs = two_error_frame(bench, FIELDS)
+    await frame_buffer_case(dut, HARD, errors=2)
 
-    def poison(word):
-        bench.model.mark_poisoned(word)
-        word.loose = ("path", "retried")
-        word.slot_unchecked = True
-    bench.fixups[0] = poison
-    bench.send_beats(frame_beats(llrs, profile=2, tag=1))
 
-    # beat 10 is symbol 5 of codeword 0, in bank 0, sub-bank 0
-    memory = dut.u_deinterleave.g_bank[0].g_sub[0].u_ram.mem
-    await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= 13, "beat 10 to be written")
-    flip_parity(memory, 10, 48)
-    await bench.drain()
-    bench.check(bench.records and bench.records[0].flags & FLAG_POISONED, "word 0 is not poisoned")
-    await check_parity_outcome(bench, poisoned=True)
+@cocotb.test()
+async def test_parity_frame_buffer_not_escalated(dut):
+    # a word poisoned before it would escalate keeps path hard
+    await frame_buffer_case(dut, SOFT, errors=5)
+
+
+# Hard word buffer and retention store
+async def hard_buffer_case(dut, fields, stimulus, retention_too):
+    bench = await parity_bench(dut, fields)
+    llrs = stimulus(bench.rng)
+    if retention_too:
+        poison(bench, 0, retried=True)
+    else:
+        retry(bench, 0)
+    bench.send_beats(frame_beats(llrs, profile=2, tag=2))
+
+    last = fields.n - 1
+    octet = llrs[0][last]
+    hard_buffers = [memory(dut, "hard word buffer", slot=slot) for slot in range(4)]
+    retention = [memory(dut, "retention store", slot=slot) for slot in range(16)]
+    if retention_too:
+        array = await find_written(bench, retention, last, (1 << 64) - 1, retention_word(octet))
+        flip(array, last)
+    reliability = int(np.abs(octet).min())
+    array = await find_written(bench, hard_buffers, last, 0xFFFF, hard_symbol(octet) << 8 | reliability)
+    flip(array, last)
+    await bench.drain(bound=20000)
+    return bench
 
 
 @cocotb.test()
 async def test_parity_hard_buffer_retry(dut):
-    fields = FIELDS.with_(depth=1)
-    bench = await start_bench(dut)
-    await standard_setup(bench, {2: fields})
-    llrs = two_error_frame(bench, fields)
+    fields = HARD.with_(depth=1)
+    bench = await hard_buffer_case(dut, fields, lambda rng: [planted_word(fields, rng, 2)], retention_too=False)
+    word = bench.model.words[0]
+    bench.check(word.record.status == STATUS_OK and word.record.flags == FLAG_RETRIED, f"model: {word.record}")
+    await finish_with_count(bench, 1)
 
-    def retried(word):
-        bench.model.mark_retried(word)
-    bench.fixups[0] = retried
-    bench.send_beats(frame_beats(llrs, profile=2, tag=2))
 
-    # the last symbol of the first word, hard slot 0
-    last = fields.n - 1
-    hard = int(channel_hard(llrs[0][last]))
-    reliability = int(np.abs(llrs[0][last]).min())
-    memory = dut.u_correct.u_hard_buf.g_bank[0].u_ram.mem
-    await wait_written(bench, memory, last, 0xFFFF, hard << 8 | reliability)
-    flip_parity(memory, last, 16)
-    await bench.drain()
-    bench.check(bench.model.words[0].record.status == STATUS_OK, "model: the word is not OK")
-    await check_parity_outcome(bench, poisoned=False)
+@cocotb.test()
+async def test_parity_hard_buffer_retry_escalates(dut):
+    # decoded as usual after the re-read, so the word escalates and keeps the flag
+    fields = SOFT.with_(depth=1)
+    bench = await hard_buffer_case(dut, fields, lambda rng: rescued_words(fields, rng, 1), retention_too=False)
+    word = bench.model.words[0]
+    bench.check(word.record.path == PATH_SOFT and word.record.flags == FLAG_RETRIED, f"model: {word.record}")
+    await finish_with_count(bench, 1)
 
 
 @cocotb.test()
 async def test_parity_hard_buffer_and_retention(dut):
-    fields = FIELDS.with_(depth=1)
-    bench = await start_bench(dut)
-    await standard_setup(bench, {2: fields})
-    llrs = two_error_frame(bench, fields)
+    fields = HARD.with_(depth=1)
+    bench = await hard_buffer_case(dut, fields, lambda rng: [planted_word(fields, rng, 2)], retention_too=True)
+    word = bench.model.words[0]
+    bench.check(word.record.status == STATUS_FAILED and word.record.path == PATH_HARD
+                and word.record.flags == FLAG_POISONED | FLAG_RETRIED, f"model: {word.record}")
+    await finish_with_count(bench, 2)
 
-    def poison(word):
-        bench.model.mark_poisoned(word, retried=True)
-        word.loose = ("path",)
-        word.slot_unchecked = True
-    bench.fixups[0] = poison
+
+async def retention_case(dut, persistent):
+    fields = SOFT.with_(depth=1)
+    bench = await parity_bench(dut, fields)
+    llrs = rescued_words(fields, bench.rng, 1)
+    if persistent:
+        poison(bench, 0, retried=True, in_soft_pass=True)
+    else:
+        retry(bench, 0)
     bench.send_beats(frame_beats(llrs, profile=2, tag=3))
 
-    last = fields.n - 1
-    hard = int(channel_hard(llrs[0][last]))
-    reliability = int(np.abs(llrs[0][last]).min())
-    sums = sum((int(v) & 0xFF) << (8 * bit) for bit, v in enumerate(llrs[0][last]))
-    retention = dut.u_retention.g_bank[0].u_ram.mem
-    hard_buffer = dut.u_correct.u_hard_buf.g_bank[0].u_ram.mem
-    await wait_written(bench, retention, last, (1 << 64) - 1, sums)
-    flip_parity(retention, last, 64)
-    await wait_written(bench, hard_buffer, last, 0xFFFF, hard << 8 | reliability)
-    flip_parity(hard_buffer, last, 16)
-    await bench.drain()
-    await check_parity_outcome(bench, poisoned=True)
+    # a parity position, so the poisoned word's read of its message symbols finds no error
+    position = fields.n - 2
+    retention = [memory(dut, "retention store", slot=slot) for slot in range(16)]
+    array = await find_written(bench, retention, position, (1 << 64) - 1, retention_word(llrs[0][position]))
+    flip(array, position)
+    if not persistent:
+        # the engine's read found it; the restart reads the word clean
+        bench.check(await irq_seen(bench), "no parity error from the retention store")
+        flip(array, position)
+    await bench.drain(bound=20000)
+    return bench
 
 
-def channel_hard(octet):
-    return sum(1 << bit for bit, v in enumerate(octet) if v < 0)
+@cocotb.test()
+async def test_parity_retention_once(dut):
+    bench = await retention_case(dut, persistent=False)
+    record = bench.model.words[0].record
+    bench.check(record.path == PATH_SOFT and record.status == STATUS_OK and record.flags == FLAG_RETRIED,
+                f"model: {record}")
+    await finish_with_count(bench, 1)
+
+
+@cocotb.test()
+async def test_parity_retention_twice(dut):
+    bench = await retention_case(dut, persistent=True)
+    record = bench.model.words[0].record
+    bench.check(record.path == PATH_SOFT and record.status == STATUS_FAILED
+                and record.flags == FLAG_POISONED | FLAG_RETRIED, f"model: {record}")
+    await finish_with_count(bench, 2)
+
+
+# Soft engine RAMs
+class WrittenWordFlip:
+    """Flips the parity bit of one word after the design writes it, one word at a time.
+
+    A flipped word that is written again before any read is left and the next
+    written word is flipped, so one read meets a flipped word. With ``events``
+    = 2 the flipped word stays after the first parity interrupt, and when the
+    restarted word writes it again it is flipped once more, so that the
+    restarted pass meets it too. The last flip is restored at the end.
+    """
+
+    QUIET_CYCLES = 16
+
+    def __init__(self, bench, arrays, events):
+        self.bench = bench
+        self.arrays = arrays
+        self.events = events
+        self.seen = 0
+        self.flipped = None
+        self.rearm = False
+        self.flips = 0
+        self.values = [[int(array[a].value) for a in range(len(array))] for array in arrays]
+        self.done = False
+
+    async def run(self):
+        dut = self.bench.dut
+        quiet = 0
+        while not self.done:
+            await FallingEdge(dut.clk)
+            if int(dut.irq.value):
+                self.seen += 1
+                if self.seen >= self.events:
+                    self._restore()
+                    return
+                await self.bench.write(IRQ_STATUS, IRQ_PARITY)
+                self.rearm = True
+                continue
+            if self.flipped is not None:
+                array, address, value = self.flipped
+                current = int(array[address].value)
+                if current != value and self.rearm:
+                    self.rearm = False
+                    self.flipped = (array, address, current ^ parity_bit(array))
+                    array[address].value = current ^ parity_bit(array)
+                    self.flips += 1
+                elif current != value:
+                    # written again before a read met it
+                    self.flipped = None
+                    quiet = self.QUIET_CYCLES
+                continue
+            if quiet:
+                quiet -= 1
+            for number, array in enumerate(self.arrays):
+                values = self.values[number]
+                for address in range(len(array)):
+                    value = int(array[address].value)
+                    if value != values[address]:
+                        values[address] = value
+                        if self.flipped is None and not quiet:
+                            flipped = value ^ parity_bit(array)
+                            array[address].value = flipped
+                            self.flipped = (array, address, flipped)
+                            self.flips += 1
+
+    def _restore(self):
+        if self.flipped is not None:
+            array, address, value = self.flipped
+            if int(array[address].value) == value:
+                array[address].value = value ^ parity_bit(array)
+            self.flipped = None
+
+
+def engine_arrays(dut, name, engine):
+    if name == "node RAM":
+        return [memory(dut, name, index=row, engine=engine, row=row) for row in range(5)]
+    if name == "word RAM":
+        return [memory(dut, name, index=slot, engine=engine, slot=slot) for slot in range(5)]
+    return [memory(dut, name, engine=engine)]
+
+
+async def engine_case(dut, name, engine, events):
+    """Two rescued words, one per engine; the word of ``engine`` meets ``events`` parity errors."""
+    bench = await parity_bench(dut, SOFT)
+    llrs = rescued_words(SOFT, bench.rng, 2)
+    if events == 1:
+        retry(bench, engine)
+    elif events == 2:
+        poison(bench, engine, retried=True, in_soft_pass=True)
+    flipper = WrittenWordFlip(bench, engine_arrays(dut, name, engine), max(events, 1))
+    task = cocotb.start_soon(flipper.run())
+    bench.send_beats(frame_beats(llrs, profile=2, tag=0x40 + engine))
+    await bench.drain(bound=20000)
+    flipper.done = True
+    await RisingEdge(dut.clk)
+    task.kill()
+    flipper._restore()
+    dut._log.info("%s of engine %d: %d words flipped, %d parity interrupts", name, engine, flipper.flips,
+                  flipper.seen)
+    bench.check(flipper.flips >= 1, f"no word of the {name} was written")
+    await finish_with_count(bench, events)
+
+
+def engine_test(name, engine, events):
+    async def run(dut):
+        await engine_case(dut, name, engine, events)
+    label = name.replace(" ", "_").replace("-", "_").lower()
+    run.__name__ = f"test_parity_engine{engine}_{label}_{'once' if events == 1 else 'twice'}"
+    run.__qualname__ = run.__name__
+    return cocotb.test()(run)
+
+
+ENGINE_CASES = [(name, 0, 1) for name in ENGINE_RAMS] + [
+    ("position RAM", 1, 1), ("sorted list", 1, 1), ("position RAM", 0, 2), ("sorted list", 0, 2)]
+for _case in ENGINE_CASES:
+    _test = engine_test(*_case)
+    globals()[f"test_parity_engine{_case[1]}_{_case[0]}_{_case[2]}"] = _test
+del _case, _test
+
+
+@cocotb.test()
+async def test_parity_engine_v_ram_unread(dut):
+    # the engine ties the v RAM's read port off, so a flipped word there is never read
+    bench = await parity_bench(dut, SOFT)
+    llrs = rescued_words(SOFT, bench.rng, 1) + [planted_word(SOFT, bench.rng, 1)]
+    array = memory(dut, "v RAM", engine=0)
+    for address in range(len(array)):
+        flip(array, address)
+    bench.send_beats(frame_beats(llrs, profile=2, tag=0x50))
+    await bench.drain(bound=20000)
+    for address in range(len(array)):
+        flip(array, address)
+    await finish_with_count(bench, 0)
+
+
+# Output data queue
+async def data_queue_case(dut, fields, stimulus, source, fixup):
+    bench = await parity_bench(dut, fields)
+    llrs = stimulus(bench.rng)
+    fixup(bench)
+    # W held for a while so that the queue keeps its words
+    bench.monitor.w_stall.hold(bench.cycle, 3000)
+    flipper = WrittenWordFlip(bench, [memory(dut, "output data queue", source=source)], 1)
+    task = cocotb.start_soon(flipper.run())
+    bench.send_beats(frame_beats(llrs, profile=2, tag=0x60 + source))
+    await bench.drain(bound=20000)
+    flipper.done = True
+    await RisingEdge(dut.clk)
+    task.kill()
+    flipper._restore()
+    bench.check(flipper.flips >= 1, f"no word of data queue source {source} was written")
+    # every flipped word belongs to the one word, which is poisoned once
+    await finish_with_count(bench, (1, flipper.flips))
+
+
+@cocotb.test()
+async def test_parity_data_queue_hard(dut):
+    fields = HARD.with_(depth=1)
+    await data_queue_case(dut, fields, lambda rng: [planted_word(fields, rng, 2)], HARD_SOURCE,
+                          lambda bench: poison(bench, 0))
+
+
+@cocotb.test()
+async def test_parity_data_queue_engine(dut):
+    # the engine's write meets the flip; the slot of a FAILED word on the soft path is the hard decisions
+    fields = SOFT.with_(depth=1)
+    await data_queue_case(dut, fields, lambda rng: rescued_words(fields, rng, 1), 1,
+                          lambda bench: poison(bench, 0, in_soft_pass=True, keep_passes=True))
