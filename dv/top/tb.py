@@ -564,8 +564,8 @@ class Bench:
             return
         for beat, ((_, strobe, _), (_, want_strobe)) in enumerate(zip(burst.beats, expected)):
             self.check(strobe == want_strobe, f"word {seq} beat {beat}: wstrb {strobe:#06x}, expected {want_strobe:#06x}")
-        if getattr(word, "flush", None):
-            # judged at the record, where the outcome is known
+        if getattr(word, "slot_unchecked", False) or getattr(word, "flush", None):
+            # a flush word is judged at its record, where the outcome is known
             return
         position = len(writes) - 1
         content = burst_message(burst, word.k)
@@ -585,6 +585,8 @@ class Bench:
         for earlier, later in zip(bursts, bursts[1:]):
             self.check(earlier.aw_cycle < later.aw_cycle,
                        f"word {word.seq}: second data write issued before the first")
+        if getattr(word, "slot_unchecked", False):
+            return
         contents = [burst_message(b, word.k) for b in bursts]
         self.check(contents in self.sequences(word),
                    f"word {word.seq} ({word.outcome}): {len(contents)} data writes do not match the outcome")

@@ -5,7 +5,7 @@ import numpy as np
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from model import channel
-from model.flush import ABORTED, EITHER
+from model.flush import ABORTED
 from model.hard import STATUS_ABORTED
 from model.profiles import ProfileFields
 from model.top_model import STATISTICS, frame_beats
@@ -197,11 +197,12 @@ async def test_flush_end_every_port(dut):
     driver.check_flags()
     driver.model.end()
 
-    # the flush ends in the cycle before the first beat: CTRL.FLUSH reads 0 from then on
+    # The flush ends in the cycle before the first beat. Whether a read in that cycle already
+    # shows 0 is not fixed by the specification, so that one cycle takes either value
     for cycle, rdata, error, waits in reads:
         bench.check(not error and waits == 0, f"CTRL read at cycle {cycle}: pslverr {int(error)}, {waits} waits")
-        if taken is not None:
-            expected = 0 if cycle >= taken - 1 else CTRL_FLUSH
+        if taken is not None and cycle != taken - 1:
+            expected = 0 if cycle >= taken else CTRL_FLUSH
             bench.check(rdata & CTRL_FLUSH == expected,
                         f"CTRL read {rdata:#x} at cycle {cycle}, first beat after the flush at {taken}")
     enc_cycles = {cycle for *_, cycle in bench.monitor.enc_in}
@@ -222,9 +223,10 @@ async def test_flush_end_every_port(dut):
             current = []
     bench.check(words == [encode(SMALL, m) for m in messages], "encoder codewords around the flush are wrong")
     check_flush_outcomes(bench)
-    kinds = outcome_summary(bench)
-    dut._log.info("FLUSH_PORTS outcomes by class %s", kinds)
-    bench.check(kinds.get((EITHER, "normal"), 0) + kinds.get((EITHER, "ABORTED"), 0) + kinds.get(("before", "normal"), 0)
-                >= SMALL.depth and kinds.get((ABORTED, "ABORTED"), 0) == SMALL.depth,
-                f"frame 0 not decoded or frame 1 not ABORTED: {kinds}")
+    dut._log.info("FLUSH_PORTS outcomes by class %s", outcome_summary(bench))
+    # frame 1 was cut by the flush, frame 2 came after it
+    statuses = {tag: [w.record.status == STATUS_ABORTED for w in bench.model.words if w.tag == tag]
+                for tag in (0x71, 0x72)}
+    bench.check(statuses[0x71] == [True] * SMALL.depth and statuses[0x72] == [False] * SMALL.depth,
+                f"ABORTED by frame: {statuses}")
     await driver.check_counters()
