@@ -190,15 +190,56 @@ Tests
    * -
      - ``test_first_cycle_access_every_port``
      - APB access and beats on both inputs from the first cycle after reset
-   * - ``test_top_parity``
-     - ``test_parity_frame_buffer``
-     - a flipped parity bit in the frame buffer gives a poisoned word
    * -
-     - ``test_parity_hard_buffer_retry``
-     - a flip in the hard word buffer is retried from the retention store
+     - ``test_reset_engines_busy``
+     - reset under traffic with both engines busy and four words in the
+       escalation queue, then every port in the first cycle after reset
+   * -
+     - ``test_reset_halted_output``
+     - reset of an output halted by a record SLVERR, then every port in the
+       first cycle after reset
+   * - ``test_top_parity``
+     - ``test_parity_frame_buffer``, ``_not_escalated``
+     - a stored flip in the frame buffer fails the read and the read again,
+       so the word is poisoned with path hard, also when it would escalate
+   * -
+     - ``test_parity_hard_buffer_retry``, ``_escalates``
+     - a flip in the hard word buffer is retried from the retention store,
+       and the word is decoded as usual with the retried flag
    * -
      - ``test_parity_hard_buffer_and_retention``
      - flips in both memories give FAILED with poisoned and retried
+   * -
+     - ``test_parity_retention_once``, ``_twice``
+     - a flip in the retention store that the engine reads once (restored
+       after the parity interrupt) or twice (left in place)
+   * -
+     - ``test_parity_engine0_*_once``, ``test_parity_engine1_*_once``,
+       ``test_parity_engine0_*_twice``
+     - one flip in a word that the engine wrote, in every engine RAM, or the
+       same word flipped again after the restart rewrote it
+   * -
+     - ``test_parity_engine_v_ram_unread``
+     - every word of the v RAM flipped, which nothing reads
+   * -
+     - ``test_parity_data_queue_hard``, ``_engine``
+     - flips in the output data queue of the hard path and of engine 0
+   * - ``test_top_flush``
+     - ``test_flush_nothing_in_flight``
+     - a flush with nothing in flight ends within 64 cycles
+   * -
+     - ``test_flush_under_traffic``
+     - back-to-back RS(255,223) depth-8 frames with escalations, flushed
+       with a frame partly received, a frame in read-out, words in the
+       escalation queue and both engines busy, and a second flush write
+   * -
+     - ``test_flush_halted_output``
+     - a flush of an output halted by a record SLVERR issues the failed
+       record again first
+   * -
+     - ``test_flush_end_every_port``
+     - back-to-back APB reads, a soft beat and an encoder byte offered in
+       the first cycle after the flush ends
 
 Measured figures
 ----------------
@@ -242,11 +283,18 @@ Open items
   response stops being cleared, but the bench cannot see the internal cycle
   in which the event lands, so it checks only that the bit is cleared before
   and kept after.
-* For a poisoned word the path and, after a frame buffer error, the retried
-  flag are taken as seen, because the outcome table gives them as "as
-  reached". The data slot of a poisoned or bus-error word is not compared.
-* PARITY_ERRORS is checked to be at least the number of reads that must have
-  failed, since the specification does not say whether a re-read counts.
+* The parity tests deposit flips into the storage arrays of the RAM
+  wrappers. Their paths are kept in one table, ``MEMORIES`` in
+  ``test_top_parity.py``, and an engine RAM whose path is gone is found by
+  its instance name below the engine. A frame buffer flip stays in the array,
+  so the read again fails too, and a single frame buffer error that the read
+  again clears is not produced.
+* The data slot of a bus-error word is not compared, and neither is the slot
+  of an ABORTED word, which the specification leaves undefined.
+* A word that had a sequence number at a flush may complete with its normal
+  outcome or ABORTED, and the bench cannot see which words had one, so every
+  word released before the flush write and without a record is allowed both.
+  WORDS_SCREENED and WORDS_ESCALATED are then checked between bounds.
 * The encoder's input window during parity is checked after moving it back by
   the measured input-to-output latency, because a gapless output needs the
   next message's first byte before the last parity byte leaves.
@@ -578,7 +626,7 @@ ones wait for those parts, whose rules are already in the specification.
      - planned, ``top::test_combining_copies``
    * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
        every accepted codeword completes, ABORTED where not final
-     - planned, ``top::test_flush_under_traffic``
+     - ``top::test_flush_under_traffic``, ``top::test_flush_halted_output``
 
 
 Soft path of the model and the ``dv/top_soft`` suite

@@ -88,6 +88,12 @@ def flip(array, address):
     array[address].value = int(array[address].value) ^ parity_bit(array)
 
 
+def clear_word(arrays, address):
+    """Zero the word in every array, so that a word left by an earlier test is not taken for the new one."""
+    for array in arrays:
+        array[address].value = 0
+
+
 async def find_written(bench, arrays, address, mask, value, bound=4000):
     """The array among ``arrays`` whose word at ``address`` takes ``value`` first."""
     for _ in range(bound):
@@ -210,12 +216,13 @@ async def hard_buffer_case(dut, fields, stimulus, retention_too):
         poison(bench, 0, retried=True)
     else:
         retry(bench, 0)
-    bench.send_beats(frame_beats(llrs, profile=2, tag=2))
-
     last = fields.n - 1
     octet = llrs[0][last]
     hard_buffers = [memory(dut, "hard word buffer", slot=slot) for slot in range(4)]
     retention = [memory(dut, "retention store", slot=slot) for slot in range(16)]
+    clear_word(hard_buffers + retention, last)
+    bench.send_beats(frame_beats(llrs, profile=2, tag=2))
+
     if retention_too:
         array = await find_written(bench, retention, last, (1 << 64) - 1, retention_word(octet))
         flip(array, last)
@@ -263,11 +270,11 @@ async def retention_case(dut, persistent):
         poison(bench, 0, retried=True, in_soft_pass=True)
     else:
         retry(bench, 0)
-    bench.send_beats(frame_beats(llrs, profile=2, tag=3))
-
     # a parity position, so the poisoned word's read of its message symbols finds no error
     position = fields.n - 2
     retention = [memory(dut, "retention store", slot=slot) for slot in range(16)]
+    clear_word(retention, position)
+    bench.send_beats(frame_beats(llrs, profile=2, tag=3))
     array = await find_written(bench, retention, position, (1 << 64) - 1, retention_word(llrs[0][position]))
     flip(array, position)
     if not persistent:
@@ -317,8 +324,15 @@ class WrittenWordFlip:
         self.flipped = None
         self.rearm = False
         self.flips = 0
-        self.values = [[int(array[a].value) for a in range(len(array))] for array in arrays]
         self.done = False
+        # Two data bits of every word are inverted first, which keeps its parity, so that a write of
+        # the value an earlier test left is still seen as a write.
+        self.values = []
+        for array in arrays:
+            values = [int(array[address].value) ^ 3 for address in range(len(array))]
+            for address, value in enumerate(values):
+                array[address].value = value
+            self.values.append(values)
 
     async def run(self):
         dut = self.bench.dut
