@@ -87,14 +87,14 @@ class FlushDriver:
         await ReadOnly()
         cycle = bench.cycle
         halted = self.halt.failed is not None
-        if self.model.start(len(bench.records)):
+        words, issued, open_frame = len(bench.model.words), len(bench.records), bench.model.open is not None
+        if self.model.start(issued):
             self.write_cycle = cycle
             self.end_cycle = None
             self.flag_reads = []
             self.restarted = self.halt.restart() if halted else None
             bench.dut._log.info("flush written at cycle %d: %d words, %d records issued, open frame %s",
-                                cycle, len(bench.model.words), len(bench.records),
-                                self.model.flushes and bench.model.open is not None)
+                                cycle, words, issued, open_frame)
         elif halted:
             # a record failed again during the flush: the write restarts it
             self.restarted = self.halt.restart()
