@@ -45,7 +45,7 @@ class FlushBench(Bench):
                 self.check(self.abortable_from is not None and seq >= self.abortable_from,
                            f"record {seq} ABORTED, but its word was final before the flush")
                 word.record = Record(seq=word.record.seq, tag=word.tag, cw=word.cw, profile=word.profile.index,
-                                     status=STATUS_ABORTED, path=PATH_NONE, k=word.k)
+                                     copies=word.record.copies, status=STATUS_ABORTED, path=PATH_NONE, k=word.k)
                 word.outcome = "aborted"
                 word.slot_unchecked = True
                 word.loose = ()
