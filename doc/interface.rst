@@ -886,7 +886,9 @@ depends on the memory.
      -
 
 A read that is retried and then succeeds leaves no flag except where the
-table names retried. A word poisoned before it would escalate is not
+table names retried. A word poisoned in the output data queue keeps in its
+data slot the bytes its last write sent, and its LIST and PASSES are as
+reached. A word poisoned before it would escalate is not
 escalated, so its path is hard. The data slot of a poisoned word holds what
 the path it reached writes for a FAILED word of that path (see the slot
 contents above), computed from the data as read. A flipped parity bit alone

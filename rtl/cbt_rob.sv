@@ -40,6 +40,7 @@ module cbt_rob
     output logic                                         word_ok,
     output logic                                         word_failed,
     output logic                                         word_aborted,
+    output logic                                         word_poisoned,
     output logic                                         irq_record,
     output logic                                         irq_failed,
     // Output DMA
@@ -113,6 +114,8 @@ module cbt_rob
   logic          [ROB_IDX_W-1:0] retire_idx;
   logic                          retire_aborted;
   status_e                       retire_status;
+  logic                          retire_poisoned;
+  logic                          word_poisoned_q;
   logic                          word_ok_q;
   logic                          word_failed_q;
   logic                          word_aborted_q;
@@ -330,23 +333,31 @@ module cbt_rob
     end
   end
 
+  // An ABORTED record carries no flags
+  assign retire_poisoned = !retire_aborted &&
+      (info_q[retire_idx].flags.poisoned || result_q[retire_idx].flags.poisoned ||
+       poisoned_q[retire_idx]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       word_ok_q      <= 1'b0;
       word_failed_q  <= 1'b0;
       word_aborted_q <= 1'b0;
+      word_poisoned_q <= 1'b0;
       record_done_q  <= 1'b0;
     end else begin
       record_done_q  <= dma_rob_rec_done;
       word_ok_q      <= dma_rob_rec_done && (retire_status == STATUS_OK);
       word_failed_q  <= dma_rob_rec_done && (retire_status == STATUS_FAILED);
       word_aborted_q <= dma_rob_rec_done && (retire_status == STATUS_ABORTED);
+      word_poisoned_q <= dma_rob_rec_done && retire_poisoned;
     end
   end
 
   assign word_ok      = word_ok_q;
   assign word_failed  = word_failed_q;
   assign word_aborted = word_aborted_q;
+  assign word_poisoned = word_poisoned_q;
   assign irq_record   = record_done_q;
   assign irq_failed   = word_failed_q;
 

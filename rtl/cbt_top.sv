@@ -289,6 +289,7 @@ module cbt_top
   logic rob_word_ok;
   logic rob_word_failed;
   logic rob_word_aborted;
+  logic rob_word_poisoned;
   logic rob_irq_record;
   logic rob_irq_failed;
   logic dma_irq_error;
@@ -729,6 +730,7 @@ module cbt_top
       .word_ok               (rob_word_ok),
       .word_failed           (rob_word_failed),
       .word_aborted          (rob_word_aborted),
+      .word_poisoned         (rob_word_poisoned),
       .irq_record            (rob_irq_record),
       .irq_failed            (rob_irq_failed),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
@@ -840,8 +842,7 @@ module cbt_top
     stat_events.word_screened = correct_word_screened;
     stat_events.parity_error = buffer_parity_error || combine_parity_error || correct_parity_error || dma_parity_error
         || (|engine_parity_error);
-    stat_events.word_poisoned = (correct_rob_valid && correct_rob_result.flags.poisoned)
-        || (soft_rob_valid && soft_rob_result.flags.poisoned);
+    stat_events.word_poisoned = rob_word_poisoned;
     stat_events.enc_length_error = enc_length_error;
     stat_events.enc_invalid_profile = enc_invalid_profile;
   end

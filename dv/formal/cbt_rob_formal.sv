@@ -64,6 +64,7 @@ module cbt_rob_formal
   logic                 word_ok;
   logic                 word_failed;
   logic                 word_aborted;
+  logic                 word_poisoned;
   logic                 irq_record;
   logic                 irq_failed;
   logic                 rob_dma_rec_valid;
@@ -97,6 +98,7 @@ module cbt_rob_formal
       .word_ok               (word_ok),
       .word_failed           (word_failed),
       .word_aborted          (word_aborted),
+      .word_poisoned         (word_poisoned),
       .irq_record            (irq_record),
       .irq_failed            (irq_failed),
       .dma_rob_enq_valid     (dma_rob_enq_valid),

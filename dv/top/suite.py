@@ -18,8 +18,4 @@ TIMEOUT_S = 3000
 KNOWN_FAIL = [
     # a word RAM parity error during the release ends the word poisoned, without the restart and retried flag
     "test_parity_engine0_word_ram_once",
-    # WORDS_POISONED does not count a word poisoned in the output data queue
-    "test_parity_data_queue_hard",
-    # as above, and the slot keeps the released candidate where a FAILED soft word holds the hard decisions
-    "test_parity_data_queue_engine",
 ]

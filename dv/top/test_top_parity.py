@@ -162,10 +162,10 @@ async def finish_with_count(bench, count):
         raise AssertionError(bench.errors[0])
 
 
-def poison(bench, seq, retried=False, in_soft_pass=False, keep_passes=False):
+def poison(bench, seq, retried=False, in_soft_pass=False, keep_passes=False, slot_as_sent=False):
     def fixup(word):
         bench.model.mark_poisoned(word, retried=retried, in_soft_pass=in_soft_pass)
-        if in_soft_pass:
+        if in_soft_pass and not slot_as_sent:
             # FAILED on the soft path: the hard decisions are the slot's last write. A word that the
             # engine poisons reports no list size or passes
             if not keep_passes:
@@ -473,7 +473,7 @@ async def test_parity_data_queue_hard(dut):
 
 @cocotb.test()
 async def test_parity_data_queue_engine(dut):
-    # the engine's write meets the flip; the slot of a FAILED word on the soft path is the hard decisions
+    # the engine's write meets the flip; a word poisoned in the data queue keeps the bytes that write sent
     fields = SOFT.with_(depth=1)
     await data_queue_case(dut, fields, lambda rng: rescued_words(fields, rng, 1), 1,
-                          lambda bench: poison(bench, 0, in_soft_pass=True, keep_passes=True))
+                          lambda bench: poison(bench, 0, in_soft_pass=True, keep_passes=True, slot_as_sent=True))
