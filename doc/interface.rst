@@ -505,9 +505,9 @@ A halted output restarts at the start of a flush and issues the record that
 failed again first, then the records after it, which it issues again if they
 had been issued before the halt. When the frame buffer and every slot are
 empty, no frame is open, and ``PROD_IDX`` has reached the next sequence
-number, the flush ends: ``CTRL.FLUSH`` reads 0, ``IRQ_STATUS.FLUSH_DONE`` is
-set, and the soft input takes beats again from the next cycle (if
-``CTRL.IN_EN`` is set). A flush with nothing in flight ends within 64
+number, the flush ends: ``IRQ_STATUS.FLUSH_DONE`` is set, and from the next
+cycle ``CTRL.FLUSH`` and ``STATUS.FLUSH_ACTIVE`` read 0 and the soft input
+takes beats again (if ``CTRL.IN_EN`` is set). A flush with nothing in flight ends within 64
 cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect, except
 when a record write has failed again during the flush: the output has then
 halted again, and the flush waits until a write of 1 to ``CTRL.FLUSH``
