@@ -434,8 +434,8 @@ Re-encoder
 The re-encoder (``cbt_reencode``) runs once per word after the sort. It turns
 the hard syndromes and the sorted list into the values that every pass of the
 word shares: psi, the column factors F_l and F_e, the transformed points
-y'_{e,c} of the open candidates and the coefficients of v(x). The results stay
-in two RAMs of its own, read by sort rank and by coefficient index.
+y'_{e,c} of the open candidates. The results stay in a RAM of its own, read
+by sort rank.
 
 We never form Gamma'. With F_e from the spec, Gamma'(x_e^-1) equals
 x_e^(2 - (n - k) - fcr) F_e, so the spec's Forney value becomes
@@ -462,8 +462,7 @@ The unit works in three walks over the sorted list:
    position's own x or j >= n - k. The product starts at x^fcr, so each rank
    leaves the chain with F_l or F_e. An R rank reads its hard decision from the
    position RAM and is written to the result RAM, and an open F_e goes into the
-   pipelined inverter. While the R ranks pass, v(x) is multiplied by
-   (x + x_l) with all coefficients in parallel.
+   pipelined inverter.
 3. Horner walk. After the factor walk has drained, the open positions go down
    the chain once more, and stage j now adds Omega coefficient j. Omega is kept
    right-aligned (S_i starts at stage 32 - (n - k) + i), so the same 32 stages
@@ -474,12 +473,6 @@ The unit works in three walks over the sorted list:
 The Omega step borrows the chain's multipliers. This is safe because the open
 walk leaves the chain empty, and the first entry of the factor walk reaches
 stage 0 one cycle after the last Omega step.
-
-v(x) is computed only for k up to 85. An initial element above m_R needs
-k + K + 1 coefficients at K >= k - 1 beside the K + 1 of g_0, so no basis can
-hold one when 3k > 256. For larger k the done beat reports ``vpoly_valid`` low
-and the v RAM is left alone. The 86 parallel multipliers of v(x) are the
-largest single block of the unit.
 
 .. list-table:: ``cbt_reencode``
    :header-rows: 1
@@ -507,12 +500,6 @@ largest single block of the unit.
    * - ``reenc_reader_rd_data``, ``reenc_reader_rd_parity_error``
      - out
      - ``reenc_entry_t`` one cycle after the read
-   * - ``reader_vpoly_rd_en``, ``reader_vpoly_rd_addr``
-     - in
-     - v RAM read by coefficient index
-   * - ``vpoly_reader_rd_data``, ``vpoly_reader_rd_parity_error``
-     - out
-     - coefficient one cycle after the read
    * - ``parity_error``
      - out
      - one-cycle pulse per bad list or position word
@@ -535,14 +522,11 @@ largest single block of the unit.
    * - ``syndromes``
      - 32 x 8
      - hard syndromes, element i is S_i, elements from n - k on are ignored
-   * - ``vpoly_valid``
-     - 1
-     - done beat: v RAM holds v(x), that is k <= 85
    * - ``parity_error``
      - 1
      - done beat: parity error on a list or position read of this word
 
-.. list-table:: Re-encoder RAMs
+.. list-table:: Re-encoder RAM
    :header-rows: 1
 
    * - RAM
@@ -557,17 +541,12 @@ largest single block of the unit.
      - ``reenc_entry_t``: stream index, x = alpha^d, factor (F_l for R ranks,
        F_e for open ranks), psi, and the four points by candidate rank (zero
        for R ranks)
-   * - v RAM
-     - ``cbt_ram_1r1w``
-     - 256 x 8 bits
-     - coefficient index
-     - v(x) lowest degree first, coefficients 0 to k
 
 The result RAM has a single port so that its 256 words map to an SRAM macro.
 A write wins over a read in the same cycle, so the interpolation engine and
 the rebuild read it only after the done beat. The checker holds the reader to
-that. The interpolation engine takes v(x) for element m_R + 1 and has to form
-the higher powers v^(j - m_R) itself.
+that. The interpolation engine builds the elements above m_R from the k roots
+x_l that it reads here, so the unit does not form v(x).
 
 For example, at RS(40,32) with rank 35 holding stream index 12, the entry at
 address 35 carries position 12, x = alpha^27, F_e, psi_12 and the four points
@@ -593,16 +572,16 @@ the done beat. The plan for RS(255,223) is 600 cycles.
      - 147
 
 Both are n + 2(n - k) + 91: nine setup cycles, the two list walks, the
-pipeline and chain drain and the Horner walk with its tail. For k <= 85 the
-k + 1 writes of v(x) start with the Horner walk, and they lengthen the count
-when k + 1 is more than about n - k + 36. That case was not timed.
+pipeline and chain drain and the Horner walk with its tail.
 
 A trial synthesis of the unit alone with the block's constraints
 (``make synth SYNTH_TOP=cbt_reencode SYNTH_FILELIST=rtl/cbt_soft_units.f
 SYNTH_SDC=syn/cbt_top.sdc``) met the 3,125 ps clock with 623 ps of slack and
 about 150 ps by the layout estimate, in 52,560 cells with 6,997 flops. The
 worst path runs from k through the open index and the F_e select into the
-point multiply and the result RAM's write data.
+point multiply and the result RAM's write data. That run still had the v(x)
+datapath (86 multipliers and a 256 x 8 RAM), which has since been removed, and
+it has not been repeated.
 
 Re-encoder verification
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -610,15 +589,12 @@ Re-encoder verification
 The suite ``dv/unit/reenc`` writes the position RAM and the sorted list of its
 testbench (``tb_reenc``) from the model's ``reliabilities`` and
 ``sort_positions``, runs the unit and compares every entry of the result RAM
-with ``reencode`` (psi, both factors, R and open positions and the points) and
-the v RAM with the v(x) that ``initial_basis`` builds. For the passes of a word
-it also builds every instantiated element above m_R from the v RAM and
-compares it with ``initial_basis``. The words are random at n = 24 to 64 over
-16 field polynomials and fcr 0, 1, 120 and random, RS(255,223), RS(40,32),
-k = 1 with n = 2t + 1, codewords, and small k with passes that end at m_R of
-0 to 3, under random backpressure on the done beat. A further test flips a
-bit in the ``mem`` array of each of the two result RAMs, the sorted list and
-the position RAM.
+with ``reencode`` (psi, both factors, R and open positions and the points).
+The words are random at n = 24 to 64 over 16 field polynomials and fcr 0, 1,
+120 and random, RS(255,223), RS(40,32), k = 1 with n = 2t + 1, codewords,
+and small k with passes that end at m_R of 0 to 3, under random backpressure
+on the done beat. A further test flips a bit in the ``mem`` array of the
+result RAM, the sorted list and the position RAM.
 
 The checker (``cbt_reencode_sva``) holds the handshakes, the quiet reset, that
 the Omega step finds the chain empty, that every factor entry sees all open
@@ -1330,8 +1306,5 @@ Not built:
   could still restart it.
 * Overlap of two words (the front end of the next word under the passes of
   this one) and of a pass's rows with the previous pass's factorization.
-* A reader of the re-encoder's v RAM. The interpolation engine builds the
-  elements above m_R from the k roots, so the engine ties the v RAM's read
-  port off, and its v(x) datapath has no use in the engine.
 * Synthesis of the controller. The factorizer's read adapter (a chunk select
   and a 32-lane byte rotation in one cycle) is the path to watch.

@@ -1,9 +1,8 @@
 // Re-encoder of the soft engine. A walk over the open ranks turns each
 // position into x_e and folds it into the erasure evaluator Omega. A walk over
 // every rank then sends x^fcr down a 32-stage multiply chain that leaves with
-// the column factor F, while v(x) is built from the R positions. Last, the open
-// positions run down the chain in Horner mode for Omega_rev(x_e), which gives
-// psi and the transformed points.
+// the column factor F. Last, the open positions run down the chain in Horner
+// mode for Omega_rev(x_e), which gives psi and the transformed points.
 module cbt_reencode
   import cbt_pkg::*;
   import cbt_soft_pkg::*;
@@ -29,10 +28,6 @@ module cbt_reencode
     input  logic         [     POS_W-1:0]            reader_reenc_rd_addr,
     output reenc_entry_t                             reenc_reader_rd_data,
     output logic                                     reenc_reader_rd_parity_error,
-    input  logic                                     reader_vpoly_rd_en,
-    input  logic         [     POS_W-1:0]            reader_vpoly_rd_addr,
-    output gf_t                                      vpoly_reader_rd_data,
-    output logic                                     vpoly_reader_rd_parity_error,
     output logic                                     parity_error
 );
 
@@ -64,7 +59,6 @@ module cbt_reencode
   logic         [       POS_W-1:0]            n_q;
   logic         [       POS_W-1:0]            k_q;
   logic         [       POS_W-1:0]            nk_q;
-  logic                                       vpoly_enable_q;
   logic                                       parity_sticky_q;
   logic                                       parity_pulse_q;
   logic                                       parity_seen;
@@ -152,14 +146,6 @@ module cbt_reencode
   logic         [     ENTRY_W-1:0]            rank_read_word;
   logic         [       POS_W-1:0]            write_count_q;
 
-  // v(x), lowest degree first
-  gf_t          [   VPOLY_K_MAX:0]            vpoly_q;
-  logic                                       vpoly_step;
-  logic         [       POS_W-1:0]            vpoly_count_q;
-  logic                                       vpoly_write;
-  logic                                       vpoly_done;
-  gf_t                                        vpoly_write_data;
-
   assign cmd_fire         = ctrl_reenc_valid && ctrl_reenc_ready;
   assign done_fire        = reenc_ctrl_valid && reenc_ctrl_ready;
   assign ctrl_reenc_ready = state_q == REENC_IDLE;
@@ -190,7 +176,7 @@ module cbt_reencode
           if (POS_W'(horner_index_q) == nk_q - 1'b1) state_q <= REENC_FINISH;
         end
         REENC_FINISH: begin
-          if (write_count_q == n_q && vpoly_done) state_q <= REENC_DONE;
+          if (write_count_q == n_q) state_q <= REENC_DONE;
         end
         REENC_DONE: begin
           if (done_fire) state_q <= REENC_IDLE;
@@ -201,12 +187,11 @@ module cbt_reencode
 
   always_ff @(posedge clk) begin
     if (cmd_fire) begin
-      red_q          <= ctrl_reenc_cmd.red;
-      fcr_q          <= ctrl_reenc_cmd.fcr;
-      n_q            <= ctrl_reenc_cmd.n;
-      k_q            <= ctrl_reenc_cmd.k;
-      nk_q           <= ctrl_reenc_cmd.n - ctrl_reenc_cmd.k;
-      vpoly_enable_q <= ctrl_reenc_cmd.k <= POS_W'(VPOLY_K_MAX);
+      red_q <= ctrl_reenc_cmd.red;
+      fcr_q <= ctrl_reenc_cmd.fcr;
+      n_q   <= ctrl_reenc_cmd.n;
+      k_q   <= ctrl_reenc_cmd.k;
+      nk_q  <= ctrl_reenc_cmd.n - ctrl_reenc_cmd.k;
     end
   end
 
@@ -242,7 +227,6 @@ module cbt_reencode
 
   assign parity_error                 = parity_pulse_q;
   assign reenc_ctrl_done.parity_error = parity_sticky_q;
-  assign reenc_ctrl_done.vpoly_valid  = vpoly_enable_q;
 
   // List walk, open ranks first, then every rank
   assign list_issue                   = state_q == REENC_OPEN || state_q == REENC_FACTOR;
@@ -343,7 +327,6 @@ module cbt_reencode
   assign open_index_power = OPEN_W'(power_out.rank - k_q);
   assign omega_step       = power_out_valid && power_out.open_pass;
   assign factor_in        = power_out_valid && !power_out.open_pass;
-  assign vpoly_step       = factor_in && power_out.rank < k_q && vpoly_enable_q;
 
   // Open positions
   always_ff @(posedge clk or negedge rst_n) begin
@@ -535,54 +518,5 @@ module cbt_reencode
   );
 
   assign reenc_reader_rd_data = reenc_entry_t'(rank_read_word);
-
-  // v(x) = prod over R of (x + x_l), one R position per cycle
-  always_ff @(posedge clk) begin
-    if (cmd_fire) begin
-      vpoly_q    <= '0;
-      vpoly_q[0] <= ONE;
-    end else if (vpoly_step) begin
-      for (int unsigned i = 0; i <= VPOLY_K_MAX; i++) begin
-        vpoly_q[i] <= ((i == 0) ? '0 : vpoly_q[(i+VPOLY_K_MAX)%(VPOLY_K_MAX+1)])
-            ^ cbt_gf_pkg::gf_mul_f(vpoly_q[i], power_out.x, red_q);
-      end
-    end
-  end
-
-  // Written out once every R position is in, coefficients 0 to k
-  assign vpoly_write = vpoly_enable_q && (state_q == REENC_HORNER || state_q == REENC_FINISH)
-      && vpoly_count_q <= k_q;
-  assign vpoly_done = !vpoly_enable_q || vpoly_count_q > k_q;
-
-  // The count is wider than the array, so a one-hot select keeps the read in range
-  always_comb begin
-    vpoly_write_data = '0;
-    for (int unsigned i = 0; i <= VPOLY_K_MAX; i++) begin
-      if (vpoly_count_q == POS_W'(i)) vpoly_write_data = vpoly_q[i];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmd_fire) begin
-      vpoly_count_q <= '0;
-    end else if (vpoly_write) begin
-      vpoly_count_q <= vpoly_count_q + 1'b1;
-    end
-  end
-
-  cbt_ram_1r1w #(
-      .WIDTH(SYM_W),
-      .DEPTH(POLY_COEFFS)
-  ) u_vpoly_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .write_enable (vpoly_write),
-      .write_address(vpoly_count_q),
-      .write_data   (vpoly_write_data),
-      .read_enable  (reader_vpoly_rd_en),
-      .read_address (reader_vpoly_rd_addr),
-      .read_data    (vpoly_reader_rd_data),
-      .parity_error (vpoly_reader_rd_parity_error)
-  );
 
 endmodule

@@ -12,11 +12,6 @@ package cbt_reencode_pkg;
   localparam int unsigned EXP_W = SYM_W + 1;
   localparam int unsigned PRODUCT_W = 2 * SYM_W;
 
-  // v(x) is kept only while a basis element above m_R can be instantiated.
-  // The first such element takes k + K + 1 coefficients at K >= k - 1, beside
-  // K + 1 for g_0, so 3k <= 256 is needed.
-  localparam int unsigned VPOLY_K_MAX = POLY_COEFFS / 3;
-
   typedef struct packed {
     gf_red_t                      red;
     gf_t                          fcr;
@@ -25,10 +20,7 @@ package cbt_reencode_pkg;
     logic [NK_MAX-1:0][SYM_W-1:0] syndromes;
   } reenc_cmd_t;
 
-  typedef struct packed {
-    logic vpoly_valid;
-    logic parity_error;
-  } reenc_done_t;
+  typedef struct packed {logic parity_error;} reenc_done_t;
 
   // Result per sort rank. Points are zero for R ranks.
   typedef struct packed {

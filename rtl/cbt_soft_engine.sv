@@ -173,10 +173,6 @@ module cbt_soft_engine
   logic [POS_W-1:0] reader_reenc_rd_addr;
   cbt_reencode_pkg::reenc_entry_t reenc_reader_rd_data;
   logic reenc_reader_rd_parity_error;
-  /* verilator lint_off UNUSEDSIGNAL */
-  gf_t vpoly_reader_rd_data;
-  logic vpoly_reader_rd_parity_error;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic reenc_parity_error;
   read_owner_e reenc_owner_q;
 
@@ -604,10 +600,6 @@ module cbt_soft_engine
       .reader_reenc_rd_addr        (reader_reenc_rd_addr),
       .reenc_reader_rd_data        (reenc_reader_rd_data),
       .reenc_reader_rd_parity_error(reenc_reader_rd_parity_error),
-      .reader_vpoly_rd_en          (1'b0),
-      .reader_vpoly_rd_addr        ('0),
-      .vpoly_reader_rd_data        (vpoly_reader_rd_data),
-      .vpoly_reader_rd_parity_error(vpoly_reader_rd_parity_error),
       .parity_error                (reenc_parity_error)
   );
 

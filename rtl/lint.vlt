@@ -16,9 +16,3 @@ lint_off -rule SYNCASYNCNET -file "*/cbt_reset_sync.sv"
 // The package also serves units that are not in every build, such as the
 // flush and the soft engines, so some of its constants have no reader yet.
 lint_off -rule UNUSEDPARAM -file "*/cbt_pkg.sv"
-
-// Re-encoder v(x)
-// The re-encoder still builds v(x) for a reader that takes its coefficients,
-// while the interpolation engine now builds the upper elements from the
-// roots, so the loop has no reader in this build.
-lint_off -rule UNUSEDLOOP -file "*/cbt_reencode.sv"

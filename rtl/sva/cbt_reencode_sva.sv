@@ -28,8 +28,6 @@ module cbt_reencode_sva
     input logic                           rank_write,
     input logic        [       POS_W-1:0] rank_write_addr,
     input logic        [       POS_W-1:0] write_count_q,
-    input logic                           vpoly_write,
-    input logic        [       POS_W-1:0] vpoly_count_q,
     input logic        [       POS_W-1:0] n_q,
     input logic        [       POS_W-1:0] k_q,
     input logic                           idle,
@@ -59,7 +57,7 @@ module cbt_reencode_sva
 
   a_idle_quiet :
   assert property (disable iff (!rst_n) idle |-> !reenc_list_rd_en && !reenc_rel_rd_en
-      && !rank_write && !vpoly_write);
+      && !rank_write);
 
   // The Omega step borrows the chain multipliers, so the chain must be empty
   a_omega_chain_empty :
@@ -87,10 +85,6 @@ module cbt_reencode_sva
 
   a_write_count :
   assert property (disable iff (!rst_n) reenc_ctrl_valid |-> write_count_q == n_q);
-
-  a_vpoly_range :
-  assert property (disable iff (!rst_n) vpoly_write |-> vpoly_count_q <= k_q
-      && k_q <= POS_W'(VPOLY_K_MAX));
 
   a_parity_pulse :
   assert property (disable iff (!rst_n) parity_seen |=> parity_error);
@@ -122,8 +116,6 @@ bind cbt_reencode cbt_reencode_sva u_cbt_reencode_sva (
     .rank_write          (rank_write),
     .rank_write_addr     (rank_write_addr),
     .write_count_q       (write_count_q),
-    .vpoly_write         (vpoly_write),
-    .vpoly_count_q       (vpoly_count_q),
     .n_q                 (n_q),
     .k_q                 (k_q),
     .idle                (state_q == REENC_IDLE),

@@ -27,11 +27,7 @@ module tb_reenc
     input  logic                            rank_rd_en,
     input  logic [               POS_W-1:0] rank_rd_addr,
     output logic [$bits(reenc_entry_t)-1:0] rank_rd_data,
-    output logic                            rank_rd_parity_error,
-    input  logic                            vpoly_rd_en,
-    input  logic [               POS_W-1:0] vpoly_rd_addr,
-    output logic [               SYM_W-1:0] vpoly_rd_data,
-    output logic                            vpoly_rd_parity_error
+    output logic                            rank_rd_parity_error
 );
 
   // Penalties and normalizers are not read here
@@ -96,10 +92,6 @@ module tb_reenc
       .reader_reenc_rd_addr        (rank_rd_addr),
       .reenc_reader_rd_data        (rank_entry),
       .reenc_reader_rd_parity_error(rank_rd_parity_error),
-      .reader_vpoly_rd_en          (vpoly_rd_en),
-      .reader_vpoly_rd_addr        (vpoly_rd_addr),
-      .vpoly_reader_rd_data        (vpoly_rd_data),
-      .vpoly_reader_rd_parity_error(vpoly_rd_parity_error),
       .parity_error                (reenc_parity_error)
   );
 

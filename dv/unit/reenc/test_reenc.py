@@ -1,4 +1,4 @@
-"""Re-encoder against the soft pass model's reencode and initial_basis."""
+"""Re-encoder against the soft pass model's reencode."""
 
 import importlib
 import importlib.util
@@ -26,9 +26,6 @@ NK_MAX = 32
 RED_CONSTS = 7
 CYCLE_LIMIT = 5000
 
-# Largest k with a basis element above m_R, from the capacity test (3k <= 256)
-VPOLY_K_MAX = 85
-
 # Re-encoding cycle budget at RS(255,223)
 PLAN_RS255 = 600
 
@@ -38,7 +35,7 @@ POLYS = [0x11D, 0x12B, 0x12D, 0x14D, 0x15F, 0x163, 0x165, 0x169, 0x171, 0x187, 0
 
 # Packed struct layouts, most significant field first
 ENTRY = [("position", 8, 1), ("x", 8, 1), ("factor", 8, 1), ("psi", 8, 1), ("point", 8, 4)]
-DONE = [("vpoly_valid", 1, 1), ("parity_error", 1, 1)]
+DONE = [("parity_error", 1, 1)]
 
 
 def unpack(value, layout):
@@ -127,8 +124,8 @@ class Bench:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for name in ("tb_rel_wr_en", "tb_list_wr_en", "cmd_valid", "done_ready", "rank_rd_en",
-                     "vpoly_rd_en", "tb_rel_wr_addr", "tb_rel_wr_data", "tb_list_wr_addr",
-                     "tb_list_wr_data", "cmd", "rank_rd_addr", "vpoly_rd_addr"):
+                     "tb_rel_wr_addr", "tb_rel_wr_data", "tb_list_wr_addr", "tb_list_wr_data",
+                     "cmd", "rank_rd_addr"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         await Timer(3 * CLOCK_NS, unit="ns")
@@ -212,14 +209,7 @@ class Bench:
         return out, errors
 
 
-def vpoly_reference(code, enc, n_coeffs):
-    """v(x) as the model's initial_basis builds it for an element one above m_R."""
-    plan = sp.Assignment(mult=None, cost=code.k, m_r=0, constraints=0, budget=0, stop="budget", steps=0)
-    elements, _ = sp.initial_basis(code, enc, plan, 1, [0, 1])
-    return [int(v) for v in elements[1][1, :n_coeffs]]
-
-
-async def check_word(bench, poly, fcr, n, k, llr, label, syndromes=None, basis_passes=()):
+async def check_word(bench, poly, fcr, n, k, llr, label, syndromes=None):
     """One word through the re-encoder, compared with the model. Returns the cycles."""
     dut = bench.dut
     code = sp.Code(poly, fcr, n, k)
@@ -235,8 +225,6 @@ async def check_word(bench, poly, fcr, n, k, llr, label, syndromes=None, basis_p
     done, cycles = await bench.run(command_word(poly, fcr % 256, n, k, [int(v) for v in syndromes]))
     if done["parity_error"] or bench.parity_pulses != pulses:
         problems.append("parity error on clean RAMs")
-    if done["vpoly_valid"] != int(k <= VPOLY_K_MAX):
-        problems.append(f"vpoly_valid {done['vpoly_valid']} at k = {k}")
 
     words, errors = await bench.read_ram(dut.rank_rd_en, dut.rank_rd_addr, dut.rank_rd_data,
                                          dut.rank_rd_parity_error, n)
@@ -257,31 +245,6 @@ async def check_word(bench, poly, fcr, n, k, llr, label, syndromes=None, basis_p
         for name, value in want.items():
             if got[name] != value:
                 problems.append(f"rank {rank}: {name} {got[name]}, model {value}")
-
-    if k <= VPOLY_K_MAX:
-        coeffs, errors = await bench.read_ram(dut.vpoly_rd_en, dut.vpoly_rd_addr, dut.vpoly_rd_data,
-                                              dut.vpoly_rd_parity_error, k + 1)
-        if any(errors):
-            problems.append("parity error on the v RAM")
-        want = vpoly_reference(code, enc, k + 1)
-        if coeffs != want:
-            problems.append(f"v(x) {coeffs}, model {want}")
-        # Every initial element above m_R of the passes asked for, built from the RAM's v
-        for list_size, budget in basis_passes:
-            pass_budget = sp.pass_budget(budget, k, list_size)
-            assignment = sp.assign(rel, order, k, list_size, pass_budget)
-            _, _, instantiated, _ = sp.basis_plan(k, assignment.m_r, list_size, assignment.constraints)
-            elements, _ = sp.initial_basis(code, enc, assignment, list_size, instantiated)
-            for j in instantiated:
-                if j <= assignment.m_r:
-                    continue
-                power = np.array([1], dtype=np.int64)
-                for _ in range(j - assignment.m_r):
-                    power = code.gf.poly_mul(power, coeffs)
-                built = np.zeros(sp.POLY_COEFFS, dtype=np.int64)
-                built[:len(power)] = power
-                if not np.array_equal(built, elements[j][j]):
-                    problems.append(f"L {list_size} B {budget}: element {j} differs at m_R {assignment.m_r}")
 
     problems += bench.failures
     bench.failures = []
@@ -374,7 +337,7 @@ async def test_codewords(dut):
 
 @cocotb.test()
 async def test_basis_m_r(dut):
-    """Words whose passes end at m_R = 0, 1 and 2, with the initial basis built from v."""
+    """Small-k words whose passes end at m_R = 0, 1 and 2."""
     bench = Bench(dut, ready_rate=0.7)
     await bench.start()
     rng = numpy_rng()
@@ -385,17 +348,15 @@ async def test_basis_m_r(dut):
         if n - k > 32 or (n - k) % 2:
             n = k + 2 * int(rng.integers(1, 9))
         llr = random_llrs(rng, n, ("mixed", "narrow")[word % 2])
-        passes = []
         for list_size in (1, 2, 3, 4):
             for budget in (k - 1, k, 3 * k, 8 * k, 2047):
                 budget = max(0, min(2047, budget))
-                passes.append((list_size, budget))
                 rel = sp.reliabilities(llr)
                 assignment = sp.assign(rel, sp.sort_positions(rel), k, list_size,
                                        sp.pass_budget(budget, k, list_size))
                 seen.add(assignment.m_r)
         await check_word(bench, POLYS[word % len(POLYS)], (0, 1, 120)[word % 3], n, k, llr,
-                         f"basis word {word} RS({n},{k})", basis_passes=passes)
+                         f"basis word {word} RS({n},{k})")
     dut._log.info(f"m_R values reached: {sorted(seen)}")
     assert {0, 1, 2} <= seen, f"m_R values reached {sorted(seen)}, 0, 1 and 2 wanted"
 
@@ -422,15 +383,6 @@ async def test_parity(dut):
     _, errors = await bench.read_ram(dut.rank_rd_en, dut.rank_rd_addr, dut.rank_rd_data,
                                      dut.rank_rd_parity_error, n)
     assert errors == [int(rank == bad) for rank in range(n)], f"result RAM parity {errors}, flipped rank {bad}"
-
-    # v RAM
-    bad = int(rng.integers(0, k + 1))
-    memory = dut.u_dut.u_vpoly_ram.mem
-    memory[bad].value = int(memory[bad].value) ^ (1 << 8)
-    await FallingEdge(dut.clk)
-    _, errors = await bench.read_ram(dut.vpoly_rd_en, dut.vpoly_rd_addr, dut.vpoly_rd_data,
-                                     dut.vpoly_rd_parity_error, k + 1)
-    assert errors == [int(i == bad) for i in range(k + 1)], f"v RAM parity {errors}, flipped {bad}"
 
     # Sorted list and position RAM: the done beat carries the flag and the pulse comes
     for memory, label in ((dut.u_list_ram.mem, "sorted list"), (dut.u_position_ram.mem, "position RAM")):
