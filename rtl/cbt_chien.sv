@@ -493,7 +493,8 @@ module cbt_chien
       .out_valid  (inv_valid),
       .out_inverse(inv_value),
       .out_red    (inv_red),
-      .out_tag    (inv_slot)
+      .out_tag    (inv_slot),
+      .clear      (1'b0)
   );
 
   cbt_gf_mul u_value_mul (

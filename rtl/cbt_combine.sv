@@ -69,7 +69,8 @@ module cbt_combine
       .out_valid(desc_head_valid),
       .out_ready(desc_pop),
       .out_data (desc_head),
-      .count    (desc_count)
+      .count    (desc_count),
+      .clear    (1'b0)
   );
 
   assign combine_buffer_desc_ready = (desc_count != DESC_COUNT_W'(DESC_DEPTH));

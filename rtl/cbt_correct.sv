@@ -287,7 +287,8 @@ module cbt_correct
       .out_valid(item_valid),
       .out_ready(d_go),
       .out_data (item),
-      .count    (item_count)
+      .count    (item_count),
+      .clear    (1'b0)
   );
 
   // Words between their first read and their decision
@@ -307,7 +308,8 @@ module cbt_correct
       .out_valid(word_valid),
       .out_ready(d_go && item.last),
       .out_data (word),
-      .count    (word_count)
+      .count    (word_count),
+      .clear    (1'b0)
   );
 
   // Correction. The error list is ascending, so one comparison per symbol

@@ -175,7 +175,8 @@ module cbt_deinterleave
       .out_valid(close_head_valid),
       .out_ready(close_pop),
       .out_data (close_head),
-      .count    (close_count)
+      .count    (close_count),
+      .clear    (1'b0)
   );
 
   assign buffer_ingest_close_ready = (close_count != CLOSE_COUNT_W'(CLOSE_DEPTH));
@@ -329,7 +330,8 @@ module cbt_deinterleave
           .address     (ram_address[bank][sub]),
           .write_data  (ingest_buffer_write_data),
           .read_data   (ram_read_data[bank][sub]),
-          .parity_error(ram_parity_error[bank][sub])
+          .parity_error(ram_parity_error[bank][sub]),
+          .clear       (1'b0)
       );
     end
   end
@@ -408,7 +410,8 @@ module cbt_deinterleave
       .out_valid(buffer_combine_valid),
       .out_ready(combine_buffer_ready),
       .out_data (out_head),
-      .count    (out_count)
+      .count    (out_count),
+      .clear    (1'b0)
   );
 
   assign buffer_combine_llr        = out_head.llr;

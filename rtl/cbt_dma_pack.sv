@@ -125,7 +125,8 @@ module cbt_dma_pack
       .read_enable  (dma_pack_read_enable),
       .read_address (dma_pack_read_address),
       .read_data    (pack_dma_read_data),
-      .parity_error (pack_dma_parity_error)
+      .parity_error (pack_dma_parity_error),
+      .clear        (1'b0)
   );
 
   // Finished words in production order of this source
@@ -149,7 +150,8 @@ module cbt_dma_pack
       .out_valid(pack_dma_word_valid),
       .out_ready(dma_pack_word_pop),
       .out_data (meta_out),
-      .count    (meta_count)
+      .count    (meta_count),
+      .clear    (1'b0)
   );
 
   assign pack_dma_word_ticket    = meta_out.ticket;

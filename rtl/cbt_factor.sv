@@ -657,7 +657,8 @@ module cbt_factor
         .read_enable  (ram_read_enable[row]),
         .read_address (ram_read_address[row]),
         .read_data    (ram_read_data[row]),
-        .parity_error (ram_parity_error[row])
+        .parity_error (ram_parity_error[row]),
+        .clear        (1'b0)
     );
   end
 

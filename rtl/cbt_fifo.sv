@@ -1,4 +1,5 @@
-// Synchronous flop FIFO with first-word-fall-through output. When it is full
+// Synchronous flop FIFO with first-word-fall-through output. A clear empties
+// it in one cycle and drops a push of that cycle. When it is full
 // a push is still taken in a cycle that also pops, so in_ready depends on
 // out_ready; put a register slice in front where that path is too long.
 module cbt_fifo #(
@@ -15,7 +16,8 @@ module cbt_fifo #(
     output logic               out_valid,
     input  logic               out_ready,
     output logic [  WIDTH-1:0] out_data,
-    output logic [COUNT_W-1:0] count
+    output logic [COUNT_W-1:0] count,
+    input  logic               clear
 );
 
   localparam logic [PTR_W-1:0] LAST_PTR = PTR_W'(DEPTH - 1);
@@ -40,7 +42,7 @@ module cbt_fifo #(
   end else begin : g_read_short
     assign out_data = (read_ptr_q <= LAST_PTR) ? entry_q[read_ptr_q] : '0;
   end
-  assign count     = count_q;
+  assign count = count_q;
 
   // Pointers and occupancy
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,6 +50,8 @@ module cbt_fifo #(
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
+    end else if (clear) begin
+      {write_ptr_q, read_ptr_q, count_q} <= '0;
     end else begin
       if (push) begin
         write_ptr_q <= (write_ptr_q == LAST_PTR) ? '0 : write_ptr_q + 1'b1;

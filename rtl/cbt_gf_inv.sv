@@ -14,7 +14,8 @@ module cbt_gf_inv #(
     output logic                         out_valid,
     output cbt_pkg::gf_t                 out_inverse,
     output cbt_pkg::gf_red_t             out_red,
-    output logic             [TAG_W-1:0] out_tag
+    output logic             [TAG_W-1:0] out_tag,
+    input  logic                         clear
 );
 
   localparam int unsigned LATENCY = cbt_gf_pkg::GF_INV_LATENCY;
@@ -58,6 +59,8 @@ module cbt_gf_inv #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q[1] <= 1'b0;
+    end else if (clear) begin
+      valid_q[1] <= 1'b0;
     end else begin
       valid_q[1] <= in_valid;
     end
@@ -76,6 +79,8 @@ module cbt_gf_inv #(
   for (genvar s = 2; s <= LATENCY; s++) begin : g_stage
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        valid_q[s] <= 1'b0;
+      end else if (clear) begin
         valid_q[s] <= 1'b0;
       end else begin
         valid_q[s] <= valid_q[s-1];

@@ -43,7 +43,8 @@ module cbt_hard_buf
         .address     (bank_address),
         .write_data  (write_data),
         .read_data   (bank_data[s]),
-        .parity_error(bank_parity[s])
+        .parity_error(bank_parity[s]),
+        .clear       (1'b0)
     );
   end
 

@@ -508,7 +508,8 @@ module cbt_interp
       .out_valid  (inverse_valid),
       .out_inverse(inverse),
       .out_red    (inverse_red),
-      .out_tag    (inverse_tag)
+      .out_tag    (inverse_tag),
+      .clear      (1'b0)
   );
 
   // Update issue: one sweep per pivot, or one per power of v for a root

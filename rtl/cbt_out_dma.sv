@@ -466,7 +466,8 @@ module cbt_out_dma
       .out_valid(burst_valid),
       .out_ready(beat_issue && beat_last),
       .out_data (burst_out),
-      .count    (burst_count)
+      .count    (burst_count),
+      .clear    (1'b0)
   );
 
   cbt_fifo #(
@@ -481,7 +482,8 @@ module cbt_out_dma
       .out_valid(rec_queue_valid),
       .out_ready(rec_queue_pop),
       .out_data (rec_queue_out),
-      .count    (rec_queue_count)
+      .count    (rec_queue_count),
+      .clear    (1'b0)
   );
 
   // W beats, one RAM read or record per cycle while the W queue has room
@@ -559,7 +561,8 @@ module cbt_out_dma
       .out_valid(m_axi_wvalid),
       .out_ready(m_axi_wready),
       .out_data (w_out),
-      .count    (w_count)
+      .count    (w_count),
+      .clear    (1'b0)
   );
 
   assign m_axi_wdata = w_out.data;
@@ -604,7 +607,8 @@ module cbt_out_dma
       .out_valid(resp_valid),
       .out_ready(b_fire),
       .out_data (resp_out),
-      .count    (resp_count)
+      .count    (resp_count),
+      .clear    (1'b0)
   );
 
   assign m_axi_bready = bready_q;

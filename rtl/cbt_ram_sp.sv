@@ -14,7 +14,8 @@ module cbt_ram_sp #(
     input  logic [ADDR_W-1:0] address,
     input  logic [ WIDTH-1:0] write_data,
     output logic [ WIDTH-1:0] read_data,
-    output logic              parity_error
+    output logic              parity_error,
+    input  logic              clear
 );
 
   // Parity in the MSB; tests flip bits here by hierarchical name
@@ -25,6 +26,8 @@ module cbt_ram_sp #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else if (clear) begin
       read_valid_q <= 1'b0;
     end else begin
       read_valid_q <= read_enable && !write_enable;

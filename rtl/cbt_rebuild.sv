@@ -393,7 +393,8 @@ module cbt_rebuild
       .out_valid  (inv_valid),
       .out_inverse(inv_inverse),
       .out_red    (inv_red),
-      .out_tag    (inv_tag)
+      .out_tag    (inv_tag),
+      .clear      (1'b0)
   );
 
   // Word stage

@@ -434,7 +434,8 @@ module cbt_reencode
       .out_valid  (inverse_valid),
       .out_inverse(inverse_value),
       .out_red    (inverse_red),
-      .out_tag    (inverse_tag)
+      .out_tag    (inverse_tag),
+      .clear      (1'b0)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -514,7 +515,8 @@ module cbt_reencode
       .address     (rank_write ? rank_write_addr : reader_reenc_rd_addr),
       .write_data  (rank_write_entry),
       .read_data   (rank_read_word),
-      .parity_error(reenc_reader_rd_parity_error)
+      .parity_error(reenc_reader_rd_parity_error),
+      .clear       (1'b0)
   );
 
   assign reenc_reader_rd_data = reenc_entry_t'(rank_read_word);

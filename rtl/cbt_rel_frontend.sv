@@ -368,7 +368,8 @@ module cbt_rel_frontend
       .address     (valid_s11 ? write_index_q : reader_rel_rd_addr),
       .write_data  (entry_s11),
       .read_data   (rel_reader_rd_data),
-      .parity_error(rel_reader_rd_parity_error)
+      .parity_error(rel_reader_rd_parity_error),
+      .clear       (1'b0)
   );
 
   // Completion and parity

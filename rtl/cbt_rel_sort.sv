@@ -234,7 +234,8 @@ module cbt_rel_sort
       .read_enable  (request_a),
       .read_address (bin_a),
       .read_data    (hist_read_data),
-      .parity_error (hist_parity_error)
+      .parity_error (hist_parity_error),
+      .clear        (1'b0)
   );
 
   // Bin update. The RAM returns the old word for a bin written in the
@@ -299,7 +300,8 @@ module cbt_rel_sort
       .read_enable  (reader_list_rd_en),
       .read_address (reader_list_rd_addr),
       .read_data    (list_reader_rd_data),
-      .parity_error (list_reader_rd_parity_error)
+      .parity_error (list_reader_rd_parity_error),
+      .clear        (1'b0)
   );
 
   // Completion and parity

@@ -24,10 +24,10 @@ module cbt_retention
     input logic [RET_SLOT_W-1:0] soft_ret_free_slot,
 
     // symbol writes from word entry
-    input logic                  entry_ret_wr_en,
-    input logic [RET_SLOT_W-1:0] entry_ret_wr_slot,
-    input logic [     POS_W-1:0] entry_ret_wr_addr,
-    input sym_llr_t              entry_ret_wr_data,
+    input logic                      entry_ret_wr_en,
+    input logic     [RET_SLOT_W-1:0] entry_ret_wr_slot,
+    input logic     [     POS_W-1:0] entry_ret_wr_addr,
+    input sym_llr_t                  entry_ret_wr_data,
 
     // readers
     input  logic     [NUM_RD-1:0]                 reader_ret_rd_en,
@@ -66,7 +66,7 @@ module cbt_retention
 
   // free mask
   always_comb begin
-    slot_alloc_mask = '0;
+    slot_alloc_mask   = '0;
     slot_release_mask = '0;
     if (entry_ret_alloc) slot_alloc_mask[ret_entry_slot] = 1'b1;
     if (final_ret_free_valid) slot_release_mask[final_ret_free_slot] = 1'b1;
@@ -113,7 +113,8 @@ module cbt_retention
         .address     (bank_address[slot]),
         .write_data  (entry_ret_wr_data),
         .read_data   (bank_read_data[slot]),
-        .parity_error(bank_parity_error[slot])
+        .parity_error(bank_parity_error[slot]),
+        .clear       (1'b0)
     );
   end
 

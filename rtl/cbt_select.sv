@@ -419,7 +419,8 @@ module cbt_select
         .address     (slot_write[slot] ? word_wr_addr : release_position_q),
         .write_data  (word_wr_data),
         .read_data   (slot_read_data[slot]),
-        .parity_error(slot_parity_error[slot])
+        .parity_error(slot_parity_error[slot]),
+        .clear       (1'b0)
     );
   end
 
@@ -481,7 +482,8 @@ module cbt_select
       .out_valid(select_dma_valid),
       .out_ready(select_dma_ready),
       .out_data (select_dma_symbol),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .clear    (1'b0)
   );
 
   // Beats

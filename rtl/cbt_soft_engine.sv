@@ -672,7 +672,8 @@ module cbt_soft_engine
       .address     (table_address),
       .write_data  (table_write_data),
       .read_data   (table_read_data),
-      .parity_error(table_parity_error)
+      .parity_error(table_parity_error),
+      .clear       (1'b0)
   );
 
   // Assigner
@@ -846,7 +847,8 @@ module cbt_soft_engine
       .read_enable  (compact_read),
       .read_address (compact_read_address),
       .read_data    (compact_read_data),
-      .parity_error (compact_parity_error)
+      .parity_error (compact_parity_error),
+      .clear        (1'b0)
   );
 
   // Interpolation command

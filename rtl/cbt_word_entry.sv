@@ -19,41 +19,41 @@ module cbt_word_entry
     input  word_hdr_t comb_entry_hdr,
 
     // reorder buffer allocation
-    input  logic                 rob_entry_alloc_ready,
-    output logic                 entry_rob_alloc_valid,
-    input  logic [    SEQ_W-1:0] rob_entry_seq,
-    input  logic [ROB_IDX_W-1:0] rob_entry_idx,
-    output logic [    TAG_W-1:0] entry_rob_tag,
-    output logic [ CW_IDX_W-1:0] entry_rob_cw_index,
-    output logic [PROF_IDX_W-1:0] entry_rob_profile,
-    output logic [    SYM_W-1:0] entry_rob_k,
-    output rec_flags_t           entry_rob_flags,
+    input  logic                        rob_entry_alloc_ready,
+    output logic                        entry_rob_alloc_valid,
+    input  logic       [     SEQ_W-1:0] rob_entry_seq,
+    input  logic       [ ROB_IDX_W-1:0] rob_entry_idx,
+    output logic       [     TAG_W-1:0] entry_rob_tag,
+    output logic       [  CW_IDX_W-1:0] entry_rob_cw_index,
+    output logic       [PROF_IDX_W-1:0] entry_rob_profile,
+    output logic       [     SYM_W-1:0] entry_rob_k,
+    output rec_flags_t                  entry_rob_flags,
 
     // retention slot allocation and writes
-    input  logic                  ret_entry_slot_valid,
-    input  logic [RET_SLOT_W-1:0] ret_entry_slot,
-    output logic                  entry_ret_alloc,
-    output logic                  entry_ret_wr_en,
-    output logic [RET_SLOT_W-1:0] entry_ret_wr_slot,
-    output logic [     POS_W-1:0] entry_ret_wr_addr,
-    output sym_llr_t              entry_ret_wr_data,
+    input  logic                      ret_entry_slot_valid,
+    input  logic     [RET_SLOT_W-1:0] ret_entry_slot,
+    output logic                      entry_ret_alloc,
+    output logic                      entry_ret_wr_en,
+    output logic     [RET_SLOT_W-1:0] entry_ret_wr_slot,
+    output logic     [     POS_W-1:0] entry_ret_wr_addr,
+    output sym_llr_t                  entry_ret_wr_data,
 
     // hard-path credits and hard word buffer writes
-    input  logic                   correct_entry_credit_valid,
-    input  logic [HARD_SLOT_W-1:0] correct_entry_credit_slot,
-    output logic                   entry_hbuf_wr_en,
-    output logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
-    output logic [      POS_W-1:0] entry_hbuf_wr_addr,
-    output hard_sym_t              entry_hbuf_wr_data,
+    input  logic                        correct_entry_credit_valid,
+    input  logic      [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    output logic                        entry_hbuf_wr_en,
+    output logic      [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
+    output logic      [      POS_W-1:0] entry_hbuf_wr_addr,
+    output hard_sym_t                   entry_hbuf_wr_data,
 
     // syndrome unit
-    output logic             entry_syn_valid,
-    input  logic             entry_syn_ready,
-    output logic [SYM_W-1:0] entry_syn_sym,
-    output logic             entry_syn_first,
-    output logic             entry_syn_last,
-    output logic             entry_syn_poison,
-    output word_ctx_t        entry_syn_ctx,
+    output logic                  entry_syn_valid,
+    input  logic                  entry_syn_ready,
+    output logic      [SYM_W-1:0] entry_syn_sym,
+    output logic                  entry_syn_first,
+    output logic                  entry_syn_last,
+    output logic                  entry_syn_poison,
+    output word_ctx_t             entry_syn_ctx,
 
     output logic word_entered
 );
@@ -72,55 +72,55 @@ module cbt_word_entry
     word_ctx_t        ctx;
   } syn_item_t;
 
-  logic [HARD_SLOTS-1:0] credit_free_q;
-  logic [HARD_SLOTS-1:0] credit_take_mask;
-  logic [HARD_SLOTS-1:0] credit_return_mask;
-  logic                  credit_avail;
-  logic [HARD_SLOT_W-1:0] credit_slot;
+  logic      [  HARD_SLOTS-1:0]            credit_free_q;
+  logic      [  HARD_SLOTS-1:0]            credit_take_mask;
+  logic      [  HARD_SLOTS-1:0]            credit_return_mask;
+  logic                                    credit_avail;
+  logic      [ HARD_SLOT_W-1:0]            credit_slot;
 
-  logic                   resources_ok;
-  logic                   syn_space_ok;
-  logic                   accept;
-  logic                   accept_first;
+  logic                                    resources_ok;
+  logic                                    syn_space_ok;
+  logic                                    accept;
+  logic                                    accept_first;
 
-  word_ctx_t              ctx_next;
-  word_ctx_t              ctx_q;
-  logic [POS_W-1:0]       index_q;
-  logic [POS_W-1:0]       index_now;
+  word_ctx_t                               ctx_next;
+  word_ctx_t                               ctx_q;
+  logic      [       POS_W-1:0]            index_q;
+  logic      [       POS_W-1:0]            index_now;
 
-  logic                   stage_valid_q;
-  sym_llr_t               stage_llr_q;
-  logic                   stage_first_q;
-  logic                   stage_last_q;
-  logic                   stage_poison_q;
-  logic [POS_W-1:0]       stage_index_q;
-  word_ctx_t              stage_ctx_q;
+  logic                                    stage_valid_q;
+  sym_llr_t                                stage_llr_q;
+  logic                                    stage_first_q;
+  logic                                    stage_last_q;
+  logic                                    stage_poison_q;
+  logic      [       POS_W-1:0]            stage_index_q;
+  word_ctx_t                               stage_ctx_q;
 
-  logic [SYM_W-1:0]       stage_hard;
-  logic [BITS_PER_SYM-1:0][REL_W-1:0] stage_magnitude;
+  logic      [       SYM_W-1:0]            stage_hard;
+  logic      [BITS_PER_SYM-1:0][REL_W-1:0] stage_magnitude;
 
-  logic                   write_valid_q;
-  sym_llr_t               write_llr_q;
-  logic [SYM_W-1:0]       write_hard_q;
-  logic [BITS_PER_SYM-1:0][REL_W-1:0] write_magnitude_q;
-  logic                   write_first_q;
-  logic                   write_last_q;
-  logic                   write_poison_q;
-  logic [POS_W-1:0]       write_index_q;
-  word_ctx_t              write_ctx_q;
+  logic                                    write_valid_q;
+  sym_llr_t                                write_llr_q;
+  logic      [       SYM_W-1:0]            write_hard_q;
+  logic      [BITS_PER_SYM-1:0][REL_W-1:0] write_magnitude_q;
+  logic                                    write_first_q;
+  logic                                    write_last_q;
+  logic                                    write_poison_q;
+  logic      [       POS_W-1:0]            write_index_q;
+  word_ctx_t                               write_ctx_q;
 
-  logic [3:0][REL_W-1:0]  rel_level1;
-  logic [1:0][REL_W-1:0]  rel_level2;
-  logic [REL_W-1:0]       write_rel;
+  logic      [             3:0][REL_W-1:0] rel_level1;
+  logic      [             1:0][REL_W-1:0] rel_level2;
+  logic      [       REL_W-1:0]            write_rel;
 
-  syn_item_t              syn_fifo_in;
-  syn_item_t              syn_fifo_out;
+  syn_item_t                               syn_fifo_in;
+  syn_item_t                               syn_fifo_out;
   // Acceptance keeps two entries free, so the push never meets a full FIFO;
   // the checker asserts it.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   syn_fifo_in_ready;
+  logic                                    syn_fifo_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [SYN_COUNT_W-1:0] syn_fifo_count;
+  logic      [ SYN_COUNT_W-1:0]            syn_fifo_count;
 
   // lowest free hard-path credit
   always_comb begin
@@ -286,7 +286,8 @@ module cbt_word_entry
       .out_valid(entry_syn_valid),
       .out_ready(entry_syn_ready),
       .out_data (syn_fifo_out),
-      .count    (syn_fifo_count)
+      .count    (syn_fifo_count),
+      .clear    (1'b0)
   );
 
   assign entry_syn_sym    = syn_fifo_out.sym;

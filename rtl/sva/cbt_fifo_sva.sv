@@ -13,7 +13,8 @@ module cbt_fifo_sva #(
     input logic               out_valid,
     input logic               out_ready,
     input logic [  WIDTH-1:0] out_data,
-    input logic [COUNT_W-1:0] count
+    input logic [COUNT_W-1:0] count,
+    input logic               clear
 );
 
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
@@ -26,9 +27,22 @@ module cbt_fifo_sva #(
   assign pop        = out_valid && out_ready;
   assign count_next = count + COUNT_W'(push) - COUNT_W'(pop);
 
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
 
   // Known control
   a_control_known :
@@ -56,6 +70,9 @@ module cbt_fifo_sva #(
   a_count_step :
   assert property (1'b1 |=> count == $past(count_next));
 
+  a_clear_empty :
+  assert property (disable iff (!rst_n) clear |=> count == '0 && !out_valid);
+
   c_full_push_pop :
   cover property (push && pop && (count == FULL_COUNT));
 
@@ -73,5 +90,6 @@ bind cbt_fifo cbt_fifo_sva #(
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data (out_data),
-    .count    (count)
+    .count    (count),
+    .clear    (clear)
 );

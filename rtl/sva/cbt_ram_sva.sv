@@ -12,7 +12,8 @@ module cbt_ram_sva #(
     input logic [ADDR_W-1:0] write_address,
     input logic              read_enable,
     input logic [ADDR_W-1:0] read_address,
-    input logic              parity_error
+    input logic              parity_error,
+    input logic              clear
 );
 
   logic read_taken;
@@ -46,7 +47,7 @@ module cbt_ram_sva #(
   assert property (!$isunknown(parity_error));
 
   a_parity_after_read :
-  assert property (!read_taken |=> !parity_error);
+  assert property (!read_taken || clear |=> !parity_error);
 
   c_read_during_write :
   cover property (read_enable && write_enable && (read_address == write_address));
@@ -63,7 +64,8 @@ bind cbt_ram_sp cbt_ram_sva #(
     .write_address(address),
     .read_enable  (read_enable),
     .read_address (address),
-    .parity_error (parity_error)
+    .parity_error (parity_error),
+    .clear        (clear)
 );
 
 bind cbt_ram_1r1w cbt_ram_sva #(
@@ -76,5 +78,6 @@ bind cbt_ram_1r1w cbt_ram_sva #(
     .write_address(write_address),
     .read_enable  (read_enable),
     .read_address (read_address),
-    .parity_error (parity_error)
+    .parity_error (parity_error),
+    .clear        (clear)
 );

@@ -47,7 +47,8 @@ module tb_fifo #(
       .out_valid(fifo_out_valid),
       .out_ready(fifo_out_ready),
       .out_data (fifo_out_data),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .clear    (1'b0)
   );
 
   cbt_fifo #(
@@ -62,7 +63,8 @@ module tb_fifo #(
       .out_valid(small_out_valid),
       .out_ready(small_out_ready),
       .out_data (small_out_data),
-      .count    (small_count)
+      .count    (small_count),
+      .clear    (1'b0)
   );
 
   cbt_reg_slice #(

@@ -51,7 +51,8 @@ module tb_gf #(
       .out_valid  (inv_out_valid),
       .out_inverse(inv_out_inverse),
       .out_red    (inv_out_red),
-      .out_tag    (inv_out_tag)
+      .out_tag    (inv_out_tag),
+      .clear      (1'b0)
   );
 
   assign inv_latency = u_gf_inv.LATENCY;

@@ -34,7 +34,8 @@ module tb_ram #(
       .address     (sp_address),
       .write_data  (sp_write_data),
       .read_data   (sp_read_data),
-      .parity_error(sp_parity_error)
+      .parity_error(sp_parity_error),
+      .clear       (1'b0)
   );
 
   cbt_ram_1r1w #(
@@ -49,7 +50,8 @@ module tb_ram #(
       .read_enable  (dp_read_enable),
       .read_address (dp_read_address),
       .read_data    (dp_read_data),
-      .parity_error (dp_parity_error)
+      .parity_error (dp_parity_error),
+      .clear        (1'b0)
   );
 
 endmodule

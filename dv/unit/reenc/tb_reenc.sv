@@ -53,7 +53,8 @@ module tb_reenc
       .address     (tb_rel_wr_en ? tb_rel_wr_addr : rel_rd_addr),
       .write_data  (tb_rel_wr_data),
       .read_data   (rel_rd_data),
-      .parity_error(rel_rd_parity_error)
+      .parity_error(rel_rd_parity_error),
+      .clear       (1'b0)
   );
 
   cbt_ram_1r1w #(
@@ -68,7 +69,8 @@ module tb_reenc
       .read_enable  (list_rd_en),
       .read_address (list_rd_addr),
       .read_data    (list_rd_data),
-      .parity_error (list_rd_parity_error)
+      .parity_error (list_rd_parity_error),
+      .clear        (1'b0)
   );
 
   cbt_reencode u_dut (

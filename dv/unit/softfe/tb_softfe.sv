@@ -109,7 +109,8 @@ module tb_softfe
       .address     (tb_ret_wr_en ? tb_ret_wr_addr : ret_rd_addr),
       .write_data  (tb_ret_wr_data),
       .read_data   (ret_rd_data),
-      .parity_error(ret_rd_parity_error)
+      .parity_error(ret_rd_parity_error),
+      .clear       (1'b0)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
