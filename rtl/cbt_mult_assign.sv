@@ -29,7 +29,8 @@ module cbt_mult_assign
     output logic                            assign_mult_valid,
     input  logic                            assign_mult_ready,
     output mult_row_t                       assign_mult_row,
-    output logic                            parity_error
+    output logic                            parity_error,
+    input  logic                            clear
 );
 
   localparam int unsigned LEVELS = MULT_MAX + 3;
@@ -197,6 +198,8 @@ module cbt_mult_assign
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ASSIGN_IDLE;
+    end else if (clear) begin
+      state_q <= ASSIGN_IDLE;
     end else begin
       case (state_q)
         ASSIGN_IDLE:      if (cmd_fire) state_q <= ASSIGN_BOUND;
@@ -226,6 +229,10 @@ module cbt_mult_assign
   // and its four inserts, which overlap the next item.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fetch_active_q <= 1'b0;
+      fetch_phase_q  <= '0;
+      load_active_q  <= 1'b0;
+    end else if (clear) begin
       fetch_active_q <= 1'b0;
       fetch_phase_q  <= '0;
       load_active_q  <= 1'b0;
@@ -292,11 +299,16 @@ module cbt_mult_assign
       .floor_level(limit_floor_q),
       .busy       (limit_busy),
       .done       (limit_done),
-      .limit      (limit_value)
+      .limit      (limit_value),
+      .clear      (clear)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      limit_start_q <= 1'b0;
+      limit_chain_q <= 1'b0;
+      limit_valid_q <= '0;
+    end else if (clear) begin
       limit_start_q <= 1'b0;
       limit_chain_q <= 1'b0;
       limit_valid_q <= '0;
@@ -409,6 +421,8 @@ module cbt_mult_assign
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       successor_read_q <= 1'b0;
+    end else if (clear) begin
+      successor_read_q <= 1'b0;
     end else begin
       successor_read_q <= state_q == ASSIGN_PREPARE && !head_open_q;
     end
@@ -452,7 +466,7 @@ module cbt_mult_assign
   cbt_mult_queue u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
-      .clear       (queue_clear),
+      .clear       (queue_clear || clear),
       .pop         (queue_pop),
       .insert_valid(queue_insert),
       .insert_entry(queue_entry),
@@ -530,6 +544,9 @@ module cbt_mult_assign
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      parity_seen_q  <= 1'b0;
+      parity_error_q <= 1'b0;
+    end else if (clear) begin
       parity_seen_q  <= 1'b0;
       parity_error_q <= 1'b0;
     end else begin

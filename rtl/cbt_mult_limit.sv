@@ -16,7 +16,8 @@ module cbt_mult_limit
     input  logic [LIST_W-1:0] floor_level,
     output logic              busy,
     output logic              done,
-    output logic [CONS_W-1:0] limit
+    output logic [CONS_W-1:0] limit,
+    input  logic              clear
 );
 
   localparam int unsigned THR_W = POS_W + 2;
@@ -63,6 +64,9 @@ module cbt_mult_limit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q <= LIMIT_IDLE;
+      done    <= 1'b0;
+    end else if (clear) begin
       state_q <= LIMIT_IDLE;
       done    <= 1'b0;
     end else begin

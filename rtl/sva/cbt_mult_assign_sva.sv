@@ -29,7 +29,8 @@ module cbt_mult_assign_sva
     input logic                                       queue_full,
     input logic                                       queue_head_valid,
     input logic                                       limit_start_q,
-    input logic                                       limit_busy
+    input logic                                       limit_busy,
+    input logic                                       clear
 );
 
   // Coefficients the interpolation basis needs, from the spec's basis table
@@ -79,9 +80,27 @@ module cbt_mult_assign_sva
       k_value, 32'(assign_ctrl_result.m_r)
   );
 
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
+
+  // Clear
+  a_clear_idle :
+  assert property (disable iff (!rst_n) clear |=> ctrl_assign_ready && !assign_ctrl_valid
+                   && !assign_mult_valid && !limit_busy);
 
   // Handshakes
   a_cmd_stable :
@@ -167,5 +186,6 @@ bind cbt_mult_assign cbt_mult_assign_sva u_cbt_mult_assign_sva (
     .queue_full(queue_full),
     .queue_head_valid(queue_head_valid),
     .limit_start_q(limit_start_q),
-    .limit_busy(limit_busy)
+    .limit_busy(limit_busy),
+    .clear(clear)
 );

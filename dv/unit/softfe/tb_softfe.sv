@@ -209,7 +209,8 @@ module tb_softfe
       .assign_mult_valid          (assign_row_valid),
       .assign_mult_ready          (assign_row_ready),
       .assign_mult_row            (row),
-      .parity_error               (assign_parity_error)
+      .parity_error               (assign_parity_error),
+      .clear                      (1'b0)
   );
 
 endmodule
