@@ -21,7 +21,8 @@ module cbt_factor
     output logic           factor_select_valid,
     input  logic           factor_select_ready,
     output factor_series_t factor_select_series,
-    output logic           parity_error
+    output logic           parity_error,
+    input  logic           clear
 );
 
   localparam int unsigned ROOT_BANK = 2;
@@ -164,6 +165,8 @@ module cbt_factor
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q <= FACTOR_IDLE;
+    end else if (clear) begin
       state_q <= FACTOR_IDLE;
     end else begin
       case (state_q)
@@ -404,6 +407,9 @@ module cbt_factor
     if (!rst_n) begin
       count_q       <= '0;
       parity_seen_q <= 1'b0;
+    end else if (clear) begin
+      count_q       <= '0;
+      parity_seen_q <= 1'b0;
     end else if (accept) begin
       count_q       <= '0;
       parity_seen_q <= 1'b0;
@@ -454,6 +460,8 @@ module cbt_factor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift_issue_q <= 1'b0;
+    end else if (clear) begin
+      shift_issue_q <= 1'b0;
     end else if (shift_start) begin
       shift_issue_q <= 1'b1;
     end else if (shift_issue_q && shift_column_q == window_q - 1'b1) begin
@@ -485,6 +493,9 @@ module cbt_factor
   // Read stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      mix_valid_q  <= 1'b0;
+    end else if (clear) begin
       read_valid_q <= 1'b0;
       mix_valid_q  <= 1'b0;
     end else begin
@@ -575,6 +586,8 @@ module cbt_factor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_ready_q <= 1'b0;
+    end else if (clear) begin
+      capture_ready_q <= 1'b0;
     end else begin
       capture_ready_q <= mix_valid_q && mix_column_q == COLUMN_W'(cmd_q.top_component)
           && level_q + 1'b1 == target_q;
@@ -614,6 +627,8 @@ module cbt_factor
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       search_pending_q <= 1'b0;
+    end else if (clear) begin
+      search_pending_q <= 1'b0;
     end else if (search_start) begin
       search_pending_q <= 1'b1;
     end else if (state_q == FACTOR_SEARCH_WAIT && search_done) begin
@@ -641,7 +656,8 @@ module cbt_factor
       .roots_factor_busy        (search_busy),
       .roots_factor_first_valid (search_first_valid),
       .roots_factor_first       (search_first),
-      .roots_factor_second_valid(search_second_valid)
+      .roots_factor_second_valid(search_second_valid),
+      .clear                    (clear)
   );
 
   for (genvar row = 0; row < COMPONENTS; row++) begin : g_row
@@ -658,7 +674,7 @@ module cbt_factor
         .read_address (ram_read_address[row]),
         .read_data    (ram_read_data[row]),
         .parity_error (ram_parity_error[row]),
-        .clear        (1'b0)
+        .clear        (clear)
     );
   end
 

@@ -18,7 +18,8 @@ module cbt_factor_roots
     output logic                    roots_factor_busy,
     output logic                    roots_factor_first_valid,
     output gf_t                     roots_factor_first,
-    output logic                    roots_factor_second_valid
+    output logic                    roots_factor_second_valid,
+    input  logic                    clear
 );
 
   localparam int unsigned HORNER_STAGES = COMPONENTS - 2;
@@ -67,6 +68,8 @@ module cbt_factor_roots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_q <= 1'b0;
+    end else if (clear) begin
+      issue_q <= 1'b0;
     end else if (factor_roots_start) begin
       issue_q <= !start_empty;
     end else if (issue_q && (block_q == LAST_BLOCK || enough)) begin
@@ -89,6 +92,8 @@ module cbt_factor_roots
   // Horner stages, the top coefficient enters at stage 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else if (clear) begin
       stage_valid_q <= '0;
     end else begin
       // A new search drops the blocks still in flight from the last one
@@ -149,6 +154,8 @@ module cbt_factor_roots
   // Results
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      found_q <= '0;
+    end else if (clear) begin
       found_q <= '0;
     end else if (factor_roots_start) begin
       found_q <= '0;

@@ -24,7 +24,8 @@ module cbt_interp
     input  logic                           fact_interp_rd_en,
     input  logic           [ELEMENT_W-1:0] fact_interp_rd_element,
     input  logic           [  CHUNK_W-1:0] fact_interp_rd_chunk,
-    output chunk_t                         interp_fact_rd_data
+    output chunk_t                         interp_fact_rd_data,
+    input  logic                           clear
 );
 
   localparam int unsigned ITEMS_W = POS_W + 1;
@@ -174,6 +175,8 @@ module cbt_interp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= INTERP_IDLE;
+    end else if (clear) begin
+      state_q <= INTERP_IDLE;
     end else begin
       case (state_q)
         INTERP_IDLE: if (cmd_fire) state_q <= INTERP_PLAN;
@@ -215,6 +218,11 @@ module cbt_interp
   // Item counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      accept_left_q <= '0;
+      roots_left_q  <= '0;
+      issued_left_q <= '0;
+      pivots_q      <= '0;
+    end else if (clear) begin
       accept_left_q <= '0;
       roots_left_q  <= '0;
       issued_left_q <= '0;
@@ -339,7 +347,8 @@ module cbt_interp
       .weight_valid_w(weight_valid_w),
       .weight_chunk_w(weight_chunk_w),
       .weight_last_w (weight_last_w),
-      .weight_lanes_w(weight_lanes_w)
+      .weight_lanes_w(weight_lanes_w),
+      .clear         (clear)
   );
 
   // Shared read index: discrepancy, update or the factorizer's port
@@ -420,6 +429,8 @@ module cbt_interp
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         carry_q[e] <= '0;
+      end else if (clear) begin
+        carry_q[e] <= '0;
       end else if (valid_u1_q && chunk_u1_q != top_chunk_q) begin
         carry_q[e] <= source_u1_q[e][CHUNK_LANES-1];
       end else begin
@@ -430,6 +441,9 @@ module cbt_interp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      product_valid_m <= 1'b0;
+      product_last_m  <= 1'b0;
+    end else if (clear) begin
       product_valid_m <= 1'b0;
       product_last_m  <= 1'b0;
     end else begin
@@ -491,6 +505,8 @@ module cbt_interp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inverse_start_q <= 1'b0;
+    end else if (clear) begin
+      inverse_start_q <= 1'b0;
     end else begin
       inverse_start_q <= state_q == INTERP_PIVOT && live != '0;
     end
@@ -509,7 +525,7 @@ module cbt_interp
       .out_inverse(inverse),
       .out_red    (inverse_red),
       .out_tag    (inverse_tag),
-      .clear      (1'b0)
+      .clear      (clear)
   );
 
   // Update issue: one sweep per pivot, or one per power of v for a root
@@ -523,6 +539,13 @@ module cbt_interp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      issue_u0_q <= 1'b0;
+      chunk_u0_q <= '0;
+      sweep_u0_q <= '0;
+      valid_u1_q <= 1'b0;
+      last_u1_q  <= 1'b0;
+      chunk_u1_q <= '0;
+    end else if (clear) begin
       issue_u0_q <= 1'b0;
       chunk_u0_q <= '0;
       sweep_u0_q <= '0;

@@ -28,7 +28,8 @@ module cbt_interp_weight
     output logic                        weight_valid_w,
     output logic         [ CHUNK_W-1:0] weight_chunk_w,
     output logic                        weight_last_w,
-    output chunk_t                      weight_lanes_w
+    output chunk_t                      weight_lanes_w,
+    input  logic                        clear
 );
 
   localparam int unsigned LAST_STEP = SETUP_STEPS - 1;
@@ -71,6 +72,13 @@ module cbt_interp_weight
   // Item hold and step counter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      held_q         <= 1'b0;
+      ready_q        <= 1'b0;
+      setup_q        <= 1'b0;
+      step_q         <= '0;
+      skip_x_q       <= 1'b0;
+      last_x_valid_q <= 1'b0;
+    end else if (clear) begin
       held_q         <= 1'b0;
       ready_q        <= 1'b0;
       setup_q        <= 1'b0;
@@ -205,6 +213,11 @@ module cbt_interp_weight
   // Sweep
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sweep_q        <= 1'b0;
+      chunk_q        <= '0;
+      weight_valid_w <= 1'b0;
+      weight_last_w  <= 1'b0;
+    end else if (clear) begin
       sweep_q        <= 1'b0;
       chunk_q        <= '0;
       weight_valid_w <= 1'b0;

@@ -27,7 +27,8 @@ module cbt_rebuild
     output gf_t                          rebuild_word_wr_data,
     output logic                         rebuild_select_valid,
     input  logic                         rebuild_select_ready,
-    output rebuild_result_t              rebuild_select_result
+    output rebuild_result_t              rebuild_select_result,
+    input  logic                         clear
 );
 
   localparam int unsigned EVAL_TERMS = T_MAX;
@@ -75,6 +76,8 @@ module cbt_rebuild
   logic                               kes_in_ready;
   word_ctx_t                          kes_ctx;
   logic                               kes_out_valid;
+  logic                               kes_out_ready;
+  logic                               kes_drop_q;
   locator_t                           kes_locator;
   evaluator_t                         kes_evaluator;
   logic           [         NK_W-1:0] kes_length;
@@ -147,6 +150,8 @@ module cbt_rebuild
   // Control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q <= REBUILD_IDLE;
+    end else if (clear) begin
       state_q <= REBUILD_IDLE;
     end else begin
       case (state_q)
@@ -241,7 +246,21 @@ module cbt_rebuild
     kes_ctx.hdr.prof.red = select_rebuild_code.red;
   end
 
-  assign kes_in_valid = accept;
+  assign kes_in_valid  = accept;
+  assign kes_out_ready = (state_q == REBUILD_KES) || kes_drop_q;
+
+  // The solver is shared with the hard path and has no clear. A word it holds
+  // at a clear runs to its end, and we take that result and drop it, so the
+  // solver is idle again before the next series.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kes_drop_q <= 1'b0;
+    end else if (clear) begin
+      kes_drop_q <= accept || (!kes_in_ready && !(kes_out_valid && kes_out_ready));
+    end else if (kes_out_valid) begin
+      kes_drop_q <= 1'b0;
+    end
+  end
 
   cbt_kes u_kes (
       .clk                (clk),
@@ -251,7 +270,7 @@ module cbt_rebuild
       .syn_kes_syndromes  (select_rebuild_cmd.terms),
       .syn_kes_ctx        (kes_ctx),
       .kes_chien_valid    (kes_out_valid),
-      .kes_chien_ready    (state_q == REBUILD_KES),
+      .kes_chien_ready    (kes_out_ready),
       .kes_chien_locator  (kes_locator),
       .kes_chien_evaluator(kes_evaluator),
       .kes_chien_length   (kes_length),
@@ -340,6 +359,11 @@ module cbt_rebuild
       ratio_valid_q <= 1'b0;
       word_valid_q  <= 1'b0;
       tally_valid_q <= 1'b0;
+    end else if (clear) begin
+      eval_valid_q  <= 1'b0;
+      ratio_valid_q <= 1'b0;
+      word_valid_q  <= 1'b0;
+      tally_valid_q <= 1'b0;
     end else begin
       eval_valid_q  <= issue;
       ratio_valid_q <= eval_valid_q;
@@ -394,7 +418,7 @@ module cbt_rebuild
       .out_inverse(inv_inverse),
       .out_red    (inv_red),
       .out_tag    (inv_tag),
-      .clear      (1'b0)
+      .clear      (clear)
   );
 
   // Word stage
@@ -472,6 +496,8 @@ module cbt_rebuild
   // Positions issued and not yet tallied, the inverter's stages included
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (clear) begin
       inflight_q <= '0;
     end else if (issue != tally_valid_q) begin
       inflight_q <= issue ? inflight_q + 1'b1 : inflight_q - 1'b1;

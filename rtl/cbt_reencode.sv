@@ -28,7 +28,8 @@ module cbt_reencode
     input  logic         [     POS_W-1:0]            reader_reenc_rd_addr,
     output reenc_entry_t                             reenc_reader_rd_data,
     output logic                                     reenc_reader_rd_parity_error,
-    output logic                                     parity_error
+    output logic                                     parity_error,
+    input  logic                                     clear
 );
 
   localparam int unsigned LAST_POWER = EXP_W - 1;
@@ -155,6 +156,8 @@ module cbt_reencode
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= REENC_IDLE;
+    end else if (clear) begin
+      state_q <= REENC_IDLE;
     end else begin
       unique case (state_q)
         REENC_IDLE: begin
@@ -215,6 +218,9 @@ module cbt_reencode
     if (!rst_n) begin
       parity_sticky_q <= 1'b0;
       parity_pulse_q  <= 1'b0;
+    end else if (clear) begin
+      parity_sticky_q <= 1'b0;
+      parity_pulse_q  <= 1'b0;
     end else begin
       parity_pulse_q <= parity_seen;
       if (cmd_fire) begin
@@ -245,6 +251,12 @@ module cbt_reencode
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      list_valid_q     <= 1'b0;
+      degree_valid_q   <= 1'b0;
+      product_valid_q  <= 1'b0;
+      exponent_valid_q <= 1'b0;
+      power_valid_q    <= '0;
+    end else if (clear) begin
       list_valid_q     <= 1'b0;
       degree_valid_q   <= 1'b0;
       product_valid_q  <= 1'b0;
@@ -333,6 +345,9 @@ module cbt_reencode
     if (!rst_n) begin
       open_valid_q         <= '0;
       open_inverse_valid_q <= '0;
+    end else if (clear) begin
+      open_valid_q         <= '0;
+      open_inverse_valid_q <= '0;
     end else if (cmd_fire) begin
       open_valid_q         <= '0;
       open_inverse_valid_q <= '0;
@@ -393,7 +408,8 @@ module cbt_reencode
       .chain_in_valid(chain_in_valid),
       .chain_in      (chain_in),
       .chain_valid   (chain_valid),
-      .chain_out     (tail)
+      .chain_out     (tail),
+      .clear         (clear)
   );
 
   // Chain tail. R ranks read their hard decision, open factors go to the
@@ -435,11 +451,15 @@ module cbt_reencode
       .out_inverse(inverse_value),
       .out_red    (inverse_red),
       .out_tag    (inverse_tag),
-      .clear      (1'b0)
+      .clear      (clear)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rel_valid_q  <= 1'b0;
+      out1_valid_q <= 1'b0;
+      out2_valid_q <= 1'b0;
+    end else if (clear) begin
       rel_valid_q  <= 1'b0;
       out1_valid_q <= 1'b0;
       out2_valid_q <= 1'b0;
@@ -516,7 +536,7 @@ module cbt_reencode
       .write_data  (rank_write_entry),
       .read_data   (rank_read_word),
       .parity_error(reenc_reader_rd_parity_error),
-      .clear       (1'b0)
+      .clear       (clear)
   );
 
   assign reenc_reader_rd_data = reenc_entry_t'(rank_read_word);

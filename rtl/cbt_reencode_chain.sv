@@ -19,7 +19,8 @@ module cbt_reencode_chain
     input  logic                            chain_in_valid,
     input  chain_entry_t                    chain_in,
     output logic         [CHAIN_STAGES-1:0] chain_valid,
-    output chain_entry_t                    chain_out
+    output chain_entry_t                    chain_out,
+    input  logic                            clear
 );
 
   localparam gf_t ONE = SYM_W'(1);
@@ -62,6 +63,8 @@ module cbt_reencode_chain
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        chain_valid_q[j] <= 1'b0;
+      end else if (clear) begin
         chain_valid_q[j] <= 1'b0;
       end else begin
         chain_valid_q[j] <= stage_valid[j];

@@ -30,7 +30,8 @@ module cbt_rel_frontend
     input  logic       [     POS_W-1:0] reader_rel_rd_addr,
     output rel_entry_t                  rel_reader_rd_data,
     output logic                        rel_reader_rd_parity_error,
-    output logic                        parity_error
+    output logic                        parity_error,
+    input  logic                        clear
 );
 
   localparam int unsigned SORT_LAYERS = 6;
@@ -165,6 +166,9 @@ module cbt_rel_frontend
     if (!rst_n) begin
       active_q  <= 1'b0;
       issuing_q <= 1'b0;
+    end else if (clear) begin
+      active_q  <= 1'b0;
+      issuing_q <= 1'b0;
     end else begin
       if (cmd_fire) begin
         active_q  <= 1'b1;
@@ -195,6 +199,9 @@ module cbt_rel_frontend
   // Capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+    end else if (clear) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
     end else begin
@@ -240,6 +247,8 @@ module cbt_rel_frontend
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_sort_q <= '0;
+    end else if (clear) begin
       valid_sort_q <= '0;
     end else begin
       valid_sort_q <= {valid_sort_q[SORT_LAYERS-2:0], valid_s2};
@@ -299,6 +308,10 @@ module cbt_rel_frontend
   // smaller in (metric, value).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_s9  <= 1'b0;
+      valid_s10 <= 1'b0;
+      valid_s11 <= 1'b0;
+    end else if (clear) begin
       valid_s9  <= 1'b0;
       valid_s10 <= 1'b0;
       valid_s11 <= 1'b0;
@@ -369,12 +382,16 @@ module cbt_rel_frontend
       .write_data  (entry_s11),
       .read_data   (rel_reader_rd_data),
       .parity_error(rel_reader_rd_parity_error),
-      .clear       (1'b0)
+      .clear       (clear)
   );
 
   // Completion and parity
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      done_valid_q   <= 1'b0;
+      parity_seen_q  <= 1'b0;
+      parity_error_q <= 1'b0;
+    end else if (clear) begin
       done_valid_q   <= 1'b0;
       parity_seen_q  <= 1'b0;
       parity_error_q <= 1'b0;

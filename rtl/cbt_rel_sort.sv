@@ -29,7 +29,8 @@ module cbt_rel_sort
     input  logic        [ POS_W-1:0] reader_list_rd_addr,
     output list_entry_t              list_reader_rd_data,
     output logic                     list_reader_rd_parity_error,
-    output logic                     parity_error
+    output logic                     parity_error,
+    input  logic                     clear
 );
 
   typedef enum logic [1:0] {
@@ -109,6 +110,10 @@ module cbt_rel_sort
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q           <= SORT_IDLE;
+      scatter_issuing_q <= 1'b0;
+      fetch_valid_q     <= 1'b0;
+    end else if (clear) begin
       state_q           <= SORT_IDLE;
       scatter_issuing_q <= 1'b0;
       fetch_valid_q     <= 1'b0;
@@ -207,6 +212,8 @@ module cbt_rel_sort
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_b_q <= 1'b0;
+    end else if (clear) begin
+      valid_b_q <= 1'b0;
     end else begin
       valid_b_q <= request_a;
     end
@@ -235,7 +242,7 @@ module cbt_rel_sort
       .read_address (bin_a),
       .read_data    (hist_read_data),
       .parity_error (hist_parity_error),
-      .clear        (1'b0)
+      .clear        (clear)
   );
 
   // Bin update. The RAM returns the old word for a bin written in the
@@ -259,6 +266,9 @@ module cbt_rel_sort
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      last_write_q  <= 1'b0;
+      bin_written_q <= '0;
+    end else if (clear) begin
       last_write_q  <= 1'b0;
       bin_written_q <= '0;
     end else begin
@@ -301,7 +311,7 @@ module cbt_rel_sort
       .read_address (reader_list_rd_addr),
       .read_data    (list_reader_rd_data),
       .parity_error (list_reader_rd_parity_error),
-      .clear        (1'b0)
+      .clear        (clear)
   );
 
   // Completion and parity
@@ -310,6 +320,10 @@ module cbt_rel_sort
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      done_valid_q   <= 1'b0;
+      parity_seen_q  <= 1'b0;
+      parity_error_q <= 1'b0;
+    end else if (clear) begin
       done_valid_q   <= 1'b0;
       parity_seen_q  <= 1'b0;
       parity_error_q <= 1'b0;

@@ -37,7 +37,8 @@ module cbt_select
     output logic                            select_dma_valid,
     input  logic                            select_dma_ready,
     output select_symbol_t                  select_dma_symbol,
-    output logic                            parity_error
+    output logic                            parity_error,
+    input  logic                            clear
 );
 
   localparam int unsigned ROOT_W = SYM_W + 1;
@@ -156,6 +157,8 @@ module cbt_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= SELECT_IDLE;
+    end else if (clear) begin
+      state_q <= SELECT_IDLE;
     end else begin
       case (state_q)
         SELECT_IDLE: begin
@@ -262,6 +265,8 @@ module cbt_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       setup_q <= 1'b0;
+    end else if (clear) begin
+      setup_q <= 1'b0;
     end else begin
       setup_q <= word_accept;
     end
@@ -292,6 +297,10 @@ module cbt_select
   // Pass winner, the smallest M and the first found on ties
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      series_count_q <= '0;
+      kept_count_q   <= '0;
+      win_valid_q    <= 1'b0;
+    end else if (clear) begin
       series_count_q <= '0;
       kept_count_q   <= '0;
       win_valid_q    <= 1'b0;
@@ -337,6 +346,11 @@ module cbt_select
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      prev_valid_q  <= 1'b0;
+      best_valid_q  <= 1'b0;
+      passes_q      <= '0;
+      parity_seen_q <= 1'b0;
+    end else if (clear) begin
       prev_valid_q  <= 1'b0;
       best_valid_q  <= 1'b0;
       passes_q      <= '0;
@@ -397,7 +411,8 @@ module cbt_select
       .rebuild_word_wr_data (word_wr_data),
       .rebuild_select_valid (rebuild_result_valid),
       .rebuild_select_ready (rebuild_result_ready),
-      .rebuild_select_result(rebuild_result)
+      .rebuild_select_result(rebuild_result),
+      .clear                (clear)
   );
 
   assign select_reenc_rd_en   = rebuild_reenc_rd_en;
@@ -420,7 +435,7 @@ module cbt_select
         .write_data  (word_wr_data),
         .read_data   (slot_read_data[slot]),
         .parity_error(slot_parity_error[slot]),
-        .clear       (1'b0)
+        .clear       (clear)
     );
   end
 
@@ -431,6 +446,9 @@ module cbt_select
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      release_done_q <= 1'b0;
+      fetch_valid_q  <= 1'b0;
+    end else if (clear) begin
       release_done_q <= 1'b0;
       fetch_valid_q  <= 1'b0;
     end else begin
@@ -483,7 +501,7 @@ module cbt_select
       .out_ready(select_dma_ready),
       .out_data (select_dma_symbol),
       .count    (fifo_count),
-      .clear    (1'b0)
+      .clear    (clear)
   );
 
   // Beats

@@ -3,8 +3,8 @@
 // each list size then runs the assigner, the interpolation engine fed with the
 // roots of v and the constraints in the spec's issue order, the factorizer and
 // the selector, which applies the stopping rule and releases the word. A
-// parity error restarts the word once by holding the units in reset for a
-// cycle; an abort does the same and leaves the engine idle.
+// parity error restarts the word once by clearing the units for a cycle; an
+// abort does the same and leaves the engine idle.
 module cbt_soft_engine
   import cbt_pkg::*;
 (
@@ -83,8 +83,7 @@ module cbt_soft_engine
   logic [POS_W-1:0] k;
   logic start_accept;
   logic word_busy;
-  logic unit_run_q;
-  logic units_rst_n;
+  logic units_clear_q;
   logic cmd_sent_q;
   logic cmd2_sent_q;
   logic cmd_accept;
@@ -312,6 +311,8 @@ module cbt_soft_engine
   // Retention port
   read_owner_e ret_owner_q;
   read_owner_e ret_owner_d;
+  logic fe_ret_read;
+  logic select_ret_read;
   logic ret_select_parity;
   logic hard_read;
   logic hard_pending_q;
@@ -328,12 +329,12 @@ module cbt_soft_engine
   assign word_busy = state_q inside {ENG_RESTART, ENG_FE, ENG_SORT, ENG_REENC, ENG_ASSIGN,
                                      ENG_PLAN, ENG_ROWS, ENG_INTERP, ENG_CHUNKS, ENG_FACTOR,
                                      ENG_REUSE, ENG_SEL_WORD};
-  assign sched_engine_start_ready = (state_q == ENG_IDLE) && unit_run_q && !sched_engine_abort;
+  assign sched_engine_start_ready = (state_q == ENG_IDLE) && !units_clear_q && !sched_engine_abort;
   assign start_accept = sched_engine_start_valid && sched_engine_start_ready;
-  assign parity_event = fe_parity_error || sort_parity_error || assign_parity_error
+  assign parity_event = !units_clear_q && (fe_parity_error || sort_parity_error || assign_parity_error
       || reenc_parity_error || factor_parity_error || select_parity_error || ret_select_parity
       || table_parity_error || compact_parity_error
-      || (reenc_owner_q != OWNER_NONE && reenc_reader_rd_parity_error);
+      || (reenc_owner_q != OWNER_NONE && reenc_reader_rd_parity_error));
   assign restart = word_busy && parity_event && !retried_q && !sched_engine_abort;
   assign poison = word_busy && parity_event && retried_q && !sched_engine_abort;
   assign parity_error = parity_event;
@@ -387,16 +388,16 @@ module cbt_soft_engine
     end
   end
 
-  // Units run unless held for one cycle by an abort or a parity restart
+  // The units are cleared in the cycle after an abort, a restart or a poison.
+  // They still run in that cycle, so their parity flags and retention reads
+  // are masked there, as a unit held in reset would have given none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unit_run_q <= 1'b1;
+      units_clear_q <= 1'b0;
     end else begin
-      unit_run_q <= !(sched_engine_abort || restart || poison);
+      units_clear_q <= sched_engine_abort || restart || poison;
     end
   end
-
-  assign units_rst_n = rst_n && unit_run_q;
 
   always_ff @(posedge clk) begin
     if (start_accept) begin
@@ -486,7 +487,7 @@ module cbt_soft_engine
 
   cbt_rel_frontend u_frontend (
       .clk                       (clk),
-      .rst_n                     (units_rst_n),
+      .rst_n                     (rst_n),
       .ctrl_fe_valid             (ctrl_fe_valid),
       .ctrl_fe_ready             (ctrl_fe_ready),
       .ctrl_fe_cmd               (ctrl_fe_cmd),
@@ -505,7 +506,8 @@ module cbt_soft_engine
       .reader_rel_rd_addr        (reader_rel_rd_addr),
       .rel_reader_rd_data        (rel_reader_rd_data),
       .rel_reader_rd_parity_error(rel_reader_rd_parity_error),
-      .parity_error              (fe_parity_error)
+      .parity_error              (fe_parity_error),
+      .clear                     (units_clear_q)
   );
 
   // Position RAM readers: sort (A), assigner (B), re-encoder (C)
@@ -536,8 +538,11 @@ module cbt_soft_engine
     end
   end
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_owner_q  <= OWNER_NONE;
+      list_owner_q <= OWNER_NONE;
+    end else if (units_clear_q) begin
       rel_owner_q  <= OWNER_NONE;
       list_owner_q <= OWNER_NONE;
     end else begin
@@ -551,7 +556,7 @@ module cbt_soft_engine
 
   cbt_rel_sort u_sort (
       .clk                        (clk),
-      .rst_n                      (units_rst_n),
+      .rst_n                      (rst_n),
       .fe_sort_key_valid          (fe_sort_key_valid),
       .fe_sort_key                (fe_sort_key),
       .ctrl_sort_valid            (ctrl_sort_valid),
@@ -568,7 +573,8 @@ module cbt_soft_engine
       .reader_list_rd_addr        (reader_list_rd_addr),
       .list_reader_rd_data        (list_reader_rd_data),
       .list_reader_rd_parity_error(list_reader_rd_parity_error),
-      .parity_error               (sort_parity_error)
+      .parity_error               (sort_parity_error),
+      .clear                      (units_clear_q)
   );
 
   // Re-encoder
@@ -581,7 +587,7 @@ module cbt_soft_engine
 
   cbt_reencode u_reencode (
       .clk                         (clk),
-      .rst_n                       (units_rst_n),
+      .rst_n                       (rst_n),
       .ctrl_reenc_valid            (ctrl_reenc_valid),
       .ctrl_reenc_ready            (ctrl_reenc_ready),
       .ctrl_reenc_cmd              (ctrl_reenc_cmd),
@@ -600,15 +606,18 @@ module cbt_soft_engine
       .reader_reenc_rd_addr        (reader_reenc_rd_addr),
       .reenc_reader_rd_data        (reenc_reader_rd_data),
       .reenc_reader_rd_parity_error(reenc_reader_rd_parity_error),
-      .parity_error                (reenc_parity_error)
+      .parity_error                (reenc_parity_error),
+      .clear                       (units_clear_q)
   );
 
   // Result RAM readers: the by-stream copy (A) and the feeder (B)
   assign reader_reenc_rd_en   = copy_read || feed_reenc_read;
   assign reader_reenc_rd_addr = copy_read ? copy_rank_q : feed_reenc_address;
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reenc_owner_q <= OWNER_NONE;
+    end else if (units_clear_q) begin
       reenc_owner_q <= OWNER_NONE;
     end else if (copy_read) begin
       reenc_owner_q <= OWNER_A;
@@ -622,8 +631,12 @@ module cbt_soft_engine
   // By-stream copy, one rank per cycle after the re-encoder is done
   assign copy_read = copy_active_q;
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_active_q <= 1'b0;
+      copy_write_q  <= 1'b0;
+      copy_done_q   <= 1'b0;
+    end else if (units_clear_q) begin
       copy_active_q <= 1'b0;
       copy_write_q  <= 1'b0;
       copy_done_q   <= 1'b0;
@@ -666,14 +679,14 @@ module cbt_soft_engine
       .DEPTH(N_MAX + 1)
   ) u_table_ram (
       .clk         (clk),
-      .rst_n       (units_rst_n),
+      .rst_n       (rst_n),
       .read_enable (select_reenc_rd_en),
       .write_enable(table_write),
       .address     (table_address),
       .write_data  (table_write_data),
       .read_data   (table_read_data),
       .parity_error(table_parity_error),
-      .clear       (1'b0)
+      .clear       (units_clear_q)
   );
 
   // Assigner
@@ -687,7 +700,7 @@ module cbt_soft_engine
 
   cbt_mult_assign u_assign (
       .clk                        (clk),
-      .rst_n                      (units_rst_n),
+      .rst_n                      (rst_n),
       .ctrl_assign_valid          (ctrl_assign_valid),
       .ctrl_assign_ready          (ctrl_assign_ready),
       .ctrl_assign_cmd            (ctrl_assign_cmd),
@@ -705,7 +718,8 @@ module cbt_soft_engine
       .assign_mult_valid          (assign_mult_valid),
       .assign_mult_ready          (assign_mult_ready),
       .assign_mult_row            (assign_mult_row),
-      .parity_error               (assign_parity_error)
+      .parity_error               (assign_parity_error),
+      .clear                      (units_clear_q)
   );
 
   always_ff @(posedge clk) begin
@@ -801,8 +815,12 @@ module cbt_soft_engine
       + COUNT_SUM_W'(row_b_part_q[2]) + COUNT_SUM_W'(row_b_part_q[3]);
   assign compact_write = row_b_valid_q && row_b_total != '0;
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_a_valid_q <= 1'b0;
+      row_b_valid_q <= 1'b0;
+      rows_last_q   <= 1'b0;
+    end else if (units_clear_q) begin
       row_a_valid_q <= 1'b0;
       row_b_valid_q <= 1'b0;
       rows_last_q   <= 1'b0;
@@ -840,7 +858,7 @@ module cbt_soft_engine
       .DEPTH(N_MAX + 1)
   ) u_row_ram (
       .clk          (clk),
-      .rst_n        (units_rst_n),
+      .rst_n        (rst_n),
       .write_enable (compact_write),
       .write_address(rows_count_q[POS_W-1:0]),
       .write_data   (row_b_q),
@@ -848,7 +866,7 @@ module cbt_soft_engine
       .read_address (compact_read_address),
       .read_data    (compact_read_data),
       .parity_error (compact_parity_error),
-      .clear        (1'b0)
+      .clear        (units_clear_q)
   );
 
   // Interpolation command
@@ -912,8 +930,10 @@ module cbt_soft_engine
     end
   end
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_q <= FEED_IDLE;
+    end else if (units_clear_q) begin
       feed_q <= FEED_IDLE;
     end else begin
       case (feed_q)
@@ -996,7 +1016,7 @@ module cbt_soft_engine
 
   cbt_interp u_interp (
       .clk                   (clk),
-      .rst_n                 (units_rst_n),
+      .rst_n                 (rst_n),
       .ctrl_interp_valid     (ctrl_interp_valid),
       .ctrl_interp_ready     (ctrl_interp_ready),
       .ctrl_interp_cmd       (ctrl_interp_cmd),
@@ -1009,7 +1029,8 @@ module cbt_soft_engine
       .fact_interp_rd_en     (fact_interp_rd_en),
       .fact_interp_rd_element(fact_interp_rd_element),
       .fact_interp_rd_chunk  (fact_interp_rd_chunk),
-      .interp_fact_rd_data   (interp_fact_rd_data)
+      .interp_fact_rd_data   (interp_fact_rd_data),
+      .clear                 (units_clear_q)
   );
 
   // Chunks of the chosen element into the buffer, then the result is taken
@@ -1018,8 +1039,11 @@ module cbt_soft_engine
   assign fact_interp_rd_chunk = chunk_count_q[CHUNK_W-1:0];
   assign interp_ctrl_ready = (state_q == ENG_CHUNKS) && chunk_count_q[CHUNK_W] && !chunk_read_q;
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_count_q <= '0;
+      chunk_read_q  <= 1'b0;
+    end else if (units_clear_q) begin
       chunk_count_q <= '0;
       chunk_read_q  <= 1'b0;
     end else begin
@@ -1082,7 +1106,7 @@ module cbt_soft_engine
 
   cbt_factor u_factor (
       .clk                 (clk),
-      .rst_n               (units_rst_n),
+      .rst_n               (rst_n),
       .ctrl_factor_valid   (ctrl_factor_valid),
       .ctrl_factor_ready   (ctrl_factor_ready),
       .ctrl_factor_cmd     (ctrl_factor_cmd),
@@ -1092,7 +1116,8 @@ module cbt_soft_engine
       .factor_select_valid (factor_select_valid),
       .factor_select_ready (factor_select_ready),
       .factor_select_series(factor_select_series),
-      .parity_error        (factor_parity_error)
+      .parity_error        (factor_parity_error),
+      .clear               (units_clear_q)
   );
 
   // Selector
@@ -1115,7 +1140,7 @@ module cbt_soft_engine
 
   cbt_select u_select (
       .clk                    (clk),
-      .rst_n                  (units_rst_n),
+      .rst_n                  (rst_n),
       .ctrl_select_word_valid (ctrl_select_word_valid),
       .ctrl_select_word_ready (ctrl_select_word_ready),
       .ctrl_select_word       (ctrl_select_word),
@@ -1143,7 +1168,8 @@ module cbt_soft_engine
       .select_dma_valid       (select_dma_valid),
       .select_dma_ready       (select_dma_ready),
       .select_dma_symbol      (select_dma_symbol),
-      .parity_error           (select_parity_error)
+      .parity_error           (select_parity_error),
+      .clear                  (units_clear_q)
   );
 
   always_ff @(posedge clk) begin
@@ -1153,16 +1179,18 @@ module cbt_soft_engine
   end
 
   // Retention port: front end, selector, then the poisoned word's own reads
+  assign fe_ret_read = fe_ret_rd_en && !units_clear_q;
+  assign select_ret_read = select_llr_rd_en && !units_clear_q;
   assign hard_read = (state_q == ENG_HARD) && !hard_pending_q && !hard_out_valid_q;
-  assign engine_ret_rd_en = fe_ret_rd_en || select_llr_rd_en || hard_read;
-  assign engine_ret_rd_slot = fe_ret_rd_en ? fe_ret_rd_slot : req_q.ctx.ret_slot;
+  assign engine_ret_rd_en = fe_ret_read || select_ret_read || hard_read;
+  assign engine_ret_rd_slot = fe_ret_read ? fe_ret_rd_slot : req_q.ctx.ret_slot;
   always_comb begin
     ret_owner_d        = OWNER_NONE;
     engine_ret_rd_addr = hard_position_q;
-    if (fe_ret_rd_en) begin
+    if (fe_ret_read) begin
       ret_owner_d        = OWNER_A;
       engine_ret_rd_addr = fe_ret_rd_addr;
-    end else if (select_llr_rd_en) begin
+    end else if (select_ret_read) begin
       ret_owner_d        = OWNER_B;
       engine_ret_rd_addr = select_llr_rd_addr;
     end else if (hard_read) begin
@@ -1170,8 +1198,10 @@ module cbt_soft_engine
     end
   end
 
-  always_ff @(posedge clk or negedge units_rst_n) begin
-    if (!units_rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_owner_q <= OWNER_NONE;
+    end else if (units_clear_q) begin
       ret_owner_q <= OWNER_NONE;
     end else begin
       ret_owner_q <= ret_owner_d;

@@ -6,8 +6,8 @@ package cbt_soft_engine_pkg;
   import cbt_pkg::*;
   import cbt_soft_pkg::*;
 
-  // Cycles from an abort to start_ready: one cycle with the units held in
-  // reset, then idle
+  // Cycles from an abort to start_ready: one cycle in which the units are
+  // cleared, then idle
   localparam int unsigned ENGINE_ABORT_CYCLES = 2;
 
   // Non-empty multiplicity row of a pass, in sort rank order

@@ -24,16 +24,33 @@ module cbt_factor_sva
     input logic           [COMPONENTS-1:0]                  ram_read_enable,
     input logic           [COMPONENTS-1:0]                  ram_write_enable,
     input logic           [COMPONENTS-1:0][NODE_ADDR_W-1:0] ram_read_address,
-    input logic           [COMPONENTS-1:0][NODE_ADDR_W-1:0] ram_write_address
+    input logic           [COMPONENTS-1:0][NODE_ADDR_W-1:0] ram_write_address,
+    input logic                                             clear
 );
+
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
 
-  // Reset
+  // Reset and clear
   a_reset_idle :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |=> ctrl_factor_ready && !factor_select_valid);
+
+  a_clear_idle :
+  assert property (disable iff (!rst_n) clear |=> ctrl_factor_ready && !factor_select_valid);
 
   // Handshakes
   a_cmd_stable :
@@ -111,5 +128,6 @@ bind cbt_factor cbt_factor_sva u_cbt_factor_sva (
     .ram_read_enable     (ram_read_enable),
     .ram_write_enable    (ram_write_enable),
     .ram_read_address    (ram_read_address),
-    .ram_write_address   (ram_write_address)
+    .ram_write_address   (ram_write_address),
+    .clear               (clear)
 );

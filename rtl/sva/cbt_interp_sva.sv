@@ -25,7 +25,8 @@ module cbt_interp_sva
     input logic           [ELEMENT_W-1:0] pivot_q,
     input logic                           update_start,
     input logic                           inverse_valid,
-    input logic                           invert_state
+    input logic                           invert_state,
+    input logic                           clear
 );
 
   // The spec's basis table: initial weighted degree and component degree
@@ -37,8 +38,8 @@ module cbt_interp_sva
     return (j <= m_r) ? 0 : code_k * (j - m_r);
   endfunction
 
-  function automatic logic [ELEMENTS-1:0] plan_mask(input int code_k, input int m_r, input int list_size,
-                                                    input int constraints);
+  function automatic logic [ELEMENTS-1:0] plan_mask(input int code_k, input int m_r,
+                                                    input int list_size, input int constraints);
     int lowest;
     logic [ELEMENTS-1:0] mask;
     lowest = 0;
@@ -82,13 +83,29 @@ module cbt_interp_sva
     end
   end
 
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
 
-  // Reset
+  // Reset and clear
   a_reset_idle :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |-> idle && !interp_ctrl_valid);
+
+  a_clear_idle :
+  assert property (disable iff (!rst_n) clear |=> idle && !interp_ctrl_valid);
 
   // Handshakes
   a_result_stable :
@@ -172,5 +189,6 @@ bind cbt_interp cbt_interp_sva u_cbt_interp_sva (
     .pivot_q               (pivot_q),
     .update_start          (state_q == INTERP_UPDATE && valid_u1_q && chunk_u1_q == '0),
     .inverse_valid         (inverse_valid),
-    .invert_state          (state_q == INTERP_INVERT)
+    .invert_state          (state_q == INTERP_INVERT),
+    .clear                 (clear)
 );

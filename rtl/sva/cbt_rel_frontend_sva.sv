@@ -19,7 +19,8 @@ module cbt_rel_frontend_sva
     input logic                   valid_s11,
     input rel_entry_t             entry_s11,
     input logic       [POS_W-1:0] write_index_q,
-    input logic       [POS_W-1:0] n_q
+    input logic       [POS_W-1:0] n_q,
+    input logic                   clear
 );
 
   // Keys given to the sort in the current word
@@ -28,14 +29,34 @@ module cbt_rel_frontend_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       keys_q <= '0;
+    end else if (clear) begin
+      keys_q <= '0;
     end else if (fe_sort_key_valid) begin
       keys_q <= fe_sort_key.first ? (POS_W + 1)'(1) : keys_q + 1'b1;
     end
   end
 
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
+
+  // A clear leaves the unit idle and quiet
+  a_clear_idle :
+  assert property (disable iff (!rst_n) clear |=> ctrl_fe_ready && !fe_ctrl_valid && !fe_ret_rd_en
+                   && !fe_sort_key_valid && !valid_s11);
 
   // Handshakes
   a_cmd_stable :

@@ -22,12 +22,31 @@ module cbt_rel_sort_sva
     input logic       [  POS_W-1:0] n_q,
     input logic                     list_write,
     input logic                     count_write,
-    input logic       [COUNT_W-1:0] bin_value
+    input logic       [COUNT_W-1:0] bin_value,
+    input logic                     clear
 );
+
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
+
+  // A clear leaves the unit idle
+  a_clear_idle :
+  assert property (disable iff (!rst_n) clear |=> ctrl_sort_ready && !sort_ctrl_valid
+                   && !fetch_valid_q);
 
   // Handshakes
   a_cmd_stable :
@@ -81,5 +100,6 @@ bind cbt_rel_sort cbt_rel_sort_sva u_cbt_rel_sort_sva (
     .n_q                   (n_q),
     .list_write            (list_write),
     .count_write           (hist_write && op_b_q != BIN_PREFIX),
-    .bin_value             (bin_value)
+    .bin_value             (bin_value),
+    .clear                 (clear)
 );

@@ -35,16 +35,35 @@ module cbt_select_sva
     input logic                [  SLOT_W-1:0] best_slot_q,
     input logic                [METRIC_W-1:0] best_metric_q,
     input logic                               fetch_valid_q,
-    input logic                               fifo_in_ready
+    input logic                               fifo_in_ready,
+    input logic                               clear
 );
+
+  // A clear takes effect at the end of its cycle, so the properties stand
+  // down in the clear cycle and the one after it, which covers any attempt
+  // that samples the clear cycle
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear;
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || clear || clear_q);
 
-  // Reset
+  // Reset and clear
   a_reset_idle :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |->
+                   !select_ctrl_cand_valid && !select_ctrl_pass_valid
+                   && !select_ctrl_word_valid && !select_dma_valid);
+
+  a_clear_idle :
+  assert property (disable iff (!rst_n) clear |=>
                    !select_ctrl_cand_valid && !select_ctrl_pass_valid
                    && !select_ctrl_word_valid && !select_dma_valid);
 
@@ -160,5 +179,6 @@ bind cbt_select cbt_select_sva u_cbt_select_sva (
     .best_slot_q            (best_slot_q),
     .best_metric_q          (best_metric_q),
     .fetch_valid_q          (fetch_valid_q),
-    .fifo_in_ready          (fifo_in_ready)
+    .fifo_in_ready          (fifo_in_ready),
+    .clear                  (clear)
 );

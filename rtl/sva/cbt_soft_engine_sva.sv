@@ -16,7 +16,7 @@ module cbt_soft_engine_sva
     input logic               engine_sched_done_ready,
     input word_result_t       engine_sched_done_result,
     input logic               word_busy,
-    input logic               unit_run_q
+    input logic               units_clear_q
 );
 
   import cbt_soft_engine_pkg::*;
@@ -84,7 +84,7 @@ module cbt_soft_engine_sva
   // An abort leaves the engine idle within ENGINE_ABORT_CYCLES
   a_abort_idle :
   assert property (sched_engine_abort |=> !word_busy && !engine_dma_valid
-                   && !engine_sched_done_valid && !unit_run_q);
+                   && !engine_sched_done_valid && units_clear_q);
 
   a_abort_ready :
   assert property (sched_engine_abort ##1 !sched_engine_abort [* ENGINE_ABORT_CYCLES]
@@ -107,5 +107,5 @@ bind cbt_soft_engine cbt_soft_engine_sva u_cbt_soft_engine_sva (
     .engine_sched_done_ready (engine_sched_done_ready),
     .engine_sched_done_result(engine_sched_done_result),
     .word_busy               (word_busy),
-    .unit_run_q              (unit_run_q)
+    .units_clear_q           (units_clear_q)
 );

@@ -173,7 +173,8 @@ module tb_factor
       .select_dma_valid       (dma_valid),
       .select_dma_ready       (dma_ready),
       .select_dma_symbol      (dma_beat),
-      .parity_error           (select_parity_error)
+      .parity_error           (select_parity_error),
+      .clear                  (1'b0)
   );
 
   always_ff @(posedge clk) begin
@@ -200,7 +201,8 @@ module tb_factor
       .factor_select_valid (series_valid),
       .factor_select_ready (factor_ready),
       .factor_select_series(series_beat),
-      .parity_error        (factor_parity_error)
+      .parity_error        (factor_parity_error),
+      .clear               (1'b0)
   );
 
 endmodule

@@ -68,7 +68,8 @@ module tb_interp
       .fact_interp_rd_en     (rd_en),
       .fact_interp_rd_element(rd_element),
       .fact_interp_rd_chunk  (rd_chunk),
-      .interp_fact_rd_data   (rd_chunk_data)
+      .interp_fact_rd_data   (rd_chunk_data),
+      .clear                 (1'b0)
   );
 
   assign result  = result_struct;

@@ -94,7 +94,8 @@ module tb_reenc
       .reader_reenc_rd_addr        (rank_rd_addr),
       .reenc_reader_rd_data        (rank_entry),
       .reenc_reader_rd_parity_error(rank_rd_parity_error),
-      .parity_error                (reenc_parity_error)
+      .parity_error                (reenc_parity_error),
+      .clear                       (1'b0)
   );
 
   assign rank_rd_data = rank_entry;

@@ -142,7 +142,8 @@ module tb_softfe
       .reader_rel_rd_addr        (rel_rd_addr),
       .rel_reader_rd_data        (rel_rd_data),
       .rel_reader_rd_parity_error(rel_rd_parity_error),
-      .parity_error              (fe_parity_error)
+      .parity_error              (fe_parity_error),
+      .clear                     (1'b0)
   );
 
   // Position RAM readers take turns, as the engine controller will order them
@@ -178,7 +179,8 @@ module tb_softfe
       .reader_list_rd_addr        (list_rd_addr),
       .list_reader_rd_data        (list_rd_data),
       .list_reader_rd_parity_error(list_rd_parity_error),
-      .parity_error               (sort_parity_error)
+      .parity_error               (sort_parity_error),
+      .clear                      (1'b0)
   );
 
   always_comb begin
