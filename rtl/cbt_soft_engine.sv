@@ -37,11 +37,6 @@ module cbt_soft_engine
   import cbt_interp_pkg::*;
   import cbt_soft_engine_pkg::*;
 
-  localparam int unsigned COUNT_PART_W = 9;
-  localparam int unsigned COUNT_SUM_W = 11;
-  localparam int unsigned PLAN_W = 11;
-  localparam int unsigned TABLE_W = $bits(cbt_factor_pkg::reenc_entry_t);
-
   typedef enum logic [4:0] {
     ENG_IDLE     = 5'd0,
     ENG_RESTART  = 5'd1,
@@ -60,17 +55,6 @@ module cbt_soft_engine
     ENG_HARD     = 5'd14,
     ENG_DONE     = 5'd15
   } engine_state_e;
-
-  typedef enum logic [2:0] {
-    FEED_IDLE      = 3'd0,
-    FEED_ROOT_READ = 3'd1,
-    FEED_ROOT_EMIT = 3'd2,
-    FEED_ROW_READ  = 3'd3,
-    FEED_ROW_WAIT  = 3'd4,
-    FEED_ROW_LOAD  = 3'd5,
-    FEED_EMIT      = 3'd6,
-    FEED_DONE      = 3'd7
-  } feed_state_e;
 
   // Word state
   engine_state_e state_q;
@@ -99,7 +83,7 @@ module cbt_soft_engine
   logic pass_start_q;
   logic [LIST_W-1:0] list_q;
 
-  // Front end, sort, assigner and re-encoder
+  // Front end and sort
   logic ctrl_fe_valid;
   logic ctrl_fe_ready;
   fe_cmd_t ctrl_fe_cmd;
@@ -139,6 +123,7 @@ module cbt_soft_engine
   read_owner_e list_owner_q;
   read_owner_e list_owner_d;
 
+  // Assigner and re-encoder
   logic ctrl_assign_valid;
   logic ctrl_assign_ready;
   assign_cmd_t ctrl_assign_cmd;
@@ -153,9 +138,7 @@ module cbt_soft_engine
   logic assign_mult_ready;
   mult_row_t assign_mult_row;
   logic assign_parity_error;
-  /* verilator lint_off UNUSEDSIGNAL */
   assign_result_t assign_result_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic ctrl_reenc_valid;
   logic ctrl_reenc_ready;
@@ -175,108 +158,54 @@ module cbt_soft_engine
   logic reenc_parity_error;
   read_owner_e reenc_owner_q;
 
-  // By-stream copy of psi, the factors and R membership for the selector
-  logic copy_active_q;
-  logic [POS_W-1:0] copy_rank_q;
-  logic copy_read;
-  logic copy_write_q;
-  logic copy_in_r_q;
-  logic copy_done_q;
-  logic table_write;
-  logic [POS_W-1:0] table_address;
-  cbt_factor_pkg::reenc_entry_t table_write_data;
-  cbt_factor_pkg::reenc_entry_t table_read_data;
+  // By-stream table
+  logic table_reenc_rd_en;
+  logic [POS_W-1:0] table_reenc_rd_addr;
+  logic table_ctrl_done;
+  cbt_factor_pkg::reenc_entry_t table_select_rd_data;
   logic table_parity_error;
 
-  // Plan and rows of a pass
-  engine_plan_t plan_q;
-  engine_plan_t plan_d;
-  logic reuse_q;
-  logic prev_valid_q;
-  logic [STEP_W-1:0] prev_steps_q;
-  logic [COST_W-1:0] prev_cost_q;
-  logic [LIST_MAX:0] prev_instantiated_q;
-  logic row_accept;
-  logic row_a_valid_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  mult_row_t row_a_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic row_b_valid_q;
-  feed_row_t row_b_q;
-  logic [CANDIDATES-1:0][COUNT_PART_W-1:0] row_part;
-  logic [CANDIDATES-1:0][COUNT_PART_W-1:0] row_b_part_q;
-  logic [COUNT_SUM_W-1:0] row_b_total;
-  logic rows_last_q;
-  logic [POS_W:0] rows_count_q;
-  logic [COUNT_SUM_W-1:0] issued_q;
-  logic compact_write;
-  feed_row_t compact_read_data;
-  logic compact_read;
-  logic [POS_W-1:0] compact_read_address;
-  logic compact_parity_error;
+  // Plan, rows and the feeder
+  engine_plan_t plan;
+  logic rows_reuse;
+  logic rows_ctrl_done;
+  logic [POS_W:0] rows_count;
+  logic [CONS_W-1:0] rows_issued;
+  logic feed_rows_rd_en;
+  logic [POS_W-1:0] feed_rows_rd_addr;
+  feed_row_t rows_feed_rd_data;
+  logic rows_parity_error;
+  logic feed_reenc_rd_en;
+  logic [POS_W-1:0] feed_reenc_rd_addr;
+  logic feed_interp_item_valid;
+  logic feed_interp_item_ready;
+  interp_item_t feed_interp_item;
+  logic feed_ctrl_done;
 
-  // Interpolation and the item feeder
+  // Interpolation and the chunk buffer
   logic ctrl_interp_valid;
   logic ctrl_interp_ready;
   interp_cmd_t ctrl_interp_cmd;
-  logic ctrl_interp_item_valid;
-  logic ctrl_interp_item_ready;
-  interp_item_t ctrl_interp_item;
   logic interp_ctrl_valid;
   logic interp_ctrl_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   interp_result_t interp_ctrl_result;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic fact_interp_rd_en;
   logic [ELEMENT_W-1:0] fact_interp_rd_element;
   logic [CHUNK_W-1:0] fact_interp_rd_chunk;
   chunk_t interp_fact_rd_data;
 
-  feed_state_e feed_q;
-  logic [POS_W-1:0] feed_index_q;
-  feed_row_t feed_row_q;
-  gf_t feed_x_q;
-  logic [CANDIDATES-1:0][SYM_W-1:0] feed_point_q;
-  logic [CAND_W-1:0] feed_cand_q;
-  logic [ELEMENT_W-1:0] feed_s_q;
-  logic [MULT_W-1:0] feed_r_q;
-  logic feed_in_r;
-  logic [MULT_W-1:0] feed_m;
-  logic [MULT_W-1:0] feed_excess;
-  logic feed_item_live;
-  logic feed_r_last;
-  logic feed_s_last;
-  logic feed_step;
-  logic feed_row_end;
-  logic [MULT_W-1:0] feed_next_low;
-  logic feed_reenc_read;
-  logic [POS_W-1:0] feed_reenc_address;
-
-  // Chunk buffer of the chosen element and the factorizer's read
-  chunk_t [CHUNKS-1:0] chunk_q;
-  logic [CHUNK_W:0] chunk_count_q;
-  logic chunk_read_q;
-  logic [CHUNK_W-1:0] chunk_index_q;
-  span_t [ELEMENTS-1:0] layout_offset_q;
-  span_t [ELEMENTS-1:0] layout_length_q;
+  // Factorizer and selector
   logic ctrl_factor_valid;
   logic ctrl_factor_ready;
   cbt_factor_pkg::factor_cmd_t ctrl_factor_cmd;
   logic factor_poly_rd_en;
   cbt_factor_pkg::poly_addr_t factor_poly_rd_addr;
-  cbt_factor_pkg::coeff_block_t poly_factor_rd_data_q;
+  cbt_factor_pkg::coeff_block_t poly_factor_rd_data;
   logic factor_select_valid;
   logic factor_select_ready;
   cbt_factor_pkg::factor_series_t factor_select_series;
   logic factor_parity_error;
-  logic [SPAN_W:0] poly_place;
-  logic [CHUNK_W+1:0] poly_chunk;
-  chunk_t poly_low;
-  chunk_t poly_high;
-  chunk_t poly_shifted;
-  cbt_factor_pkg::coeff_block_t poly_masked;
 
-  // Selector
   logic ctrl_select_word_valid;
   logic ctrl_select_word_ready;
   cbt_factor_pkg::select_word_t ctrl_select_word;
@@ -308,7 +237,7 @@ module cbt_soft_engine
   logic release_message;
   logic release_end;
 
-  // Retention port
+  // Retention port and the poisoned release
   read_owner_e ret_owner_q;
   read_owner_e ret_owner_d;
   logic fe_ret_read;
@@ -331,9 +260,9 @@ module cbt_soft_engine
                                      ENG_REUSE, ENG_SEL_WORD};
   assign sched_engine_start_ready = (state_q == ENG_IDLE) && !units_clear_q && !sched_engine_abort;
   assign start_accept = sched_engine_start_valid && sched_engine_start_ready;
-  assign parity_event = !units_clear_q && (fe_parity_error || sort_parity_error || assign_parity_error
-      || reenc_parity_error || factor_parity_error || select_parity_error || ret_select_parity
-      || table_parity_error || compact_parity_error
+  assign parity_event = !units_clear_q && (fe_parity_error || sort_parity_error
+      || assign_parity_error || reenc_parity_error || factor_parity_error || select_parity_error
+      || ret_select_parity || table_parity_error || rows_parity_error
       || (reenc_owner_q != OWNER_NONE && reenc_reader_rd_parity_error));
   assign restart = word_busy && parity_event && !retried_q && !sched_engine_abort;
   assign poison = word_busy && parity_event && retried_q && !sched_engine_abort;
@@ -353,13 +282,9 @@ module cbt_soft_engine
       ENG_REENC:    if (reenc_ctrl_valid) state_d = ENG_ASSIGN;
       ENG_ASSIGN:   if (assign_ctrl_valid && cmd_sent_q) state_d = ENG_PLAN;
       ENG_PLAN:     state_d = ENG_ROWS;
-      ENG_ROWS: begin
-        if (rows_last_q && !row_a_valid_q && !row_b_valid_q) begin
-          state_d = reuse_q ? ENG_REUSE : ENG_INTERP;
-        end
-      end
+      ENG_ROWS:     if (rows_ctrl_done) state_d = rows_reuse ? ENG_REUSE : ENG_INTERP;
       ENG_INTERP: begin
-        if (cmd_sent_q && feed_q == FEED_DONE && interp_ctrl_valid) state_d = ENG_CHUNKS;
+        if (cmd_sent_q && feed_ctrl_done && interp_ctrl_valid) state_d = ENG_CHUNKS;
       end
       ENG_CHUNKS:   if (interp_ctrl_ready) state_d = ENG_FACTOR;
       ENG_FACTOR, ENG_REUSE: begin
@@ -442,7 +367,6 @@ module cbt_soft_engine
       release_poison_q <= 1'b0;
       sel_word_sent_q  <= 1'b0;
       list_q           <= '0;
-      prev_valid_q     <= 1'b0;
     end else begin
       if (start_accept) begin
         retried_q        <= 1'b0;
@@ -458,11 +382,9 @@ module cbt_soft_engine
         sel_word_sent_q <= 1'b1;
       end
       if (state_q == ENG_REENC) begin
-        list_q       <= LIST_W'(1);
-        prev_valid_q <= 1'b0;
+        list_q <= LIST_W'(1);
       end else if (pass_result_accept) begin
-        list_q       <= list_q + 1'b1;
-        prev_valid_q <= 1'b1;
+        list_q <= list_q + 1'b1;
       end
     end
   end
@@ -551,6 +473,7 @@ module cbt_soft_engine
     end
   end
 
+  // Sort
   assign ctrl_sort_valid = (state_q == ENG_SORT) && !cmd_sent_q;
   assign ctrl_sort_cmd.n = n;
 
@@ -610,83 +533,41 @@ module cbt_soft_engine
       .clear                       (units_clear_q)
   );
 
-  // Result RAM readers: the by-stream copy (A) and the feeder (B)
-  assign reader_reenc_rd_en   = copy_read || feed_reenc_read;
-  assign reader_reenc_rd_addr = copy_read ? copy_rank_q : feed_reenc_address;
+  // Result RAM readers: the by-stream table (A) and the feeder (B)
+  assign reader_reenc_rd_en   = table_reenc_rd_en || feed_reenc_rd_en;
+  assign reader_reenc_rd_addr = table_reenc_rd_en ? table_reenc_rd_addr : feed_reenc_rd_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reenc_owner_q <= OWNER_NONE;
     end else if (units_clear_q) begin
       reenc_owner_q <= OWNER_NONE;
-    end else if (copy_read) begin
+    end else if (table_reenc_rd_en) begin
       reenc_owner_q <= OWNER_A;
-    end else if (feed_reenc_read) begin
+    end else if (feed_reenc_rd_en) begin
       reenc_owner_q <= OWNER_B;
     end else begin
       reenc_owner_q <= OWNER_NONE;
     end
   end
 
-  // By-stream copy, one rank per cycle after the re-encoder is done
-  assign copy_read = copy_active_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      copy_active_q <= 1'b0;
-      copy_write_q  <= 1'b0;
-      copy_done_q   <= 1'b0;
-    end else if (units_clear_q) begin
-      copy_active_q <= 1'b0;
-      copy_write_q  <= 1'b0;
-      copy_done_q   <= 1'b0;
-    end else begin
-      copy_write_q <= copy_read;
-      if (state_q == ENG_REENC && reenc_ctrl_valid) begin
-        copy_active_q <= 1'b1;
-        copy_done_q   <= 1'b0;
-      end else if (copy_read && copy_rank_q == n - 1'b1) begin
-        copy_active_q <= 1'b0;
-      end
-      if (copy_write_q && !copy_active_q) begin
-        copy_done_q <= 1'b1;
-      end
-      if (start_accept) begin
-        copy_done_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ENG_REENC) begin
-      copy_rank_q <= '0;
-    end else if (copy_read) begin
-      copy_rank_q <= copy_rank_q + 1'b1;
-    end
-    if (copy_read) begin
-      copy_in_r_q <= copy_rank_q < k;
-    end
-  end
-
-  assign table_write = copy_write_q;
-  assign table_address = table_write ? reenc_reader_rd_data.position : select_reenc_rd_addr;
-  assign table_write_data.in_r = copy_in_r_q;
-  assign table_write_data.psi = reenc_reader_rd_data.psi;
-  assign table_write_data.factor = reenc_reader_rd_data.factor;
-
-  cbt_ram_sp #(
-      .WIDTH(TABLE_W),
-      .DEPTH(N_MAX + 1)
-  ) u_table_ram (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .read_enable (select_reenc_rd_en),
-      .write_enable(table_write),
-      .address     (table_address),
-      .write_data  (table_write_data),
-      .read_data   (table_read_data),
-      .parity_error(table_parity_error),
-      .clear       (units_clear_q)
+  cbt_soft_table u_table (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ctrl_table_word             (start_accept),
+      .ctrl_table_start            (state_q == ENG_REENC && reenc_ctrl_valid),
+      .ctrl_table_reenc            (state_q == ENG_REENC),
+      .n                           (n),
+      .k                           (k),
+      .table_reenc_rd_en           (table_reenc_rd_en),
+      .table_reenc_rd_addr         (table_reenc_rd_addr),
+      .reenc_table_rd_data         (reenc_reader_rd_data),
+      .table_ctrl_done             (table_ctrl_done),
+      .select_table_rd_en          (select_reenc_rd_en),
+      .select_table_rd_addr        (select_reenc_rd_addr),
+      .table_select_rd_data        (table_select_rd_data),
+      .table_select_rd_parity_error(table_parity_error),
+      .clear                       (units_clear_q)
   );
 
   // Assigner
@@ -696,7 +577,6 @@ module cbt_soft_engine
   assign ctrl_assign_cmd.budget    = prof.user.budget;
   assign ctrl_assign_cmd.list_size = list_q;
   assign assign_ctrl_ready         = (state_q == ENG_ASSIGN) && cmd_sent_q;
-  assign assign_mult_ready         = (state_q == ENG_ROWS);
 
   cbt_mult_assign u_assign (
       .clk                        (clk),
@@ -728,291 +608,64 @@ module cbt_soft_engine
     end
   end
 
-  // Basis plan: element j is instantiated when j <= m_R and j + K >= min(L, m_R),
-  // or when j > m_R and (k - 1)(j - m_R) <= K
-  always_comb begin
-    logic [PLAN_W-1:0] floor_level;
-    logic [PLAN_W-1:0] step;
-    logic [PLAN_W-1:0] above;
-    floor_level = (PLAN_W'(assign_result_q.m_r) < PLAN_W'(list_q)) ?
-        PLAN_W'(assign_result_q.m_r) : PLAN_W'(list_q);
-    step = PLAN_W'(k) - 1'b1;
-    plan_d = '0;
-    for (int unsigned j = 0; j <= LIST_MAX; j++) begin
-      above = '0;
-      if (PLAN_W'(j) > PLAN_W'(assign_result_q.m_r)) begin
-        case (PLAN_W'(j) - PLAN_W'(assign_result_q.m_r))
-          PLAN_W'(1): above = step;
-          PLAN_W'(2): above = step << 1;
-          PLAN_W'(3): above = (step << 1) + step;
-          default:    above = step << 2;
-        endcase
-      end
-      if (PLAN_W'(j) <= PLAN_W'(list_q)) begin
-        if (PLAN_W'(j) <= PLAN_W'(assign_result_q.m_r)) begin
-          plan_d.instantiated[j] = PLAN_W'(j) + PLAN_W'(assign_result_q.constraints) >= floor_level;
-        end else begin
-          plan_d.instantiated[j] = above <= PLAN_W'(assign_result_q.constraints);
-          if (above <= PLAN_W'(assign_result_q.constraints)) begin
-            plan_d.roots = 1'b1;
-          end
-        end
-        if (plan_d.instantiated[j]) begin
-          plan_d.top = LIST_W'(j);
-        end
-      end
-    end
-  end
-
-  // A pass equals the previous one when the greedy took as many steps and the
-  // basis is the same: the greedy is one sequence that L only cuts short
-  always_ff @(posedge clk) begin
-    if (state_q == ENG_PLAN) begin
-      plan_q <= plan_d;
-      reuse_q <= prev_valid_q && assign_result_q.steps == prev_steps_q
-          && assign_result_q.cost == prev_cost_q && plan_d.instantiated == prev_instantiated_q;
-    end
-    if (pass_result_accept) begin
-      prev_steps_q        <= assign_result_q.steps;
-      prev_cost_q         <= assign_result_q.cost;
-      prev_instantiated_q <= plan_q.instantiated;
-    end
-  end
-
-  // Rows: count the items of each row and keep the rows that have any
-  assign row_accept = assign_mult_valid && assign_mult_ready;
-
-  always_comb begin
-    logic [MULT_W-1:0] m;
-    logic [MULT_W-1:0] excess;
-    logic [MULT_W-1:0] low;
-    row_part = '0;
-    m        = '0;
-    excess   = '0;
-    low      = '0;
-    if (row_a_q.rank < k) begin
-      m      = row_a_q.mult[0];
-      excess = m - assign_result_q.m_r;
-      for (int unsigned j = 0; j <= LIST_MAX; j++) begin
-        low = (MULT_W'(j) > assign_result_q.m_r) ? MULT_W'(j) - assign_result_q.m_r : '0;
-        if (plan_q.instantiated[j] && MULT_W'(j) < m && m > assign_result_q.m_r && excess > low) begin
-          row_part[0] = row_part[0] + COUNT_PART_W'(excess - low);
-        end
-      end
-    end else begin
-      for (int unsigned c = 0; c < CANDIDATES; c++) begin
-        m = row_a_q.mult[c];
-        for (int unsigned s = 0; s <= LIST_MAX; s++) begin
-          if (LIST_W'(s) <= plan_q.top && m > MULT_W'(s)) begin
-            row_part[c] = row_part[c] + COUNT_PART_W'(m - MULT_W'(s));
-          end
-        end
-      end
-    end
-  end
-
-  assign row_b_total = COUNT_SUM_W'(row_b_part_q[0]) + COUNT_SUM_W'(row_b_part_q[1])
-      + COUNT_SUM_W'(row_b_part_q[2]) + COUNT_SUM_W'(row_b_part_q[3]);
-  assign compact_write = row_b_valid_q && row_b_total != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      row_a_valid_q <= 1'b0;
-      row_b_valid_q <= 1'b0;
-      rows_last_q   <= 1'b0;
-    end else if (units_clear_q) begin
-      row_a_valid_q <= 1'b0;
-      row_b_valid_q <= 1'b0;
-      rows_last_q   <= 1'b0;
-    end else begin
-      row_a_valid_q <= row_accept;
-      row_b_valid_q <= row_a_valid_q;
-      if (state_q == ENG_PLAN) begin
-        rows_last_q <= 1'b0;
-      end else if (row_accept && assign_mult_row.last) begin
-        rows_last_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_accept) begin
-      row_a_q <= assign_mult_row;
-    end
-    if (row_a_valid_q) begin
-      row_b_q.rank <= row_a_q.rank;
-      row_b_q.mult <= row_a_q.mult;
-      row_b_part_q <= row_part;
-    end
-    if (state_q == ENG_PLAN) begin
-      rows_count_q <= '0;
-      issued_q     <= '0;
-    end else if (compact_write) begin
-      rows_count_q <= rows_count_q + 1'b1;
-      issued_q     <= issued_q + row_b_total;
-    end
-  end
-
-  cbt_ram_1r1w #(
-      .WIDTH($bits(feed_row_t)),
-      .DEPTH(N_MAX + 1)
-  ) u_row_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .write_enable (compact_write),
-      .write_address(rows_count_q[POS_W-1:0]),
-      .write_data   (row_b_q),
-      .read_enable  (compact_read),
-      .read_address (compact_read_address),
-      .read_data    (compact_read_data),
-      .parity_error (compact_parity_error),
-      .clear        (units_clear_q)
+  // Basis plan and rows
+  cbt_soft_rows u_rows (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_rows_word           (state_q == ENG_REENC),
+      .ctrl_rows_plan           (state_q == ENG_PLAN),
+      .ctrl_rows_active         (state_q == ENG_ROWS),
+      .ctrl_rows_pass_done      (pass_result_accept),
+      .k                        (k),
+      .list_size                (list_q),
+      .assign_result            (assign_result_q),
+      .assign_mult_valid        (assign_mult_valid),
+      .assign_mult_ready        (assign_mult_ready),
+      .assign_mult_row          (assign_mult_row),
+      .rows_plan                (plan),
+      .rows_reuse               (rows_reuse),
+      .rows_ctrl_done           (rows_ctrl_done),
+      .rows_count               (rows_count),
+      .rows_issued              (rows_issued),
+      .feed_rows_rd_en          (feed_rows_rd_en),
+      .feed_rows_rd_addr        (feed_rows_rd_addr),
+      .rows_feed_rd_data        (rows_feed_rd_data),
+      .rows_feed_rd_parity_error(rows_parity_error),
+      .clear                    (units_clear_q)
   );
 
-  // Interpolation command
-  assign ctrl_interp_valid = (state_q == ENG_INTERP) && !cmd_sent_q && copy_done_q;
+  // Interpolation command and the item feeder
+  assign ctrl_interp_valid = (state_q == ENG_INTERP) && !cmd_sent_q && table_ctrl_done;
   assign ctrl_interp_cmd.poly = prof.user.poly;
   assign ctrl_interp_cmd.k = k;
   assign ctrl_interp_cmd.m_r = assign_result_q.m_r;
   assign ctrl_interp_cmd.list_size = list_q;
   assign ctrl_interp_cmd.constraints = assign_result_q.constraints;
-  assign ctrl_interp_cmd.instantiated = plan_q.instantiated;
-  assign ctrl_interp_cmd.roots = plan_q.roots ? k : '0;
-  assign ctrl_interp_cmd.issued = CONS_COUNT_W'(issued_q);
+  assign ctrl_interp_cmd.instantiated = plan.instantiated;
+  assign ctrl_interp_cmd.roots = plan.roots ? k : '0;
+  assign ctrl_interp_cmd.issued = rows_issued;
 
-  // Feeder: the roots of v by rank, then the rows with items
-  assign compact_read = (feed_q == FEED_ROW_READ);
-  assign compact_read_address = feed_index_q;
-  assign feed_reenc_read = (feed_q == FEED_ROOT_READ) || (feed_q == FEED_ROW_WAIT);
-  assign feed_reenc_address = (feed_q == FEED_ROOT_READ) ? feed_index_q : compact_read_data.rank;
-
-  assign feed_in_r = feed_row_q.rank < k;
-  assign feed_m = feed_in_r ? feed_row_q.mult[0] : feed_row_q.mult[feed_cand_q];
-  assign feed_excess = feed_m - assign_result_q.m_r;
-
-  always_comb begin
-    if (feed_in_r) begin
-      feed_item_live = feed_m > assign_result_q.m_r && feed_s_q <= ELEMENT_W'(LIST_MAX)
-          && plan_q.instantiated[feed_s_q[ELEMENT_W-1:0]]
-          && MULT_W'(feed_s_q) < feed_m && feed_r_q < feed_excess;
-      feed_r_last = feed_r_q == feed_excess - 1'b1;
-      feed_s_last = feed_s_q == plan_q.top;
-      feed_row_end = (!feed_item_live || feed_r_last) && feed_s_last;
-    end else begin
-      feed_item_live = feed_m != '0;
-      feed_r_last = feed_r_q == feed_m - MULT_W'(feed_s_q) - 1'b1;
-      feed_s_last = feed_s_q == plan_q.top || MULT_W'(feed_s_q) == feed_m - 1'b1;
-      feed_row_end   = (!feed_item_live || (feed_r_last && feed_s_last))
-          && feed_cand_q == CAND_W'(CANDIDATES - 1);
-    end
-    feed_next_low = (MULT_W'(feed_s_q) + 1'b1 > assign_result_q.m_r) ?
-        MULT_W'(feed_s_q) + 1'b1 - assign_result_q.m_r : '0;
-  end
-
-  assign feed_step = (feed_q == FEED_EMIT) && (!feed_item_live || ctrl_interp_item_ready);
-
-  always_comb begin
-    ctrl_interp_item_valid = 1'b0;
-    ctrl_interp_item.kind  = ITEM_ROOT;
-    ctrl_interp_item.x     = reenc_reader_rd_data.x;
-    ctrl_interp_item.y     = '0;
-    ctrl_interp_item.r     = '0;
-    ctrl_interp_item.s     = '0;
-    if (feed_q == FEED_ROOT_EMIT) begin
-      ctrl_interp_item_valid = 1'b1;
-    end else if (feed_q == FEED_EMIT) begin
-      ctrl_interp_item_valid = feed_item_live;
-      ctrl_interp_item.kind  = feed_in_r ? ITEM_COMPONENT : ITEM_POINT;
-      ctrl_interp_item.x     = feed_x_q;
-      ctrl_interp_item.y     = feed_in_r ? '0 : feed_point_q[feed_cand_q];
-      ctrl_interp_item.r     = feed_r_q;
-      ctrl_interp_item.s     = feed_s_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_q <= FEED_IDLE;
-    end else if (units_clear_q) begin
-      feed_q <= FEED_IDLE;
-    end else begin
-      case (feed_q)
-        FEED_IDLE: begin
-          if (state_q == ENG_INTERP && cmd_accept) begin
-            if (plan_q.roots) begin
-              feed_q <= FEED_ROOT_READ;
-            end else begin
-              feed_q <= (rows_count_q != '0) ? FEED_ROW_READ : FEED_DONE;
-            end
-          end
-        end
-        FEED_ROOT_READ: feed_q <= FEED_ROOT_EMIT;
-        FEED_ROOT_EMIT: begin
-          if (ctrl_interp_item_ready) begin
-            if (feed_index_q == k - 1'b1) begin
-              feed_q <= (rows_count_q != '0) ? FEED_ROW_READ : FEED_DONE;
-            end else begin
-              feed_q <= FEED_ROOT_READ;
-            end
-          end
-        end
-        FEED_ROW_READ: feed_q <= FEED_ROW_WAIT;
-        FEED_ROW_WAIT: feed_q <= FEED_ROW_LOAD;
-        FEED_ROW_LOAD: feed_q <= FEED_EMIT;
-        FEED_EMIT: begin
-          if (feed_step && feed_row_end) begin
-            feed_q <= ((POS_W + 1)'(feed_index_q) + 1'b1 == rows_count_q) ? FEED_DONE : FEED_ROW_READ;
-          end
-        end
-        FEED_DONE: begin
-          if (state_q != ENG_INTERP) begin
-            feed_q <= FEED_IDLE;
-          end
-        end
-        default: feed_q <= FEED_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == ENG_INTERP && cmd_accept) begin
-      feed_index_q <= '0;
-    end else if (feed_q == FEED_ROOT_EMIT && ctrl_interp_item_ready) begin
-      feed_index_q <= (feed_index_q == k - 1'b1) ? '0 : feed_index_q + 1'b1;
-    end else if (feed_step && feed_row_end) begin
-      feed_index_q <= feed_index_q + 1'b1;
-    end
-    if (feed_q == FEED_ROW_WAIT) begin
-      feed_row_q <= compact_read_data;
-    end
-    if (feed_q == FEED_ROW_LOAD) begin
-      feed_x_q     <= reenc_reader_rd_data.x;
-      feed_point_q <= reenc_reader_rd_data.point;
-      feed_cand_q  <= '0;
-      feed_s_q     <= '0;
-      feed_r_q     <= '0;
-    end else if (feed_step) begin
-      if (feed_in_r) begin
-        if (!feed_item_live || feed_r_last) begin
-          feed_s_q <= feed_s_q + 1'b1;
-          feed_r_q <= feed_next_low;
-        end else begin
-          feed_r_q <= feed_r_q + 1'b1;
-        end
-      end else begin
-        if (!feed_item_live || (feed_r_last && feed_s_last)) begin
-          feed_cand_q <= feed_cand_q + 1'b1;
-          feed_s_q    <= '0;
-          feed_r_q    <= '0;
-        end else if (feed_r_last) begin
-          feed_s_q <= feed_s_q + 1'b1;
-          feed_r_q <= '0;
-        end else begin
-          feed_r_q <= feed_r_q + 1'b1;
-        end
-      end
-    end
-  end
+  cbt_soft_feed u_feed (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_feed_start       (state_q == ENG_INTERP && cmd_accept),
+      .ctrl_feed_active      (state_q == ENG_INTERP),
+      .k                     (k),
+      .m_r                   (assign_result_q.m_r),
+      .plan                  (plan),
+      .rows_count            (rows_count),
+      .feed_rows_rd_en       (feed_rows_rd_en),
+      .feed_rows_rd_addr     (feed_rows_rd_addr),
+      .rows_feed_rd_data     (rows_feed_rd_data),
+      .feed_reenc_rd_en      (feed_reenc_rd_en),
+      .feed_reenc_rd_addr    (feed_reenc_rd_addr),
+      .reenc_feed_rd_data    (reenc_reader_rd_data),
+      .feed_interp_item_valid(feed_interp_item_valid),
+      .feed_interp_item_ready(feed_interp_item_ready),
+      .feed_interp_item      (feed_interp_item),
+      .feed_ctrl_done        (feed_ctrl_done),
+      .clear                 (units_clear_q)
+  );
 
   cbt_interp u_interp (
       .clk                   (clk),
@@ -1020,9 +673,9 @@ module cbt_soft_engine
       .ctrl_interp_valid     (ctrl_interp_valid),
       .ctrl_interp_ready     (ctrl_interp_ready),
       .ctrl_interp_cmd       (ctrl_interp_cmd),
-      .ctrl_interp_item_valid(ctrl_interp_item_valid),
-      .ctrl_interp_item_ready(ctrl_interp_item_ready),
-      .ctrl_interp_item      (ctrl_interp_item),
+      .ctrl_interp_item_valid(feed_interp_item_valid),
+      .ctrl_interp_item_ready(feed_interp_item_ready),
+      .ctrl_interp_item      (feed_interp_item),
       .interp_ctrl_valid     (interp_ctrl_valid),
       .interp_ctrl_ready     (interp_ctrl_ready),
       .interp_ctrl_result    (interp_ctrl_result),
@@ -1033,76 +686,30 @@ module cbt_soft_engine
       .clear                 (units_clear_q)
   );
 
-  // Chunks of the chosen element into the buffer, then the result is taken
-  assign fact_interp_rd_en = (state_q == ENG_CHUNKS) && !chunk_count_q[CHUNK_W];
-  assign fact_interp_rd_element = interp_ctrl_result.chosen;
-  assign fact_interp_rd_chunk = chunk_count_q[CHUNK_W-1:0];
-  assign interp_ctrl_ready = (state_q == ENG_CHUNKS) && chunk_count_q[CHUNK_W] && !chunk_read_q;
+  // Chosen element into the chunk buffer, read by the factorizer
+  cbt_soft_chunks u_chunks (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_chunks_active    (state_q == ENG_CHUNKS),
+      .instantiated          (plan.instantiated),
+      .interp_ctrl_valid     (interp_ctrl_valid),
+      .interp_ctrl_ready     (interp_ctrl_ready),
+      .interp_ctrl_result    (interp_ctrl_result),
+      .fact_interp_rd_en     (fact_interp_rd_en),
+      .fact_interp_rd_element(fact_interp_rd_element),
+      .fact_interp_rd_chunk  (fact_interp_rd_chunk),
+      .interp_fact_rd_data   (interp_fact_rd_data),
+      .factor_poly_rd_en     (factor_poly_rd_en),
+      .factor_poly_rd_addr   (factor_poly_rd_addr),
+      .poly_factor_rd_data   (poly_factor_rd_data),
+      .clear                 (units_clear_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chunk_count_q <= '0;
-      chunk_read_q  <= 1'b0;
-    end else if (units_clear_q) begin
-      chunk_count_q <= '0;
-      chunk_read_q  <= 1'b0;
-    end else begin
-      chunk_read_q <= fact_interp_rd_en;
-      if (state_q != ENG_CHUNKS) begin
-        chunk_count_q <= '0;
-      end else if (fact_interp_rd_en) begin
-        chunk_count_q <= chunk_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fact_interp_rd_en) begin
-      chunk_index_q <= fact_interp_rd_chunk;
-    end
-    if (chunk_read_q) begin
-      chunk_q[chunk_index_q] <= interp_fact_rd_data;
-    end
-    if (interp_ctrl_valid && interp_ctrl_ready) begin
-      layout_offset_q <= interp_ctrl_result.offset;
-      layout_length_q <= interp_ctrl_result.length;
-    end
-  end
-
-  // Factorizer read of block b of component j: places offset_j + 32 b on,
-  // taken from two buffered chunks and cut at the component's length
-  always_comb begin
-    logic [ELEMENT_W-1:0] component;
-    logic                 component_live;
-    component      = factor_poly_rd_addr.component;
-    component_live = component < ELEMENT_W'(ELEMENTS);
-    if (!component_live) begin
-      component = '0;
-    end
-    poly_place  = (SPAN_W + 1)'(layout_offset_q[component])
-        + (SPAN_W + 1)'({factor_poly_rd_addr.block, LANE_IDX_W'(0)});
-    poly_chunk = poly_place[SPAN_W:LANE_IDX_W];
-    poly_low = (poly_chunk < (CHUNK_W + 2)'(CHUNKS)) ? chunk_q[poly_chunk[CHUNK_W-1:0]] : '0;
-    poly_high   = (poly_chunk + 1'b1 < (CHUNK_W + 2)'(CHUNKS)) ?
-        chunk_q[CHUNK_W'(poly_chunk + 1'b1)] : '0;
-    poly_shifted = chunk_t'({poly_high, poly_low} >> {poly_place[LANE_IDX_W-1:0], 3'b000});
-    for (int unsigned lane = 0; lane < CHUNK_LANES; lane++) begin
-      poly_masked[lane] = (component_live && plan_q.instantiated[component]
-          && (SPAN_W + 1)'({factor_poly_rd_addr.block, LANE_IDX_W'(lane)})
-          < (SPAN_W + 1)'(layout_length_q[component])) ? poly_shifted[lane] : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (factor_poly_rd_en) begin
-      poly_factor_rd_data_q <= poly_masked;
-    end
-  end
-
+  // Factorizer
   assign ctrl_factor_valid             = (state_q == ENG_FACTOR) && !cmd_sent_q;
   assign ctrl_factor_cmd.red           = prof.red;
   assign ctrl_factor_cmd.nk            = prof.nk;
-  assign ctrl_factor_cmd.top_component = plan_q.top;
+  assign ctrl_factor_cmd.top_component = plan.top;
 
   cbt_factor u_factor (
       .clk                 (clk),
@@ -1112,7 +719,7 @@ module cbt_soft_engine
       .ctrl_factor_cmd     (ctrl_factor_cmd),
       .factor_poly_rd_en   (factor_poly_rd_en),
       .factor_poly_rd_addr (factor_poly_rd_addr),
-      .poly_factor_rd_data (poly_factor_rd_data_q),
+      .poly_factor_rd_data (poly_factor_rd_data),
       .factor_select_valid (factor_select_valid),
       .factor_select_ready (factor_select_ready),
       .factor_select_series(factor_select_series),
@@ -1129,11 +736,11 @@ module cbt_soft_engine
   assign ctrl_select_word.k = k;
   assign ctrl_select_word.max_list = prof.user.max_list;
   assign ctrl_select_word.stop_rule_b = prof.user.stop_rule;
-  assign ctrl_select_pass_valid           = ((state_q == ENG_FACTOR) && !cmd2_sent_q)
+  assign ctrl_select_pass_valid = ((state_q == ENG_FACTOR) && !cmd2_sent_q)
       || ((state_q == ENG_REUSE) && !cmd_sent_q);
   assign ctrl_select_pass.list_size = list_q;
   assign ctrl_select_pass.reused = (state_q == ENG_REUSE);
-  assign select_ctrl_pass_ready           = (state_q == ENG_FACTOR && cmd_sent_q && cmd2_sent_q)
+  assign select_ctrl_pass_ready = (state_q == ENG_FACTOR && cmd_sent_q && cmd2_sent_q)
       || (state_q == ENG_REUSE && cmd_sent_q);
   assign select_ctrl_word_ready = (state_q == ENG_SEL_WORD);
   assign select_dma_ready = (state_q == ENG_RELEASE) && (!release_message || engine_dma_ready);
@@ -1152,7 +759,7 @@ module cbt_soft_engine
       .factor_select_series   (factor_select_series),
       .select_reenc_rd_en     (select_reenc_rd_en),
       .select_reenc_rd_addr   (select_reenc_rd_addr),
-      .reenc_select_rd_data   (table_read_data),
+      .reenc_select_rd_data   (table_select_rd_data),
       .select_llr_rd_en       (select_llr_rd_en),
       .select_llr_rd_addr     (select_llr_rd_addr),
       .llr_select_rd_data     (ret_engine_rd_data),
@@ -1210,7 +817,7 @@ module cbt_soft_engine
 
   assign ret_fe_rd_valid = ret_engine_rd_valid && ret_owner_q == OWNER_A;
   assign ret_fe_rd_parity_error = ret_engine_rd_parity_error && ret_owner_q == OWNER_A;
-  assign ret_select_parity      = ret_engine_rd_valid && ret_engine_rd_parity_error
+  assign ret_select_parity = ret_engine_rd_valid && ret_engine_rd_parity_error
       && ret_owner_q == OWNER_B;
 
   always_comb begin

@@ -25,4 +25,8 @@ rtl/cbt_factor.sv
 rtl/cbt_rebuild.sv
 rtl/cbt_select.sv
 rtl/cbt_soft_engine_pkg.sv
+rtl/cbt_soft_table.sv
+rtl/cbt_soft_rows.sv
+rtl/cbt_soft_feed.sv
+rtl/cbt_soft_chunks.sv
 rtl/cbt_soft_engine.sv

@@ -41,6 +41,10 @@ rtl/cbt_factor_roots.sv
 rtl/cbt_factor.sv
 rtl/cbt_rebuild.sv
 rtl/cbt_select.sv
+rtl/cbt_soft_table.sv
+rtl/cbt_soft_rows.sv
+rtl/cbt_soft_feed.sv
+rtl/cbt_soft_chunks.sv
 rtl/cbt_soft_engine.sv
 rtl/cbt_esc_sched.sv
 rtl/cbt_dma_pack.sv

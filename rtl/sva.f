@@ -22,6 +22,10 @@ rtl/sva/cbt_retention_sva.sv
 rtl/sva/cbt_rob_formal_sva.sv
 rtl/sva/cbt_rob_sva.sv
 rtl/sva/cbt_select_sva.sv
+rtl/sva/cbt_soft_table_sva.sv
+rtl/sva/cbt_soft_rows_sva.sv
+rtl/sva/cbt_soft_feed_sva.sv
+rtl/sva/cbt_soft_chunks_sva.sv
 rtl/sva/cbt_soft_engine_sva.sv
 rtl/sva/cbt_syndrome_sva.sv
 rtl/sva/cbt_word_entry_sva.sv

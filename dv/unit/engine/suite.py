@@ -11,6 +11,10 @@ SOURCES = [
     "rtl/sva/cbt_ram_sva.sv",
     "rtl/sva/cbt_factor_sva.sv",
     "rtl/sva/cbt_select_sva.sv",
+    "rtl/sva/cbt_soft_table_sva.sv",
+    "rtl/sva/cbt_soft_rows_sva.sv",
+    "rtl/sva/cbt_soft_feed_sva.sv",
+    "rtl/sva/cbt_soft_chunks_sva.sv",
     "rtl/sva/cbt_soft_engine_sva.sv",
     "dv/unit/engine/tb_engine.sv",
 ]

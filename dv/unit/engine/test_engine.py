@@ -500,7 +500,7 @@ async def test_parity_engine_ram(dut):
     async def flip_rows(cycle):
         state = int(dut.u_engine.state_q.value)
         if state == 8 and not flipped:
-            memory = dut.u_engine.u_row_ram.mem
+            memory = dut.u_engine.u_rows.u_row_ram.mem
             value = int(memory[0].value)
             memory[0].value = value ^ (1 << 3)
             flipped.append(cycle)
@@ -519,7 +519,7 @@ async def test_parity_engine_ram(dut):
     async def flip_table(cycle):
         state = int(dut.u_engine.state_q.value)
         if state == 8 and not flipped:
-            memory = dut.u_engine.u_table_ram.mem
+            memory = dut.u_engine.u_table.u_table_ram.mem
             value = int(memory[20].value)
             memory[20].value = value ^ (1 << 5)
             flipped.append(cycle)
