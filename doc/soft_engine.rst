@@ -218,10 +218,14 @@ every K up to 299.
 Interfaces
 ----------
 
-All three units use ``clk`` and the active-low asynchronous ``rst_n``. A
-command is taken only while the unit is idle, and the order of the units is
-the controller's job. The key stream from the front end to the sort has no
-ready, because the histogram takes one key per cycle.
+All three units use ``clk`` and the active-low asynchronous ``rst_n``, which
+comes from the reset synchronizer and nothing else. Like every soft unit, they
+also take ``clear``, an active-high synchronous input. A cycle with ``clear``
+high drops the unit's word, and in the next cycle the unit shows its reset
+state and can take a command. A command is taken only while the unit is idle,
+and the order of the units is the controller's job. The key stream from the
+front end to the sort has no ready, because the histogram takes one key per
+cycle.
 
 .. list-table:: ``cbt_rel_frontend``
    :header-rows: 1
@@ -253,6 +257,9 @@ ready, because the histogram takes one key per cycle.
    * - ``parity_error``
      - out
      - one-cycle pulse per bad retention word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``cbt_rel_sort``
    :header-rows: 1
@@ -284,6 +291,9 @@ ready, because the histogram takes one key per cycle.
    * - ``parity_error``
      - out
      - one-cycle pulse per bad histogram or position word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``cbt_mult_assign``
    :header-rows: 1
@@ -503,6 +513,9 @@ stage 0 one cycle after the last Omega step.
    * - ``parity_error``
      - out
      - one-cycle pulse per bad list or position word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``reenc_cmd_t`` and ``reenc_done_t``
    :header-rows: 1
@@ -687,6 +700,9 @@ on every shift, for roots as well as constraints.
      - out
      - ``chunk_t``, 32 coefficients one cycle after the read, place
        32 chunk + lane in lane
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``interp_cmd_t``
    :header-rows: 1
@@ -978,6 +994,9 @@ Factorizer and selector interfaces
    * - ``parity_error``
      - out
      - pulse per bad node RAM word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``cbt_select``
    :header-rows: 1
@@ -1021,6 +1040,9 @@ Factorizer and selector interfaces
    * - ``parity_error``
      - out
      - pulse per bad word RAM read
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 The winner is given by its series number. M and the distance of a candidate
 that is not kept carry no meaning.
@@ -1112,29 +1134,32 @@ The engine controller (``cbt_soft_engine``, with the package
 escalated word at a time from the escalation scheduler, runs it through the
 units in the order of the spec and hands back the message bytes and the word
 result. The units keep every number of the spec, so the controller only
-orders them, moves data between their RAMs and counts.
+orders them, moves data between their RAMs and counts. Four helper modules
+hold the engine's own datapath (see Engine structure below).
 
 A word goes through these steps:
 
 1. Front end and sort (``cbt_rel_frontend``, ``cbt_rel_sort``), then the
    re-encoder (``cbt_reencode``), each on a command and a done beat.
-2. A by-stream copy of the re-encoder's result RAM: one walk over the sort
-   ranks writes ``{in R, psi, F}`` of every position into a 256 x 17 RAM
-   (``cbt_ram_sp``) addressed by stream index, which is what the rebuild
-   reads. The walk runs beside the first assignment and takes n + 2 cycles.
-3. For L = 1, 2, ... the assigner (``cbt_mult_assign``) with C_L from B, k
-   and L. From the result beat (m_R, K) the controller forms the spec's basis
+2. A by-stream copy of the re-encoder's result RAM (``cbt_soft_table``): one
+   walk over the sort ranks writes ``{in R, psi, F}`` of every position into
+   a 256 x 17 RAM (``cbt_ram_sp``) addressed by stream index, which is what
+   the rebuild reads. The walk runs beside the first assignment and takes
+   n + 2 cycles.
+3. For L = 1, 2, ... the assigner (``cbt_mult_assign``) with C_L from B, k and
+   L. From the result beat (m_R, K), ``cbt_soft_rows`` forms the spec's basis
    plan in one cycle: element j <= m_R is instantiated when
    j + K >= min(L, m_R), element j > m_R when (k - 1)(j - m_R) <= K, where the
-   products by 1 to 4 are shifts and adds. It notes the highest element (the
-   z-degree of the point conditions) and whether the roots of v are needed.
+   products by 1 to 4 are shifts and adds. It notes the highest element (the z-degree of the
+   point conditions) and whether the roots of v are needed.
 4. The rows of the matrix come out one per rank. A three-stage pipeline counts
    the items of each row (the point conditions sum max(0, m - s) over
    s <= top for each candidate, the component conditions
    m_l - m_R - max(0, j - m_R) over instantiated j < m_l) and writes only the
    rows with items, with their rank, into a 256 x 32 row RAM
    (``cbt_ram_1r1w``). The sum is the command's ``issued`` count.
-5. Unless the pass is reused, the interpolation command and the item stream:
+5. Unless the pass is reused, the interpolation command and the item stream
+   from the feeder (``cbt_soft_feed``):
    the k roots x_l from result RAM ranks 0 to k - 1 when an element above m_R
    is instantiated, then for each kept row the spec's issue order (candidates
    by rank, s upward, r upward for a point; j upward, r from max(0, j - m_R) for
@@ -1143,13 +1168,13 @@ A word goes through these steps:
    engine takes. Empty ranks cost nothing, and a kept row costs three cycles
    of reads and one cycle per candidate or component without items.
 6. The chosen element is copied chunk by chunk (8 reads) into a buffer of
-   2,048 flops, and the factorizer (``cbt_factor``) reads it through an
-   adapter: block b of component j is places offset_j + 32 b to + 31 of the
-   layout, taken from two buffered chunks by a byte rotation and cut to zero
-   at the component's length, one cycle after the read as the factorizer
-   expects. The series go straight to the selector (``cbt_select``), which
-   receives the word command once per word and one pass command per pass.
-   Its candidate beats are taken and not used.
+   2,048 flops (``cbt_soft_chunks``), and the factorizer (``cbt_factor``)
+   reads it through an adapter: block b of component j is places offset_j + 32
+   b to + 31 of the layout, taken from two buffered chunks by a byte rotation
+   and cut to zero at the component's length, one cycle after the read as the
+   factorizer expects. The series go straight to the selector
+   (``cbt_select``), which receives the word command once per word and one
+   pass command per pass. Its candidate beats are taken and not used.
 7. The selector's pass result says whether to release. If not, L rises and
    step 3 repeats. On release the selector's word result is kept, and its
    symbol stream passes through: positions 0 to k - 1 go out as
@@ -1165,6 +1190,47 @@ step counts give equal matrices, and unequal counts give unequal costs. The
 controller therefore never stores or compares the rows of two passes. A
 reused pass still drains its rows and sends the selector a pass command with
 ``reused`` set.
+
+Engine structure
+~~~~~~~~~~~~~~~~
+
+The controller keeps the word state machine, the commands to the units, the
+arbitration of the shared read ports, the parity and restart rules and the
+poisoned release. The datapath that sits between the units is split into
+four modules, one per file, each with its own bound checker in ``rtl/sva/``.
+They see the controller's state only as a few strobes named ``ctrl_*``, and
+they take the controller's ``clear`` like the units do.
+
+.. list-table:: Soft engine modules
+   :header-rows: 1
+
+   * - module
+     - holds
+     - checker
+   * - ``cbt_soft_engine``
+     - state machine, unit commands, read port owners, parity, restart and
+       abort, poisoned release, byte stream and result
+     - ``cbt_soft_engine_sva``: reset state, byte and done handshakes, one
+       done per start, path SOFT, abort bound
+   * - ``cbt_soft_table``
+     - by-stream copy and its RAM (step 2)
+     - the walk covers ranks 0 to n - 1 with n writes, and the selector
+       reads only after it
+   * - ``cbt_soft_rows``
+     - basis plan, reuse test, row item counts and the row RAM (steps 3
+       and 4)
+     - plan inside L with ``top`` its highest element, kept rows in rank
+       order with at least one item each, feeder reads inside the kept rows
+   * - ``cbt_soft_feed``
+     - item feeder (step 5)
+     - item handshake, k roots before the rows, items inside the plan
+   * - ``cbt_soft_chunks``
+     - chunk buffer and the factorizer's read adapter (step 6)
+     - chunks 0 to 7 in order before the result is taken, no factorizer
+       read during the copy, zero outside the basis
+
+The split left the logic as it was, so every count below holds for the new
+structure cycle for cycle (see Cycles).
 
 Shared read ports
 ~~~~~~~~~~~~~~~~~
@@ -1195,17 +1261,30 @@ A parity pulse from any unit (front end, sort, assigner, re-encoder,
 factorizer, selector), a bad read of the result RAM, the by-stream RAM or the
 row RAM, or a retention read of the selector with its parity flag set, is a
 parity event, and ``parity_error`` pulses with it. During the passes of a
-word the first event restarts the word: the units are held in reset for one
-cycle (their reset is ``rst_n`` and a flop of the controller) and the word
+word the first event restarts the word: the units are cleared and the word
 starts again at the front end, with the flag ``retried``. The second event
 ends the word FAILED with ``poisoned`` (path SOFT): the controller then reads
 the k message symbols from the retention store itself and sends their hard
-decisions. The units have no flush, so the reset is also how an abort
-empties them: ``sched_engine_abort`` holds the units in reset for one cycle,
-drops the word and its byte stream without a handshake, and
-``sched_engine_start_ready`` is high again ``ENGINE_ABORT_CYCLES`` = 2 cycles
-after the abort cycle. The reset comes from a flop, so it is asserted and
-released on the clock.
+decisions. An abort (``sched_engine_abort``) clears the units in the same
+way and drops the word and its byte stream without a handshake.
+
+The clear is a flop of the controller, ``units_clear_q``, set in the cycle
+after the abort, restart or poison, and it drives the ``clear`` input of
+every unit and helper module. Every asynchronous reset pin in the engine is
+on ``rst_n`` alone. Because the clear acts at the end of its cycle, the
+units still run for that one cycle. We therefore mask the parity event and
+the retention reads of the front end and the selector while
+``units_clear_q`` is high, which gives exactly the behaviour of the earlier
+design that held the units in reset for that cycle.
+``sched_engine_start_ready`` is low while the clear is pending, so it is
+high again ``ENGINE_ABORT_CYCLES`` = 2 cycles after the abort cycle, well
+inside the scheduler's bound of 16.
+
+The selector's key-equation solver (``cbt_kes``) is shared with the hard path
+and has no clear. When a clear finds it busy, the rebuild lets it finish the
+dropped series and discards the result, which takes at most nk + 1 cycles.
+The rebuild does not take a new series until then, and a restarted word
+reaches the rebuild hundreds of cycles later, so no pass waits for it.
 
 The release is not buffered. A parity event while the bytes go out can no
 longer restart the word, so it marks the result FAILED and ``poisoned``
@@ -1283,22 +1362,24 @@ Verification
 ~~~~~~~~~~~~
 
 The suite ``dv/unit/engine`` (testbench ``tb_engine``) holds the engine, all
-unit checkers and a retention stand-in with one-cycle reads and a planted
-parity fault on the next reads of one address. Every word is compared with
-``soft_decode``: status, the k message bytes (the released word's, or the
-hard decisions' when FAILED), list size, passes, corrected, the flags and the
-count of pass start pulses, under random backpressure on the bytes and the
-done beat. The tests cover RS(40,32) hard-decoder failures (t + 1 to t + 3
-errors at 6.2 dB) at max list 1 and 4 under both rules, rescued words,
-random codes at n = 24 to 64 with random fields, fcr, budgets and list sizes,
-a codeword with weak positions and a screened word with t - 1 weak errors,
-equal reliabilities, k = 1 with n = 2t + 1, budgets of 0, below and at k
-(m_R = 0 with the roots of v), RS(255,223) cycles, aborts in every stage
-including the factorizer and the release, a single and a persistent
-retention fault, and flipped bits in the position RAM, the row RAM and the
-by-stream RAM. The bound checker ``cbt_soft_engine_sva`` holds the reset
-state, the byte and done handshakes, one done per start, path SOFT, zero
-corrections on FAILED and the abort bound.
+unit checkers, the checkers of the four helper modules and a retention
+stand-in with one-cycle reads and a planted parity fault on the next reads of
+one address. Every word is compared with ``soft_decode``: status, the k
+message bytes (the released word's, or the hard decisions' when FAILED), list
+size, passes, corrected, the flags and the count of pass start pulses, under
+random backpressure on the bytes and the done beat. The tests cover RS(40,32)
+hard-decoder failures (t + 1 to t + 3 errors at 6.2 dB) at max list 1 and 4
+under both rules, rescued words, random codes at n = 24 to 64 with random
+fields, fcr, budgets and list sizes, a codeword with weak positions and a
+screened word with t - 1 weak errors, equal reliabilities, k = 1 with n = 2t +
+1, budgets of 0, below and at k (m_R = 0 with the roots of v), RS(255,223)
+cycles, aborts in every stage including the factorizer and the release, a
+single and a persistent retention fault, and flipped bits in the position RAM,
+the row RAM and the by-stream RAM. The bound checker ``cbt_soft_engine_sva``
+holds the reset state, the byte and done handshakes, one done per start, path
+SOFT, zero corrections on FAILED and the abort bound. Each unit and helper
+checker stands down for any property that samples a clear cycle and checks
+that its module is idle in the cycle after the clear.
 
 Not built:
 
