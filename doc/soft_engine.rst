@@ -1371,15 +1371,17 @@ random backpressure on the bytes and the done beat. The tests cover RS(40,32)
 hard-decoder failures (t + 1 to t + 3 errors at 6.2 dB) at max list 1 and 4
 under both rules, rescued words, random codes at n = 24 to 64 with random
 fields, fcr, budgets and list sizes, a codeword with weak positions and a
-screened word with t - 1 weak errors, equal reliabilities, k = 1 with n = 2t +
-1, budgets of 0, below and at k (m_R = 0 with the roots of v), RS(255,223)
-cycles, aborts in every stage including the factorizer and the release, a
-single and a persistent retention fault, and flipped bits in the position RAM,
-the row RAM and the by-stream RAM. The bound checker ``cbt_soft_engine_sva``
-holds the reset state, the byte and done handshakes, one done per start, path
-SOFT, zero corrections on FAILED and the abort bound. Each unit and helper
-checker stands down for any property that samples a clear cycle and checks
-that its module is idle in the cycle after the clear.
+screened word with t - 1 weak errors, equal reliabilities, k = 1 with n =
+2t + 1, budgets of 0, below and at k (m_R = 0 with the roots of v),
+RS(255,223) cycles, aborts in every stage including the factorizer and the
+release, aborts while the rebuild's solver holds a series (the drained result
+must not reach the next word), a single and a persistent retention fault, and
+flipped bits in the position RAM, the row RAM and the by-stream RAM. The bound
+checker ``cbt_soft_engine_sva`` holds the reset state, the byte and done
+handshakes, one done per start, path SOFT, zero corrections on FAILED and the
+abort bound. Each unit and helper checker stands down for any property that
+samples a clear cycle and checks that its module is idle in the cycle after
+the clear.
 
 Not built:
 

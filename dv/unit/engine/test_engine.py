@@ -453,6 +453,53 @@ async def test_abort(dut):
 
 
 @cocotb.test()
+async def test_abort_in_solver(dut):
+    """Abort while the rebuild's key-equation solver holds a series. The solver
+    has no clear, so the rebuild drains it, and the next rescued word, which
+    needs the solver again, must still decode as the model says."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+    solver_ready = dut.u_engine.u_select.u_rebuild.kes_in_ready
+    aborts = 0
+    for delay in (0, 5, 7, 8, 9, 12):
+        for _ in range(300):
+            llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+            if sp.soft_decode(llr, prof).status == "OK":
+                break
+        else:
+            raise AssertionError("no rescued word in 300 hard failures")
+        await bench.request(prof, llr, 5)
+        dut.start_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        waited = 0
+        while int(solver_ready.value):
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < WORD_LIMIT, "the solver never started"
+        for _ in range(delay):
+            await FallingEdge(dut.clk)
+        busy = not int(solver_ready.value)
+        dut.tb_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.tb_abort.value = 0
+        aborts += busy
+        waited = 1
+        while not int(dut.start_ready.value):
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited <= 10 * ABORT_CYCLES, "engine not idle after the abort"
+        assert waited <= ABORT_CYCLES, f"idle {waited} cycles after the abort"
+        dut._log.info(f"abort {delay} cycles into the solver (busy {busy}): idle after {waited}")
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"word after the abort {delay} cycles into the solver")
+    assert aborts > 0, "no abort met a busy solver"
+
+
+@cocotb.test()
 async def test_parity_retention(dut):
     """A retention parity error once restarts the word (retried); one on every
     read of an address fails it poisoned with the hard decisions."""
