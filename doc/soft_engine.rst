@@ -1313,6 +1313,12 @@ RS(255,223) words at 5.5 dB with 17 or 18 symbol errors, one that no pass
 rescues and two that the first pass rescues, once at max list 1 and B = 256
 and once at max list 4 and B = 640, under rule A.
 
+The counts were measured again at the same four seeds after the units moved
+to a synchronous clear and the controller was split into its five modules,
+and every count came out the same. These words have k = 223, so the removal
+of the re-encoder's v(x), which could lengthen the re-encoding only for
+k <= 85, does not show here.
+
 .. list-table:: Cycles per stage at RS(255,223)
    :header-rows: 1
 
