@@ -275,7 +275,8 @@ module cbt_combine
       .out_valid(desc_head_valid),
       .out_ready(desc_pop),
       .out_data (desc_head),
-      .count    (desc_count)
+      .count    (desc_count),
+      .clear    (1'b0)
   );
 
   assign combine_buffer_desc_ready = (desc_count != DESC_COUNT_W'(DESC_DEPTH));
@@ -457,7 +458,8 @@ module cbt_combine
       .out_valid(order_head_valid),
       .out_ready(order_pop),
       .out_data (order_head),
-      .count    (order_count)
+      .count    (order_count),
+      .clear    (1'b0)
   );
 
   // Released tags, the last sixteen
@@ -707,7 +709,8 @@ module cbt_combine
       .out_valid(write_head_valid),
       .out_ready(write_issue),
       .out_data (write_head),
-      .count    (write_count)
+      .count    (write_count),
+      .clear    (1'b0)
   );
 
   assign writes_idle = !write_head_valid && !pair_valid_q;
@@ -842,7 +845,8 @@ module cbt_combine
           .address     (ram_address[slot][SUB_ADDR_W-1:0]),
           .write_data  (write_head.data),
           .read_data   (sub_read_data[sub]),
-          .parity_error(sub_parity_error[sub])
+          .parity_error(sub_parity_error[sub]),
+          .clear       (1'b0)
       );
     end
 

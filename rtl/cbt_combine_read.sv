@@ -160,7 +160,8 @@ module cbt_combine_read
       .out_valid(word_valid),
       .out_ready(word_ready),
       .out_data (fifo_out),
-      .count    (fifo_count)
+      .count    (fifo_count),
+      .clear    (1'b0)
   );
 
   assign word_data   = fifo_out.data;

@@ -27,11 +27,7 @@ module tb_reenc
     input  logic                            rank_rd_en,
     input  logic [               POS_W-1:0] rank_rd_addr,
     output logic [$bits(reenc_entry_t)-1:0] rank_rd_data,
-    output logic                            rank_rd_parity_error,
-    input  logic                            vpoly_rd_en,
-    input  logic [               POS_W-1:0] vpoly_rd_addr,
-    output logic [               SYM_W-1:0] vpoly_rd_data,
-    output logic                            vpoly_rd_parity_error
+    output logic                            rank_rd_parity_error
 );
 
   // Penalties and normalizers are not read here
@@ -57,7 +53,8 @@ module tb_reenc
       .address     (tb_rel_wr_en ? tb_rel_wr_addr : rel_rd_addr),
       .write_data  (tb_rel_wr_data),
       .read_data   (rel_rd_data),
-      .parity_error(rel_rd_parity_error)
+      .parity_error(rel_rd_parity_error),
+      .clear       (1'b0)
   );
 
   cbt_ram_1r1w #(
@@ -72,7 +69,8 @@ module tb_reenc
       .read_enable  (list_rd_en),
       .read_address (list_rd_addr),
       .read_data    (list_rd_data),
-      .parity_error (list_rd_parity_error)
+      .parity_error (list_rd_parity_error),
+      .clear        (1'b0)
   );
 
   cbt_reencode u_dut (
@@ -96,11 +94,8 @@ module tb_reenc
       .reader_reenc_rd_addr        (rank_rd_addr),
       .reenc_reader_rd_data        (rank_entry),
       .reenc_reader_rd_parity_error(rank_rd_parity_error),
-      .reader_vpoly_rd_en          (vpoly_rd_en),
-      .reader_vpoly_rd_addr        (vpoly_rd_addr),
-      .vpoly_reader_rd_data        (vpoly_rd_data),
-      .vpoly_reader_rd_parity_error(vpoly_rd_parity_error),
-      .parity_error                (reenc_parity_error)
+      .parity_error                (reenc_parity_error),
+      .clear                       (1'b0)
   );
 
   assign rank_rd_data = rank_entry;
