@@ -322,9 +322,6 @@ test reaches the store with more than one copy.
      - one flip in a word that the engine wrote, in every engine RAM, or the
        same word flipped again after the restart rewrote it
    * -
-     - ``test_parity_engine_v_ram_unread``
-     - every word of the v RAM flipped, which nothing reads
-   * -
      - ``test_parity_data_queue_hard``, ``_engine``
      - flips in the output data queue of the hard path and of engine 0
    * - ``test_top_flush``

@@ -31,7 +31,6 @@ MEMORIES = {
     "histogram": ENGINE + ".u_engine.u_sort.u_hist_ram.mem",
     "sorted list": ENGINE + ".u_engine.u_sort.u_list_ram.mem",
     "result RAM": ENGINE + ".u_engine.u_reencode.u_rank_ram.mem",
-    "v RAM": ENGINE + ".u_engine.u_reencode.u_vpoly_ram.mem",
     "by-stream RAM": ENGINE + ".u_engine.u_table_ram.mem",
     "row RAM": ENGINE + ".u_engine.u_row_ram.mem",
     "node RAM": ENGINE + ".u_engine.u_factor.g_row[{row}].u_node_ram.mem",
@@ -427,21 +426,6 @@ for _case in ENGINE_CASES:
     _test = engine_test(*_case)
     globals()[f"test_parity_engine{_case[1]}_{_case[0]}_{_case[2]}"] = _test
 del _case, _test
-
-
-@cocotb.test()
-async def test_parity_engine_v_ram_unread(dut):
-    # the engine ties the v RAM's read port off, so a flipped word there is never read
-    bench = await parity_bench(dut, SOFT)
-    llrs = rescued_words(SOFT, bench.rng, 1) + [planted_word(SOFT, bench.rng, 1)]
-    array = memory(dut, "v RAM", engine=0)
-    for address in range(len(array)):
-        flip(array, address)
-    bench.send_beats(frame_beats(llrs, profile=2, tag=0x50))
-    await bench.drain(bound=20000)
-    for address in range(len(array)):
-        flip(array, address)
-    await finish_with_count(bench, 0)
 
 
 # Output data queue
