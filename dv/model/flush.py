@@ -31,7 +31,8 @@ class FlushModel:
     before the block gives them a sequence number. A word released before the
     flush write may therefore have been final at the flush start or not, and
     both outcomes are admitted for it. Words released by the flush itself (the
-    partly received frame) are always ABORTED.
+    partly received frame, and then every slot still resident in the order the
+    slots were opened) are always ABORTED.
     """
 
     def __init__(self, model):
@@ -54,21 +55,26 @@ class FlushModel:
         self.start_words = len(model.words)
         if model.open is not None:
             self._close_open()
+        self._released_by_flush(lambda: model.combining.release_all(model))
         return True
 
     def _close_open(self):
-        # Closed as if its last beat had carried tlast, without counting it short.
-        # Its words are never decoded, so the soft pass is skipped for them.
+        # Closed as if its last beat had carried tlast, without counting it short
+        model = self.model
+        short = model.stats["FRAMES_SHORT"]
+        self._released_by_flush(lambda: model._close(short=True))
+        model.stats["FRAMES_SHORT"] = short
+
+    def _released_by_flush(self, release):
+        # Words released here are never decoded, so the soft pass is skipped for them
         model = self.model
         before = len(model.words)
-        short = model.stats["FRAMES_SHORT"]
         escalate = model.on_escalate
         model.on_escalate = lambda word: "bypass"
         try:
-            model._close(short=True)
+            release()
         finally:
             model.on_escalate = escalate
-        model.stats["FRAMES_SHORT"] = short
         for word in model.words[before:]:
             self.release_aborted(word)
 
