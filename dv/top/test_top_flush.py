@@ -287,7 +287,7 @@ async def wait_beats_taken(bench, bound=3000):
 
 @cocotb.test()
 async def test_flush_slots_resident(dut):
-    """Three slots resident while single copies stream, the queue holds escalations and both engines work."""
+    """Three slots resident while single copies stream and escalated words wait for the engines."""
     bench = await start_bench(dut)
     clock = CombineClock(bench)
     profiles = {0: RS255, 2: SLOT_SMALL}
