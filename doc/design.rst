@@ -264,8 +264,9 @@ read-out and its writes are done, the store releases the resident slots one
 per cycle, oldest first, into the order queue, without counting them and
 without timeouts. ``combine_idle`` is high when no slot is resident, no
 replay is pending or running, no frame is queued or streaming, no write is
-waiting and the output register is empty. The top level ties
-``flush_drain`` to 0 until the flush sequencer exists.
+waiting and the output register is empty. The flush sequencer raises
+``flush_drain`` once ingest has closed its frame and the frame buffer is
+empty, so a slot can still time out as usual before that.
 
 Slot RAMs
 ~~~~~~~~~

@@ -484,8 +484,9 @@ partly received frame is closed there as if its last beat had carried
    slots were opened, and counted in neither ``SLOTS_EVICTED`` nor
    ``SLOTS_TIMEOUT``.
 
-Every codeword released during the flush gets the next sequence number and
-completes ABORTED. The escalation queue and both soft engines abort. Every
+Until step 2 starts, a slot can still be evicted or time out as usual and is
+then counted as usual. Every codeword released during the flush, and every
+codeword that gets its sequence number during the flush, completes ABORTED. The escalation queue and both soft engines abort. Every
 word that had a sequence number when the flush started and is not yet final
 completes ABORTED, and a word that is final keeps its outcome. A word is
 final when the correction stream has decided it (OK, FAILED, or FAILED with
