@@ -17,10 +17,6 @@ from tb import standard_setup
 
 from codes import encode
 
-# The combining store took FRAMES_UNCOMBINED (0x0D4) out of the register map,
-# and the shared model still lists it, so the final counter check leaves it out.
-UNMAPPED = ("FRAMES_UNCOMBINED",)
-
 # k = 1 with n = 2t + 1
 RS3 = ProfileFields(poly=0x63, fcr=200, n=3, k=1, depth=8, budget=20, max_list=4, stop_rule=0)
 RS3_WIDE = RS3.with_(depth=4, budget=2047, stop_rule=1)
@@ -115,7 +111,7 @@ async def test_k1_hard_and_soft(dut):
     wide = [w.soft.trace for w in by_profile[2] if w.soft is not None]
     bench.check(any(entry.mult.max() == sp.MAX_MULT for trace in wide for entry in trace),
                 "model: no RS(3,1) pass reaches multiplicity 63")
-    await bench.finish(skip_stats=UNMAPPED)
+    await bench.finish()
 
 
 def weak_codeword_words(fields, rng):
@@ -176,7 +172,7 @@ async def test_codeword_with_weak_positions(dut):
                         f"model: one weak error at threshold 0 not screened ({record})")
     weak = [w for w in bench.model.words if w.cw < 3]
     bench.check(min(min(w.reliability) for w in weak) == 0, "model: no position of reliability 0")
-    await bench.finish(skip_stats=UNMAPPED)
+    await bench.finish()
 
 
 def equal_reliability_words(fields, rng):
@@ -223,7 +219,7 @@ async def test_equal_reliabilities(dut):
     bench.check(any(w.record.flags & FLAG_SCREENED for w in ties), "model: no screened word")
     bench.check(any(w.record.status == STATUS_OK for w in ties), "model: no rescue")
     bench.check(any(w.record.status == STATUS_FAILED for w in ties), "model: every word rescued")
-    await bench.finish(skip_stats=UNMAPPED)
+    await bench.finish()
 
 
 def probe_word(index):
@@ -266,7 +262,7 @@ async def test_interpolation_without_roots(dut):
                 and first.record.list_size == PROBE.max_list, f"model: word 195 is {first.record}")
     bench.check(second.record.status == STATUS_OK and second.record.list_size == 2,
                 f"model: word 8 is {second.record}")
-    await bench.finish(skip_stats=UNMAPPED)
+    await bench.finish()
 
 
 @cocotb.test()
@@ -298,4 +294,4 @@ async def test_interpolation_repeated_root(dut):
     for word in bench.model.words:
         bench.check(word.record.status == STATUS_OK and word.record.path == PATH_SOFT,
                     f"model: word {word.seq} is {word.record}")
-    await bench.finish(skip_stats=UNMAPPED)
+    await bench.finish()
