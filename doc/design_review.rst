@@ -8,10 +8,14 @@ marked R. Each row gives the failing case, its severity, the fix, and the
 test or run that covers it in this repository. A test named here is in the
 suite and passes unless the row says otherwise.
 
-Top-level tests live in ``dv/top``, ``dv/top_random`` and ``dv/top_soft`` and
-run with ``make test SUITE=top``, ``top_random`` and ``top_soft``. Unit
-suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
-``make test SUITE=model``.
+Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
+``dv/top_combine`` and run with ``make test SUITE=top``, ``top_random``,
+``top_soft`` and ``top_combine``. The ``top_combine`` suite runs the tests of
+``dv/top/test_top_combine.py``. Unit suites run with
+``make test SUITE=<name>``. The soft-pass model tests run with
+``make test SUITE=model``. A test is named as ``suite::test``, and as
+``suite::module.test`` where two modules of a suite have a test of that name
+(``test_top_flush`` and ``test_top_flush_smoke`` in ``top``).
 
 .. list-table::
    :header-rows: 1
@@ -81,7 +85,10 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
        Only a record write error halts the DMA, and the flush restarts it and
        issues the record again.
      - ``top::test_data_write_slverr`` and ``top::test_record_write_slverr``.
-       The flush half is not built (see R-3).
+       ``top::test_top_flush.test_flush_halted_output`` covers the flush
+       half: a record write answered SLVERR halts the DMA at record 3, the
+       flush restarts it, record 3 is the first record written after the
+       flush write, and traffic after the flush completes as the model says.
    * - DR-6
      - Late and duplicate copies were judged by copy number, so a second copy
        0 after release duplicated the frame's completions and a copy 1 before
@@ -89,9 +96,12 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - critical
      - Superseded by R-4: only copy 0 opens a slot, and any other copy
        without a resident slot is late.
-     - Specified in ``interface.rst`` and built in ``cbt_combine``.
+     - ``top_combine::test_late_duplicate_mismatch`` sends a second copy 0
+       and a copy 1 after the release, both dropped as late with one set of
+       completions, and a copy 1 before its copy 0, dropped as late, with
+       every record and slot compared with the model.
        ``combine::test_drop_rules`` and ``combine::test_two_to_four_copies``
-       check it at unit level. No top-level test combines yet.
+       check the rules at unit level.
    * - DR-7
      - A reset of the block alone with a burst half sent leaves W beats and B
        responses in the fabric, which land as the next word's data.
@@ -176,17 +186,30 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
      - During a flush every accepted codeword still in the frame buffer, a
        partial frame or a combining slot gets a sequence number and completes
        ABORTED.
-     - Specified in ``interface.rst``. Flush is not built.
+     - ``top::test_top_flush.test_flush_under_traffic`` flushes in the middle
+       of a frame while released codewords wait in the frame buffer without
+       sequence numbers and both engines and the escalation queue are busy.
+       Every word gets one record in sequence order and the words the flush
+       releases complete ABORTED. ``top::test_top_flush.test_flush_end_every_port``
+       checks that every codeword of the frame cut by the flush is ABORTED.
+       No test flushes the block while a combining slot is resident.
+       ``combine::test_flush_drain`` shows at unit level that the store
+       releases every resident slot in opening order under a flush, but it
+       sees no records, so the ABORTED outcome of a slot's codewords has no
+       test yet.
    * - R-4
      - A late copy of a tag that had left the 16-entry released table opened a
        new slot and produced a second set of completions.
      - critical
      - Only copy 0 opens a slot and must be sent first. Any other copy without
        a resident slot is late and dropped, however late it is.
-     - Specified in ``interface.rst`` and built in ``cbt_combine``.
-       ``combine::test_drop_rules`` sends a copy after release and a copy 0
-       of a released tag, and ``combine::test_released_table_holds_sixteen``
-       the 17th. No top-level test combines yet.
+     - ``top_combine::test_late_duplicate_mismatch`` pushes a released tag out
+       of the table with 16 further slot releases, then sends its copy 1,
+       which is dropped as late, and its copy 0, which opens a new slot.
+       ``top_combine::test_reset_with_slots_resident`` checks that a reset
+       empties the table. ``combine::test_drop_rules`` and
+       ``combine::test_released_table_holds_sixteen`` cover the same rules at
+       unit level.
    * - R-5
      - A profile committed while the encoder was inside a message changed the
        generator half way, and the parity belonged to neither code.
