@@ -188,7 +188,8 @@ Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
        ABORTED.
      - ``top::test_top_flush.test_flush_under_traffic`` flushes in the middle
        of a frame while released codewords wait in the frame buffer without
-       sequence numbers and both engines and the escalation queue are busy.
+       sequence numbers, both engines hold a word and further escalations
+       wait.
        Every word gets one record in sequence order and the words the flush
        releases complete ABORTED. ``top::test_top_flush.test_flush_end_every_port``
        checks that every codeword of the frame cut by the flush is ABORTED.

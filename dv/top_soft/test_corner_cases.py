@@ -80,7 +80,9 @@ async def test_k1_hard_and_soft(dut):
     """k = 1 at RS(3,1) and RS(33,1): clean words, t errors on the hard path, more on the soft path.
 
     RS(3,1) runs at budget 20 under rule A and at budget 2047 under rule B, which
-    takes the multiplicity of the one R position to its limit of 63.
+    takes the multiplicity of the one R position to its limit of 63. No winner
+    here differs from the hard decisions in all n positions, the only case
+    where rule A's tau = 1 at k = 1 matters, so that rule is not exercised.
     """
     bench = await start_soft_bench(dut, stall=0.05)
     profiles = {1: RS3, 2: RS3_WIDE, 3: RS33}
