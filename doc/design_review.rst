@@ -193,11 +193,12 @@ Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
        Every word gets one record in sequence order and the words the flush
        releases complete ABORTED. ``top::test_top_flush.test_flush_end_every_port``
        checks that every codeword of the frame cut by the flush is ABORTED.
-       No test flushes the block while a combining slot is resident.
-       ``combine::test_flush_drain`` shows at unit level that the store
-       releases every resident slot in opening order under a flush, but it
-       sees no records, so the ABORTED outcome of a slot's codewords has no
-       test yet.
+       ``top::test_top_flush.test_flush_slots_resident``,
+       ``test_flush_copy_waiting`` and ``test_flush_released_tags`` flush with
+       combining slots resident (while single copies stream, with a copy
+       waiting in the frame buffer, and with four slots full) and check that
+       each slot's codewords complete ABORTED in opening order with their
+       COPIES, and that the flushed tags then count as released.
    * - R-4
      - A late copy of a tag that had left the 16-entry released table opened a
        new slot and produced a second set of completions.
