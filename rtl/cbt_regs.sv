@@ -1,7 +1,8 @@
-// APB register block with the 16-profile table. The read data and the static
-// part of the error decode are registered in the setup phase, so every APB
-// output comes from a flop and each access takes two cycles with no wait
-// state. Commits go to the profile compiler, whose result is written to the
+// APB register block with the 16-profile table. The setup phase registers
+// the word address, the write flag and the error decode, so the access phase
+// starts from flops and each access takes two cycles with no wait state. The
+// read data is multiplexed from the registered address during the access
+// phase. Commits go to the profile compiler, whose result is written to the
 // compiled table in one cycle, and the counters and interrupts live in their
 // own modules below.
 module cbt_regs
@@ -66,6 +67,7 @@ module cbt_regs
 
   // Profile window 0x400 + 0x20 p
   localparam logic [2:0] PROFILE_WINDOW = 3'b010;
+  localparam logic [4:0] STATS_WINDOW = 5'b00001;
   localparam logic [2:0] PROFILE_PCODE = 3'd0;
   localparam logic [2:0] PROFILE_PSOFT = 3'd1;
   localparam logic [2:0] PROFILE_PSTATE = 3'd2;
@@ -89,73 +91,83 @@ module cbt_regs
   localparam int unsigned CTRL_FLUSH = 4;
   localparam int unsigned STAT_CLEAR_BIT = 0;
 
+  // Access decoded in the setup phase
+  typedef struct packed {
+    logic [APB_ADDR_W-1:2] word;
+    logic                  write;
+    logic                  error;
+    logic                  commit;
+    logic                  stat_clear;
+  } apb_decode_t;
+
   // APB phases
-  logic                                 pready_q;
-  logic                                 apb_setup;
-  logic                                 apb_access;
-  logic                                 apb_write;
-  logic        [  APB_DATA_W-1:0]       apb_rdata_q;
-  logic                                 apb_error_q;
-  logic                                 apb_commit_busy;
+  logic                           pready_q;
+  logic                           apb_setup;
+  logic                           apb_access;
+  logic                           apb_write;
+  logic                           apb_commit_busy;
+  apb_decode_t                    setup_decode;
+  apb_decode_t                    apb_decode_q;
 
   // Address decode
-  logic        [  APB_ADDR_W-1:0]       addr_word;
-  logic                                 addr_in_profiles;
-  logic        [  PROF_IDX_W-1:0]       addr_profile;
-  logic        [             2:0]       addr_profile_reg;
-  logic                                 addr_in_stats;
-  logic        [STAT_INDEX_W-1:0]       addr_stat;
-  logic                                 read_hit;
-  logic        [  APB_DATA_W-1:0]       read_data;
-  logic                                 write_error;
+  logic        [  APB_ADDR_W-1:0] setup_word;
+  logic                           setup_hit;
+  logic        [  APB_ADDR_W-1:0] addr_word;
+  logic                           addr_in_profiles;
+  logic        [  PROF_IDX_W-1:0] addr_profile;
+  logic        [             2:0] addr_profile_reg;
+  logic                           addr_in_stats;
+  logic        [STAT_INDEX_W-1:0] addr_stat;
+  logic        [  APB_DATA_W-1:0] read_data;
+  logic                           write_error;
 
   // Control registers
-  logic                                 ctrl_in_en_q;
-  logic                                 ctrl_enc_en_q;
-  logic                                 flush_start_q;
-  logic        [             7:0]       screen_thr_q;
-  logic        [            23:0]       watchdog_q;
-  logic        [            23:0]       comb_timeout_q;
-  logic        [  PROF_IDX_W-1:0]       commit_index_q;
-  logic        [            31:8]       slot_base_lo_q;
-  logic        [            31:0]       slot_base_hi_q;
-  logic        [            31:4]       ring_base_lo_q;
-  logic        [            31:0]       ring_base_hi_q;
-  logic        [             4:0]       ring_log2_q;
-  logic        [            15:0]       irq_coal_count_q;
-  logic        [            23:0]       irq_coal_time_q;
-  logic        [       SEQ_W-1:0]       cons_idx_q;
+  logic                           ctrl_in_en_q;
+  logic                           ctrl_enc_en_q;
+  logic                           flush_start_q;
+  logic        [             7:0] screen_thr_q;
+  logic        [            23:0] watchdog_q;
+  logic        [            23:0] comb_timeout_q;
+  logic        [  PROF_IDX_W-1:0] commit_index_q;
+  logic        [            31:8] slot_base_lo_q;
+  logic        [            31:0] slot_base_hi_q;
+  logic        [            31:4] ring_base_lo_q;
+  logic        [            31:0] ring_base_hi_q;
+  logic        [             4:0] ring_log2_q;
+  logic        [            15:0] irq_coal_count_q;
+  logic        [            23:0] irq_coal_time_q;
+  logic        [       SEQ_W-1:0] cons_idx_q;
 
   // Write strobes
-  logic                                 write_ctrl;
-  logic                                 write_commit;
-  logic                                 write_irq_status;
-  logic                                 write_irq_enable;
-  logic                                 write_stat_clear;
-  logic        [    PROFILES-1:0]       write_pcode;
-  logic        [    PROFILES-1:0]       write_psoft;
+  logic                           write_ctrl;
+  logic                           write_commit;
+  logic                           write_irq_status;
+  logic                           write_irq_enable;
+  logic                           write_stat_clear;
+  logic        [    PROFILES-1:0] write_pcode;
+  logic        [    PROFILES-1:0] write_psoft;
 
   // Profiles
-  prof_user_t  [    PROFILES-1:0]       staging_q;
-  prof_state_e [    PROFILES-1:0]       prof_state_q;
-  reject_e     [    PROFILES-1:0]       reject_q;
-  prof_snap_t  [    PROFILES-1:0]       prof_table_q;
-  gen_poly_t   [    PROFILES-1:0]       prof_gen_q;
-  logic                                 compile_regs_busy;
-  logic                                 compile_regs_done;
-  logic        [  PROF_IDX_W-1:0]       compile_regs_index;
-  reject_e                              compile_regs_reject;
-  prof_snap_t                           compile_regs_entry;
-  gen_poly_t                            compile_regs_gen;
-  logic        [  PROF_IDX_W-1:0]       regs_compile_index;
+  prof_user_t  [    PROFILES-1:0] staging_q;
+  prof_state_e [    PROFILES-1:0] prof_state_q;
+  reject_e     [    PROFILES-1:0] reject_q;
+  prof_snap_t  [    PROFILES-1:0] prof_table_q;
+  gen_poly_t   [    PROFILES-1:0] prof_gen_q;
+  logic                           compile_regs_busy;
+  logic                           compile_regs_done;
+  logic        [  PROF_IDX_W-1:0] compile_regs_index;
+  reject_e                        compile_regs_reject;
+  prof_snap_t                     compile_regs_entry;
+  gen_poly_t                      compile_regs_gen;
+  logic        [  PROF_IDX_W-1:0] regs_compile_index;
 
   // Counters and interrupts
-  logic        [ STAT_EVENTS-1:0][31:0] stat_counters;
-  logic        [ IRQ_SOURCES-1:0]       irq_all_events;
-  logic        [ IRQ_SOURCES-1:0]       irq_status;
-  logic        [ IRQ_SOURCES-1:0]       irq_enable;
+  logic        [  APB_DATA_W-1:0] stat_read_data;
+  logic        [ IRQ_SOURCES-1:0] irq_all_events;
+  logic        [ IRQ_SOURCES-1:0] irq_status;
+  logic        [ IRQ_SOURCES-1:0] irq_enable;
 
-  logic                                 unused_inputs;
+  logic                           unused_inputs;
 
   assign unused_inputs = ^{pprot, paddr[1:0]};
 
@@ -170,24 +182,70 @@ module cbt_regs
 
   // An access whose setup phase met the internal reset is held with pready
   // low, so we keep sampling its address until the reset has ended.
-  assign apb_setup        = psel && (!penable || !pready_q);
-  assign apb_access       = psel && penable && pready_q;
-  assign apb_write        = apb_access && pwrite && !apb_error_q && !apb_commit_busy;
+  assign apb_setup = psel && (!penable || !pready_q);
+  assign apb_access = psel && penable && pready_q;
+  assign apb_write = apb_access && apb_decode_q.write && !apb_decode_q.error && !apb_commit_busy;
 
-  assign pready           = pready_q;
-  assign prdata           = apb_rdata_q;
-  assign pslverr          = apb_access && (apb_error_q || apb_commit_busy);
+  // Busy is a flop of the compiler, so this check stays in the access phase
+  assign apb_commit_busy = apb_decode_q.commit && compile_regs_busy;
 
-  // Decode
-  assign addr_word        = {paddr[APB_ADDR_W-1:2], 2'b00};
-  assign addr_in_profiles = (paddr[11:9] == PROFILE_WINDOW);
-  assign addr_profile     = paddr[8:5];
-  assign addr_profile_reg = paddr[4:2];
-  assign addr_in_stats    = (paddr[11:7] == 5'b00001);
-  assign addr_stat        = paddr[6:2];
+  assign pready = pready_q;
+  assign prdata = (apb_decode_q.write || apb_decode_q.error) ? '0 : read_data;
+  assign pslverr = apb_access && (apb_decode_q.error || apb_commit_busy);
+
+  // Setup phase decode
+  assign setup_word = {paddr[APB_ADDR_W-1:2], 2'b00};
 
   always_comb begin
-    read_hit  = 1'b1;
+    setup_hit = 1'b1;
+    if (paddr[11:9] == PROFILE_WINDOW) begin
+      setup_hit = (paddr[4:2] == PROFILE_PCODE) || (paddr[4:2] == PROFILE_PSOFT) ||
+                  (paddr[4:2] == PROFILE_PSTATE);
+    end else if (paddr[11:7] == STATS_WINDOW) begin
+      setup_hit = 32'(paddr[6:2]) < STAT_EVENTS;
+    end else begin
+      case (setup_word)
+        ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_SCREEN_THR, ADDR_WATCHDOG, ADDR_COMB_TIMEOUT,
+        ADDR_PROFILE_COMMIT, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_IRQ_COAL_COUNT,
+        ADDR_IRQ_COAL_TIME, ADDR_SLOT_BASE_LO, ADDR_SLOT_BASE_HI, ADDR_RING_BASE_LO,
+        ADDR_RING_BASE_HI, ADDR_RING_LOG2, ADDR_PROD_IDX, ADDR_CONS_IDX, ADDR_DMA_ERR_SEQ,
+        ADDR_STAT_CLEAR:
+        setup_hit = 1'b1;
+        default: setup_hit = 1'b0;
+      endcase
+    end
+  end
+
+  // A write needs every strobe, and RING_LOG2 only takes 6 to 16
+  assign write_error = pwrite && ((pstrb != STROBE_ALL) ||
+                                  (setup_word == ADDR_RING_LOG2 &&
+                                   (pwdata[4:0] < RING_LOG2_LOW || pwdata[4:0] > RING_LOG2_HIGH)));
+
+  always_comb begin
+    setup_decode.word       = paddr[APB_ADDR_W-1:2];
+    setup_decode.write      = pwrite;
+    setup_decode.error      = !setup_hit || write_error;
+    setup_decode.commit     = pwrite && (setup_word == ADDR_PROFILE_COMMIT);
+    setup_decode.stat_clear = pwrite && (setup_word == ADDR_STAT_CLEAR) && pwdata[STAT_CLEAR_BIT];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_decode_q <= '0;
+    end else if (apb_setup) begin
+      apb_decode_q <= setup_decode;
+    end
+  end
+
+  // Access phase read
+  assign addr_word        = {apb_decode_q.word, 2'b00};
+  assign addr_in_profiles = (addr_word[11:9] == PROFILE_WINDOW);
+  assign addr_profile     = addr_word[8:5];
+  assign addr_profile_reg = addr_word[4:2];
+  assign addr_in_stats    = (addr_word[11:7] == STATS_WINDOW);
+  assign addr_stat        = addr_word[6:2];
+
+  always_comb begin
     read_data = '0;
     if (addr_in_profiles) begin
       case (addr_profile_reg)
@@ -210,14 +268,10 @@ module cbt_regs
           read_data[1:0] = prof_state_q[addr_profile];
           read_data[7:4] = reject_q[addr_profile];
         end
-        default: read_hit = 1'b0;
+        default: read_data = '0;
       endcase
     end else if (addr_in_stats) begin
-      if (32'(addr_stat) < STAT_EVENTS) begin
-        read_data = stat_counters[addr_stat];
-      end else begin
-        read_hit = 1'b0;
-      end
+      read_data = stat_read_data;
     end else begin
       case (addr_word)
         ADDR_ID: read_data = ID_VALUE;
@@ -246,42 +300,17 @@ module cbt_regs
         ADDR_PROD_IDX: read_data = prod_idx;
         ADDR_CONS_IDX: read_data = cons_idx_q;
         ADDR_DMA_ERR_SEQ: read_data = dma_err_seq;
-        ADDR_STAT_CLEAR: read_data = '0;
-        default: read_hit = 1'b0;
+        default: read_data = '0;
       endcase
     end
   end
-
-  // A write needs every strobe, and RING_LOG2 only takes 6 to 16
-  assign write_error = pwrite && ((pstrb != STROBE_ALL) ||
-                                  (addr_word == ADDR_RING_LOG2 &&
-                                   (pwdata[4:0] < RING_LOG2_LOW || pwdata[4:0] > RING_LOG2_HIGH)));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_error_q <= 1'b0;
-    end else if (apb_setup) begin
-      apb_error_q <= !read_hit || write_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_rdata_q <= '0;
-    end else if (apb_setup) begin
-      apb_rdata_q <= (pwrite || !read_hit) ? '0 : read_data;
-    end
-  end
-
-  // Busy is a flop of the compiler, so this check stays in the access phase
-  assign apb_commit_busy  = pwrite && (addr_word == ADDR_PROFILE_COMMIT) && compile_regs_busy;
 
   // Write strobes
   assign write_ctrl       = apb_write && (addr_word == ADDR_CTRL);
   assign write_commit     = apb_write && (addr_word == ADDR_PROFILE_COMMIT);
   assign write_irq_status = apb_write && (addr_word == ADDR_IRQ_STATUS);
   assign write_irq_enable = apb_write && (addr_word == ADDR_IRQ_ENABLE);
-  assign write_stat_clear = apb_write && (addr_word == ADDR_STAT_CLEAR) && pwdata[STAT_CLEAR_BIT];
+  assign write_stat_clear = apb_write && apb_decode_q.stat_clear;
 
   for (genvar p = 0; p < PROFILES; p++) begin : g_profile_strobe
     assign write_pcode[p] = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
@@ -451,7 +480,8 @@ module cbt_regs
       .rst_n      (rst_n),
       .stat_events(stat_events),
       .clear      (write_stat_clear),
-      .counters   (stat_counters)
+      .read_index (addr_stat),
+      .read_data  (stat_read_data)
   );
 
   always_comb begin

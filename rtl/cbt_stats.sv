@@ -1,15 +1,18 @@
 // Statistics counters. Each 32-bit counter is split into two 16-bit halves
 // so that no carry chain is longer than 16 bits. The high half steps in the
 // same cycle as the low half wraps, using a flag that remembers that the low
-// half is all ones, so a read never sees a half-carried value.
+// half is all ones, so a read never sees a half-carried value. The read
+// index is the word address that the register block took in the APB setup
+// phase, so the read multiplexer starts from flops.
 module cbt_stats
   import cbt_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  stat_events_t                         stat_events,
-    input  logic                                 clear,
-    output logic         [STAT_EVENTS-1:0][31:0] counters
+    input  logic                clk,
+    input  logic                rst_n,
+    input  stat_events_t        stat_events,
+    input  logic                clear,
+    input  logic         [ 4:0] read_index,
+    output logic         [31:0] read_data
 );
 
   localparam int unsigned HALF_W = 16;
@@ -17,7 +20,8 @@ module cbt_stats
   localparam logic [HALF_W-1:0] LOW_NEAR_FULL = LOW_FULL - 1'b1;
 
   // Events in register order, FRAMES_ACCEPTED at 0x080 first
-  logic [STAT_EVENTS-1:0] count_events;
+  logic [STAT_EVENTS-1:0]       count_events;
+  logic [STAT_EVENTS-1:0][31:0] counters;
 
   assign count_events = {
     stat_events.enc_invalid_profile,
@@ -71,5 +75,8 @@ module cbt_stats
 
     assign counters[c] = {high_q, low_q};
   end
+
+  // Counter read
+  assign read_data = (32'(read_index) < STAT_EVENTS) ? counters[read_index] : '0;
 
 endmodule

@@ -9,9 +9,11 @@ module cbt_regs_sva
     input logic                          rst_n,
     input logic                          psel,
     input logic                          penable,
+    input logic        [ APB_ADDR_W-1:2] paddr_word,
     input logic                          pready,
     input logic                          pslverr,
     input logic                          irq,
+    input logic        [ APB_ADDR_W-1:2] access_word,
     input logic                          write_commit,
     input logic                          compile_regs_busy,
     input logic                          compile_regs_done,
@@ -34,6 +36,11 @@ module cbt_regs_sva
   // An error only answers an access
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
+
+  // The access phase decodes the address that its setup phase registered
+  a_decode_matches_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    psel && penable && pready |-> access_word == paddr_word);
 
   // irq follows the enabled status bits
   a_irq_level :
@@ -73,9 +80,11 @@ bind cbt_regs cbt_regs_sva u_cbt_regs_sva (
     .rst_n            (rst_n),
     .psel             (psel),
     .penable          (penable),
+    .paddr_word       (paddr[APB_ADDR_W-1:2]),
     .pready           (pready),
     .pslverr          (pslverr),
     .irq              (irq),
+    .access_word      (addr_word[APB_ADDR_W-1:2]),
     .write_commit     (write_commit),
     .compile_regs_busy(compile_regs_busy),
     .compile_regs_done(compile_regs_done),
