@@ -257,6 +257,51 @@ foreach row [lsort -real -index 0 $rows] {
 }
 close $channel
 
+# Ports
+# The worst setup path from every input bus and to every output bus, which
+# timing_ends.txt leaves out once a thousand register paths are worse. A bus
+# that no timed path reaches is written as untimed, and a line that is not
+# understood fails the run.
+proc port_bus {name} {
+  regsub {\[[0-9]+\]$} $name {} name
+  return $name
+}
+set port_buses [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict lappend port_buses [list in [port_bus [get_full_name $port]]] $port
+}
+foreach port [all_outputs] {
+  dict lappend port_buses [list out [port_bus [get_full_name $port]]] $port
+}
+set port_rows {}
+dict for {key ports} $port_buses {
+  lassign $key direction bus
+  set option [expr {$direction eq "in" ? "-from" : "-to"}]
+  report_checks $option $ports -path_count 1 -format end -as_given > $out_dir/port_path.txt
+  set channel [open $out_dir/port_path.txt r]
+  set port_lines [split [read $channel] "\n"]
+  close $channel
+  set row [list $direction $bus untimed - -]
+  foreach line $port_lines {
+    if {[string trim $line] eq "" || [string match "#*" $line]
+        || [string equal -nocase [string trim $line] "no path is found"]} {
+      continue
+    }
+    if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end slack start]} {
+      error "$out_dir/port_path.txt: line not understood: $line"
+    }
+    set row [list $direction $bus [format %.1f $slack] [register_group $start] [register_group $end]]
+  }
+  lappend port_rows $row
+}
+file delete $out_dir/port_path.txt
+set channel [open $out_dir/ports.txt w]
+puts $channel "# direction\tport\tworst_slack_ps\tstart\tend"
+foreach row [lsort -index 1 $port_rows] {
+  puts $channel [join $row "\t"]
+}
+close $channel
+
 # Units and arrays
 # Cells, area, flops and macros of every kept instance, each with everything
 # below it, and the flop bits of every register, largest first
