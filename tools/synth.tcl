@@ -304,11 +304,26 @@ close $channel
 
 # Units and arrays
 # Cells, area, flops and macros of every kept instance, each with everything
-# below it, and the flop bits of every register, largest first
+# below it, and the flop bits and worst setup slack of every register,
+# largest first
 set flop_cells [dict create]
 foreach cell [all_registers -edge_triggered -cells] {
   if {![get_property $cell is_macro]} {
     dict set flop_cells [get_full_name $cell] 1
+  }
+}
+set register_slack [dict create]
+foreach pin [all_registers -data_pins] {
+  if {[dict exists $async_pins [get_full_name $pin]]} {
+    continue
+  }
+  set slack [get_property $pin slack_max]
+  if {$slack >= 1e29} {
+    continue
+  }
+  set group [register_group [get_full_name [get_cells -of_objects $pin]]]
+  if {![dict exists $register_slack $group] || $slack < [dict get $register_slack $group]} {
+    dict set register_slack $group $slack
   }
 }
 set units [dict create]
@@ -348,9 +363,14 @@ dict for {name bits} $arrays {
   lappend rows [list $bits $name]
 }
 set channel [open $out_dir/flops.txt w]
-puts $channel "# bits\tregister"
+puts $channel "# bits\tregister\tworst_slack_ps"
 foreach row [lsort -integer -decreasing -index 0 $rows] {
-  puts $channel [join $row "\t"]
+  lassign $row bits name
+  set slack "untimed"
+  if {[dict exists $register_slack $name]} {
+    set slack [format %.1f [dict get $register_slack $name]]
+  }
+  puts $channel [join [list $bits $name $slack] "\t"]
 }
 close $channel
 
