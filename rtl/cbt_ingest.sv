@@ -100,9 +100,9 @@ module cbt_ingest
   logic                           do_drop_count;
   logic          [BEAT_IDX_W-1:0] write_address;
   logic                           write_bank;
-  logic          [     POS_W-1:0] position_row;
-  logic          [   DEPTH_W-1:0] position_column;
-  logic          [   DEPTH_W-1:0] position_last_column;
+  logic          [   DEPTH_W-1:0] open_last_column;
+  logic                           open_row_end;
+  logic                           row_end;
   ingest_state_e                  state_next;
 
   // Beat fields
@@ -198,9 +198,11 @@ module cbt_ingest
   // Position of the beat in its frame
   assign write_bank = do_open ? next_bank_q : bank_q;
   assign write_address = do_open ? '0 : address_q;
-  assign position_row = do_open ? '0 : row_q;
-  assign position_column = do_open ? '0 : column_q;
-  assign position_last_column = do_open ? beat_snap.user.depth - 1'b1 : last_column_q;
+
+  // Row ends, for a beat that opens a frame and for one that continues it
+  assign open_last_column = beat_snap.user.depth - 1'b1;
+  assign open_row_end = (open_last_column == '0);
+  assign row_end = (column_q == last_column_q);
 
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -240,11 +242,15 @@ module cbt_ingest
       desc_q.length_error <= 1'b0;
       desc_q.aborted      <= 1'b0;
       last_row_q          <= beat_snap.user.n - 1'b1;
-      last_column_q       <= position_last_column;
+      last_column_q       <= open_last_column;
     end
   end
 
   // Beat counters
+  // Both branches are worked out in parallel and do_open only picks one,
+  // because do_open waits on the profile lookup of the beat on offer. Counting
+  // from the chosen position instead put the lookup, the take decision and
+  // the row compare in series and missed the slack margin.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       address_q        <= '0;
@@ -253,15 +259,18 @@ module cbt_ingest
       written_row_q    <= '0;
       written_column_q <= '0;
     end else if (do_write) begin
-      address_q        <= write_address + 1'b1;
-      written_row_q    <= position_row;
-      written_column_q <= position_column;
-      if (position_column == position_last_column) begin
-        row_q    <= position_row + 1'b1;
-        column_q <= '0;
+      if (do_open) begin
+        address_q        <= BEAT_IDX_W'(1);
+        written_row_q    <= '0;
+        written_column_q <= '0;
+        row_q            <= open_row_end ? POS_W'(1) : '0;
+        column_q         <= open_row_end ? '0 : DEPTH_W'(1);
       end else begin
-        row_q    <= position_row;
-        column_q <= position_column + 1'b1;
+        address_q        <= address_q + 1'b1;
+        written_row_q    <= row_q;
+        written_column_q <= column_q;
+        row_q            <= row_end ? row_q + 1'b1 : row_q;
+        column_q         <= row_end ? '0 : column_q + 1'b1;
       end
     end
   end
