@@ -127,6 +127,7 @@ synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 	@$(call synth_run,$(SYNTH_TOP),$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_DIR),$(SYNTH_DEFINES),$(SYNTH_MARGIN_PS))
 	@test -s $(SYNTH_DIR)/paths.txt && test -f $(SYNTH_DIR)/unconstrained.txt
 	@test -s $(SYNTH_DIR)/margin.txt && test -s $(SYNTH_DIR)/units.txt && test -s $(SYNTH_DIR)/flops.txt
+	@test -s $(SYNTH_DIR)/ports.txt
 	@cat $(SYNTH_DIR)/summary.txt
 
 # Soft-pass model rescue figures (RS(40,32), 4,000 words), outside CI

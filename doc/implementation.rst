@@ -69,6 +69,7 @@ bank is registered for the output multiplexer.
 Instances                                  Wrapper    Words x bits  Macros per instance         Macros
 =========================================  =========  ============  ==========================  ======
 ``u_deinterleave`` banks (8)               single     512 x 49      7 ``fakeram_512x8``         56
+``u_combine`` slot quarters (16)           single     256 x 131     4 ``fakeram7_256x34``       64
 ``u_retention`` slots (16)                 single     256 x 65      2 ``fakeram7_256x34``       32
 ``u_correct.u_hard_buf`` slots (4)         single     256 x 17      1 ``fakeram7_256x34``       4
 ``u_out_dma`` queue RAMs (3)               1R1W       64 x 129      3 ``fakeregfile_64x64``     9
@@ -77,12 +78,14 @@ Instances                                  Wrapper    Words x bits  Macros per i
 ``u_table_ram`` of each engine (2)         single     256 x 18      1 ``fakeram7_256x34``       2
 ``u_row_ram`` of each engine (2)           1R1W       256 x 33      2 ``fakeregfile_128x64``    4
 ``u_sort.u_list_ram`` (2)                  1R1W       256 x 17      2 ``fakeregfile_128x64``    4
-Total                                                                                           121
+Total                                                                                           185
 =========================================  =========  ============  ==========================  ======
 
-The last five rows are in the two soft engines, one instance in each. The
-register files are used two per wrapper as banks of 128 words, each with one
-64-bit slice.
+The combining store holds each of its four slots as four wrappers of 256
+pair words, one per quarter of the slot's address range, so a slot takes
+1,024 pairs of symbols. The last five rows are in the two soft engines, one
+instance in each. The register files are used two per wrapper as banks of
+128 words, each with one 64-bit slice.
 
 For the single-port macros ``ce_in`` is the OR of the read and write enables
 and ``we_in`` is the write enable. The macro's output register takes the
@@ -97,8 +100,10 @@ with ``$error``.
 Flop arrays
 ~~~~~~~~~~~
 
-Of the 182,773 flops, 129,701 are in 44 arrays of 1,024 bits or more
-(``flops.txt``). Three arrays hold more than 4,096 bits. Two of them need
+Of the 190,460 flops, 133,499 are in 46 arrays of 1,024 bits or more
+(``flops.txt``). Three arrays hold more than 4,096 bits, the same three as
+before the combining store, whose largest flop arrays are its two slot
+header arrays of 1,732 bits (``meta_q`` and ``drain_meta_q``). Two of them need
 flops for the way they are accessed and the third is specified as flops, so
 none went behind a wrapper.
 
@@ -122,8 +127,7 @@ table has two independent reads inside the cycle of the stream beat that
 names the profile, and 16 words. The escalation queue could be a 1R1W RAM if
 the scheduler took its head a cycle earlier, but 8 words of 669 bits would
 fill eleven ``fakeregfile_64x64`` (45,056 bits of macro), and the queue is
-specified as flops. All three belong to units whose owners are changing
-them, so they are reported here and not edited. ``u_regs.prof_gen_q`` holds
+specified as flops, so all three stay flop arrays. ``u_regs.prof_gen_q`` holds
 exactly 4,096 bits and the assigner's sorted queue 4,031, both below the
 limit, and the queue needs every slot at once for its compares.
 
@@ -147,17 +151,17 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the RTL of this
-revision. The run took 2 to 7 minutes with ``SYNTH_THREADS=2`` on a shared
-machine.
+revision, with the combining store and the flush in the block. The run took
+12 minutes with ``SYNTH_THREADS=3`` on a shared machine.
 
 =================================  =================================
 Figure                             Value
 =================================  =================================
-Cells                              998,052
-Area                               172,538 um\ :sup:`2`
-Flops                              182,773
-Macros                             121
-Worst slack (setup, SS)            +322.4 ps
+Cells                              1,039,008
+Area                               201,499 um\ :sup:`2`
+Flops                              190,460
+Macros                             185
+Worst slack (setup, SS)            +337.3 ps
 Total negative slack               0 ps
 Endpoints below 312 ps             0
 Unconstrained endpoints            0
@@ -168,7 +172,7 @@ The slacks come from the timing report of the netlist with ideal clocks and
 wires estimated by fan-out, after the synthesis tool has built buffer trees
 on nets to eight or more data pins. The tool's own estimate of the layout,
 which adds the remaining buffers and a clock tree, calls the clock met with
-67 ps to spare. The macro timing comes from the single characterization that
+52 ps to spare. The macro timing comes from the single characterization that
 the PDK gives for the macros (0.7 V, 25 C), not from a slow corner.
 
 Per unit
@@ -180,75 +184,146 @@ The two soft engines are the same, so only engine 0 is broken down.
 =============================================  =========  ===================  ========  ======
 Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
 =============================================  =========  ===================  ========  ======
-``g_engine[0].u_engine``                       384,226    57,219.6             69,965    10
-``g_engine[1].u_engine``                       384,226    57,219.6             69,965    10
-``u_regs``                                     46,878     7,001.3              12,698    0
-``u_chien``                                    44,787     5,931.2              3,854     0
-``u_kes``                                      26,465     3,383.2              1,764     0
-``u_correct``                                  16,002     3,954.2              3,240     4
-``u_rob``                                      15,398     2,340.7              4,073     0
-``u_esc_sched``                                14,974     2,560.6              5,573     0
-``u_word_entry``                               12,333     1,925.2              3,916     0
-``u_syndrome``                                 11,988     1,663.6              1,435     0
-``u_encoder``                                  11,357     1,529.7              682       0
-``u_out_dma``                                  10,516     3,684.7              2,850     9
-``u_ingest``                                   4,320      670.4                529       0
-``u_deinterleave``                             3,937      10,351.3             1,345     56
-``u_combine.u_desc_fifo``                      2,252      435.9                834       0
-``u_retention``                                672        11,777.0             47        32
-top level and smaller units                    7,721      890.2                3         0
-Total                                          998,052    172,538.4            182,773   121
+``g_engine[0].u_engine``                       383,476    57,154.2             69,965    10
+``g_engine[1].u_engine``                       383,476    57,154.2             69,965    10
+``u_regs``                                     47,037     7,083.1              12,959    0
+``u_chien``                                    45,270     5,951.3              3,856     0
+``u_combine``                                  35,778     28,820.0             7,748     64
+``u_kes``                                      27,106     3,441.7              1,766     0
+``u_rob``                                      18,102     2,637.9              4,488     0
+``u_esc_sched``                                16,845     2,596.9              5,581     0
+``u_correct``                                  16,759     3,982.5              3,245     4
+``u_syndrome``                                 12,698     1,675.9              1,439     0
+``u_word_entry``                               11,732     1,912.6              3,980     0
+``u_encoder``                                  11,544     1,528.0              682       0
+``u_out_dma``                                  10,581     3,698.0              2,860     9
+``u_ingest``                                   4,334      673.1                529       0
+``u_deinterleave``                             4,329      10,377.4             1,345     56
+``u_retention``                                710        11,779.4             47        32
+top level and smaller units                    9,231      1,032.4              5         0
+Total                                          1,039,008  201,498.6            190,460   185
 =============================================  =========  ===================  ========  ======
 
 =============================================  =========  ===================  ========  ======
 Instance in ``g_engine[0].u_engine``           Cells      Area (um\ :sup:`2`)  Flops     Macros
 =============================================  =========  ===================  ========  ======
-``u_select``                                   105,567    14,312.5             16,917    0
-``u_interp``                                   105,025    15,253.7             16,353    0
-``u_factor``                                   86,544     12,080.2             19,362    0
-``u_assign``                                   30,318     4,272.8              6,182     0
-``u_reencode``                                 25,295     4,260.7              3,994     2
-``u_sort``                                     10,512     2,085.5              2,673     2
-``u_frontend``                                 3,895      1,685.1              1,061     3
+``u_select``                                   105,368    14,305.2             16,917    0
+``u_interp``                                   105,109    15,237.8             16,353    0
+``u_factor``                                   86,088     12,052.6             19,362    0
+``u_assign``                                   30,251     4,270.2              6,182     0
+``u_reencode``                                 25,233     4,258.4              3,994     2
+``u_sort``                                     10,486     2,080.0              2,673     2
+``u_frontend``                                 3,881      1,684.8              1,061     3
 ``u_row_ram``                                  38         555.5                2         2
 ``u_table_ram``                                16         367.7                1         1
-controller and smaller units                   17,016     2,345.9              3,420     0
+controller and smaller units                   17,006     2,342.0              3,420     0
 =============================================  =========  ===================  ========  ======
 
-Within the assigner the sorted queue (``u_queue``) takes 22,256 cells,
-3,145.8 um\ :sup:`2` and 4,309 flops, and the limit unit (``u_limit``) 729
-cells and 149 flops.
+Within the assigner the sorted queue (``u_queue``) takes 22,288 cells,
+3,146.5 um\ :sup:`2` and 4,309 flops, and the limit unit (``u_limit``) 724
+cells and 149 flops. The flush sequencer (``cbt_flush``) is smaller than
+2,000 gates and is counted with the top level. Its state register has 3
+flops.
 
 Slack margin
 ~~~~~~~~~~~~
 
-No endpoint is below 312 ps in this run. These are the closest groups, from
-``timing_ends.txt``, with the endpoints of each group:
+No endpoint is below 312 ps in this run. The first run with the combining
+store and the flush, before the fixes under Timing fixes, had five, all at
+the soft input. A second run with only the APB fix still had two. Every
+endpoint below the margin in those runs of ``make synth`` is listed here:
+
+=========  ================================  ==============================  ===============
+Slack      Start                             End                             RTL
+=========  ================================  ==============================  ===============
+142.0 ps   ``s_axis_soft_tuser[19]``         ``u_ingest/row_q[7]``           as merged
+212.6 ps   ``s_axis_soft_tuser[19]``         ``u_ingest/row_q[6]``           as merged
+247.6 ps   ``s_axis_soft_tuser[19]``         ``u_ingest/row_q[5]``           as merged
+282.5 ps   ``s_axis_soft_tuser[19]``         ``u_ingest/row_q[4]``           as merged
+310.2 ps   ``s_axis_soft_tuser[19]``         ``s_axis_soft_tready``          as merged
+190.8 ps   ``s_axis_soft_tuser[20]``         ``u_ingest/row_q[7]``           APB fix only
+240.9 ps   ``s_axis_soft_tuser[20]``         ``u_ingest/row_q[6]``           APB fix only
+=========  ================================  ==============================  ===============
+
+These are the closest groups of this run, from ``timing_ends.txt``, with the
+endpoints of each group:
 
 =========  =========  ====================================  ==========================================
 Slack      Endpoints  Start                                 End
 =========  =========  ====================================  ==========================================
-322.4 ps   24         ``u_retention/reader_slot_q``         ``u_correct/u_item_fifo.entry_q``
-335.7 ps   1          ``paddr``                             ``pslverr``
-368.1 ps   32         ``paddr``                             ``u_regs/apb_rdata_q``
-404.9 ps   2          ``u_reencode/k_q`` (both engines)     ``u_reencode/u_rank_ram`` macro data
-436.7 ps   1          ``s_axis_soft_tuser``                 ``s_axis_soft_tready``
-484.2 ps   8          ``s_axis_soft_tuser``                 ``u_ingest/row_q``
-520.0 ps   16         ``paddr``                             ``u_regs/u_stats/g_counter[16].high_q``
+337.3 ps   4          ``u_word_entry/write_llr_q``          ``u_correct/u_hard_buf`` macro data, one
+                                                            per bank
+388.7 ps   24         ``u_retention/reader_slot_q``         ``u_correct/u_item_fifo.entry_q``
+498.1 ps   16         ``row_a_q`` (both engines)            ``row_b_part_q`` (both engines)
+501.3 ps   2          ``u_reencode/k_q`` (both engines)     ``u_reencode/u_rank_ram`` macro data
+535.7 ps   1          ``s_axis_soft_tuser``                 ``s_axis_soft_tready``
 =========  =========  ====================================  ==========================================
 
-The margin is thin and moves between runs. The run before the last
-assigner change, with no RTL change in these units, had 16 endpoints below
-it, all from ``paddr`` to ``u_regs/u_stats/g_counter[16].high_q`` at
-215.8 ps. The APB address drives about 400 loads through the register
-decode, with 940 ps of input delay already spent, so registering the
-decoded address in the APB setup phase would take these paths off the list.
-The paths from ``paddr``, ``s_axis_soft_tuser`` and ``u_retention`` are in
-units that other designers own (``cbt_regs``, ``cbt_stats``,
-``cbt_ingest``, ``cbt_retention`` and ``cbt_correct``) and are left to them.
+The two units that had not been synthesized before are well clear of the
+margin. The worst register of the combining store, whose judge decides each
+frame's mode from the slot lookup, is ``released_tag_q`` at 922.4 ps, and
+the flush sequencer's state, which its 32-bit compare of the DMA's produced
+index with the reorder buffer's next sequence number feeds, has 2,432.4 ps
+(``flops.txt``).
+
+The APB paths were measured at their ports (``ports.txt``) and registers
+(``flops.txt``):
+
+==========================================  ==============  =============
+Path                                        Before the fix  This run
+==========================================  ==============  =============
+``paddr`` to ``pslverr``                    335.7 ps        1,080.2 ps
+                                                            (from
+                                                            ``penable``)
+``paddr`` to the read data                  368.1 ps        1,808.3 ps
+                                                            (to the
+                                                            decode)
+``paddr`` to the statistics counters        215.8 ps        1,291.9 ps
+                                                            (worst
+                                                            counter)
+registered decode to ``prdata``                             1,075.6 ps
+==========================================  ==============  =============
+
+The "before" column gives the lowest figure recorded for each path in the
+last two runs before the combining store. In the first run of the merged RTL, before
+the fix, none of them was among the 1,000 worst endpoints, so all were above
+585 ps, which shows how far these paths moved between runs. The worst path
+left in the APB block runs from ``psel`` and ``penable`` through a commit
+write into the profile compiler (708.2 ps).
 
 Timing fixes
 ~~~~~~~~~~~~
+
+The APB address drove about 400 loads in the register block, with 940 ps of
+input delay already spent, and its paths to ``pslverr``, the read data
+register and the counter clear had fallen to 216 ps in one run. The setup
+phase now registers the word address, the write flag, the error decode
+(unmapped address, strobes, ``RING_LOG2`` range), a commit flag and the
+statistics clear, which needs ``pwdata`` bit 0 and is valid in the setup
+phase by APB rules. The access phase multiplexes the read data from those
+flops straight to ``prdata``, and the counter read multiplexer in
+``cbt_stats`` takes the registered index. Every access still takes two
+cycles with no wait state, and an access whose setup phase meets the
+internal reset keeps sampling its address until ``pready`` rises, as
+before. A read now returns the register's value in the access cycle, one
+cycle later than before. ``interface.rst`` does not say in which of the two
+cycles a read samples its register. The bound check ``a_decode_matches_access`` ties the decoded address to
+``paddr`` in every access phase.
+
+In ingest the path from ``s_axis_soft_tuser`` to ``row_q`` was the worst of
+the design at 142 ps. The profile index selects the profile's state, which
+decides whether the beat is taken and whether it opens a frame, and the row
+and column counters then counted on from a position chosen by ``do_open``,
+so the row compare sat behind the lookup. The counters now work out the
+next position of an opening beat and of a continuing beat in parallel, and
+``do_open`` picks one of them. The logic is the same beat for beat, the
+ingest suite and its mutants (m10 to m12) give the same results, and the
+frame latency of ``make test SUITE=top`` (``test_line_rate_255_223_depth8``)
+is 589 cycles (target 600). That figure is read from the test's log,
+because the test itself fails on the model's counter read at 0x0D4 (see the
+known issues in ``README.rst``). The path from ``s_axis_soft_tuser`` to
+``s_axis_soft_tready``, which is combinational by design because the input
+looks at the beat on offer, moved from 310.2 ps to 535.7 ps with it.
 
 The assigner's sorted queue had no margin at all (0.2 ps). The take stage
 decided the accept from the capacity limit and then muxed the entry that
@@ -294,9 +369,12 @@ Not run
 * Equivalence of the netlist against the RTL. The run keeps register
   polarity so that the check can pair registers, but it has not been run.
 * A second run of the same RTL. The slack of the paths near the margin moved
-  by over 100 ps between runs with small unrelated RTL changes, so the
-  figures above are one sample, and the final synthesis after integration
-  must be read the same way.
+  by over 100 ps between runs with small unrelated RTL changes (the APB
+  paths by over 350 ps), so the figures above are one sample, and the final
+  synthesis after integration must be read the same way.
+* Synthesis of the soft engine after its split into smaller modules, which
+  is under way on its own. The engine figures above are from the RTL before
+  the split.
 * Gate-level simulation, and any simulation with the macros, whose models
   the testbench does not have yet.
 * The fast corner. Only the slow corner was timed.
