@@ -119,9 +119,10 @@ async def test_flush_nothing_in_flight(dut):
     for attempt in range(2):
         await bench.write(CTRL, CTRL_IN_EN | CTRL_FLUSH)
         start = bench.cycle
+        # STATUS is read after CTRL, so that it is never older than the CTRL read that ends the loop
         while True:
-            status = await bench.read(STATUS)
             ctrl = await bench.read(CTRL)
+            status = await bench.read(STATUS)
             if not ctrl & CTRL_FLUSH:
                 break
             bench.check(bench.cycle - start < 64, f"flush {attempt} still running after 64 cycles")
