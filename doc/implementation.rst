@@ -152,7 +152,9 @@ Results
 
 The figures below were measured by ``make synth`` on the RTL of this
 revision, with the combining store and the flush in the block. The run took
-12 minutes with ``SYNTH_THREADS=3`` on a shared machine.
+9 to 12 minutes with ``SYNTH_THREADS=3`` on a shared machine. Two runs of
+this RTL gave the same netlist and the same reports, so the spread between
+runs noted below comes from changes of the RTL, not from the tool.
 
 =================================  =================================
 Figure                             Value
@@ -368,10 +370,10 @@ Not run
   uncertainty are unchecked until layout.
 * Equivalence of the netlist against the RTL. The run keeps register
   polarity so that the check can pair registers, but it has not been run.
-* A second run of the same RTL. The slack of the paths near the margin moved
+* A margin against RTL changes. The slack of the paths near the margin moved
   by over 100 ps between runs with small unrelated RTL changes (the APB
-  paths by over 350 ps), so the figures above are one sample, and the final
-  synthesis after integration must be read the same way.
+  paths by over 350 ps), so the figures above hold for this RTL only, and
+  the final synthesis after integration must be read the same way.
 * Synthesis of the soft engine after its split into smaller modules, which
   is under way on its own. The engine figures above are from the RTL before
   the split.
