@@ -370,7 +370,7 @@ Not run
   uncertainty are unchecked until layout.
 * Equivalence of the netlist against the RTL. The run keeps register
   polarity so that the check can pair registers, but it has not been run.
-* A margin against RTL changes. The slack of the paths near the margin moved
+* Runs of later RTL. The slack of the paths near the margin moved
   by over 100 ps between runs with small unrelated RTL changes (the APB
   paths by over 350 ps), so the figures above hold for this RTL only, and
   the final synthesis after integration must be read the same way.
