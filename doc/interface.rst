@@ -591,7 +591,7 @@ to an address that is not in the map, a write with ``pstrb`` other than
 4'b1111, and the specific cases named below answer with ``pslverr`` and change
 nothing. Writes to read-only registers are ignored without an error. Every
 access completes in two cycles (no wait states) outside reset, and a read
-returns the register's value in the cycle of its setup phase.
+returns the register's value in the cycle of its access phase.
 
 .. list-table::
    :header-rows: 1

@@ -138,8 +138,8 @@ class FlushDriver:
         ones = values.count(True)
         bench.check(values == [True] * ones + [False] * (len(values) - ones),
                     f"flush flags read {[(c, n, int(v)) for c, n, v in self.flag_reads]}")
-        # a read shows the register as it was in its setup cycle, the one before its completing edge
-        last_one = max((cycle - 1 for cycle, _, value in self.flag_reads if value), default=self.write_cycle)
+        # a read shows the register as it is in its access cycle, the one that its completing edge ends
+        last_one = max((cycle for cycle, _, value in self.flag_reads if value), default=self.write_cycle)
         early = [cycle for cycle in self.early_beats if cycle <= last_one]
         bench.check(not early, f"soft beats taken during the flush at cycles {early[:8]}")
         self.early_beats = []

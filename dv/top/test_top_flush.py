@@ -201,12 +201,11 @@ async def test_flush_end_every_port(dut):
     driver.model.end()
 
     # The flush ends in the cycle before the first beat, and CTRL.FLUSH reads 0 from the cycle of
-    # the beat. A read shows the register as it was in its setup cycle, one before its completing edge
+    # the beat. A read shows the register as it is in its access cycle, which its completing edge ends
     for cycle, rdata, error, waits in reads:
         bench.check(not error and waits == 0, f"CTRL read at cycle {cycle}: pslverr {int(error)}, {waits} waits")
-        setup = cycle - 1
         if taken is not None:
-            expected = 0 if setup >= taken else CTRL_FLUSH
+            expected = 0 if cycle >= taken else CTRL_FLUSH
             bench.check(rdata & CTRL_FLUSH == expected,
                         f"CTRL read {rdata:#x} at cycle {cycle}, first beat after the flush at {taken}")
     enc_cycles = {cycle for *_, cycle in bench.monitor.enc_in}
