@@ -3,7 +3,9 @@
 // wins its pass (first found on ties), and the running best over the passes
 // is the word we release. After every pass the stopping rule decides between
 // the next list size and the release, which streams the best word, or the hard
-// decisions when no pass found a candidate.
+// decisions when no pass found a candidate. Before the word result we read
+// the k message symbols of the release once without sending them, so that a
+// parity error there still finds the engine able to restart the word.
 module cbt_select
   import cbt_pkg::*;
   import cbt_factor_pkg::*;
@@ -58,7 +60,8 @@ module cbt_select
     SELECT_RESULT  = 4'd7,
     SELECT_WORD    = 4'd8,
     SELECT_RELEASE = 4'd9,
-    SELECT_SETTLE  = 4'd10
+    SELECT_SETTLE  = 4'd10,
+    SELECT_CHECK   = 4'd11
   } select_state_e;
 
   select_state_e                                    state_q;
@@ -124,14 +127,17 @@ module cbt_select
   rebuild_result_t                                  rebuild_result;
   rebuild_result_t                                  cand_result_q;
 
-  // Word RAM and release
+  // Word RAM, check and release
   logic            [          SLOTS-1:0]            slot_write;
   logic            [          SLOTS-1:0]            slot_read;
   logic            [          SLOTS-1:0][SYM_W-1:0] slot_read_data;
   logic            [          SLOTS-1:0]            slot_parity_error;
-  logic            [          POS_W-1:0]            release_position_q;
+  logic            [          POS_W-1:0]            read_position_q;
+  logic                                             read_restart;
+  logic                                             read_done_q;
+  logic                                             check_issue;
   logic                                             release_issue;
-  logic                                             release_done_q;
+  logic                                             read_issue;
   logic                                             fetch_valid_q;
   logic            [          POS_W-1:0]            fetch_position_q;
   logic                                             fetch_from_word_q;
@@ -201,7 +207,12 @@ module cbt_select
         end
         SELECT_RESULT: begin
           if (select_ctrl_pass_ready) begin
-            state_q <= result_release_q ? SELECT_WORD : SELECT_PASS;
+            state_q <= result_release_q ? SELECT_CHECK : SELECT_PASS;
+          end
+        end
+        SELECT_CHECK: begin
+          if (read_done_q) begin
+            state_q <= SELECT_WORD;
           end
         end
         SELECT_WORD: begin
@@ -210,7 +221,7 @@ module cbt_select
           end
         end
         SELECT_RELEASE: begin
-          if (release_done_q && !fetch_valid_q && !select_dma_valid) begin
+          if (read_done_q && !fetch_valid_q && !select_dma_valid) begin
             state_q <= SELECT_IDLE;
           end
         end
@@ -421,7 +432,7 @@ module cbt_select
   // Word RAM, one slot per candidate of a pass and one for the running best
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     assign slot_write[slot] = word_wr_en && word_wr_slot == SLOT_W'(slot);
-    assign slot_read[slot]  = release_issue && fetch_from_best && best_slot_q == SLOT_W'(slot);
+    assign slot_read[slot]  = read_issue && fetch_from_best && best_slot_q == SLOT_W'(slot);
 
     cbt_ram_sp #(
         .WIDTH(SYM_W),
@@ -431,7 +442,7 @@ module cbt_select
         .rst_n       (rst_n),
         .read_enable (slot_read[slot]),
         .write_enable(slot_write[slot]),
-        .address     (slot_write[slot] ? word_wr_addr : release_position_q),
+        .address     (slot_write[slot] ? word_wr_addr : read_position_q),
         .write_data  (word_wr_data),
         .read_data   (slot_read_data[slot]),
         .parity_error(slot_parity_error[slot]),
@@ -439,45 +450,52 @@ module cbt_select
     );
   end
 
-  // Release, one symbol per cycle through a small FIFO
+  // Check and release. Both read the k message symbols in order from the
+  // best slot, or the LLR sums for the hard decisions, one per cycle. The
+  // check drops what it reads and only lets the RAM flag its parity, and the
+  // release then sends the same symbols through a small FIFO.
   assign fetch_from_best = best_valid_q;
-  assign release_issue   = (state_q == SELECT_RELEASE) && !release_done_q
+  assign read_restart = (state_q == SELECT_RESULT) || (state_q == SELECT_WORD);
+  assign check_issue = (state_q == SELECT_CHECK) && !read_done_q;
+  assign release_issue   = (state_q == SELECT_RELEASE) && !read_done_q
       && (32'(fifo_count) + 32'(fetch_valid_q) < RELEASE_DEPTH - 1);
+  assign read_issue = check_issue || release_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_done_q <= 1'b0;
-      fetch_valid_q  <= 1'b0;
+      read_done_q   <= 1'b0;
+      fetch_valid_q <= 1'b0;
     end else if (clear) begin
-      release_done_q <= 1'b0;
-      fetch_valid_q  <= 1'b0;
+      read_done_q   <= 1'b0;
+      fetch_valid_q <= 1'b0;
     end else begin
-      if (state_q == SELECT_WORD) begin
-        release_done_q <= 1'b0;
-      end else if (release_issue && release_position_q == word_q.code.n - 1'b1) begin
-        release_done_q <= 1'b1;
+      if (read_restart) begin
+        read_done_q <= 1'b0;
+      end else if (read_issue && read_position_q == word_q.k - 1'b1) begin
+        read_done_q <= 1'b1;
       end
       fetch_valid_q <= release_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == SELECT_WORD) begin
-      release_position_q <= '0;
-    end else if (release_issue) begin
-      release_position_q <= release_position_q + 1'b1;
+    if (read_restart) begin
+      read_position_q <= '0;
+    end else if (read_issue) begin
+      read_position_q <= read_position_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (release_issue) begin
-      fetch_position_q  <= release_position_q;
+      fetch_position_q  <= read_position_q;
       fetch_from_word_q <= fetch_from_best;
     end
   end
 
-  assign select_llr_rd_en = rebuild_llr_rd_en || (release_issue && !fetch_from_best);
-  assign select_llr_rd_addr = (state_q == SELECT_RELEASE) ? release_position_q : rebuild_llr_rd_addr;
+  assign select_llr_rd_en = rebuild_llr_rd_en || (read_issue && !fetch_from_best);
+  assign select_llr_rd_addr = (state_q == SELECT_CHECK || state_q == SELECT_RELEASE) ?
+      read_position_q : rebuild_llr_rd_addr;
 
   always_comb begin
     for (int unsigned bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
@@ -485,7 +503,7 @@ module cbt_select
     end
     fetch_symbol.position = fetch_position_q;
     fetch_symbol.symbol   = fetch_from_word_q ? slot_read_data[best_slot_q] : hard_symbol;
-    fetch_symbol.last     = fetch_position_q == word_q.code.n - 1'b1;
+    fetch_symbol.last     = fetch_position_q == word_q.k - 1'b1;
   end
 
   cbt_fifo #(

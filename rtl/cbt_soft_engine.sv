@@ -2,9 +2,9 @@
 // sort read the word from the retention store, the re-encoder runs once, and
 // each list size then runs the assigner, the interpolation engine fed with the
 // roots of v and the constraints in the spec's issue order, the factorizer and
-// the selector, which applies the stopping rule and releases the word. A
-// parity error restarts the word once by clearing the units for a cycle; an
-// abort does the same and leaves the engine idle.
+// the selector, which checks the released word's parity and then sends it. A
+// parity error up to the end of that check restarts the word once by clearing
+// the units for a cycle; an abort does the same and leaves the engine idle.
 module cbt_soft_engine
   import cbt_pkg::*;
 (
@@ -231,10 +231,11 @@ module cbt_soft_engine
   cbt_factor_pkg::select_word_result_t word_result_q;
   logic select_dma_valid;
   logic select_dma_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
   cbt_factor_pkg::select_symbol_t select_dma_symbol;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic select_parity_error;
   logic pass_result_accept;
-  logic release_message;
   logic release_end;
 
   // Retention port and the poisoned release
@@ -269,7 +270,6 @@ module cbt_soft_engine
   assign parity_error = parity_event;
 
   assign pass_result_accept = select_ctrl_pass_valid && select_ctrl_pass_ready;
-  assign release_message = select_dma_symbol.position < k;
   assign release_end = select_dma_valid && select_dma_ready && select_dma_symbol.last;
 
   always_comb begin
@@ -375,6 +375,7 @@ module cbt_soft_engine
       end
       if (restart) retried_q <= 1'b1;
       if (poison) poisoned_q <= 1'b1;
+      // Bytes have gone out, so only a flip after the check lands here
       if (state_q == ENG_RELEASE && parity_event) release_poison_q <= 1'b1;
       if (start_accept || restart || poison || sched_engine_abort) begin
         sel_word_sent_q <= 1'b0;
@@ -743,7 +744,7 @@ module cbt_soft_engine
   assign select_ctrl_pass_ready = (state_q == ENG_FACTOR && cmd_sent_q && cmd2_sent_q)
       || (state_q == ENG_REUSE && cmd_sent_q);
   assign select_ctrl_word_ready = (state_q == ENG_SEL_WORD);
-  assign select_dma_ready = (state_q == ENG_RELEASE) && (!release_message || engine_dma_ready);
+  assign select_dma_ready = (state_q == ENG_RELEASE) && engine_dma_ready;
 
   cbt_select u_select (
       .clk                    (clk),
@@ -862,9 +863,9 @@ module cbt_soft_engine
       engine_dma_byte  = hard_byte_q;
       engine_dma_last  = hard_position_q == k - 1'b1;
     end else begin
-      engine_dma_valid = (state_q == ENG_RELEASE) && select_dma_valid && release_message;
+      engine_dma_valid = (state_q == ENG_RELEASE) && select_dma_valid;
       engine_dma_byte  = select_dma_symbol.symbol;
-      engine_dma_last  = select_dma_symbol.position == k - 1'b1;
+      engine_dma_last  = select_dma_symbol.last;
     end
   end
 

@@ -26,7 +26,7 @@ module cbt_select_sva
     input logic                               select_dma_valid,
     input logic                               select_dma_ready,
     input select_symbol_t                     select_dma_symbol,
-    input logic                [   POS_W-1:0] word_n,
+    input logic                [   POS_W-1:0] word_k,
     input logic                               word_accept,
     input logic                               rebuild_cmd_valid,
     input logic                               rebuild_cmd_ready,
@@ -36,6 +36,9 @@ module cbt_select_sva
     input logic                [METRIC_W-1:0] best_metric_q,
     input logic                               fetch_valid_q,
     input logic                               fifo_in_ready,
+    input logic                               checking,
+    input logic                               check_issue,
+    input logic                               word_state,
     input logic                               clear
 );
 
@@ -49,6 +52,23 @@ module cbt_select_sva
       clear_q <= 1'b0;
     end else begin
       clear_q <= clear;
+    end
+  end
+
+  // Check reads and cycles since the pass result
+  logic [POS_W:0] check_reads_q;
+  logic [POS_W:0] check_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_reads_q  <= '0;
+      check_cycles_q <= '0;
+    end else if (clear || !checking) begin
+      check_reads_q  <= '0;
+      check_cycles_q <= '0;
+    end else begin
+      check_reads_q  <= check_reads_q + (POS_W + 1)'(check_issue);
+      check_cycles_q <= check_cycles_q + 1'b1;
     end
   end
 
@@ -139,7 +159,21 @@ module cbt_select_sva
 
   a_last_symbol :
   assert property (select_dma_valid |-> select_dma_symbol.last ==
-                   (select_dma_symbol.position == word_n - 1'b1));
+                   (select_dma_symbol.position == word_k - 1'b1));
+
+  a_message_only :
+  assert property (select_dma_valid |-> select_dma_symbol.position < word_k);
+
+  // The check reads all k message symbols, sends nothing and ends within
+  // k + 1 cycles, so the word result comes k + 2 cycles after the pass result
+  a_check_quiet :
+  assert property (checking |-> !select_dma_valid && !fetch_valid_q);
+
+  a_check_bound :
+  assert property (checking |-> check_cycles_q <= (POS_W + 1)'(word_k));
+
+  a_check_complete :
+  assert property (checking ##1 word_state |-> $past(check_reads_q) == (POS_W + 1)'(word_k));
 
   a_release_room :
   assert property (fetch_valid_q |-> fifo_in_ready);
@@ -170,7 +204,7 @@ bind cbt_select cbt_select_sva u_cbt_select_sva (
     .select_dma_valid       (select_dma_valid),
     .select_dma_ready       (select_dma_ready),
     .select_dma_symbol      (select_dma_symbol),
-    .word_n                 (word_q.code.n),
+    .word_k                 (word_q.k),
     .word_accept            (word_accept),
     .rebuild_cmd_valid      (rebuild_cmd_valid),
     .rebuild_cmd_ready      (rebuild_cmd_ready),
@@ -180,5 +214,8 @@ bind cbt_select cbt_select_sva u_cbt_select_sva (
     .best_metric_q          (best_metric_q),
     .fetch_valid_q          (fetch_valid_q),
     .fifo_in_ready          (fifo_in_ready),
+    .checking               (state_q == SELECT_CHECK),
+    .check_issue            (check_issue),
+    .word_state             (state_q == SELECT_WORD),
     .clear                  (clear)
 );

@@ -33,6 +33,7 @@ STATES = {2: "front end", 3: "sort", 4: "re-encode", 5: "assign", 6: "assign", 7
 STAGES = ("front end", "sort", "re-encode", "assign", "rows", "interpolate", "chunks",
           "factor and select", "reused pass")
 PASS_STATES = (10, 11)
+WORD_RAM_PARITY = 1 << 8
 INPUTS = ("tb_ret_wr_en", "tb_ret_wr_slot", "tb_ret_wr_addr", "tb_ret_wr_data", "tb_fault_en",
           "tb_fault_addr", "tb_fault_count", "start_valid", "req_poly", "req_fcr", "req_n",
           "req_k", "req_budget", "req_max_list", "req_stop_rule", "req_roots", "req_syndromes",
@@ -593,6 +594,100 @@ async def test_parity_engine_ram(dut):
     got = await bench.run(prof, llr, hook=flip_table)
     assert flipped, "never reached the interpolation"
     compare(dut, prof, llr, got, "by-stream table flip", retried=True)
+
+
+def rescued_or_failed(code, prof, rng, status):
+    for _ in range(300):
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        if sp.soft_decode(llr, prof).status == status:
+            return llr
+    raise AssertionError(f"no {status} word in 300 hard failures")
+
+
+class WordRamFlip:
+    """Flips the parity bit of message symbol ``address`` in the selector's best slot when the
+    engine enters ``state``, on the first entry only or on every entry."""
+
+    def __init__(self, dut, state, address, every=False):
+        self.dut = dut
+        self.state = state
+        self.address = address
+        self.every = every
+        self.previous = None
+        self.flips = 0
+
+    async def __call__(self, cycle):
+        state = int(self.dut.u_engine.state_q.value)
+        entered = state == self.state and self.previous != self.state
+        self.previous = state
+        if entered and (self.every or not self.flips):
+            select = self.dut.u_engine.u_select
+            memory = select.g_slot[int(select.best_slot_q.value)].u_word_ram.mem
+            memory[self.address].value = int(memory[self.address].value) ^ WORD_RAM_PARITY
+            self.flips += 1
+
+
+@cocotb.test()
+async def test_parity_word_ram(dut):
+    """Parity of the released word. The selector reads the k message symbols once
+    before the word result (engine state 12): a flipped parity bit there restarts
+    the word (retried), and one on both tries poisons it with the hard
+    decisions. For a FAILED word the check reads the retention store, and a
+    fault there restarts the word too. A flip after the check, in the release
+    (state 13), keeps the release's outcome: FAILED, poisoned, not retried, with
+    the k bytes as sent and no list size, passes or corrections."""
+    bench = Bench(dut, dma_rate=0.8)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+
+    for address in (0, 31):
+        llr = rescued_or_failed(code, prof, rng, "OK")
+        flip = WordRamFlip(dut, 12, address)
+        got = await bench.run(prof, llr, hook=flip)
+        assert flip.flips == 1, f"{flip.flips} flips"
+        compare(dut, prof, llr, got, f"word RAM symbol {address} flipped in the check", retried=True)
+
+    llr = rescued_or_failed(code, prof, rng, "OK")
+    flip = WordRamFlip(dut, 12, 20, every=True)
+    got = await bench.run(prof, llr, hook=flip)
+    assert flip.flips == 2, f"{flip.flips} flips"
+    compare(dut, prof, llr, got, "word RAM flipped in both checks", retried=True, poisoned=True)
+
+    llr = rescued_or_failed(code, prof, rng, "FAILED")
+    armed = []
+
+    async def retention_fault(cycle):
+        state = int(dut.u_engine.state_q.value)
+        if armed and armed[-1] == cycle - 1:
+            dut.tb_fault_en.value = 0
+        if state == 12 and not armed:
+            dut.tb_fault_en.value = 1
+            dut.tb_fault_addr.value = prof.k - 1
+            dut.tb_fault_count.value = 1
+            armed.append(cycle)
+
+    got = await bench.run(prof, llr, hook=retention_fault)
+    dut.tb_fault_en.value = 0
+    assert armed, "never reached the check"
+    compare(dut, prof, llr, got, "retention fault in the check of a FAILED word", retried=True)
+
+    llr = rescued_or_failed(code, prof, rng, "OK")
+    flip = WordRamFlip(dut, 13, prof.k - 1)
+    got = await bench.run(prof, llr, hook=flip)
+    assert flip.flips == 1, f"{flip.flips} flips"
+    model = sp.soft_decode(llr, prof)
+    res = got["result"]
+    want = {"status": STATUS["FAILED"], "path": PATH_SOFT, "flags": FLAG_SCREENED | FLAG_POISONED,
+            "corrected": 0, "list_size": 0, "passes": 0}
+    problems = list(got["problems"])
+    problems += [f"{name} {res[name]}, expected {value}" for name, value in want.items() if res[name] != value]
+    if got["message"] != [int(v) for v in model.word[:prof.k]]:
+        problems.append(f"message differs from the released word ({len(got['message'])} bytes)")
+    for line in problems:
+        dut._log.error(f"flip in the release: {line}")
+    assert not problems, f"flip in the release: {len(problems)} mismatches"
 
 
 @cocotb.test()

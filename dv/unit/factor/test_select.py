@@ -28,6 +28,7 @@ PASS = [("list_size", 3, 1), ("reused", 1, 1), ("series", 3, 1), ("kept", 3, 1),
 WORD = [("status", 2, 1), ("list_size", 3, 1), ("passes", 4, 1), ("corrected", 8, 1)]
 SYMBOL = [("position", 8, 1), ("symbol", 8, 1), ("last", 1, 1)]
 STATUS = {"OK": 0, "FAILED": 1}
+PARITY_BIT = 1 << 8
 
 # Cycle plan for factorization and selection at RS(255,223), per pass
 PLAN = {1: 1200, 4: 3000}
@@ -130,9 +131,20 @@ def stop_decision(prof, tau, entry, previous):
     return bool(np.array_equal(entry.candidates[entry.winner], previous.candidates[previous.winner]))
 
 
-async def run_word(bench, prof, llr, label, chain=False):
+def check_word_wait(problems, label, prof, wait):
+    """The parity check of the k message symbols lies between the last pass result and the word
+    result. ``wait`` counts the cycles after the pass result's handshake in which the word result
+    is not yet valid: k reads and one cycle for the last read's parity, so the word result is valid
+    in the (k + 2)th cycle, never later than 255 cycles after the last pass."""
+    if wait != prof.k + 1:
+        problems.append(f"{label}: word result valid {wait + 1} cycles after the pass result, "
+                        f"expected k + 2 = {prof.k + 2}")
+
+
+async def run_word(bench, prof, llr, label, chain=False, on_release=None):
     """One word through the selector, every pass checked against the model's
-    trace. With chain set, the series come from the factorizer. Returns the
+    trace. With chain set, the series come from the factorizer. on_release is
+    awaited right after the pass result that releases the word. Returns the
     model result and the cycles of each computed pass."""
     dut = bench.dut
     prof = sp.Profile.coerce(prof)
@@ -202,21 +214,24 @@ async def run_word(bench, prof, llr, label, chain=False):
             problems.append(f"{tag}: the model released at pass {len(result.trace)}")
         previous = entry
         if beat["release_word"]:
+            if on_release is not None:
+                await on_release()
             break
 
-    word, _ = await bench.take(dut.word_result_valid, dut.word_result_ready, dut.word_result, WORD)
+    word, wait = await bench.take(dut.word_result_valid, dut.word_result_ready, dut.word_result, WORD)
+    check_word_wait(problems, label, prof, wait)
     expect = {"status": STATUS[result.status], "list_size": result.list_size,
               "passes": result.passes, "corrected": result.corrected}
     for name, value in expect.items():
         if word[name] != value:
             problems.append(f"{label}: word {name} {word[name]}, model {value}")
-    for s in range(prof.n):
+    for s in range(prof.k):
         symbol, _ = await bench.take(dut.dma_valid, dut.dma_ready, dut.dma_symbol, SYMBOL)
-        want_symbol = {"position": s, "symbol": result.word[s], "last": int(s == prof.n - 1)}
+        want_symbol = {"position": s, "symbol": result.word[s], "last": int(s == prof.k - 1)}
         if symbol != want_symbol:
             problems.append(f"{label}: released {symbol}, model {want_symbol}")
             break
-    if int(dut.select_parity_error.value):
+    if on_release is None and int(dut.select_parity_error.value):
         problems.append(f"{label}: parity error")
 
     if problems:
@@ -373,6 +388,69 @@ async def test_rescue_words(dut):
         await run_word(bench, prof, llr, f"RS(255,223) past t word {word} rule {prof.stop_rule}")
 
 
+@cocotb.test()
+async def test_check_parity(dut):
+    """The parity bit of one message symbol of the released word is flipped
+    after the last pass. The check before the word result must read it and
+    pulse parity_error once, before the word result is valid. With the bit
+    put back before the release, the release reads the word with no further
+    pulse. Left flipped (a flip between the check and the release), the
+    release reads it again and pulses a second time."""
+    bench = SelectBench(dut, ready_rate=0.6)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    cases = ((0, True), (17, True), (31, True), (9, False))
+    for word, (address, restore) in enumerate(cases):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4,
+                          stop_rule=("A", "B")[word % 2])
+        for _ in range(200):
+            llr = env.channel_llrs(code, rng, 6.2, code.t + 1, code.t + 3)
+            if sp.soft_decode(llr, prof).status == "OK":
+                break
+        else:
+            raise AssertionError("no rescued word in 200 hard failures")
+        seen = {"pulses": [], "word": None, "flipped": False}
+
+        # Cycle 1 here is the second cycle after the pass result's handshake, so the check reads
+        # symbol s in cycle s and its parity shows in cycle s + 1
+        async def watch(memory):
+            cycle = 0
+            while True:
+                await FallingEdge(dut.clk)
+                cycle += 1
+                if int(dut.select_parity_error.value):
+                    seen["pulses"].append(cycle)
+                if seen["word"] is None and int(dut.word_result_valid.value):
+                    seen["word"] = cycle
+                    if restore:
+                        memory[address].value = int(memory[address].value) ^ PARITY_BIT
+                taken = int(dut.dma_valid.value) and int(dut.dma_ready.value)
+                if taken and env.unpack(int(dut.dma_symbol.value), SYMBOL)["last"]:
+                    if not restore:
+                        memory[address].value = int(memory[address].value) ^ PARITY_BIT
+                    return
+
+        async def flip():
+            slot = int(dut.u_select.best_slot_q.value)
+            memory = dut.u_select.g_slot[slot].u_word_ram.mem
+            memory[address].value = int(memory[address].value) ^ PARITY_BIT
+            seen["task"] = cocotb.start_soon(watch(memory))
+
+        label = f"check parity word {word} symbol {address} {'restored' if restore else 'left'}"
+        await run_word(bench, prof, llr, label, on_release=flip)
+        await seen["task"]
+        pulses, word_cycle = seen["pulses"], seen["word"]
+        dut._log.info(f"{label}: parity pulses at {pulses}, word result at {word_cycle} "
+                      f"(cycle 1 is the second after the pass result)")
+        assert pulses and pulses[0] == address + 1, f"{label}: check pulse at {pulses}, not {address + 1}"
+        assert word_cycle is not None and pulses[0] < word_cycle, f"{label}: pulse after the word result"
+        want = 1 if restore else 2
+        assert len(pulses) == want, f"{label}: {len(pulses)} pulses, expected {want}"
+        if not restore:
+            assert pulses[1] > word_cycle, f"{label}: the second pulse came before the word result"
+
+
 def candidate_series(code, enc, rng, weight):
     """Series of a candidate that differs from psi on `weight` R positions."""
     gf = code.gf
@@ -447,14 +525,15 @@ async def run_passes(bench, prof, llr, passes, label):
         if beat["release_word"]:
             break
 
-    word, _ = await bench.take(dut.word_result_valid, dut.word_result_ready, dut.word_result, WORD)
+    word, wait = await bench.take(dut.word_result_valid, dut.word_result_ready, dut.word_result, WORD)
+    check_word_wait(problems, label, prof, wait)
     final = released[0] if released is not None else rel.hard
     expect = {"status": 0 if released is not None else 1, "passes": computed,
               "corrected": int(np.count_nonzero(final != rel.hard)) if released is not None else 0}
     for name, value in expect.items():
         if word[name] != value:
             problems.append(f"{label}: word {name} {word[name]}, model {value}")
-    for s in range(prof.n):
+    for s in range(prof.k):
         symbol, _ = await bench.take(dut.dma_valid, dut.dma_ready, dut.dma_symbol, SYMBOL)
         if symbol["symbol"] != int(final[s]):
             problems.append(f"{label}: released symbol {s} {symbol['symbol']}, model {int(final[s])}")
