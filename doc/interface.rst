@@ -878,7 +878,8 @@ depends on the memory.
        and the word carries the retried flag and is decoded as usual
      - an error in that re-read poisons the word: FAILED, path hard, flags
        poisoned and retried
-   * - retention store or engine memory during a soft pass
+   * - retention store or engine memory during a soft pass, or in the
+       engine's parity check of its result before it sends it
      - the engine restarts the word once from the retention store, and the
        word carries the retried flag
      - FAILED, path soft, flags poisoned and retried
@@ -894,6 +895,12 @@ escalated, so its path is hard. The data slot of a poisoned word holds what
 the path it reached writes for a FAILED word of that path (see the slot
 contents above), computed from the data as read. A flipped parity bit alone
 leaves the data intact.
+
+A parity error while an engine sends a soft result to the output, which can
+only come from a flip after the engine's check of those bytes, completes the
+word FAILED with path soft and flag poisoned but not retried, with LIST,
+PASSES and CORRECTED 0 and the k bytes that the engine sent, as read, in the
+data slot.
 
 Requests that meet
 ------------------

@@ -979,9 +979,27 @@ series. Two kept candidates are the same word exactly when their series are
 equal, because the series are the syndromes of the pattern on R. A reused pass
 keeps the previous winner, so under rule B it stops whenever that winner
 exists. The word is released when the rule stops or the pass ran at the
-profile's maximum list size. The release reads the best slot (status OK) or
-the signs of the LLR sums (FAILED) through a four-entry FIFO, one symbol per
-cycle.
+profile's maximum list size.
+
+The released word is read twice. The first read is a check: right after the
+pass result that releases the word, the selector reads the k message symbols
+of the best slot (status OK), or the LLR sums whose signs give the hard
+decisions (FAILED), one per cycle, and drops the data. Only the parity flags
+matter here. The word RAM pulses ``parity_error`` and the retention store
+flags the engine's read while the engine still waits for the word result, so
+the engine can restart the word. The word result is valid k + 2 cycles after
+the pass result's handshake, which is k reads and one cycle for the parity
+of the last one. That is 34 cycles at RS(40,32), 225 at RS(255,223) and never
+more than 255 (``make test SUITE=factor`` checks it on every word). The
+release then reads the same k symbols again and sends them through a
+four-entry FIFO, one per cycle, with ``last`` on symbol k - 1. The parity
+symbols are never read, because the output DMA takes only the message.
+
+We read the word twice instead of copying it into a buffer, because a buffer
+would be one more 256 x 8 RAM with parity, which could flip between the copy
+and the release in the same way. Note that the check only catches what is
+already flipped when it reads. A flip between the check and the release is
+met by the release itself (see Parity, restart and abort).
 
 Factorizer and selector interfaces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1048,13 +1066,14 @@ Factorizer and selector interfaces
        ``select_ctrl_word_result``
      - out
      - ``select_word_result_t``: status, list size, passes and corrected
-       count, before the released word
+       count, after the check and before the released word
    * - ``select_dma_valid``, ``select_dma_ready``, ``select_dma_symbol``
      - out
-     - ``select_symbol_t``: stream index, symbol and last
+     - ``select_symbol_t``: stream index, symbol and last, for stream
+       indices 0 to k - 1
    * - ``parity_error``
      - out
-     - pulse per bad word RAM read
+     - pulse per bad word RAM read, in the check or the release
    * - ``clear``
      - in
      - synchronous clear, active high
@@ -1122,13 +1141,22 @@ reused passes, and hard-decoder failures at RS(40,32) and 6.2 dB that the
 model rescues. A directed test feeds its own series, with equal LLR
 magnitudes, a repeated series for an exact tie in M, a random series that must
 be dropped and the all-zero series, whose word is psi. Every output beat runs
-under random backpressure and is checked to hold while it waits.
+under random backpressure and is checked to hold while it waits. Every word
+also checks that its word result is valid exactly k + 2 cycles after the
+releasing pass result. ``test_check_parity`` flips the parity bit of message
+symbol 0, 17, 31 or 9 of the best slot after the last pass of an RS(40,32)
+word and expects one ``parity_error`` pulse in the check, in the cycle that
+reads that symbol and before the word result. With the bit put back before
+the release no second pulse may come, and left in place it must give a second
+pulse in the release.
 
 The bound checkers hold the handshakes, the strip bound that the column
 window rests on, the series count against the z-degree, that the node RAM
 reads never meet the writes of the same cycle, that a pass never writes the
 running best's slot, that the running best only improves within a word and
-that a stop always releases.
+that a stop always releases. For the check they hold that it sends nothing,
+reads exactly k symbols, ends within k + 1 cycles, and that the release sends
+only stream indices 0 to k - 1.
 
 Factorizer and selector, limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1191,10 +1219,11 @@ A word goes through these steps:
    (``cbt_select``), which receives the word command once per word and one
    pass command per pass. Its candidate beats are taken and not used.
 7. The selector's pass result says whether to release. If not, L rises and
-   step 3 repeats. On release the selector's word result is kept, and its
-   symbol stream passes through: positions 0 to k - 1 go out as
-   ``engine_dma_byte`` (last at k - 1), the parity symbols are dropped. The
-   done beat follows the last symbol.
+   step 3 repeats. On release the selector first checks the parity of the
+   k message symbols it will send (see Selection and release), and the
+   engine waits for the word result meanwhile. The word result is kept, and
+   the selector's k symbols then pass through as ``engine_dma_byte`` (last
+   at k - 1). The done beat follows the last symbol.
 
 A pass is reused when the assigner took as many greedy steps, at the same
 cost, as in the previous pass and the instantiated set is the same. The
@@ -1301,9 +1330,14 @@ dropped series and discards the result, which takes at most nk + 1 cycles.
 The rebuild does not take a new series until then, and a restarted word
 reaches the rebuild hundreds of cycles later, so no pass waits for it.
 
-The release is not buffered. A parity event while the bytes go out can no
-longer restart the word, so it marks the result FAILED and ``poisoned``
-after the bytes already sent.
+The selector's check of the released word runs while the controller waits
+in its word result state, which still counts as a busy word. A parity error
+in the check (word RAM, or the retention store for a FAILED word) therefore
+restarts the word or, on a retried word, poisons it, exactly as in a pass,
+and no byte has gone out yet. Once the bytes go out the word can no longer
+be restarted. A parity event in the release can only come from a flip after
+the check, and it marks the result FAILED and ``poisoned`` (not retried)
+after all k bytes as read have been sent.
 
 ``engine_sched_pass_start`` pulses once when the word starts (or restarts),
 which is the start of the pass at L = 1 with the front end, sort and
@@ -1397,7 +1431,13 @@ screened word with t - 1 weak errors, equal reliabilities, k = 1 with n =
 RS(255,223) cycles, aborts in every stage including the factorizer and the
 release, aborts while the rebuild's solver holds a series (the drained result
 must not reach the next word), a single and a persistent retention fault, and
-flipped bits in the position RAM, the row RAM and the by-stream RAM. The bound
+flipped bits in the position RAM, the row RAM and the by-stream RAM.
+``test_parity_word_ram`` flips the parity bit of message symbol 0 or 31 of
+the best slot as the check starts (restart, retried), of symbol 20 in the
+check of both tries (poisoned and retried, hard decisions sent), plants a
+retention fault on symbol k - 1 in the check of a FAILED word (restart) and
+flips symbol k - 1 after the check, once the release has begun (FAILED,
+poisoned, not retried, the released word's bytes sent). The bound
 checker ``cbt_soft_engine_sva`` holds the reset state, the byte and done
 handshakes, one done per start, path SOFT, zero corrections on FAILED and the
 abort bound. Each unit and helper checker stands down for any property that
@@ -1406,8 +1446,6 @@ the clear.
 
 Not built:
 
-* Buffering of the released word, so that a parity error during the release
-  could still restart it.
 * Overlap of two words (the front end of the next word under the passes of
   this one) and of a pass's rows with the previous pass's factorization.
 * Synthesis of the controller. The factorizer's read adapter (a chunk select
