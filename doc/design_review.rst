@@ -144,7 +144,7 @@ suites run with ``make test SUITE=<name>``. The soft-pass model tests run with
        random-placement run (3 escalations in 64 words, no input stall at
        seed 1). ``make placement`` computes 1,000 runs from the engine times
        that ``engine::test_rs255_list1_occupancy`` measures on the RTL
-       (2,614 to 3,645 cycles per word): the queue filled or entry would
+       (2,806 to 3,837 cycles per word): the queue filled or entry would
        stall in 0 of 1,000 runs of 64, 1,024 and 4,096 words. With every
        word at 4,000 cycles it is 11 of 1,000 runs of 4,096 words. The 1,000
        runs are a queueing computation, not a simulation of the block.

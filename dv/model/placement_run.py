@@ -10,7 +10,7 @@ from dataclasses import dataclass
 # Engine time per escalated word, start handshake to done handshake, at RS(255,223),
 # list size 1 and cost 256, as logged by the engine suite
 # (make test SUITE=engine TESTS=test_rs255_list1_occupancy, 12 words)
-MEASURED_ENGINE_CYCLES = (3645, 3614, 3626, 2614, 2617, 2629, 2616, 3622, 3590, 3645, 3616, 3619)
+MEASURED_ENGINE_CYCLES = (3837, 3806, 3818, 2806, 2809, 2821, 2808, 3814, 3782, 3837, 3808, 3811)
 
 WORD_CYCLES = 255
 ENGINES = 2
