@@ -1368,6 +1368,14 @@ and every count came out the same. These words have k = 223, so the removal
 of the re-encoder's v(x), which could lengthen the re-encoding only for
 k <= 85, does not show here.
 
+The check of the released word comes after the last selection result, so it
+does not enter these counts. With it, seeds 1 and 2 on the simulator gave
+2,355 to 3,402 cycles at max L 1 and 6,970 to 9,025 at max L 4, inside the
+ranges below. The check adds k + 2 cycles to every word, and the release no
+longer spends n - k cycles on the parity symbols, so the engine's time per
+word at RS(255,223), L = 1 and B = 256 rose by 192 cycles to 2,806 to 3,837
+at seed 1 (test ``test_rs255_list1_occupancy``).
+
 .. list-table:: Cycles per stage at RS(255,223)
    :header-rows: 1
 

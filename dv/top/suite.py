@@ -15,7 +15,4 @@ MODULES = [
     "test_top_flush",
 ]
 TIMEOUT_S = 3000
-KNOWN_FAIL = [
-    # a word RAM parity error during the release ends the word poisoned, without the restart and retried flag
-    "test_parity_engine0_word_ram_once",
-]
+KNOWN_FAIL = []
