@@ -27,15 +27,25 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "tes
 UNITS = {
     "regs": ["cbt_regs.sv", "cbt_profile_compile.sv", "cbt_irq.sv", "cbt_stats.sv"],
     "encoder": ["cbt_encoder.sv"],
-    "ingest": ["cbt_ingest.sv", "cbt_deinterleave.sv", "cbt_combine.sv"],
+    "ingest": ["cbt_ingest.sv", "cbt_deinterleave.sv"],
     "word_entry": ["cbt_word_entry.sv", "cbt_retention.sv"],
     "kes": ["cbt_syndrome.sv", "cbt_kes.sv", "cbt_kes_pe.sv"],
     "correct": ["cbt_chien.sv", "cbt_correct.sv", "cbt_hard_buf.sv"],
     "rob": ["cbt_rob.sv", "cbt_out_dma.sv", "cbt_dma_pack.sv"],
     "primitives": ["cbt_gf_pkg.sv", "cbt_gf_mul.sv", "cbt_gf_inv.sv", "cbt_ram_sp.sv",
                    "cbt_ram_1r1w.sv", "cbt_fifo.sv", "cbt_reg_slice.sv", "cbt_reset_sync.sv"],
+    "combine": ["cbt_combine.sv", "cbt_combine_read.sv"],
+    "flush": ["cbt_flush.sv"],
+    "sched": ["cbt_esc_sched.sv"],
+    "soft": ["cbt_soft_pkg.sv", "cbt_rel_frontend.sv", "cbt_rel_sort.sv", "cbt_mult_limit.sv",
+             "cbt_mult_queue.sv", "cbt_mult_assign.sv", "cbt_reencode_pkg.sv", "cbt_reencode_chain.sv",
+             "cbt_reencode.sv", "cbt_interp_pkg.sv", "cbt_interp_weight.sv", "cbt_interp.sv",
+             "cbt_factor_pkg.sv", "cbt_factor_roots.sv", "cbt_factor.sv", "cbt_rebuild.sv",
+             "cbt_select.sv", "cbt_soft_engine_pkg.sv", "cbt_soft_engine.sv"],
 }
-NOT_DRAWN = {"cbt_pkg.sv", "cbt_top.sv"}
+# The soft engine's own file is left out while it is being split into smaller
+# modules, because rows drawn there would lose their lines in the split.
+NOT_DRAWN = {"cbt_pkg.sv", "cbt_top.sv", "cbt_soft_engine.sv"}
 
 # First guess of the catching test. Each row is reviewed before the table is
 # committed, and a unit without a suite yet gets "none".
@@ -64,6 +74,27 @@ DEFAULT_TEST = {
     "cbt_fifo.sv": "fifo::test_fifo",
     "cbt_reg_slice.sv": "fifo::test_reg_slice",
     "cbt_reset_sync.sv": "fifo::test_reset_sync",
+    "cbt_combine.sv": "combine::test_random_copies",
+    "cbt_combine_read.sv": "combine::test_random_copies",
+    "cbt_flush.sv": "top::test_flush_under_traffic",
+    "cbt_esc_sched.sv": "sched::test_random_mixed",
+    "cbt_soft_pkg.sv": "softfe::test_random_short_words",
+    "cbt_rel_frontend.sv": "softfe::test_random_short_words",
+    "cbt_rel_sort.sv": "softfe::test_random_short_words",
+    "cbt_mult_limit.sv": "softfe::test_random_short_words",
+    "cbt_mult_queue.sv": "softfe::test_random_short_words",
+    "cbt_mult_assign.sv": "softfe::test_random_short_words",
+    "cbt_reencode_pkg.sv": "reenc::test_random_short_words",
+    "cbt_reencode_chain.sv": "reenc::test_random_short_words",
+    "cbt_reencode.sv": "reenc::test_random_short_words",
+    "cbt_interp_pkg.sv": "interp::test_random_short",
+    "cbt_interp_weight.sv": "interp::test_random_short",
+    "cbt_interp.sv": "interp::test_random_short",
+    "cbt_factor_pkg.sv": "factor::test_model_short_words",
+    "cbt_factor_roots.sv": "factor::test_model_short_words",
+    "cbt_factor.sv": "factor::test_model_short_words",
+    "cbt_rebuild.sv": "factor::test_select_random_short",
+    "cbt_select.sv": "factor::test_select_random_short",
 }
 
 # A line is control when it is a branch condition, drives a one-bit or
@@ -425,7 +456,7 @@ def shuffled(items, seed, directory, label):
 
 # Quotas
 
-def quotas(units, count):
+def quotas(units, count, available):
     """Equal shares, the remainder to the units with the most candidate lines,
     and each share split between control and datapath so the totals are half
     and half."""
@@ -445,6 +476,23 @@ def quotas(units, count):
         else:
             control, datapath = half, half
         split[unit] = {"control": control, "datapath": datapath}
+
+    # A unit short of lines of one class takes the rest of its share from the
+    # other class, and the next units in order swap as many the other way, so
+    # the totals stay half and half
+    for unit, room in split.items():
+        for kind, other in (("control", "datapath"), ("datapath", "control")):
+            short = room[kind] - available.get((unit, kind), 0)
+            if short <= 0:
+                continue
+            room[kind] -= short
+            room[other] += short
+            for partner, partner_room in split.items():
+                while (short > 0 and partner != unit and partner_room[other] > 0
+                       and available.get((partner, kind), 0) > partner_room[kind]):
+                    partner_room[other] -= 1
+                    partner_room[kind] += 1
+                    short -= 1
     return split
 
 
@@ -498,9 +546,11 @@ def main():
     pool = [item for item in pool if (item["file"], item["old"]) not in taken]
     by_key = {item["key"]: item for item in pool}
     per_unit = {}
+    available = {}
     for item in pool:
         per_unit[item["unit"]] = per_unit.get(item["unit"], 0) + 1
-    wanted = quotas(per_unit, args.count)
+        available[(item["unit"], item["class"])] = available.get((item["unit"], item["class"]), 0) + 1
+    wanted = quotas(per_unit, args.count, available)
 
     picked = []
     with tempfile.TemporaryDirectory() as directory:
