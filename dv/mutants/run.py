@@ -30,6 +30,7 @@ LINE_GONE = "line gone"
 TIMED_OUT = "timed out"
 NO_TEST = "no test"
 BASELINE_FAILS = "baseline fails"
+PROOF_FAILS = "proof fails"
 ERROR = "error"
 
 
@@ -180,6 +181,14 @@ def last_error(output):
     return lines[-1][:200] if lines else ""
 
 
+def recheck_proof(row):
+    """Run a proved row's lockstep miter again on the current RTL."""
+    command = [sys.executable, str(HERE / "miter.py"), row["id"], "--work", str(WORK)]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, stdin=subprocess.DEVNULL)
+    lines = (result.stdout + result.stderr).strip().splitlines()
+    return result.returncode == 0, (lines[-1] if lines else f"miter.py exit {result.returncode}")
+
+
 def run_row(row, args, baseline):
     identifier = row["id"]
     copy = WORK / identifier
@@ -205,6 +214,12 @@ def run_row(row, args, baseline):
     (result, detail), seconds = run_test(copy, suite, test, args, copy / "run.log")
     if note:
         detail = f"{detail} ({note})"
+    if result == SURVIVED and proof(row):
+        started = time.monotonic()
+        proved, detail = recheck_proof(row)
+        seconds += time.monotonic() - started
+        if not proved:
+            result = PROOF_FAILS
     outcome.update(result=result, detail=detail, seconds=seconds)
     if not args.keep and result in (KILLED, SURVIVED):
         for name in COPIED:
