@@ -26,6 +26,7 @@ PRECISION_PER_NS = 1000
 DEFAULT_TIMEOUT_S = 600
 BUILD_TIMEOUT_S = 1800
 LOG_TAIL_LINES = 25
+MESSAGES_PER_TEST = 20
 
 SETTINGS = {
     "TOPLEVEL": str,
@@ -346,19 +347,33 @@ def attribute_messages(log, result):
         elif UNTIMED_MESSAGE.match(line):
             untimed.append(line.strip())
     ran = [test for test in result.tests if test.status != "skipped"]
+    # An assertion that fails on every cycle can print hundreds of thousands of
+    # lines, so each test keeps its first few and counts the rest
+    kept = {}
+    dropped = {}
     for time_ns, line in timed:
         owner = None
         for test in ran:
             if test.start_ns <= time_ns:
                 owner = test
         if owner is None or time_ns > ran[-1].stop_ns + 1.0:
-            result.errors.append(f"simulator error outside any test: {line}")
+            if len(result.errors) < MESSAGES_PER_TEST:
+                result.errors.append(f"simulator error outside any test: {line}")
             continue
         if owner.status == "passed":
             owner.status = "failed"
             owner.message = line
-        elif line not in owner.message:
+            kept[id(owner)] = 1
+        elif line in owner.message:
+            continue
+        elif kept.get(id(owner), 0) < MESSAGES_PER_TEST:
             owner.message += "\n" + line
+            kept[id(owner)] = kept.get(id(owner), 0) + 1
+        else:
+            dropped[id(owner)] = dropped.get(id(owner), 0) + 1
+    for test in ran:
+        if dropped.get(id(test)):
+            test.message += f"\n... and {dropped[id(test)]} more simulator errors"
     return bool(timed), untimed
 
 
