@@ -76,7 +76,7 @@ DEFAULT_TEST = {
     "cbt_reset_sync.sv": "fifo::test_reset_sync",
     "cbt_combine.sv": "combine::test_random_copies",
     "cbt_combine_read.sv": "combine::test_random_copies",
-    "cbt_flush.sv": "top::test_flush_under_traffic",
+    "cbt_flush.sv": "top::test_flush_nothing_in_flight",
     "cbt_esc_sched.sv": "sched::test_random_mixed",
     "cbt_soft_pkg.sv": "softfe::test_random_short_words",
     "cbt_rel_frontend.sv": "softfe::test_random_short_words",
