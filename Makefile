@@ -44,6 +44,7 @@ help:
 	@echo "make formal  SymbiYosys proofs of the reorder buffer at small depths"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
+	@echo "make gls     the synthesized netlist in the simulator from unknown state (TESTS=regex)"
 	@echo "make venv    Python environment in $(VENV)"
 	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_TIMEOUT=s)"
 	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
@@ -129,6 +130,26 @@ synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 	@test -s $(SYNTH_DIR)/margin.txt && test -s $(SYNTH_DIR)/units.txt && test -s $(SYNTH_DIR)/flops.txt
 	@test -s $(SYNTH_DIR)/ports.txt
 	@cat $(SYNTH_DIR)/summary.txt
+
+# Gate-level simulation
+# The synthesized netlist with the kit's cell models and the testbench's SRAM
+# macro models, from unknown state, outside CI. The netlist is synthesized
+# again only when it is missing or older than the RTL, constraints or script.
+GLS_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+GLS_THREADS ?= 2
+GLS_SOURCES := $(shell grep -v '^[+/\#]' $(SYNTH_FILELIST) 2>/dev/null)
+
+.PHONY: gls
+
+$(GLS_NETLIST): $(SYNTH_FILELIST) $(SYNTH_SDC) $(GLS_SOURCES) tools/synth.tcl
+	@$(MAKE) --no-print-directory synth
+	@test -s $@
+
+gls: venv $(GLS_NETLIST)
+	@start=$$(date +%s); \
+	CBT_GLS_NETLIST=$(abspath $(GLS_NETLIST)) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 \
+	  --threads $(GLS_THREADS) --suite gls $(if $(TESTS),--tests '$(TESTS)'); \
+	status=$$?; echo "gls: $$(( $$(date +%s) - start )) s wall time"; exit $$status
 
 # Soft-pass model rescue figures (RS(40,32), 4,000 words), outside CI
 .PHONY: rescue

@@ -36,6 +36,8 @@ SETTINGS = {
     "TIMEOUT_S": (int, float),
     "KNOWN_FAIL": list,
     "PYTEST": list,
+    "GATE_LEVEL": bool,
+    "ON_REQUEST": bool,
 }
 REQUIRED = ("TOPLEVEL", "SOURCES", "MODULES")
 # A suite that sets PYTEST runs those paths under pytest instead of a simulator
@@ -65,6 +67,8 @@ class Suite:
     known_fail: list = field(default_factory=list)
     warnings: list = field(default_factory=list)
     pytest: list = None
+    gate_level: bool = False
+    on_request: bool = False
 
 
 @dataclass
@@ -80,6 +84,8 @@ class Job:
     waves: bool
     coverage: bool
     timescale: str = TIMESCALE
+    # A netlist with cell models: no timing checks and no random start state
+    gate_level: bool = False
 
 
 @dataclass
@@ -131,6 +137,8 @@ def load_suite(path):
         known_fail=list(values.get("KNOWN_FAIL", [])),
         warnings=warnings,
         pytest=values.get("PYTEST"),
+        gate_level=values.get("GATE_LEVEL", False),
+        on_request=values.get("ON_REQUEST", False),
     )
 
 
@@ -420,7 +428,7 @@ def run_suite(suite, simulator, args):
     job = Job(toplevel=suite.toplevel, sources=sources, include_dirs=include_dirs,
               defines=defines, parameters=suite.parameters, seed=args.seed,
               build_dir=build_dir, threads=args.threads, waves=args.waves,
-              coverage=args.coverage)
+              coverage=args.coverage, gate_level=suite.gate_level)
     builds, run, extra_env = simulator(job)
     env = cocotb_env(suite, results, args)
     env.update(extra_env)
@@ -553,7 +561,8 @@ def main():
     if args.list:
         for suite in suites.values():
             sims = ",".join(suite.sims) if suite.sims is not None else "every simulator"
-            print(f"{suite.name:24} {suite.directory.relative_to(ROOT)}  {sims}")
+            when = ", when named" if suite.on_request else ""
+            print(f"{suite.name:24} {suite.directory.relative_to(ROOT)}  {sims}{when}")
         return 0
 
     chosen = [name for name in args.suite.split(",") if name]
@@ -562,7 +571,9 @@ def main():
         print(f"run.py: no suite named {', '.join(unknown)}")
         print("0 passed, 1 failed")
         return 1
-    selected = [suites[name] for name in chosen] if chosen else list(suites.values())
+    # A suite marked ON_REQUEST runs only when named
+    selected = [suites[name] for name in chosen] if chosen else [
+        suite for suite in suites.values() if not suite.on_request]
     for suite in selected:
         if suite.sims is not None and args.sim not in suite.sims:
             print(f"{args.sim} {suite.name}: not run, the suite declares SIMS = {suite.sims}")

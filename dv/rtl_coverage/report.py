@@ -90,7 +90,7 @@ def coverage_suites(scored):
     suites, errors = run.discover(ROOT)
     chosen = {}
     for suite in suites.values():
-        if suite.pytest is not None or not suite.toplevel:
+        if suite.pytest is not None or not suite.toplevel or suite.on_request:
             continue
         if suite.sims is not None and "verilator" not in suite.sims:
             continue

@@ -1,0 +1,123 @@
+"""Gate-level tests of the synthesized netlist, started from unknown state."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+# The top-level bench lives beside the RTL suite
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
+
+from model import channel  # noqa: E402
+from model.hard import STATUS_OK  # noqa: E402
+from model.profiles import ProfileFields  # noqa: E402
+from model.top_model import frame_beats  # noqa: E402
+
+from codes import encode  # noqa: E402
+from tb import CLOCK_PS, ID, random_message, standard_setup, start_bench  # noqa: E402
+
+ID_VALUE = 0x43520100
+RESET_SYNC_STAGES = 2
+# Cycles after the internal reset ends by which every control output must be known
+SETTLE_CYCLES = 3
+WATCH_CYCLES = 32
+
+CONTROL_OUTPUTS = ("s_axis_soft_tready", "s_axis_enc_tready", "m_axis_enc_tvalid", "m_axi_awvalid",
+                   "m_axi_wvalid", "m_axi_bready", "pready", "pslverr", "irq")
+INPUTS = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
+          "m_axis_enc_tready", "m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_bresp", "m_axi_bid",
+          "s_axis_soft_tvalid", "s_axis_soft_tdata", "s_axis_soft_tuser", "s_axis_soft_tlast",
+          "s_axis_enc_tvalid", "s_axis_enc_tdata", "s_axis_enc_tuser", "s_axis_enc_tlast")
+
+
+def unknown_outputs(dut):
+    return [name for name in CONTROL_OUTPUTS if any(bit not in "01" for bit in str(getattr(dut, name).value))]
+
+
+async def watch_outputs(dut, cycles, log):
+    """Unknown control outputs at each of the first cycles after rst_n rises."""
+    for cycle in range(1, cycles + 1):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        log.append((cycle, unknown_outputs(dut)))
+
+
+# Reset from unknown state
+@cocotb.test()
+async def test_reset_from_unknown_state(dut):
+    dut.rst_n.value = 0
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    await Timer(1, "ns")
+    cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start())
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    dut._log.info("unknown in reset: %s", unknown_outputs(dut) or "none")
+
+    # rst_n rises just after an edge and the ID read is set up in the same cycle
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    log = []
+    watcher = cocotb.start_soon(watch_outputs(dut, WATCH_CYCLES, log))
+    dut.psel.value = 1
+    dut.paddr.value = ID
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    rdata, error, waits = None, None, 0
+    while waits < 16:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        ready = str(dut.pready.value)
+        if ready == "1":
+            rdata, error = str(dut.prdata.value), str(dut.pslverr.value)
+            break
+        assert ready == "0", f"pready is {ready} during the first read"
+        waits += 1
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    await watcher
+
+    problems = []
+    if rdata is None:
+        problems.append("the ID read got no pready in 16 cycles")
+    elif rdata != f"{ID_VALUE:032b}" or error != "0":
+        problems.append(f"the ID read gave prdata {rdata}, pslverr {error}")
+    first_known = next((cycle for cycle, unknown in log if not unknown), None)
+    dut._log.info("ID read with %d wait states, control outputs known from cycle %s after release",
+                  waits, first_known)
+    limit = RESET_SYNC_STAGES + SETTLE_CYCLES
+    for cycle, unknown in log:
+        if cycle >= limit and unknown:
+            problems.append(f"cycle {cycle} after release: {', '.join(unknown)} unknown")
+    assert not problems, "; ".join(problems[:8])
+
+
+# One RS(40,32) frame of depth 2
+@cocotb.test()
+async def test_rs40_32_depth2_decoded(dut):
+    bench = await start_bench(dut)
+    fields = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
+    await standard_setup(bench, {3: fields})
+    rng = bench.rng
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    messages, llrs = [], []
+    for errors in (3, 0):
+        message = random_message(rng, fields.k)
+        codeword = encode(fields, message)
+        positions = generator.choice(fields.n, errors, replace=False) if errors else []
+        llrs.append(channel.plant_errors(channel.clean_llrs(codeword, 20), codeword, positions, generator,
+                                         magnitude=2))
+        messages.append((message, errors))
+    bench.send_beats(frame_beats(llrs, tag=0x40, profile=3))
+    await bench.drain()
+
+    bench.check(len(bench.model.words) == 2, f"{len(bench.model.words)} words entered, expected 2")
+    for word, (message, errors) in zip(bench.model.words, messages):
+        bench.check(word.record.status == STATUS_OK and word.slot == message and word.record.corrected == errors,
+                    f"model: word {word.seq} with {errors} errors is {word.record}")
+    await bench.finish()
