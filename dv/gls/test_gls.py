@@ -33,16 +33,27 @@ INPUTS = ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot",
           "s_axis_enc_tvalid", "s_axis_enc_tdata", "s_axis_enc_tuser", "s_axis_enc_tlast")
 
 
+DATA_OUTPUTS = ("prdata", "m_axi_awaddr", "m_axi_wdata", "m_axis_enc_tdata")
+
+
+def unknown_bits(signal):
+    return sum(bit not in "01" for bit in str(signal.value))
+
+
 def unknown_outputs(dut):
-    return [name for name in CONTROL_OUTPUTS if any(bit not in "01" for bit in str(getattr(dut, name).value))]
+    return [name for name in CONTROL_OUTPUTS if unknown_bits(getattr(dut, name))]
+
+
+def raised_outputs(dut):
+    return [name for name in CONTROL_OUTPUTS if str(getattr(dut, name).value) != "0"]
 
 
 async def watch_outputs(dut, cycles, log):
-    """Unknown control outputs at each of the first cycles after rst_n rises."""
+    """Unknown and raised control outputs at each of the first cycles after rst_n rises."""
     for cycle in range(1, cycles + 1):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        log.append((cycle, unknown_outputs(dut)))
+        log.append((cycle, unknown_outputs(dut), raised_outputs(dut)))
 
 
 # Reset from unknown state
@@ -53,10 +64,18 @@ async def test_reset_from_unknown_state(dut):
         getattr(dut, name).value = 0
     await Timer(1, "ns")
     cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start())
-    for _ in range(8):
+    problems = []
+    for cycle in range(8):
         await RisingEdge(dut.clk)
-    await ReadOnly()
-    dut._log.info("unknown in reset: %s", unknown_outputs(dut) or "none")
+        await ReadOnly()
+        if raised_outputs(dut):
+            problems.append(f"reset cycle {cycle}: {', '.join(raised_outputs(dut))} not 0")
+
+    # Data registers without reset must still be unknown here, or the run did
+    # not start from X and the checks below would prove nothing
+    unknown_data = {name: unknown_bits(getattr(dut, name)) for name in DATA_OUTPUTS}
+    dut._log.info("unknown data output bits in reset: %s", unknown_data)
+    assert any(unknown_data.values()), "no data output bit is unknown in reset, so the state did not start from X"
 
     # rst_n rises just after an edge and the ID read is set up in the same cycle
     await RisingEdge(dut.clk)
@@ -82,16 +101,17 @@ async def test_reset_from_unknown_state(dut):
     dut.penable.value = 0
     await watcher
 
-    problems = []
     if rdata is None:
         problems.append("the ID read got no pready in 16 cycles")
     elif rdata != f"{ID_VALUE:032b}" or error != "0":
         problems.append(f"the ID read gave prdata {rdata}, pslverr {error}")
-    first_known = next((cycle for cycle, unknown in log if not unknown), None)
+    first_known = next((cycle for cycle, unknown, _ in log if not unknown), None)
     dut._log.info("ID read with %d wait states, control outputs known from cycle %s after release",
                   waits, first_known)
     limit = RESET_SYNC_STAGES + SETTLE_CYCLES
-    for cycle, unknown in log:
+    for cycle, unknown, raised in log:
+        if cycle < RESET_SYNC_STAGES and raised:
+            problems.append(f"cycle {cycle} after release, internal reset active: {', '.join(raised)} not 0")
         if cycle >= limit and unknown:
             problems.append(f"cycle {cycle} after release: {', '.join(unknown)} unknown")
     assert not problems, "; ".join(problems[:8])
