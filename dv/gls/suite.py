@@ -15,6 +15,4 @@ SIMS = ["poppy"]
 GATE_LEVEL = True
 ON_REQUEST = True
 TIMEOUT_S = 7200
-# At the CTRL write that sets IN_EN, a ready output that the AXI stream source
-# samples goes unknown and the test stops there
-KNOWN_FAIL = ["test_rs40_32_depth2_decoded"]
+KNOWN_FAIL = []
