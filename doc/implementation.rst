@@ -361,6 +361,81 @@ a chain of eight compares that fed the parity bit of the hard word buffer
 macros. Word entry now registers the bit magnitudes and takes their minimum
 in a tree of three compare levels one stage later.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs the netlist of ``make synth`` in the simulator with the
+ASAP7 cell models of OpenROAD-flow-scripts (the RVT files and ``empty.v`` of
+``platforms/asap7/verilog/stdcell``) and with our own models of the four
+SRAM macros the netlist uses (``dv/gls/sram_models.sv``). The target
+synthesizes first when the netlist is missing or older than the RTL, the
+constraints or the synthesis script. It runs outside CI, and ``make test``
+leaves the ``gls`` suite out because the suite is marked to run only when
+named.
+
+The suite is marked as gate-level, so the runner starts every register and
+macro word as X instead of drawing a random two-state value, and it drops the
+cell models' specify blocks, because the netlist has no delays. The macro
+models keep to the requirements given above. A single-port read is
+registered and the output holds while ``ce_in`` is low and in a write cycle.
+A register file writes under ``wmask_in`` and a read of the address being
+written returns the old word.
+
+Gate-level names differ from the RTL, so only tests that work at the ports
+can run there. Tests that deposit parity flips into a memory cannot. The
+suite holds two:
+
+==================================  ==============================================
+Test                                Checks
+==================================  ==============================================
+``test_reset_from_unknown_state``   ``rst_n`` low from time 0 for 8 cycles. Some
+                                    data output bits must be X in reset, which
+                                    shows that the run started from X. The nine
+                                    control outputs named in ``interface.rst``
+                                    must be 0 in reset and in the first cycle
+                                    after ``rst_n`` rises, and 0 or 1 at every
+                                    cycle from the third after the internal
+                                    reset ends up to cycle 32. An APB read of
+                                    ``ID`` set up in the cycle ``rst_n`` rises
+                                    must return 0x4352_0100 without ``pslverr``.
+``test_rs40_32_depth2_decoded``     one RS(40,32) frame of depth 2 (3 symbol
+                                    errors in the first word, none in the
+                                    second) through the top-level bench, with
+                                    every record and slot write checked against
+                                    the model, then ``PROD_IDX``, the counters
+                                    and ``IRQ_STATUS`` read back
+==================================  ==============================================
+
+These are the results of ``make gls`` on the netlist of this revision
+(1,034,640 cells), with the netlist reused and ``GLS_THREADS=2`` on a shared
+machine:
+
+==================================  ======  ===========  ==================================================
+Test                                Result  Cycles       Notes
+==================================  ======  ===========  ==================================================
+``test_reset_from_unknown_state``   pass    40           control outputs 0 throughout reset and known from
+                                                         the first cycle after ``rst_n`` rises, ``ID`` read
+                                                         with one wait state. In reset 60 bits of
+                                                         ``m_axi_awaddr``, all of ``m_axi_wdata`` and all of
+                                                         ``m_axis_enc_tdata`` were X
+``test_rs40_32_depth2_decoded``     pass    688          both words corrected, records, slots, ``PROD_IDX``,
+                                                         counters and ``IRQ_STATUS`` equal to the model
+==================================  ======  ===========  ==================================================
+
+The target took 458 s of wall time, of which the simulator spent 36 s on the
+reset test and 387 s on the decode test, about 1.8 cycles a second. The
+netlist itself took 12 minutes of ``make synth`` with ``SYNTH_THREADS=3``.
+
+The first run of the decode test stopped at cycle 303, right after the
+``CTRL`` write that sets ``IN_EN``, because ``s_axis_soft_tready`` was X.
+The stream source of the bench drives X on its idle data, user and last
+bits, and the soft input's ready looks at the profile and start-of-frame
+bits of the beat on offer even while ``tvalid`` is low. In the RTL the if
+statements of ingest take the else branch on X and hide this, while the
+netlist passes the X to the port. The decode test now drives those idle
+inputs with 0. In hardware the ready then follows whatever the source leaves
+on ``tuser``, which AXI4-Stream allows, so we changed no RTL.
+
 Not run
 -------
 
@@ -377,7 +452,8 @@ Not run
 * Synthesis of the soft engine after its split into smaller modules, which
   is under way on its own. The engine figures above are from the RTL before
   the split.
-* Gate-level simulation, and any simulation with the macros, whose models
-  the testbench does not have yet.
+* Gate-level runs beyond the two tests above, of the layout's netlist or
+  with delays. The SRAM macro models are ours and have not been compared
+  with any model from the macros' source, because the PDK gives none.
 * The fast corner. Only the slow corner was timed.
 
