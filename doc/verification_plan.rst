@@ -320,7 +320,8 @@ test reaches the store with more than one copy.
      - ``test_parity_engine0_*_once``, ``test_parity_engine1_*_once``,
        ``test_parity_engine0_*_twice``
      - one flip in a word that the engine wrote, in every engine RAM, or the
-       same word flipped again after the restart rewrote it
+       same word flipped again after the restart rewrote it. The histogram
+       bin is flipped instead just before the prefix walk reads it
    * -
      - ``test_parity_data_queue_hard``, ``_engine``
      - flips in the output data queue of the hard path and of engine 0
@@ -397,6 +398,15 @@ Open items
   its instance name below the engine. A frame buffer flip stays in the array,
   so the read again fails too, and a single frame buffer error that the read
   again clears is not produced.
+* Every histogram read is followed by a write of the same bin, so a flip
+  made after a count is often rewritten before a checked read meets it. The
+  histogram test therefore flips a counted bin, other than the first, in the
+  cycle before the prefix walk reads it, and puts it back after that read. It
+  reads the sort unit's state, prefix bin, key range and written-bin flags by
+  name. The other engine RAMs still flip a written word and give up on a word
+  that is written again before a read, so a timing change can leave them
+  without an error. Every parity test then stops with "no read met a flipped
+  word" when ``PARITY_ERRORS`` is 0 after the drain.
 * The data slot of a bus-error word is not compared, and neither is the slot
   of an ABORTED word, which the specification leaves undefined.
 * A word that had a sequence number at a flush may complete with its normal

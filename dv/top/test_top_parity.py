@@ -152,6 +152,10 @@ async def parity_bench(dut, fields, index=2):
 
 async def finish_with_count(bench, count):
     """Final checks, PARITY_ERRORS exactly ``count`` or in the (lowest, highest) pair given."""
+    # Stop before the record checks when the flips missed every read, since the
+    # record mismatch that follows would hide the cause.
+    if await bench.read(PARITY_ERRORS) == 0:
+        raise AssertionError("no read met a flipped word: PARITY_ERRORS is 0 after the drain")
     await bench.finish(skip_stats=("PARITY_ERRORS",))
     value = await bench.read(PARITY_ERRORS)
     low, high = count if isinstance(count, tuple) else (count, count)
@@ -381,6 +385,62 @@ class WrittenWordFlip:
             self.flipped = None
 
 
+class PrefixReadFlip:
+    """Flips the parity bit of one histogram bin just before the prefix walk reads it.
+
+    Every histogram read is followed by a write of the same bin, and a bin read
+    in the cycle after its write takes the forwarded value without a parity
+    check, so a flip made after a write often never meets a checked read. The
+    prefix walk reads each bin once after its last count, and only its first
+    bin can be forwarded, so a counted bin past the first is flipped there.
+    """
+
+    # sort_state_e
+    SORT_PREFIX = 1
+    IRQ_BOUND = 200
+
+    def __init__(self, bench, array):
+        self.bench = bench
+        self.array = array
+        self.seen = 0
+        self.flipped = None
+        self.flips = 0
+        self.done = False
+        # the sort unit holds the RAM wrapper, below the top level
+        self.sort = _follow(bench.dut, ".".join(array._path.split(".")[1:-2]))
+
+    async def run(self):
+        dut = self.bench.dut
+        sort = self.sort
+        while not self.done:
+            await FallingEdge(dut.clk)
+            if int(sort.state_q.value) != self.SORT_PREFIX:
+                continue
+            address = int(sort.prefix_bin_q.value)
+            counted = int(sort.bin_written_q.value) >> address & 1
+            if address == int(sort.key_min_q.value) or not counted:
+                continue
+
+            value = int(self.array[address].value) ^ parity_bit(self.array)
+            self.array[address].value = value
+            self.flipped = (address, value)
+            self.flips += 1
+
+            # put back once the read has taken it, so that exactly one read meets it
+            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+            self._restore()
+            self.seen = int(await irq_seen(self.bench, self.IRQ_BOUND))
+            return
+
+    def _restore(self):
+        if self.flipped is not None:
+            address, value = self.flipped
+            if int(self.array[address].value) == value:
+                self.array[address].value = value ^ parity_bit(self.array)
+            self.flipped = None
+
+
 def engine_arrays(dut, name, engine):
     if name == "node RAM":
         return [memory(dut, name, index=row, engine=engine, row=row) for row in range(5)]
@@ -397,7 +457,11 @@ async def engine_case(dut, name, engine, events):
         retry(bench, engine)
     elif events == 2:
         poison(bench, engine, retried=True, in_soft_pass=True)
-    flipper = WrittenWordFlip(bench, engine_arrays(dut, name, engine), max(events, 1))
+    arrays = engine_arrays(dut, name, engine)
+    if name == "histogram" and events == 1:
+        flipper = PrefixReadFlip(bench, arrays[0])
+    else:
+        flipper = WrittenWordFlip(bench, arrays, max(events, 1))
     task = cocotb.start_soon(flipper.run())
     bench.send_beats(frame_beats(llrs, profile=2, tag=0x40 + engine))
     await bench.drain(bound=20000)
