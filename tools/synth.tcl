@@ -90,7 +90,13 @@ foreach name [concat $list_defines $defines] {
 read_rtl {*}$read_options {*}$files
 
 read_sdc $sdc
-synthesize
+
+# Inner stages for the equivalence checker, when the caller asks for them
+if {[info exists ::env(CBT_SYNTH_STAGES)] && $::env(CBT_SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(CBT_SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 # Reports
 # Every slack is taken at the period of the constraints, so a clock out of

@@ -44,3 +44,55 @@ if grep -Eq '$(SYNTH_FINDINGS)' $(4)/synth.log; then echo "synth: findings in $(
 grep -E '\[FLOW-04[02]\]' $(4)/synth.log | sed 's/^Note: /estimate: /' >> $(4)/summary.txt; \
 test $$status -eq 0
 endef
+
+# Layout
+# The OpenROAD flow runs with laypnr in place of openroad. The synthesis
+# netlist and the unit constraints are copied in as the flow's own synthesis
+# results, and -o tells make that they are current, so that the flow starts
+# at the floorplan instead of running its own synthesis again.
+PNR_EXE := $(shell command -v laypnr)
+
+# $(call pnr_run,UNIT,CONFIG,WORK_DIR,NETLIST,SDC,TARGET,CORES)
+define pnr_run
+test -x "$(PNR_EXE)" || { echo "pnr: laypnr not found"; exit 1; }; \
+results=$(3)/results/asap7/$(1)/base; \
+mkdir -p $$results && cp $(4) $$results/1_2_yosys.v && cp $(5) $$results/1_2_yosys.sdc && \
+$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) UNIT=$(1) \
+  WORK_HOME=$(3) PNR_NETLIST=$(4) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(7) \
+  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc $(6)
+endef
+
+# Equivalence
+# synth.tcl writes the inner stages of synthesis when CBT_SYNTH_STAGES names a
+# folder. eqcheck refuses inputs in its working folder and paths through
+# links, so the job runs in the real folder with its inputs in in/. Only exit
+# 0 is a proof: 1 is a difference and 2 is no answer, which can hide a fault.
+EQ_LIBS = $(addprefix $(realpath $(SYNTH_PLATFORM))/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+EQ_BUDGET_S ?= 1800
+
+# $(call eqcheck_run,TOP,FILELIST,DEFINES,NETLIST,STAGES,MACRO_LIBS,DIR)
+define eqcheck_run
+rm -rf $(7) && mkdir -p $(7)/in && dir=$$(realpath $(7)) && \
+cp $(4) $$dir/in/net.v && cp -r $(5) $$dir/in/stages && \
+gatesyn ref --top $(1) $(addprefix --lib ,$(6)) $(addprefix -D ,$(3)) -f $(2) \
+  -o $$dir/in/ref.v --findings $$dir/in/findings.txt > $$dir/ref.log 2>&1 || \
+  { cat $$dir/ref.log; echo "eqcheck: no reference for $(1)"; exit 1; }; \
+{ echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: [$$(echo $(EQ_LIBS) $(6) | sed 's/ /, /g')]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "report_json: eqcheck.json"; \
+  echo "budget_wall_s: $(EQ_BUDGET_S)"; } > $$dir/job.yaml && \
+cd $$dir && eqcheck --config job.yaml > eqcheck.log 2>&1; \
+status=$$?; tail -5 $$dir/eqcheck.log; echo "eqcheck: $(1) exit $$status" | tee $$dir/result.txt; \
+test $$status -eq 0
+endef
