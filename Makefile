@@ -44,6 +44,8 @@ help:
 	@echo "make formal  SymbiYosys proofs of the reorder buffer at small depths"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
+	@echo "make pnr UNIT=name  synthesis, layout through the router, report check and equivalence of one unit"
+	@echo "make eqcheck UNIT=name  equivalence of the unit's routed netlist with its RTL"
 	@echo "make venv    Python environment in $(VENV)"
 	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_TIMEOUT=s)"
 	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
@@ -206,3 +208,43 @@ formal: formal-src
 
 formal-faults: formal-src
 	$(PYTHON3) dv/formal/faults.py --work $(FORMAL_DIR)
+
+# Layout
+# One unit at a time, from syn/pnr/config.mk and syn/pnr/cbt_unit.sdc, through
+# the detailed route. Synthesis adds the reset cut of synth_reset_cut.sdc,
+# which layout leaves out so that recovery and removal are timed.
+UNIT         ?= cbt_syndrome
+PNR_FILELIST ?= rtl/cbt_top.f
+PNR_DIR      ?= build/pnr/$(UNIT)
+PNR_CORES    ?= 4
+PNR_MACRO_LIBS = $(foreach m,$(UNIT_MACROS),$(realpath $(SYNTH_PLATFORM)/lib/NLDM/$(m).lib))
+PNR_RESULTS   = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base
+
+.PHONY: pnr pnr-synth pnr-route pnr-check eqcheck
+
+include syn/pnr/macros.mk
+
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-route
+	$(MAKE) --no-print-directory eqcheck; status=$$?; \
+	$(MAKE) --no-print-directory pnr-check && test $$status -eq 0
+
+pnr-synth: $(PNR_FILELIST) syn/pnr/cbt_unit.sdc syn/pnr/synth_reset_cut.sdc
+	@mkdir -p $(PNR_DIR)
+	cat syn/pnr/cbt_unit.sdc syn/pnr/synth_reset_cut.sdc > $(PNR_DIR)/synth.sdc
+	@export CBT_SYNTH_STAGES=$(abspath $(PNR_DIR)/stages); rm -rf $$CBT_SYNTH_STAGES; \
+	$(call synth_run,$(UNIT),$(PNR_FILELIST),$(PNR_DIR)/synth.sdc,$(PNR_DIR)/synth,$(SYNTH_DEFINES),$(SYNTH_MARGIN_PS))
+	@cat $(PNR_DIR)/synth/summary.txt
+
+pnr-route:
+	rm -rf $(PNR_DIR)/flow
+	@start=$$(date +%s); \
+	$(call pnr_run,$(UNIT),$(abspath syn/pnr/config.mk),$(abspath $(PNR_DIR)/flow),$(abspath $(PNR_DIR)/synth/$(UNIT).v),$(abspath syn/pnr/cbt_unit.sdc),route,$(PNR_CORES)); \
+	status=$$?; echo "route_seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/route_time.txt; exit $$status
+
+pnr-check:
+	$(PYTHON3) syn/pnr/check_reports.py $(PNR_DIR) $(UNIT)
+
+eqcheck:
+	@$(call eqcheck_run,$(UNIT),$(PNR_FILELIST),$(SYNTH_DEFINES),$(PNR_RESULTS)/5_route.v,$(PNR_DIR)/stages,$(PNR_MACRO_LIBS),$(PNR_DIR)/eqcheck)

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Judge one routed unit from the flow's reports and write its figures."""
+
+import re
+import sys
+from pathlib import Path
+
+NUMBER = r"-?\d+(?:\.\d+)?"
+SLACK_LINE = re.compile(rf"^\s+({NUMBER})\s+slack \((MET|VIOLATED)\)$")
+PATH_ROW = re.compile(rf"^(\s+{NUMBER})+(\s+[\^v])?(\s+\S.*)?$")
+PATH_HEADER = re.compile(
+    r"^(Startpoint|Endpoint|Path Group|Path Type|Corner|Scene): \S.*$"
+)
+TABLE_HEADER = re.compile(r"^(Fanout\s+)?(Cap\s+)?(Slew\s+)?Delay\s+Time\s+Description$")
+# A long start or end name puts its kind on a line of its own
+NAME_KIND = re.compile(r"^\s+\([a-z][a-z -]+ (clocked by|against) [^)]*\)$")
+ENDS_HEADER = re.compile(r"^Endpoint\s+Required\s+Actual\s+Slack$")
+ENDS_ROW = re.compile(rf"^(\S+)\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((MET|VIOLATED)\)$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    return path.read_text().splitlines()
+
+
+def worst_paths(path, corner):
+    """Worst slack of each path group in a full report at one corner."""
+    slacks = {}
+    group = None
+    for number, line in enumerate(read(path), 1):
+        stripped = line.strip()
+        header = PATH_HEADER.match(line)
+        slack = SLACK_LINE.match(line)
+        if header:
+            if header.group(1) == "Path Group":
+                group = line.split(":", 1)[1].strip()
+            elif header.group(1) in ("Corner", "Scene"):
+                if line.split(":", 1)[1].strip() != corner:
+                    raise ReportError(f"{path}:{number}: not at corner {corner}")
+        elif slack:
+            if group is None:
+                raise ReportError(f"{path}:{number}: slack without a path group")
+            slacks[group] = float(slack.group(1))
+            group = None
+        elif (
+            not stripped
+            or set(stripped) == {"-"}
+            or TABLE_HEADER.match(stripped)
+            or PATH_ROW.match(line)
+            or NAME_KIND.match(line)
+        ):
+            continue
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    if not slacks:
+        raise ReportError(f"{path}: no path")
+    return slacks
+
+
+def negative_ends(path):
+    """Endpoints below zero from a report of end format; their slack sum."""
+    total = 0.0
+    count = 0
+    for number, line in enumerate(read(path), 1):
+        stripped = line.strip()
+        row = ENDS_ROW.match(stripped)
+        if row:
+            slack = float(row.group(4))
+            if slack < 0:
+                total += slack
+                count += 1
+        elif (
+            not stripped
+            or set(stripped) == {"-"}
+            or ENDS_HEADER.match(stripped)
+            or stripped == "No paths found."
+        ):
+            continue
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    return count, total
+
+
+def signoff(path):
+    """Nets, cells and area written by route_report.tcl."""
+    figures = {}
+    open_nets = []
+    for number, line in enumerate(read(path), 1):
+        words = line.split()
+        if len(words) == 2 and words[0] == "open_net":
+            open_nets.append(words[1])
+        elif len(words) == 2 and words[0] in ("nets_routed", "nets_open", "cells", "area_um2"):
+            figures[words[0]] = float(words[1])
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    for key in ("nets_routed", "nets_open", "cells", "area_um2"):
+        if key not in figures:
+            raise ReportError(f"{path}: no {key}")
+    if figures["nets_open"] != len(open_nets):
+        raise ReportError(f"{path}: {len(open_nets)} open nets named, {figures['nets_open']:.0f} counted")
+    return figures
+
+
+def route_violations(report, log):
+    """Violations in the final DRC report, checked against the router's last count."""
+    in_report = sum(1 for line in read(report) if line.startswith("violation type:"))
+    counts = [
+        int(match.group(1))
+        for line in read(log)
+        if (match := re.search(r"Number of violations = (\d+)\.", line))
+    ]
+    if not counts:
+        raise ReportError(f"{log}: no count of violations")
+    if counts[-1] != in_report:
+        raise ReportError(f"{report}: {in_report} violations, the router counted {counts[-1]}")
+    return in_report
+
+
+def synthesis(path):
+    figures = {}
+    for line in read(path):
+        words = line.split()
+        if len(words) == 2 and words[0] in ("cells", "area_um2", "wns_ps"):
+            figures[words[0]] = float(words[1])
+    for key in ("cells", "area_um2", "wns_ps"):
+        if key not in figures:
+            raise ReportError(f"{path}: no {key}")
+    return figures
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: check_reports.py UNIT_DIR UNIT", file=sys.stderr)
+        return 2
+    unit_dir = Path(sys.argv[1])
+    unit = sys.argv[2]
+    reports = unit_dir / "flow" / "reports" / "asap7" / unit / "base"
+    logs = unit_dir / "flow" / "logs" / "asap7" / unit / "base"
+
+    try:
+        synth = synthesis(unit_dir / "synth" / "summary.txt")
+        nets = signoff(reports / "5_route_signoff.rpt")
+        violations = route_violations(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+        setup = worst_paths(reports / "5_route_setup_wc.rpt", "WC")
+        hold = worst_paths(reports / "5_route_hold_bc.rpt", "BC")
+        setup_count, setup_tns = negative_ends(reports / "5_route_setup_wc_ends.rpt")
+        hold_count, hold_tns = negative_ends(reports / "5_route_hold_bc_ends.rpt")
+        times = read(unit_dir / "route_time.txt")
+        if len(times) != 1 or not re.fullmatch(r"route_seconds \d+", times[0]):
+            raise ReportError(f"{unit_dir / 'route_time.txt'}: unparsed")
+        seconds = int(times[0].split()[1])
+    except ReportError as error:
+        print(f"check_reports: {error}", file=sys.stderr)
+        return 1
+
+    # The data paths must be timed at both corners, and so must recovery and
+    # removal, or a cut in the constraints has crept back.
+    failures = []
+    for name, groups in (("setup at WC", setup), ("hold at BC", hold)):
+        for group in ("clk", "asynchronous"):
+            if group not in groups:
+                failures.append(f"{name}: no path in group {group}")
+
+    setup_wns = min(setup.values())
+    hold_wns = min(hold.values())
+    if nets["nets_open"]:
+        failures.append(f"{nets['nets_open']:.0f} nets not routed")
+    if violations:
+        failures.append(f"{violations} router DRC violations")
+    if setup_wns < 0 or setup_count:
+        failures.append(f"setup at WC: WNS {setup_wns:.1f} ps over {setup_count} endpoints")
+    if hold_wns < 0 or hold_count:
+        failures.append(f"hold at BC: WNS {hold_wns:.1f} ps over {hold_count} endpoints")
+
+    lines = [
+        f"unit {unit}",
+        f"synth_cells {synth['cells']:.0f}",
+        f"synth_area_um2 {synth['area_um2']:.1f}",
+        f"cells {nets['cells']:.0f}",
+        f"area_um2 {nets['area_um2']:.1f}",
+        f"setup_wns_wc_ps {setup_wns:.1f}",
+        f"setup_tns_wc_ps {setup_tns:.1f}",
+        f"recovery_wns_wc_ps {setup['asynchronous']:.1f}" if "asynchronous" in setup else "recovery_wns_wc_ps none",
+        f"hold_wns_bc_ps {hold_wns:.1f}",
+        f"hold_tns_bc_ps {hold_tns:.1f}",
+        f"removal_wns_bc_ps {hold['asynchronous']:.1f}" if "asynchronous" in hold else "removal_wns_bc_ps none",
+        f"drc_violations {violations}",
+        f"nets_routed {nets['nets_routed']:.0f}",
+        f"nets_open {nets['nets_open']:.0f}",
+        f"route_seconds {seconds}",
+        "verdict " + ("pass" if not failures else "fail"),
+    ]
+    (unit_dir / "pnr_summary.txt").write_text("\n".join(lines + failures) + "\n")
+    print("\n".join(lines))
+    for failure in failures:
+        print(f"check_reports: {failure}", file=sys.stderr)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,37 @@
+# Layout of one unit of the block on ASAP7, chosen by UNIT
+
+UNIT ?= cbt_syndrome
+PNR_CONFIG_DIR := $(patsubst %/,%,$(dir $(DESIGN_CONFIG)))
+
+export PLATFORM    = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export SDC_FILE      = $(PNR_CONFIG_DIR)/cbt_unit.sdc
+export VERILOG_FILES = $(PNR_NETLIST)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+
+include $(PNR_CONFIG_DIR)/macros.mk
+
+export ADDITIONAL_LEFS = $(foreach m,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Setup at the slow corner, hold at the fast one
+export CORNER  = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
+
+export HOLD_SLACK_MARGIN = 0
+export NUM_CORES ?= 4
+
+# Signoff figures after the detailed route
+export POST_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/route_report.tcl

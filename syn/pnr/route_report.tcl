@@ -1,0 +1,54 @@
+# Figures of the routed unit for check_reports.py
+
+set report_file $::env(REPORTS_DIR)/5_route_signoff.rpt
+set channel [open $report_file w]
+
+# Routed nets
+# A signal net with two or more pins and no wire is open.
+set block [ord::get_db_block]
+set nets 0
+set open_nets 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr open_nets
+    puts $channel "open_net [$net getName]"
+  }
+}
+puts $channel "nets_routed [expr {$nets - $open_nets}]"
+puts $channel "nets_open $open_nets"
+
+# Cells and area, tap cells and macros included
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+}
+puts $channel "cells $cells"
+puts $channel "area_um2 [format %.1f $area]"
+close $channel
+
+# Timing on extracted wires
+# Setup is judged at the slow corner and hold at the fast one. Each report
+# lists every endpoint below zero, so the sum gives the TNS.
+extract_parasitics -ext_model_file $::env(RCX_RULES)
+report_checks -corner WC -path_delay max -group_path_count 1 \
+  -fields {slew cap fanout} > $::env(REPORTS_DIR)/5_route_setup_wc.rpt
+report_checks -corner BC -path_delay min -group_path_count 1 \
+  -fields {slew cap fanout} > $::env(REPORTS_DIR)/5_route_hold_bc.rpt
+report_checks -corner WC -path_delay max -format end -slack_max 0 \
+  -group_path_count 1000000 > $::env(REPORTS_DIR)/5_route_setup_wc_ends.rpt
+report_checks -corner BC -path_delay min -format end -slack_max 0 \
+  -group_path_count 1000000 > $::env(REPORTS_DIR)/5_route_hold_bc_ends.rpt
+
+write_verilog $::env(RESULTS_DIR)/5_route.v
