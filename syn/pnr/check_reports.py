@@ -14,8 +14,11 @@ PATH_HEADER = re.compile(
 TABLE_HEADER = re.compile(r"^(Fanout\s+)?(Cap\s+)?(Slew\s+)?Delay\s+Time\s+Description$")
 # A long start or end name puts its kind on a line of its own
 NAME_KIND = re.compile(r"^\s+\([a-z][a-z -]+ (clocked by|against) [^)]*\)$")
-ENDS_HEADER = re.compile(r"^Endpoint\s+Required\s+Actual\s+Slack$")
-ENDS_ROW = re.compile(rf"^(\S+)\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((MET|VIOLATED)\)$")
+ENDS_HEADER = re.compile(r"^(Required\s+Actual|Endpoint\s+Delay\s+Delay\s+Slack)$")
+ENDS_GROUP = re.compile(r"^\S+ group \S+$")
+ENDS_ROW = re.compile(
+    rf"^(\S+)( \(\S+\))?\s+({NUMBER})\s+({NUMBER})\s+({NUMBER}) \((MET|VIOLATED)\)$"
+)
 
 
 class ReportError(Exception):
@@ -70,7 +73,7 @@ def negative_ends(path):
         stripped = line.strip()
         row = ENDS_ROW.match(stripped)
         if row:
-            slack = float(row.group(4))
+            slack = float(row.group(5))
             if slack < 0:
                 total += slack
                 count += 1
@@ -78,6 +81,7 @@ def negative_ends(path):
             not stripped
             or set(stripped) == {"-"}
             or ENDS_HEADER.match(stripped)
+            or ENDS_GROUP.match(stripped)
             or stripped == "No paths found."
         ):
             continue
