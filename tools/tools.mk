@@ -50,11 +50,6 @@ endef
 # netlist and the unit constraints are copied in as the flow's own synthesis
 # results, and -o tells make that they are current, so that the flow starts
 # at the floorplan instead of running its own synthesis again.
-# The floorplan hook pnr_align.tcl makes laypnr keep the source latency of
-# the virtual port clock equal to the clock arrival at the registers at every
-# step, so that the ports are timed against a neighbour on the same clock
-# tree. The flow clears variables that its stages do not know, so the
-# flow's PNR_ALIGN_VIRTUAL_CLOCKS=1 was not seen by laypnr and is not used.
 PNR_EXE := $(shell command -v laypnr)
 
 # $(call pnr_run,UNIT,CONFIG,WORK_DIR,NETLIST,SDC,TARGET,CORES)
@@ -64,7 +59,6 @@ results=$(3)/results/asap7/$(1)/base; \
 mkdir -p $$results && cp $(4) $$results/1_2_yosys.v && cp $(5) $$results/1_2_yosys.sdc && \
 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) UNIT=$(1) \
   WORK_HOME=$(3) PNR_NETLIST=$(4) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(7) \
-  POST_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
   -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc $(6)
 endef
 
