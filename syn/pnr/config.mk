@@ -30,7 +30,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
-export HOLD_SLACK_MARGIN = 0
+# Hold is repaired to 20 ps before the route, because the first run of
+# cbt_correct left 77 ps of hold at the macro data pins after routing
+export HOLD_SLACK_MARGIN = 20
 export NUM_CORES ?= 4
 
 # Signoff figures after the detailed route
