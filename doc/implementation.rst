@@ -361,15 +361,176 @@ a chain of eight compares that fed the parity bit of the hard word buffer
 macros. Word entry now registers the bit magnitudes and takes their minimum
 in a tree of three compare levels one stage later.
 
+Layout
+------
+
+The block holds about a million cells, far more than one run of the layout
+flow should take, so we lay it out one unit at a time. ``make pnr UNIT=name``
+synthesizes the unit with the same script as ``make synth``, hands the
+netlist to the OpenROAD flow for ASAP7 and runs it through the detailed
+route, then checks the reports and proves the routed netlist equal to the
+unit's RTL. Every unit uses the same flow settings (``syn/pnr/config.mk``)
+and the same constraints (``syn/pnr/cbt_unit.sdc``). A unit differs only in
+its top name and in the macros that it holds (``syn/pnr/macros.mk``). All
+units are read from ``rtl/cbt_top.f``. The results go to ``build/pnr/UNIT``,
+and ``pnr_summary.txt`` there holds the figures below. ``tools/README.rst``
+says which tool runs each step.
+
+==========================  ==========================================
+Setting                     Value
+==========================  ==========================================
+Clock                       320 MHz (3,125 ps) on ``clk``
+Setup                       slow corner (``WC``), RVT cells and macros
+Hold                        fast corner (``BC``), RVT cells and macros
+Floorplan                   ``CORE_UTILIZATION`` 45%, aspect ratio 1
+Macro halo                  2 um on each side (``MACRO_PLACE_HALO``)
+Hold repair margin          20 ps (``HOLD_SLACK_MARGIN``)
+Threads                     4 (``NUM_CORES``)
+==========================  ==========================================
+
+The macro Liberty and LEF files of the unit are added to both corners
+(``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS``). They are the PDK's single
+characterization, so a macro has the same timing at both corners. The
+macros have no GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows.
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+The unit constraints give every port the same budget as the block's:
+940 ps maximum and 40 ps minimum input delay, 940 ps maximum and 20 ps
+minimum output delay, 4 fF load and a ``BUFx2_ASAP7_75t_R`` driver, with the
+same clock uncertainty. Inside the block ``rst_n`` of a unit comes from the
+reset synchronizer, so it is timed like any other input.
+
+The port delays count from the ideal clock edge at ``clk``, while the
+unit's own registers see the clock after its tree. That makes the input hold
+checks pessimistic and the input setup checks optimistic by the latency of
+the tree, which at the fast corner is about 60 ps in ``cbt_syndrome`` and
+130 to 140 ps in ``cbt_correct`` and ``cbt_out_dma``. Hold repair pays for it
+with buffers on the inputs. We also tried timing the ports against a virtual clock whose latency
+follows the tree, with the router's own alignment command. That sets one
+latency for both corners, 202 ps in ``cbt_syndrome``, close to the arrival
+at the slow corner, while the registers see the clock at about 57 ps at the
+fast corner. The outputs then failed hold at the fast corner (722 endpoints,
+worst -50.3 ps), so we went back to the clock port.
+
+Reset timing
+~~~~~~~~~~~~
+
+Synthesis of a unit reads the unit constraints followed by
+``syn/pnr/synth_reset_cut.sdc``, which cuts every asynchronous reset pin.
+Before placement the reset net has no buffer tree, so a recovery check on it
+would charge several nanoseconds to one net and push synthesis to relax the
+whole clock. Layout reads the unit constraints alone, so recovery and removal
+are timed at every stage once the flow has buffered the reset net. The
+report check fails a unit whose reports hold no path in the ``asynchronous``
+group, so the cut cannot return to layout unnoticed. The unit constraints
+have no other exception.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+After the detailed route a hook (``syn/pnr/route_report.tcl``) extracts the
+wires with the platform's RC rules, reports the worst setup path of each
+group at the slow corner and the worst hold path at the fast corner, lists
+every endpoint with negative slack at each, counts the routed and open
+nets, and writes the routed netlist. ``syn/pnr/check_reports.py`` reads these
+reports and the router's DRC report and fails the unit on any of these:
+
+* a signal net with two or more pins and no wire,
+* a violation in the router's final DRC report, or a count that differs
+  from the router's last iteration,
+* a negative setup or recovery slack at the slow corner,
+* a negative hold or removal slack at the fast corner,
+* a missing report, a missing path group (``clk`` or ``asynchronous``), or
+  a line that it cannot parse.
+
+``make eqcheck UNIT=name`` then proves the routed netlist equal to the RTL
+with the macros compared at their pins, and only a proof passes. ``make pnr``
+runs the check after the proof and fails when either fails.
+
+Results
+~~~~~~~
+
+These figures were measured by ``make pnr VENV=/work/venv UNIT=name
+SYNTH_THREADS=4`` on the RTL of this revision, one unit after another, on a
+machine shared with other work. Cells count every instance of the routed
+netlist, tap cells, buffers and macros included, and the area includes the
+macros. Nets counts the signal nets with two or more pins. The time is the
+wall time of the flow from floorplan to the detailed route.
+
+================  ======  ================  ==============  ===================  ===========  ==========  ========
+Unit              Macros  Cells (netlist)   Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open   Time
+================  ======  ================  ==============  ===================  ===========  ==========  ========
+``cbt_syndrome``  0       11,363            16,264          1,849.5              16,108       0           83 s
+``cbt_kes``       0       26,147            37,432          4,174.0              37,055       0           172 s
+``cbt_correct``   4       17,602            31,161          5,151.0              30,940       0           90 s
+``cbt_rob``       0       19,172            27,151          3,516.0              26,389       0           96 s
+``cbt_out_dma``   9       11,482            22,875          4,710.8              21,405       0           53 s
+================  ======  ================  ==============  ===================  ===========  ==========  ========
+
+================  =============  =============  ============  ============  ===========  =====  ==============  =======
+Unit              Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC    Equivalence     Verdict
+================  =============  =============  ============  ============  ===========  =====  ==============  =======
+``cbt_syndrome``  +1,103.0 ps    0 ps           +20.2 ps      0 ps          +62.5 ps     0      proven          pass
+``cbt_kes``       +1,373.4 ps    0 ps           +20.4 ps      0 ps          +72.0 ps     0      proven          pass
+``cbt_correct``   +135.1 ps      0 ps           -77.2 ps      -508.8 ps     +89.7 ps     0      proven          fail
+``cbt_rob``       +1,182.4 ps    0 ps           +19.0 ps      0 ps          +75.8 ps     0      proven          pass
+``cbt_out_dma``   +673.5 ps      0 ps           -107.2 ps     -4,460.8 ps   +8.2 ps      0      proven          fail
+================  =============  =============  ============  ============  ===========  =====  ==============  =======
+
+The setup column is the worst of the data and recovery checks, and the hold
+column the worst of the data and removal checks. The worst recovery slack at
+the slow corner was above 1,600 ps in every unit. Every routed netlist was
+proven equal to its RTL (exit 0 of the checker, with the macros compared at
+their pins). Three units pass, and ``cbt_correct`` and ``cbt_out_dma`` fail
+hold at the fast corner.
+
+Hold failures
+~~~~~~~~~~~~~
+
+Both failures are input ports that reach a register or macro pin with little
+logic between, and both come from the port model described under Unit
+constraints, not from the RTL. The hold repair before the route found over
+2,300 endpoints (``cbt_correct``) and 3,000 endpoints (``cbt_out_dma``) below
+the margin, nearly all behind inputs, and stopped at its limit on inserted
+buffers (20% of the instances in this flow). What was left after the route is
+listed here:
+
+================  ==============================================  ============  ===============  =========
+Unit              Path                                            Endpoints     Worst slack, BC  Tree, BC
+================  ==============================================  ============  ===============  =========
+``cbt_correct``   ``entry_hbuf_wr_data`` to ``wd_in`` of the      7             -77.2 ps         67 ps
+                  hard word buffer macros (``u_hard_buf``)
+``cbt_correct``   the same inputs to ``addr_in`` of bank 0        2             -1.0 ps          67 ps
+``cbt_out_dma``   ``cons_idx`` and other inputs to                167           -107.2 ps        141 ps
+                  ``rec_distance_q`` and ``u_rec_fifo.entry_q``
+================  ==============================================  ============  ===============  =========
+
+The write data of the hard word buffer goes from the port to the macro with
+only an input buffer, and the macro asks for 50 ps of hold. In the block it
+comes from the write register of word entry, which sits on the same clock
+tree, so the path would see the tree latency at both ends. We have not
+changed the RTL for these paths. A flop stage in front of the macro would
+cost a cycle of the hard buffer write, and the constraints, not the design,
+are the first suspect. The next step is to time the ports against a virtual
+clock with the latency of each corner's tree, or to raise the repair's
+buffer limit.
+
 Not run
 -------
 
-* Layout. No figure here includes placement, real wires, a clock tree or
-  repair, and the macros have not been placed.
-* Hold. Synthesis does not time hold, so the minimum delays and the hold
-  uncertainty are unchecked until layout.
-* Equivalence of the netlist against the RTL. The run keeps register
-  polarity so that the check can pair registers, but it has not been run.
+* Layout of the whole block, and of every unit not in the layout tables.
+  The figures under Results, before Layout, are from synthesis alone.
+* Hold and the fast corner outside the layout tables. Synthesis times
+  setup at the slow corner only.
+* Equivalence of the whole block's synthesis netlist. Only the routed
+  netlists of the units in the layout tables were proven.
+* The flow's last stage (fill, final report and GDS merge), KLayout DRC and
+  LVS, and simulation of the routed netlists. The layout stops after the
+  detailed route, so its DRC figure is the router's own.
+* Antenna checks. The flow writes ``drt_antennas.log``, but the report check
+  does not read it.
 * Runs of later RTL. The slack of the paths near the margin moved
   by over 100 ps between runs with small unrelated RTL changes (the APB
   paths by over 350 ps), so the figures above hold for this RTL only, and
@@ -379,5 +540,4 @@ Not run
   the split.
 * Gate-level simulation, and any simulation with the macros, whose models
   the testbench does not have yet.
-* The fast corner. Only the slow corner was timed.
 
