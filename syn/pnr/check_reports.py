@@ -69,9 +69,11 @@ def negative_ends(path):
     """Endpoints below zero from a report of end format; their slack sum."""
     total = 0.0
     count = 0
+    answered = False
     for number, line in enumerate(read(path), 1):
         stripped = line.strip()
         row = ENDS_ROW.match(stripped)
+        answered = answered or bool(row) or stripped == "No paths found."
         if row:
             slack = float(row.group(5))
             if slack < 0:
@@ -87,6 +89,8 @@ def negative_ends(path):
             continue
         else:
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    if not answered:
+        raise ReportError(f"{path}: neither endpoints nor 'No paths found.'")
     return count, total
 
 
