@@ -467,6 +467,7 @@ Unit              Macros  Cells (netlist)   Cells (routed)  Area (um\ :sup:`2`) 
 ``cbt_correct``   4       17,602            31,161          5,151.0              30,940       0           90 s
 ``cbt_rob``       0       19,172            27,151          3,516.0              26,389       0           96 s
 ``cbt_out_dma``   9       11,482            22,875          4,710.8              21,405       0           53 s
+``cbt_chien``     0       44,498            61,080          7,163.0              60,394       0           99 s
 ================  ======  ================  ==============  ===================  ===========  ==========  ========
 
 ================  =============  =============  ============  ============  ===========  =====  ==============  =======
@@ -477,13 +478,14 @@ Unit              Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Remo
 ``cbt_correct``   +135.1 ps      0 ps           -77.2 ps      -508.8 ps     +89.7 ps     0      proven          fail
 ``cbt_rob``       +1,182.4 ps    0 ps           +19.0 ps      0 ps          +75.8 ps     0      proven          pass
 ``cbt_out_dma``   +673.5 ps      0 ps           -107.2 ps     -4,460.8 ps   +8.2 ps      0      proven          fail
+``cbt_chien``     +1,474.9 ps    0 ps           +9.0 ps       0 ps          +50.9 ps     0      proven          pass
 ================  =============  =============  ============  ============  ===========  =====  ==============  =======
 
 The setup column is the worst of the data and recovery checks, and the hold
 column the worst of the data and removal checks. The worst recovery slack at
 the slow corner was above 1,600 ps in every unit. Every routed netlist was
 proven equal to its RTL (exit 0 of the checker, with the macros compared at
-their pins). Three units pass, and ``cbt_correct`` and ``cbt_out_dma`` fail
+their pins). Four units pass, and ``cbt_correct`` and ``cbt_out_dma`` fail
 hold at the fast corner.
 
 Hold failures
