@@ -247,4 +247,6 @@ pnr-check:
 	$(PYTHON3) syn/pnr/check_reports.py $(PNR_DIR) $(UNIT)
 
 eqcheck:
+	@test $(words $(PNR_MACRO_LIBS)) -eq $(words $(UNIT_MACROS)) || \
+	  { echo "eqcheck: a macro library of $(UNIT) is missing"; exit 1; }
 	@$(call eqcheck_run,$(UNIT),$(PNR_FILELIST),$(SYNTH_DEFINES),$(PNR_RESULTS)/5_route.v,$(PNR_DIR)/stages,$(PNR_MACRO_LIBS),$(PNR_DIR)/eqcheck)
