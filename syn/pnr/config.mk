@@ -30,8 +30,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
-# Hold is repaired to 20 ps before the route, because the first run of
-# cbt_correct left 77 ps of hold at the macro data pins after routing
+# Hold is repaired to 20 ps before the route, to leave room for the routed
+# wires, which change hold at the fast corner by a few picoseconds
 export HOLD_SLACK_MARGIN = 20
 export NUM_CORES ?= 4
 
