@@ -468,6 +468,7 @@ Unit              Macros  Cells (netlist)   Cells (routed)  Area (um\ :sup:`2`) 
 ``cbt_rob``       0       19,172            27,151          3,516.0              26,389       0           96 s
 ``cbt_out_dma``   9       11,482            22,875          4,710.8              21,405       0           53 s
 ``cbt_chien``     0       44,498            61,080          7,163.0              60,394       0           99 s
+``cbt_combine``   64      35,289            65,550          31,391.6             58,102       0           119 s
 ================  ======  ================  ==============  ===================  ===========  ==========  ========
 
 ================  =============  =============  ============  ============  ===========  =====  ==============  =======
@@ -479,13 +480,14 @@ Unit              Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Remo
 ``cbt_rob``       +1,182.4 ps    0 ps           +19.0 ps      0 ps          +75.8 ps     0      proven          pass
 ``cbt_out_dma``   +673.5 ps      0 ps           -107.2 ps     -4,460.8 ps   +8.2 ps      0      proven          fail
 ``cbt_chien``     +1,474.9 ps    0 ps           +9.0 ps       0 ps          +50.9 ps     0      proven          pass
+``cbt_combine``   +615.9 ps      0 ps           +0.3 ps       0 ps          +135.4 ps    0      proven          pass
 ================  =============  =============  ============  ============  ===========  =====  ==============  =======
 
 The setup column is the worst of the data and recovery checks, and the hold
 column the worst of the data and removal checks. The worst recovery slack at
-the slow corner was above 1,600 ps in every unit. Every routed netlist was
+the slow corner was above 1,500 ps in every unit. Every routed netlist was
 proven equal to its RTL (exit 0 of the checker, with the macros compared at
-their pins). Four units pass, and ``cbt_correct`` and ``cbt_out_dma`` fail
+their pins). Five units pass, and ``cbt_correct`` and ``cbt_out_dma`` fail
 hold at the fast corner.
 
 Hold failures
@@ -516,8 +518,9 @@ tree, so the path would see the tree latency at both ends. We have not
 changed the RTL for these paths. A flop stage in front of the macro would
 cost a cycle of the hard buffer write, and the constraints, not the design,
 are the first suspect. The next step is to time the ports against a virtual
-clock with the latency of each corner's tree, or to raise the repair's
-buffer limit.
+clock with the latency of each corner's tree (for example an input delay
+counted from a register clock pin with ``-reference_pin``), or to raise the
+repair's buffer limit.
 
 Not run
 -------

@@ -2,4 +2,6 @@
 UNIT_MACROS_cbt_correct = fakeram7_256x34
 UNIT_MACROS_cbt_combine = fakeram7_256x34
 UNIT_MACROS_cbt_out_dma = fakeregfile_64x64
+UNIT_MACROS_cbt_deinterleave = fakeram_512x8
+UNIT_MACROS_cbt_retention = fakeram7_256x34
 UNIT_MACROS = $(UNIT_MACROS_$(UNIT))
