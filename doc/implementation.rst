@@ -452,64 +452,81 @@ runs the check after the proof and fails when either fails.
 Results
 ~~~~~~~
 
-These figures were measured by ``make pnr VENV=/work/venv UNIT=name
+These figures were measured by ``make pnr UNIT=name
 SYNTH_THREADS=4`` on the RTL of this revision, one unit after another, on a
 machine shared with other work. Cells count every instance of the routed
 netlist, tap cells, buffers and macros included, and the area includes the
 macros. Nets counts the signal nets with two or more pins. The time is the
 wall time of the flow from floorplan to the detailed route.
 
-================  ======  ================  ==============  ===================  ===========  ==========  ========
-Unit              Macros  Cells (netlist)   Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open   Time
-================  ======  ================  ==============  ===================  ===========  ==========  ========
-``cbt_syndrome``  0       11,363            16,264          1,849.5              16,108       0           83 s
-``cbt_kes``       0       26,147            37,432          4,174.0              37,055       0           172 s
-``cbt_correct``   4       17,602            31,161          5,151.0              30,940       0           90 s
-``cbt_rob``       0       19,172            27,151          3,516.0              26,389       0           96 s
-``cbt_out_dma``   9       11,482            22,875          4,710.8              21,405       0           53 s
-``cbt_chien``     0       44,498            61,080          7,163.0              60,394       0           99 s
-``cbt_combine``   64      35,289            65,550          31,391.6             58,102       0           119 s
-================  ======  ================  ==============  ===================  ===========  ==========  ========
+====================  ======  ===============  ==============  ===================  ===========  =========  =====
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  =====
+``cbt_syndrome``      0       11,363           16,264          1,849.5              16,108       0          83 s
+``cbt_kes``           0       26,147           37,432          4,174.0              37,055       0          172 s
+``cbt_correct``       4       17,602           31,161          5,151.0              30,940       0          90 s
+``cbt_rob``           0       19,172           27,151          3,516.0              26,389       0          96 s
+``cbt_out_dma``       9       11,482           22,875          4,710.8              21,405       0          53 s
+``cbt_chien``         0       44,498           61,080          7,163.0              60,394       0          99 s
+``cbt_combine``       64      35,289           65,550          31,391.6             58,102       0          119 s
+``cbt_word_entry``    0       13,859           20,871          2,615.3              20,657       0          61 s
+``cbt_deinterleave``  56      5,601            16,133          11,410.6             13,414       0          53 s
+``cbt_retention``     32      3,003            10,838          12,940.3             8,702        0          60 s
+``cbt_esc_sched``     0       22,479           33,007          4,227.7              32,725       0          85 s
+====================  ======  ===============  ==============  ===================  ===========  =========  =====
 
-================  =============  =============  ============  ============  ===========  =====  ==============  =======
-Unit              Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC    Equivalence     Verdict
-================  =============  =============  ============  ============  ===========  =====  ==============  =======
-``cbt_syndrome``  +1,103.0 ps    0 ps           +20.2 ps      0 ps          +62.5 ps     0      proven          pass
-``cbt_kes``       +1,373.4 ps    0 ps           +20.4 ps      0 ps          +72.0 ps     0      proven          pass
-``cbt_correct``   +135.1 ps      0 ps           -77.2 ps      -508.8 ps     +89.7 ps     0      proven          fail
-``cbt_rob``       +1,182.4 ps    0 ps           +19.0 ps      0 ps          +75.8 ps     0      proven          pass
-``cbt_out_dma``   +673.5 ps      0 ps           -107.2 ps     -4,460.8 ps   +8.2 ps      0      proven          fail
-``cbt_chien``     +1,474.9 ps    0 ps           +9.0 ps       0 ps          +50.9 ps     0      proven          pass
-``cbt_combine``   +615.9 ps      0 ps           +0.3 ps       0 ps          +135.4 ps    0      proven          pass
-================  =============  =============  ============  ============  ===========  =====  ==============  =======
+====================  =============  =============  ============  ============  ===========  ===  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  ===========  =======
+``cbt_syndrome``      +1,103.0 ps    0 ps           +20.2 ps      0 ps          +62.5 ps     0    proven       pass
+``cbt_kes``           +1,373.4 ps    0 ps           +20.4 ps      0 ps          +72.0 ps     0    proven       pass
+``cbt_correct``       +135.1 ps      0 ps           -77.2 ps      -508.8 ps     +89.7 ps     0    proven       fail
+``cbt_rob``           +1,182.4 ps    0 ps           +19.0 ps      0 ps          +75.8 ps     0    proven       pass
+``cbt_out_dma``       +673.5 ps      0 ps           -107.2 ps     -4,460.8 ps   +8.2 ps      0    proven       fail
+``cbt_chien``         +1,474.9 ps    0 ps           +9.0 ps       0 ps          +50.9 ps     0    proven       pass
+``cbt_combine``       +615.9 ps      0 ps           +0.3 ps       0 ps          +135.4 ps    0    proven       pass
+``cbt_word_entry``    +857.1 ps      0 ps           +17.1 ps      0 ps          +85.1 ps     0    proven       pass
+``cbt_deinterleave``  +1,076.8 ps    0 ps           -165.8 ps     -92,667.3 ps  +77.5 ps     0    proven       fail
+``cbt_retention``     +953.5 ps      0 ps           +26.2 ps      0 ps          +244.5 ps    0    proven       pass
+``cbt_esc_sched``     +540.0 ps      0 ps           +15.7 ps      0 ps          +75.0 ps     0    proven       pass
+====================  =============  =============  ============  ============  ===========  ===  ===========  =======
 
 The setup column is the worst of the data and recovery checks, and the hold
 column the worst of the data and removal checks. The worst recovery slack at
-the slow corner was above 1,500 ps in every unit. Every routed netlist was
+the slow corner was above 1,100 ps in every unit. Every routed netlist was
 proven equal to its RTL (exit 0 of the checker, with the macros compared at
-their pins). Five units pass, and ``cbt_correct`` and ``cbt_out_dma`` fail
-hold at the fast corner.
+their pins). Eight units pass, and ``cbt_correct``, ``cbt_out_dma`` and
+``cbt_deinterleave`` fail hold at the fast corner.
+
+``cbt_ingest`` and ``cbt_encoder`` stopped at pin placement. They have 6,952
+and 10,479 port bits, and the die that 45% utilization gives them has room
+for 1,700 and 2,488 pins. A larger die for these two would break the rule of
+one configuration for every unit, so they are left for a layout in the
+block.
 
 Hold failures
 ~~~~~~~~~~~~~
 
-Both failures are input ports that reach a register or macro pin with little
-logic between, and both come from the port model described under Unit
+All three failures are input ports that reach a register or macro pin with
+little logic between, and they come from the port model described under Unit
 constraints, not from the RTL. The hold repair before the route found over
-2,300 endpoints (``cbt_correct``) and 3,000 endpoints (``cbt_out_dma``) below
-the margin, nearly all behind inputs, and stopped at its limit on inserted
-buffers (20% of the instances in this flow). What was left after the route is
-listed here:
+2,300 endpoints in ``cbt_correct`` and 3,000 in ``cbt_out_dma`` below the
+margin, nearly all behind inputs, and in all three units it stopped at the
+resizer's limit on inserted buffers. What was left after the route is listed
+here:
 
-================  ==============================================  ============  ===============  =========
-Unit              Path                                            Endpoints     Worst slack, BC  Tree, BC
-================  ==============================================  ============  ===============  =========
-``cbt_correct``   ``entry_hbuf_wr_data`` to ``wd_in`` of the      7             -77.2 ps         67 ps
-                  hard word buffer macros (``u_hard_buf``)
-``cbt_correct``   the same inputs to ``addr_in`` of bank 0        2             -1.0 ps          67 ps
-``cbt_out_dma``   ``cons_idx`` and other inputs to                167           -107.2 ps        141 ps
-                  ``rec_distance_q`` and ``u_rec_fifo.entry_q``
-================  ==============================================  ============  ===============  =========
+====================  ==============================================  =========  ===============  =========
+Unit                  Path                                            Endpoints  Worst slack, BC  Tree, BC
+====================  ==============================================  =========  ===============  =========
+``cbt_correct``       ``entry_hbuf_wr_data`` to ``wd_in`` of the      7          -77.2 ps         67 ps
+                      hard word buffer macros (``u_hard_buf``)
+``cbt_correct``       the same inputs to ``addr_in`` of bank 0        2          -1.0 ps          67 ps
+``cbt_out_dma``       ``cons_idx`` and other inputs to                167        -107.2 ps        141 ps
+                      ``rec_distance_q`` and ``u_rec_fifo.entry_q``
+``cbt_deinterleave``  ``ingest_buffer_close_desc`` to                 885        -165.8 ps        199 ps
+                      ``u_close_fifo.entry_q``
+``cbt_deinterleave``  inputs to ``wd_in`` of the bank macros          130        -98.0 ps
+====================  ==============================================  =========  ===============  =========
 
 The write data of the hard word buffer goes from the port to the macro with
 only an input buffer, and the macro asks for 50 ps of hold. In the block it
@@ -525,8 +542,10 @@ repair's buffer limit.
 Not run
 -------
 
-* Layout of the whole block, and of every unit not in the layout tables.
-  The figures under Results, before Layout, are from synthesis alone.
+* Layout of the whole block, and of every unit not in the layout tables:
+  the two soft engines, ``cbt_regs``, ``cbt_ingest`` and ``cbt_encoder``
+  (pin placement failed, see Results), and the top level with its smaller
+  units. The figures under Results, before Layout, are from synthesis alone.
 * Hold and the fast corner outside the layout tables. Synthesis times
   setup at the slow corner only.
 * Equivalence of the whole block's synthesis netlist. Only the routed
