@@ -41,7 +41,7 @@ help:
 	@echo "make test    every cocotb suite on the simulator"
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
-	@echo "make formal  SymbiYosys proofs of the reorder buffer at small depths"
+	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler and assigner"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make venv    Python environment in $(VENV)"
@@ -175,33 +175,45 @@ coverage: venv
 	exit $$status
 
 # Formal proofs
-# SymbiYosys on the reorder buffer at small depths, with the harness in
-# dv/formal. Until cbt_rob takes its depth as a parameter, the proofs run on
-# a copy patched by dv/formal/cbt_rob_depth.patch. Every task must end PASS,
-# so a failed, undecided or missing proof fails the target. formal-faults
-# plants the faults of dv/formal/faults.csv and fails unless each is caught.
+# SymbiYosys on the reorder buffer at small depths, the escalation scheduler
+# with two engines and a queue of two, and the multiplicity assigner with
+# constrained commands, with the harnesses in dv/formal. Until cbt_rob takes
+# its depth as a parameter, its proofs run on a copy patched by
+# dv/formal/cbt_rob_depth.patch. A task is UNIT:TASK, or a cbt_rob task
+# alone. Every task must end PASS, so a failed, undecided or missing proof,
+# or a missing tool, fails the target. formal-faults plants the faults of
+# dv/formal/faults.csv and fails unless each is caught.
 FORMAL_DIR   ?= build/formal
-FORMAL_TASKS ?= prove_depth2 prove_depth4 cover_depth4
+FORMAL_TASKS ?= cbt_rob:prove_depth2 cbt_rob:prove_depth4 cbt_rob:cover_depth4 \
+  cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_budget
+FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
+FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_pkg.sv \
+  rtl/cbt_mult_queue.sv rtl/cbt_mult_limit.sv rtl/cbt_mult_assign.sv \
+  dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv
 
 .PHONY: formal formal-faults formal-src
 
 formal-src:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found"; exit 1; }; \
+	done
 	@rm -rf $(FORMAL_DIR)/src && mkdir -p $(FORMAL_DIR)/src
-	@cp rtl/cbt_pkg.sv rtl/cbt_rob.sv dv/formal/cbt_rob_formal.sv $(FORMAL_DIR)/src/
-	@cp dv/formal/cbt_rob.sby $(FORMAL_DIR)/
+	@cp $(FORMAL_SRC) $(FORMAL_DIR)/src/
+	@cp dv/formal/*.sby $(FORMAL_DIR)/
 	@if ! grep -q 'parameter int unsigned DEPTH' $(FORMAL_DIR)/src/cbt_rob.sv; then \
 	  patch -s $(FORMAL_DIR)/src/cbt_rob.sv dv/formal/cbt_rob_depth.patch || exit 1; \
 	fi
 
 formal: formal-src
-	@cd $(FORMAL_DIR) && status=0; for task in $(FORMAL_TASKS); do \
+	@cd $(FORMAL_DIR) && status=0; total=$$(date +%s); for entry in $(FORMAL_TASKS); do \
+	  case $$entry in *:*) unit=$${entry%%:*}; task=$${entry#*:};; *) unit=cbt_rob; task=$$entry;; esac; \
 	  start=$$(date +%s); \
-	  sby -f cbt_rob.sby $$task > $$task.log 2>&1; \
-	  result=$$(grep -oE 'DONE \([A-Z]+' $$task.log | tail -1 | cut -c7-); \
-	  echo "formal: $$task $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
-	  grep -E 'failed assertion|unreached cover|ERROR' $$task.log; \
+	  sby -f $$unit.sby $$task > $$unit.$$task.log 2>&1; \
+	  result=$$(grep -oE 'DONE \([A-Z]+' $$unit.$$task.log | tail -1 | cut -c7-); \
+	  echo "formal: $$unit $$task $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'failed assertion|unreached cover|ERROR' $$unit.$$task.log; \
 	  if [ "$$result" != PASS ]; then status=1; fi; \
-	done; exit $$status
+	done; echo "formal: all tasks in $$(( $$(date +%s) - total )) s"; exit $$status
 
 formal-faults: formal-src
-	$(PYTHON3) dv/formal/faults.py --work $(FORMAL_DIR)
+	$(PYTHON3) dv/formal/faults.py --work $(FORMAL_DIR) $(if $(FAULT_UNITS),$(addprefix --unit ,$(FAULT_UNITS)))

@@ -1,8 +1,13 @@
 Formal proofs
 =============
 
-The reorder buffer is proved with SymbiYosys at depths of 2 and 4 entries
-(``make formal``). The harness ``dv/formal/cbt_rob_formal.sv`` instantiates
+Three units are proved with SymbiYosys by ``make formal``: the reorder
+buffer at depths of 2 and 4 entries, the escalation scheduler with two
+engines and a queue of two, and the multiplicity assigner's pass budget at
+its real size with constrained commands. The scheduler and assigner proofs
+are described in their own sections below.
+
+The reorder buffer harness ``dv/formal/cbt_rob_formal.sv`` instantiates
 ``cbt_rob`` with three data sources, drives its inputs freely under a set of
 assumptions, and replaces the output DMA by a small abstract model of its
 record side. A scoreboard in the harness follows every word from allocation
@@ -271,12 +276,195 @@ reading while the harness was written, and neither was run:
   two sources queueing writes for one entry in the same cycle could wrap its
   2-bit counter unnoticed. ``a_enq_capacity`` checks the sum.
 
+Escalation scheduler
+--------------------
+
+The harness ``dv/formal/cbt_esc_sched_formal.sv`` instantiates
+``cbt_esc_sched`` with ``ENGINES`` = 2 and ``QUEUE_DEPTH`` = 2, the RTL's own
+parameters (the product uses 2 and 8). The queue depth must be a power of
+two for the harness's offset arithmetic. The correction stream, the two
+engines and ``flush_abort`` are free inputs, and the watchdog setting is any
+value from 1 to 3, held. As in the reorder buffer proof, reset is applied in
+the first cycle only.
+
+Each engine is modelled by the harness as busy from its start handshake to
+its done handshake or, after an abort pulse, to its first ``start_ready``.
+The assumptions describe what a soft engine and the top level do:
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - rule
+   * - ``a_pass_running``, ``a_done_running``
+     - pass starts and done beats come only while the engine runs and has
+       not been aborted
+   * - ``a_done_hold``
+     - a done beat is held until taken, unless the engine is aborted
+   * - ``a_done_soft``
+     - a done result has path soft and is not ABORTED
+   * - ``a_dma_running``, ``a_dma_last``
+     - data bytes come only while the engine runs, never in its abort cycle
+       (the top level masks them there)
+   * - ``a_abort_idle``
+     - ``start_ready`` comes at most ``ENGINE_ABORT_CYCLES`` = 16 cycles
+       after the abort pulse
+   * - ``a_ready_hold``
+     - an idle engine keeps ``start_ready`` until it is started
+   * - ``a_req_window``, ``a_req_new``
+     - a request names a rob index below 16 and a retention slot that no
+       word held by the scheduler uses
+   * - ``a_watchdog``
+     - the watchdog register is 1 to 3 and does not change
+
+The 16 rob indices are more than the scheduler can hold at once (2 queued,
+2 running, 3 completion registers and the output register), so the window
+refuses no request that the scheduler could take.
+
+The scoreboard keeps one row per rob index: whether the word is held, its
+retention slot, whether it was bypassed and, for a queued word, its number
+in accept order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - property
+   * - ``p_located``
+     - every held word sits in exactly one place (queue entry, engine,
+       completion register or output register), and no place holds a word
+       that is not held (nothing lost or duplicated inside)
+   * - ``p_place_fields``
+     - every place carries its word's own retention slot
+   * - ``p_result_once``
+     - every result is for a held word, which the result then releases, so
+       each accepted word completes once
+   * - ``p_release``
+     - the slot release comes with every result, and only then, with the
+       word's own slot
+   * - ``p_bypass_path``
+     - a result has path bypass exactly when its word was taken into a full
+       queue
+   * - ``p_order``
+     - dispatch and the flush drain take the queue in accept order
+   * - ``p_dispatch_idle``
+     - a word is started only on an engine that is idle in the engine
+       model
+   * - ``p_watchdog_due``, ``p_watchdog_only``
+     - with a pass start in cycle c and no pass start, byte or done beat in
+       cycles c + 1 to c + WATCHDOG, the abort pulse comes in cycle
+       c + WATCHDOG + 1, and an abort comes only then or one cycle after
+       ``flush_abort``
+   * - ``p_grant_wait``
+     - a full completion register is granted within 2 cycles (SOURCES - 1)
+   * - ``p_done_register``, ``p_bypass_register``
+     - a done handshake and a bypass accept put the word in its completion
+       register in the next cycle
+   * - ``p_abort_leave``
+     - an aborted word leaves its engine at most ``ENGINE_ABORT_CYCLES``
+       cycles after the pulse
+
+Together these give the completion bound. A word whose pass stalls with no
+byte and no done beat for WATCHDOG cycles is aborted in the next cycle
+(``p_watchdog_due``), leaves the engine at most 16 cycles later
+(``p_abort_leave``) and waits at most 2 cycles for the grant
+(``p_grant_wait``), and the output register shows it in the cycle after the
+grant. So its result comes at most WATCHDOG + 1 + 16 + 3 cycles after its
+last pass start. A done beat or a bypass word reaches the reorder buffer at
+most 4 cycles after its handshake, as the latency table in
+``doc/design.rst`` states. For example, with WATCHDOG = 2000 and a pass
+started in cycle 100 that never ends, the abort pulse comes in cycle 2101
+and the FAILED result with the timeout flag by cycle 2120. The words that a
+flush takes from the queue are covered by ``p_located``, ``p_order`` and
+``p_result_once``, but their drain time is not bounded by a property.
+
+The proof is k-induction at depth 6 with bitwuzla. Helper assertions
+(``h_*``) tie the scheduler's engine states, watchdog counters, queue
+pointers, completion paths and queue order to the harness, and are proved
+in the same run. Yices did not finish the induction step within ten minutes
+while bitwuzla took seconds, and a bounded check beyond about 8 steps
+without the helpers was slow with either solver.
+
+Multiplicity assigner
+---------------------
+
+``cbt_mult_assign`` has no size parameters, so the harness
+``dv/formal/cbt_mult_assign_formal.sv`` proves it at its real size (the
+greedy queue of 139 entries, 128 open lanes) with the command constrained to
+what a profile allows: 1 <= k < n <= 255, n - k from 2 to 32 and list size
+1 to 4. The budget is free (0 to 2,047), and so are the list and
+reliability memory data, the parity inputs, both ready inputs and the
+``clear`` input. The harness computes the pass budget C_L of
+``doc/soft_pass.rst`` from the command register itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - property
+     - result
+   * - ``p_budget_value``
+     - from the start of the greedy to the end of the rows, the pass budget
+       register equals C_L = min(B, (k - 1)(L + 1)(L + 2)/2 - 1), or B when
+       k = 1
+     - proved unbounded, induction depth 4
+   * - ``p_cost_budget``
+     - the cost never exceeds the pass budget during the pass
+     - proved unbounded, induction depth 4
+   * - ``p_result_budget``
+     - the cost in the result never exceeds the pass budget in the result
+     - proved unbounded, induction depth 4
+   * - ``p_capacity``
+     - the coefficients that K = cost - k m_R (m_R + 1)/2 constraints need
+       never exceed the 256 of the interpolation memory
+     - not proved (task ``prove_capacity``, undecided)
+
+The helpers (``h_cmd``, ``h_bound``, ``h_new_cost``, ``h_budget_ok`` and
+``h_state``) hold the command register legal through the pass and tie the
+step's new cost and budget check to the cost register.
+
+The capacity property fails the induction step at depth 4. The step relies
+on the limits that ``cbt_mult_limit`` finds by its binary search, and an
+induction needs helpers that hold each stored limit to the capacity
+formula, which have not been written. A bounded check cannot stand in for
+it here, because the capacity binds only after about a hundred greedy
+steps at large k, far beyond any depth a bounded check reaches on this
+unit. The task stays in ``dv/formal/cbt_mult_assign.sby`` as
+``prove_capacity`` and is not in the default list, because an undecided
+proof fails the target. The capacity is asserted in simulation by
+``a_constraints_in_capacity``.
+
+Bound checkers
+--------------
+
+Every scheduler and assigner property above is also written as a concurrent
+assertion in the unit's bound checker and runs in the unit and top-level
+suites. The scheduler checker ``rtl/sva/cbt_esc_sched_sva.sv`` had most of
+them already (``a_accept_new``, ``a_result_once``, ``a_release_*``,
+``a_bypass_path``, ``a_dispatch_order``, ``a_dispatch_idle``,
+``a_abort_due``, ``a_abort_only_due``, ``a_abort_idle_bound``), and now
+also checks ``a_located`` (the count of held words equals the count of
+occupied places), ``a_flush_order``, ``a_grant_wait``,
+``a_bypass_register``, ``a_done_register`` and ``a_abort_leave``. The
+assigner checker ``rtl/sva/cbt_mult_assign_sva.sv`` had
+``a_cost_in_budget`` and ``a_constraints_in_capacity`` and now also checks
+``a_budget_value`` and ``a_result_budget``.
+
 Not proved
 ----------
 
-* The escalation scheduler is not built, so there is no proof that it loses
-  or duplicates nothing, that a word completes within the ``WATCHDOG`` bound,
-  or that the assigned cost stays within the budget.
+* The assigner's capacity property is not proved (see above).
+* The scheduler is proved with two engines and a queue of two, not the
+  product's queue of eight, with rob indices below 16 and a watchdog of 1
+  to 3. The engines are abstract, so the proof holds for any engine that
+  keeps the assumptions, which the simulation checkers assert against the
+  real engines.
+* How long a word waits in the scheduler's queue depends on the engines'
+  word times and is not bounded by a proof, nor is the time of a flush
+  drain. A word whose engine has started its data output is no longer
+  watched by the watchdog, by design, so its completion then depends on
+  the output DMA.
+* ``cbt_mult_limit`` is not proved on its own.
 * ``cbt_out_dma`` is abstracted. The assumptions, ``a_ready_with_valid`` and
   ``a_rewind_quiet`` are asserted against it in simulation only. The other
   rules of the abstract DMA (answers in order, no record taken while halted,

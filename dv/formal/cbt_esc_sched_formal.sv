@@ -356,6 +356,10 @@ module cbt_esc_sched_formal
 
   // Watchdog: the abort pulse comes exactly one cycle after a pass has run
   // WATCHDOG cycles with no pass start, byte or done beat
+  // A word goes only to an engine that is idle in the engines' own view
+  p_dispatch_idle :
+  assert property (@(posedge clk) !rst_n || ((sched_engine_start_valid & busy_q) == '0));
+
   for (genvar e = 0; e < ENGINES; e++) begin : g_bound
     p_watchdog_due :
     assert property (@(posedge clk) !rst_n || !pass_open_q[e] ||
@@ -527,6 +531,5 @@ module cbt_esc_sched_formal
                   (soft_rob_result.status == STATUS_ABORTED) &&
                   (soft_rob_result.path == PATH_HARD));
   cover property (@(posedge clk) rst_n && (u_sched.comp_valid_q == '1));
-  cover property (@(posedge clk) rst_n && ($countones(held_q) == PLACES));
 
 endmodule

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Plant each fault of faults.csv in a copy of cbt_rob and check that the proof catches it."""
+"""Plant each fault of faults.csv in a copy of its unit and check that the proof catches it."""
 
 import argparse
 import csv
@@ -10,27 +10,43 @@ import sys
 from pathlib import Path
 
 HERE = Path(__file__).absolute().parent
-FAILED = re.compile(r"failed assertion cbt_rob_formal\.(?:\S*\.)?(\w+) at")
+FAILED = re.compile(r"failed assertion \w+_formal\.(?:\S*\.)?(\w+) at")
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+
+# Bounded check of each unit's proof file, run on the planted copy
+UNIT_TASKS = {
+    "cbt_rob": ("cbt_rob.sby", "faults_depth4"),
+    "cbt_esc_sched": ("cbt_esc_sched.sby", "faults"),
+    "cbt_mult_assign": ("cbt_mult_assign.sby", "faults_budget"),
+}
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", type=Path, required=True,
-                        help="folder holding the prepared src/ and cbt_rob.sby")
-    parser.add_argument("--task", default="faults_depth4")
+                        help="folder holding the prepared src/ and the .sby files")
+    parser.add_argument("--unit", action="append",
+                        help="run the rows of this unit only (repeatable)")
     args = parser.parse_args()
 
-    source = (args.work / "src" / "cbt_rob.sv").read_text()
-    missed = []
     with open(HERE / "faults.csv", newline="") as table:
         rows = list(csv.DictReader(table))
+    if args.unit:
+        rows = [row for row in rows if row["unit"] in args.unit]
     if not rows:
-        print("faults: faults.csv has no rows")
+        print("faults: no rows to run")
         return 1
 
+    missed = []
     for row in rows:
         name = row["name"]
+        unit = row["unit"]
+        if unit not in UNIT_TASKS:
+            print(f"faults: {name}: unit {unit} has no proof")
+            missed.append(name)
+            continue
+        sby_file, task = UNIT_TASKS[unit]
+        source = (args.work / "src" / f"{unit}.sv").read_text()
         if source.count(row["original"]) != 1:
             print(f"faults: {name}: the original line is not found exactly once")
             missed.append(name)
@@ -42,11 +58,11 @@ def main():
         (run_dir / "src").mkdir(parents=True)
         for path in (args.work / "src").iterdir():
             shutil.copy(path, run_dir / "src" / path.name)
-        shutil.copy(args.work / "cbt_rob.sby", run_dir)
-        (run_dir / "src" / "cbt_rob.sv").write_text(
+        shutil.copy(args.work / sby_file, run_dir)
+        (run_dir / "src" / f"{unit}.sv").write_text(
             source.replace(row["original"], row["replacement"]))
 
-        result = subprocess.run(["sby", "-f", "cbt_rob.sby", args.task], cwd=run_dir,
+        result = subprocess.run(["sby", "-f", sby_file, task], cwd=run_dir,
                                 capture_output=True, text=True)
         (run_dir / "sby.log").write_text(result.stdout + result.stderr)
         done = DONE.search(result.stdout)
@@ -55,7 +71,7 @@ def main():
         expected = row["expected"].split()
         caught = status == "FAIL" and all(prop in failed for prop in expected)
         print(f"faults: {name}: {status}, failed {', '.join(failed) or 'nothing'}"
-              f"{'' if caught else ', expected ' + ', '.join(expected)}")
+              f"{'' if caught else ', expected ' + ', '.join(expected)}", flush=True)
         if not caught:
             missed.append(name)
 

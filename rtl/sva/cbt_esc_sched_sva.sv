@@ -41,13 +41,22 @@ module cbt_esc_sched_sva
     input logic                                  word_escalated,
     input logic                                  word_timeout,
     input logic         [QUEUE_COUNT_W-1:0]      queue_count_q,
-    input logic         [      ENGINES-1:0][1:0] eng_state_q
+    input logic         [      ENGINES-1:0][1:0] eng_state_q,
+    input logic         [      ENGINES-1:0]      abort_q,
+    input logic         [        ENGINES:0]      comp_valid_q,
+    input logic         [        ENGINES:0]      comp_grant,
+    input word_result_t [        ENGINES:0]      comp_result_q,
+    input logic                                  rob_valid_q
 );
 
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(QUEUE_DEPTH);
   localparam logic [QUEUE_PTR_W-1:0] QUEUE_LAST = QUEUE_PTR_W'(QUEUE_DEPTH - 1);
   localparam logic [ABORT_AGE_W-1:0] ABORT_BOUND = ABORT_AGE_W'(ENGINE_ABORT_CYCLES);
   localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_ABORT = 2'd2;
+  localparam int unsigned SOURCES = ENGINES + 1;
+  localparam int unsigned WAIT_W = $clog2(SOURCES + 1);
+  localparam int unsigned HELD_W = $clog2(ROB_DEPTH + 1);
 
   default clocking @(posedge clk);
   endclocking
@@ -360,6 +369,79 @@ module cbt_esc_sched_sva
     (soft_rob_result.status == STATUS_FAILED) && (soft_rob_result.path == PATH_SOFT) &&
     soft_rob_result.flags.timeout && (soft_rob_result.corrected == '0));
 
+  // Nothing lost inside: every word held here sits in the queue, an engine,
+  // a completion register or the output register
+  logic [HELD_W-1:0] held_count;
+  logic [HELD_W-1:0] place_count;
+
+  always_comb begin
+    held_count = HELD_W'($countones(in_flight_q));
+    place_count = HELD_W'(queue_count_q) + HELD_W'($countones(comp_valid_q)) + HELD_W'(rob_valid_q);
+    for (int e = 0; e < ENGINES; e++) begin
+      if (eng_state_q[e] != STATE_IDLE) place_count = place_count + 1'b1;
+    end
+  end
+
+  a_located :
+  assert property (held_count == place_count);
+
+  // The flush drain also takes the queue in order
+  a_flush_order :
+  assert property (flush_pop |->
+    (sched_engine_start_req[0].ctx.rob_idx == order_rob_q[order_rd_q]) &&
+    (sched_engine_start_req[0].ctx.ret_slot == order_slot_q[order_rd_q]));
+
+  // Completion paths: a bypass word and a done beat are in their registers
+  // in the next cycle, a full register waits at most SOURCES - 1 cycles for
+  // its grant, and an aborted word leaves its engine at most
+  // ENGINE_ABORT_CYCLES cycles after the pulse
+  logic [WAIT_W-1:0] comp_wait_q[SOURCES];
+  logic [ENGINES-1:0][ABORT_AGE_W-1:0] abort_span_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int src = 0; src < SOURCES; src++) comp_wait_q[src] <= '0;
+      abort_span_q <= '0;
+    end else begin
+      for (int src = 0; src < SOURCES; src++) begin
+        if (!comp_valid_q[src] || comp_grant[src]) begin
+          comp_wait_q[src] <= '0;
+        end else if (comp_wait_q[src] != '1) begin
+          comp_wait_q[src] <= comp_wait_q[src] + 1'b1;
+        end
+      end
+      for (int e = 0; e < ENGINES; e++) begin
+        if (sched_engine_abort[e]) begin
+          abort_span_q[e] <= '0;
+        end else if ((eng_state_q[e] == STATE_ABORT) && (abort_span_q[e] != '1)) begin
+          abort_span_q[e] <= abort_span_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar src = 0; src < SOURCES; src++) begin : g_source
+    a_grant_wait :
+    assert property (32'(comp_wait_q[src]) < SOURCES);
+  end
+
+  a_bypass_register :
+  assert property (accept && accept_full |=> comp_valid_q[ENGINES] &&
+    (comp_result_q[ENGINES].rob_idx == $past(
+      correct_esc_req.ctx.rob_idx
+  )));
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_complete
+    a_done_register :
+    assert property (done_fire[e] |=> comp_valid_q[e] && (comp_result_q[e].rob_idx == $past(
+        busy_rob_q[e]
+    )));
+
+    a_abort_leave :
+    assert property ((eng_state_q[e] == STATE_ABORT) && !abort_q[e] |->
+      32'(abort_span_q[e]) < ENGINE_ABORT_CYCLES);
+  end
+
   // Statistics
   a_escalated_pulse :
   assert property (start_any |=> word_escalated);
@@ -398,7 +480,12 @@ bind cbt_esc_sched cbt_esc_sched_sva #(
     .word_escalated          (word_escalated),
     .word_timeout            (word_timeout),
     .queue_count_q           (queue_count_q),
-    .eng_state_q             (eng_state_q)
+    .eng_state_q             (eng_state_q),
+    .abort_q                 (abort_q),
+    .comp_valid_q            (comp_valid_q),
+    .comp_grant              (comp_grant),
+    .comp_result_q           (comp_result_q),
+    .rob_valid_q             (rob_valid_q)
 );
 
 /* verilator lint_on SYNCASYNCNET */

@@ -18,6 +18,7 @@ module cbt_mult_assign_sva
     input logic                                       head_stage,
     input logic           [     POS_W-1:0]            k,
     input logic           [    LIST_W-1:0]            list_size,
+    input logic           [  BUDGET_W-1:0]            budget,
     input logic           [NEW_COST_W-1:0]            cost_q,
     input logic           [    COST_W-1:0]            pass_budget_q,
     input logic           [    MULT_W-1:0]            m_r_q,
@@ -102,6 +103,19 @@ module cbt_mult_assign_sva
       assign_mult_row
   ));
 
+  // Pass budget C_L = min(B, (k - 1)(L + 1)(L + 2)/2 - 1), or B when k = 1
+  int unsigned budget_bound;
+  int unsigned budget_value;
+
+  assign budget_bound = (k_value - 1) * (list_value + 1) * (list_value + 2) / 2 - 1;
+  assign budget_value = (k_value == 1 || 32'(budget) <= budget_bound) ? 32'(budget) : budget_bound;
+
+  a_budget_value :
+  assert property (live |-> 32'(pass_budget_q) == budget_value);
+
+  a_result_budget :
+  assert property (assign_ctrl_valid |-> assign_ctrl_result.cost <= assign_ctrl_result.pass_budget);
+
   // Budget and capacity hold after every step of the pass
   a_cost_in_budget :
   assert property (live |-> cost_q <= NEW_COST_W'(pass_budget_q));
@@ -168,6 +182,7 @@ bind cbt_mult_assign cbt_mult_assign_sva u_cbt_mult_assign_sva (
     .head_stage(state_q == ASSIGN_HEAD),
     .k(cmd_q.k),
     .list_size(cmd_q.list_size),
+    .budget(cmd_q.budget),
     .cost_q(cost_q),
     .pass_budget_q(pass_budget_q),
     .m_r_q(m_r_q),

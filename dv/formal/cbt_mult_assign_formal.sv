@@ -1,0 +1,196 @@
+// Proof harness for cbt_mult_assign with free memories
+module cbt_mult_assign_formal
+  import cbt_pkg::*;
+  import cbt_soft_pkg::*;
+(
+    input logic                            clk,
+    input logic                            ctrl_assign_valid,
+    input assign_cmd_t                     ctrl_assign_cmd,
+    input list_entry_t                     list_assign_rd_data,
+    input logic                            list_assign_rd_parity_error,
+    input penalty_t       [CANDIDATES-1:0] rel_assign_rd_penalty,
+    input logic                            rel_assign_rd_parity_error,
+    input logic                            assign_ctrl_ready,
+    input logic                            assign_mult_ready,
+    input logic                            clear
+);
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // Design under proof
+
+  logic                  ctrl_assign_ready;
+  logic                  assign_list_rd_en;
+  logic [     POS_W-1:0] assign_list_rd_addr;
+  logic                  assign_rel_rd_en;
+  logic [     POS_W-1:0] assign_rel_rd_addr;
+  logic                  assign_ctrl_valid;
+  assign_result_t        assign_ctrl_result;
+  logic                  assign_mult_valid;
+  mult_row_t             assign_mult_row;
+  logic                  parity_error;
+
+  cbt_mult_assign u_assign (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .ctrl_assign_valid          (ctrl_assign_valid),
+      .ctrl_assign_ready          (ctrl_assign_ready),
+      .ctrl_assign_cmd            (ctrl_assign_cmd),
+      .assign_list_rd_en          (assign_list_rd_en),
+      .assign_list_rd_addr        (assign_list_rd_addr),
+      .list_assign_rd_data        (list_assign_rd_data),
+      .list_assign_rd_parity_error(list_assign_rd_parity_error),
+      .assign_rel_rd_en           (assign_rel_rd_en),
+      .assign_rel_rd_addr         (assign_rel_rd_addr),
+      .rel_assign_rd_penalty      (rel_assign_rd_penalty),
+      .rel_assign_rd_parity_error (rel_assign_rd_parity_error),
+      .assign_ctrl_valid          (assign_ctrl_valid),
+      .assign_ctrl_ready          (assign_ctrl_ready),
+      .assign_ctrl_result         (assign_ctrl_result),
+      .assign_mult_valid          (assign_mult_valid),
+      .assign_mult_ready          (assign_mult_ready),
+      .assign_mult_row            (assign_mult_row),
+      .parity_error               (parity_error),
+      .clear                      (clear)
+  );
+
+  // Commands of the profiles that software can set: 1 <= k < n <= 255,
+  // n - k from 2 to NK_MAX and list size 1 to LIST_MAX. Memory contents
+  // and the clear input are free.
+  a_cmd :
+  assume property (@(posedge clk) !ctrl_assign_valid ||
+                   ((ctrl_assign_cmd.k != '0) && (ctrl_assign_cmd.n > ctrl_assign_cmd.k) &&
+                    (ctrl_assign_cmd.n - ctrl_assign_cmd.k >= POS_W'(2)) &&
+                    (ctrl_assign_cmd.n - ctrl_assign_cmd.k <= POS_W'(NK_MAX)) &&
+                    (ctrl_assign_cmd.list_size != '0) &&
+                    (ctrl_assign_cmd.list_size <= LIST_W'(LIST_MAX))));
+
+  // Pass budget C_L = min(B, (k - 1)(L + 1)(L + 2)/2 - 1), or B when k = 1
+  function automatic logic [15:0] pairs(input logic [LIST_W-1:0] list_size);
+    case (list_size)
+      3'd1:    return 16'd3;
+      3'd2:    return 16'd6;
+      3'd3:    return 16'd10;
+      default: return 16'd15;
+    endcase
+  endfunction
+
+  // k times a small factor, without a multiplier
+  function automatic logic [31:0] times(input logic [POS_W-1:0] k, input int unsigned factor);
+    logic [31:0] sum;
+    sum = '0;
+    for (int unsigned bit_index = 0; bit_index < 12; bit_index++) begin
+      if (factor[bit_index]) sum = sum + (32'(k) << bit_index);
+    end
+    return sum;
+  endfunction
+
+  // Coefficients that K constraints need at smallest R multiplicity m_R,
+  // from the basis of soft_pass.rst (elements j = 0 to L)
+  function automatic logic [31:0] capacity_need(input logic [POS_W-1:0] k,
+                                                 input logic [LIST_W-1:0] list_size,
+                                                 input logic [MULT_W-1:0] m_r,
+                                                 input logic [31:0] constraints);
+    logic signed [31:0] weight   [LIST_MAX+1];
+    logic        [31:0] base     [LIST_MAX+1];
+    logic signed [31:0] lowest;
+    logic        [31:0] need;
+    lowest = '0;
+    for (int j = 0; j <= LIST_MAX; j++) begin
+      if (j <= int'(m_r)) begin
+        weight[j] = -j;
+        base[j]   = '0;
+      end else begin
+        base[j]   = times(k, j - int'(m_r));
+        weight[j] = $signed(base[j]) - j;
+      end
+      if (j <= int'(list_size) && weight[j] < lowest) lowest = weight[j];
+    end
+    need = '0;
+    for (int j = 0; j <= LIST_MAX; j++) begin
+      if (j <= int'(list_size) && (weight[j] <= lowest + $signed(constraints))) begin
+        need = need + base[j] + constraints + 1;
+      end
+    end
+    return need;
+  endfunction
+
+  logic                  live;
+  logic [COST_W-1:0]     pass_budget;
+  logic [15:0]           bound;
+  logic [11:0]           triangle;
+  logic [31:0]           uniform;
+  logic [31:0]           constraints;
+
+  // past ASSIGN_START (idle, bound, budget and start are states 0 to 3)
+  assign live = 4'(u_assign.state_q) > 4'd3;
+
+  assign bound = 16'(times(u_assign.cmd_q.k - 1'b1, 32'(pairs(u_assign.cmd_q.list_size)))) - 1'b1;
+  assign pass_budget = ((u_assign.cmd_q.k == POS_W'(1)) || (16'(u_assign.cmd_q.budget) <= bound))
+      ? u_assign.cmd_q.budget : COST_W'(bound);
+  assign triangle = (12'(u_assign.m_r_q) * (12'(u_assign.m_r_q) + 1'b1)) >> 1;
+  assign uniform = times(u_assign.cmd_q.k, 32'(triangle));
+  assign constraints = 32'(u_assign.cost_q) - uniform;
+
+  // Properties
+
+  p_budget_value :
+  assert property (@(posedge clk) !rst_n || clear || !live || (u_assign.pass_budget_q == pass_budget));
+
+  p_cost_budget :
+  assert property (@(posedge clk) !rst_n || clear || !live ||
+                   (u_assign.cost_q <= NEW_COST_W'(u_assign.pass_budget_q)));
+
+  p_result_budget :
+  assert property (@(posedge clk) !rst_n || clear || !assign_ctrl_valid ||
+                   (assign_ctrl_result.cost <= assign_ctrl_result.pass_budget));
+
+`ifndef CBT_FORMAL_NO_HELPERS
+
+  // Induction helpers
+  // The step's new cost and budget check, held from the head stage to the
+  // take stage (states 6 and 7)
+  h_new_cost :
+  assert property (@(posedge clk) !rst_n || clear ||
+                   ((4'(u_assign.state_q) != 4'd6) && (4'(u_assign.state_q) != 4'd7)) ||
+                   (u_assign.new_cost_q ==
+                    u_assign.cost_q + NEW_COST_W'(u_assign.head_mult_q) + 1'b1));
+
+  h_budget_ok :
+  assert property (@(posedge clk) !rst_n || clear || (4'(u_assign.state_q) != 4'd7) ||
+                   (u_assign.budget_ok_q ==
+                    (u_assign.new_cost_q <= NEW_COST_W'(u_assign.pass_budget_q))));
+
+  // The command register holds a legal command through the pass
+  h_cmd :
+  assert property (@(posedge clk) !rst_n || (4'(u_assign.state_q) == 4'd0) ||
+                   ((u_assign.cmd_q.k != '0) && (u_assign.cmd_q.n > u_assign.cmd_q.k) &&
+                    (u_assign.cmd_q.list_size != '0) &&
+                    (u_assign.cmd_q.list_size <= LIST_W'(LIST_MAX)) &&
+                    (u_assign.k_minus_q == u_assign.cmd_q.k - 1'b1)));
+
+  h_bound :
+  assert property (@(posedge clk) !rst_n || (4'(u_assign.state_q) != 4'd2) ||
+                   (u_assign.bound_product_q == 12'(bound + 1'b1)));
+
+  h_state :
+  assert property (@(posedge clk) !rst_n || (4'(u_assign.state_q) <= 4'd10));
+
+`endif
+
+`ifndef CBT_FORMAL_NO_CAPACITY
+  p_capacity :
+  assert property (@(posedge clk) !rst_n || clear || !live ||
+                   (capacity_need(u_assign.cmd_q.k, u_assign.cmd_q.list_size, u_assign.m_r_q,
+                                  constraints) <= 32'(POLY_COEFFS)));
+`endif
+
+endmodule
