@@ -145,45 +145,70 @@ Runs
      - engine
      - result
      - run time
-   * - ``prove_depth2``
+   * - ``cbt_rob:prove_depth2``
      - smtbmc yices, k-induction
      - PASS
-     - 3 s
-   * - ``prove_depth4``
+     - 8 s
+   * - ``cbt_rob:prove_depth4``
      - smtbmc yices, k-induction
      - PASS
-     - 19 s
-   * - ``cover_depth4``
+     - 18 s
+   * - ``cbt_rob:cover_depth4``
      - smtbmc yices, 24 steps
      - PASS, all 6 covers reached
      - 4 s
-   * - ``prove_depth8``
-     - smtbmc yices, k-induction
+   * - ``cbt_esc_sched:prove``
+     - smtbmc bitwuzla, k-induction depth 6
      - PASS
+     - 16 s
+   * - ``cbt_esc_sched:cover``
+     - smtbmc bitwuzla, 14 steps
+     - PASS, all 5 covers reached
+     - 10 s
+   * - ``cbt_mult_assign:prove_budget``
+     - smtbmc bitwuzla, k-induction depth 4
+     - PASS
+     - 28 s
+   * - ``cbt_rob:prove_depth8``
+     - smtbmc yices, k-induction
+     - PASS (earlier run, not repeated)
      - 177 s
+   * - ``cbt_mult_assign:prove_capacity``
+     - smtbmc bitwuzla, k-induction depth 4
+     - UNKNOWN, the induction step fails on ``p_capacity``
+     - about 50 s
 
-The times are wall-clock times of ``make formal`` on a shared 2-core
-machine. ``prove_depth8`` is not in the default task list because of its run
-time, and runs with ``make formal FORMAL_TASKS=prove_depth8``. We tried
-``abc pdr`` on an early version of the depth-4 harness without helpers and
-stopped it after about two minutes with no result, so the proofs use
-k-induction with helpers instead.
+The first six tasks are the default list of ``make formal``, which took
+85 s in all on the current RTL, on an 8-core machine shared with other
+simulations. The tools it needs (sby, yosys, yices and bitwuzla) are
+checked first, and a missing one fails the target. ``prove_depth8`` is not
+in the default list because of its run time, and runs with
+``make formal FORMAL_TASKS=cbt_rob:prove_depth8``. Its time is from an
+earlier run on a shared 2-core machine. We tried ``abc pdr`` on an early
+version of the depth-4 harness without helpers and stopped it after about
+two minutes with no result, so the proofs use k-induction with helpers
+instead.
 
-The covers show that the assumptions leave the interesting cases reachable:
-a full buffer refusing a word, a record taken again after a rewind, a
-second lap of the sequence numbers, a data write queued in the cycle its
-result arrives, three writes outstanding on one entry, and a FAILED record
-after a failed data response.
+The reorder buffer covers show that its assumptions leave the interesting
+cases reachable: a full buffer refusing a word, a record taken again after a
+rewind, a second lap of the sequence numbers, a data write queued in the
+cycle its result arrives, three writes outstanding on one entry, and a
+FAILED record after a failed data response. The scheduler covers reach a
+bypass result, a timeout result, an ABORTED word from an engine and one
+from the queue, and all three completion registers full at once.
 
 Planted faults
 --------------
 
-``make formal-faults`` copies ``cbt_rob`` once for each row of
-``dv/formal/faults.csv``, changes one line, and runs a 16-step bounded check
-of the properties without the helpers. The target fails unless each fault
-breaks the properties named in its row. All 13 faults are caught, and every
-property is broken by at least one of them. The run took 12 minutes while a
-simulation shared the machine.
+The rows of ``dv/formal/faults.csv`` are deliberate test bugs. For each
+row, ``make formal-faults`` copies the proof sources, changes one line of
+the named unit in the copy, and runs a bounded check of that unit's
+properties. The target fails unless each fault breaks the properties named
+in its row, and ``FAULT_UNITS`` picks the units to run. The reorder buffer
+check runs 16 steps without the helpers, as written for its 13 faults. The
+scheduler check runs 12 steps and the assigner check 40 steps, both with the
+helpers, with bitwuzla, because the scheduler's bounded check without them
+slowed to minutes per step after about 8 steps.
 
 .. list-table::
    :header-rows: 1
@@ -222,6 +247,39 @@ simulation shared the machine.
      - ``p_offer_next``, ``p_leave_bound``
    * - record offered only for even issue pointers
      - ``p_offer_next``, ``p_leave_bound``
+
+The faults of the scheduler and the assigner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - unit
+     - expected to fail
+   * - the flush drain does not advance the queue
+     - ``cbt_esc_sched``
+     - ``p_located``
+   * - a bypass word never enters its completion register
+     - ``cbt_esc_sched``
+     - ``p_located``, ``p_bypass_register``
+   * - the watchdog expires one cycle late
+     - ``cbt_esc_sched``
+     - ``p_watchdog_due``
+   * - a timed-out word completes before its engine is idle
+     - ``cbt_esc_sched``
+     - ``p_dispatch_idle``
+   * - dispatch from the queue's tail
+     - ``cbt_esc_sched``
+     - ``p_order``
+   * - no budget check in the greedy step
+     - ``cbt_mult_assign``
+     - ``p_cost_budget``
+   * - list size 1 bound of 2(k - 1) - 1 instead of 3(k - 1) - 1
+     - ``cbt_mult_assign``
+     - ``p_budget_value``
+   * - the bound applied at k = 1
+     - ``cbt_mult_assign``
+     - ``p_budget_value``
 
 Depth parameter
 ---------------

@@ -2,30 +2,30 @@
 module cbt_esc_sched_formal
   import cbt_pkg::*;
 #(
-    parameter  int unsigned ENGINES       = 2,
-    parameter  int unsigned QUEUE_DEPTH   = 2,
-    parameter  int unsigned IDS           = 16,
-    parameter  int unsigned WATCHDOG_MAX  = 3,
-    parameter  int unsigned ABORT_CYCLES  = 16,
-    localparam int unsigned SOURCES       = ENGINES + 1,
-    localparam int unsigned ID_W          = $clog2(IDS),
-    localparam int unsigned QUEUE_PTR_W   = $clog2(QUEUE_DEPTH),
-    localparam int unsigned ORDER_W       = 4,
-    localparam int unsigned AGE_W         = 6
+    parameter  int unsigned ENGINES      = 2,
+    parameter  int unsigned QUEUE_DEPTH  = 2,
+    parameter  int unsigned IDS          = 16,
+    parameter  int unsigned WATCHDOG_MAX = 3,
+    parameter  int unsigned ABORT_CYCLES = 16,
+    localparam int unsigned SOURCES      = ENGINES + 1,
+    localparam int unsigned ID_W         = $clog2(IDS),
+    localparam int unsigned QUEUE_PTR_W  = $clog2(QUEUE_DEPTH),
+    localparam int unsigned ORDER_W      = 4,
+    localparam int unsigned AGE_W        = 6
 ) (
-    input logic                             clk,
-    input logic         [             23:0] watchdog,
+    input logic                       clk,
+    input logic         [       23:0] watchdog,
     // correction stream
-    input logic                             correct_esc_valid,
-    input esc_req_t                         correct_esc_req,
+    input logic                       correct_esc_valid,
+    input esc_req_t                   correct_esc_req,
     // engines
-    input logic         [      ENGINES-1:0] sched_engine_start_ready,
-    input logic         [      ENGINES-1:0] engine_sched_pass_start,
-    input logic         [      ENGINES-1:0] engine_sched_dma_fire,
-    input logic         [      ENGINES-1:0] engine_sched_dma_last,
-    input logic         [      ENGINES-1:0] engine_sched_done_valid,
-    input word_result_t [      ENGINES-1:0] engine_sched_done_result,
-    input logic                             flush_abort
+    input logic         [ENGINES-1:0] sched_engine_start_ready,
+    input logic         [ENGINES-1:0] engine_sched_pass_start,
+    input logic         [ENGINES-1:0] engine_sched_dma_fire,
+    input logic         [ENGINES-1:0] engine_sched_dma_last,
+    input logic         [ENGINES-1:0] engine_sched_done_valid,
+    input word_result_t [ENGINES-1:0] engine_sched_done_result,
+    input logic                       flush_abort
 );
 
   localparam logic [AGE_W-1:0] ABORT_READY = AGE_W'(ABORT_CYCLES);
@@ -42,17 +42,17 @@ module cbt_esc_sched_formal
 
   // Design under proof
 
-  logic                                   correct_esc_ready;
-  logic         [          ENGINES-1:0]   sched_engine_start_valid;
-  esc_req_t     [          ENGINES-1:0]   sched_engine_start_req;
-  logic         [          ENGINES-1:0]   sched_engine_abort;
-  logic         [          ENGINES-1:0]   engine_sched_done_ready;
-  logic                                   soft_rob_valid;
-  word_result_t                           soft_rob_result;
-  logic                                   sched_ret_free_valid;
-  logic         [       RET_SLOT_W-1:0]   sched_ret_free_slot;
-  logic                                   word_escalated;
-  logic                                   word_timeout;
+  logic                          correct_esc_ready;
+  logic         [   ENGINES-1:0] sched_engine_start_valid;
+  esc_req_t     [   ENGINES-1:0] sched_engine_start_req;
+  logic         [   ENGINES-1:0] sched_engine_abort;
+  logic         [   ENGINES-1:0] engine_sched_done_ready;
+  logic                          soft_rob_valid;
+  word_result_t                  soft_rob_result;
+  logic                          sched_ret_free_valid;
+  logic         [RET_SLOT_W-1:0] sched_ret_free_slot;
+  logic                          word_escalated;
+  logic                          word_timeout;
 
   cbt_esc_sched #(
       .ENGINES    (ENGINES),
@@ -85,14 +85,14 @@ module cbt_esc_sched_formal
 
   // Handshakes
 
-  logic                 accept;
-  logic                 bypass;
-  logic                 queue_pop;
-  logic [ ENGINES-1:0]  start_fire;
-  logic [ ENGINES-1:0]  done_fire;
-  logic [    ID_W-1:0]  accept_id;
-  logic [    ID_W-1:0]  result_id;
-  logic [    ID_W-1:0]  head_id;
+  logic               accept;
+  logic               bypass;
+  logic               queue_pop;
+  logic [ENGINES-1:0] start_fire;
+  logic [ENGINES-1:0] done_fire;
+  logic [   ID_W-1:0] accept_id;
+  logic [   ID_W-1:0] result_id;
+  logic [   ID_W-1:0] head_id;
 
   assign accept     = correct_esc_valid && correct_esc_ready;
   assign bypass     = accept && (u_sched.queue_count_q == QUEUE_DEPTH);
@@ -111,7 +111,7 @@ module cbt_esc_sched_formal
   // top level masks the byte stream in the abort cycle.
 
   logic [ENGINES-1:0]            busy_q;
-  logic [ENGINES-1:0][ID_W-1:0]  busy_id_q;
+  logic [ENGINES-1:0][ ID_W-1:0] busy_id_q;
   logic [ENGINES-1:0]            aborting_q;
   logic [ENGINES-1:0][AGE_W-1:0] abort_age_q;
   logic [ENGINES-1:0]            abort_end;
@@ -207,13 +207,13 @@ module cbt_esc_sched_formal
   // A request names a word and a retention slot that no word held here
   // uses, from a window of IDS words, and the watchdog setting is held.
 
-  logic [IDS-1:0]                 held_q;
-  logic [IDS-1:0][RET_SLOT_W-1:0] slot_q;
-  logic [IDS-1:0]                 bypassed_q;
-  logic [IDS-1:0][ORDER_W-1:0]    order_q;
-  logic [ORDER_W-1:0]             queued_count_q;
-  logic [ORDER_W-1:0]             popped_count_q;
-  logic                           slot_in_use;
+  logic [    IDS-1:0]                 held_q;
+  logic [    IDS-1:0][RET_SLOT_W-1:0] slot_q;
+  logic [    IDS-1:0]                 bypassed_q;
+  logic [    IDS-1:0][   ORDER_W-1:0] order_q;
+  logic [ORDER_W-1:0]                 queued_count_q;
+  logic [ORDER_W-1:0]                 popped_count_q;
+  logic                               slot_in_use;
 
   always_comb begin
     slot_in_use = 1'b0;
@@ -223,8 +223,7 @@ module cbt_esc_sched_formal
   end
 
   a_req_window :
-  assume property (@(posedge clk) !correct_esc_valid ||
-                   (32'(correct_esc_req.ctx.rob_idx) < IDS));
+  assume property (@(posedge clk) !correct_esc_valid || (32'(correct_esc_req.ctx.rob_idx) < IDS));
 
   a_req_new :
   assume property (@(posedge clk) !correct_esc_valid || (!held_q[accept_id] && !slot_in_use));
@@ -268,10 +267,10 @@ module cbt_esc_sched_formal
   // Places that hold a word in the scheduler
   localparam int unsigned PLACES = QUEUE_DEPTH + ENGINES + SOURCES + 1;
 
-  logic [PLACES-1:0]                 place_valid;
-  logic [PLACES-1:0][ROB_IDX_W-1:0]  place_rob;
-  logic [PLACES-1:0][RET_SLOT_W-1:0] place_slot;
-  logic [QUEUE_DEPTH-1:0][ORDER_W-1:0] place_rank;
+  logic [     PLACES-1:0]                 place_valid;
+  logic [     PLACES-1:0][ ROB_IDX_W-1:0] place_rob;
+  logic [     PLACES-1:0][RET_SLOT_W-1:0] place_slot;
+  logic [QUEUE_DEPTH-1:0][   ORDER_W-1:0] place_rank;
 
   // the queue depth is a power of two here, so the offset wraps by itself
   always_comb begin
@@ -285,17 +284,17 @@ module cbt_esc_sched_formal
     end
     for (int e = 0; e < ENGINES; e++) begin
       place_valid[QUEUE_DEPTH+e] = (u_sched.eng_state_q[e] != 2'd0);
-      place_rob[QUEUE_DEPTH+e] = u_sched.eng_ctx_q[e].rob_idx;
-      place_slot[QUEUE_DEPTH+e] = u_sched.eng_ctx_q[e].ret_slot;
+      place_rob[QUEUE_DEPTH+e]   = u_sched.eng_ctx_q[e].rob_idx;
+      place_slot[QUEUE_DEPTH+e]  = u_sched.eng_ctx_q[e].ret_slot;
     end
     for (int s = 0; s < SOURCES; s++) begin
       place_valid[QUEUE_DEPTH+ENGINES+s] = u_sched.comp_valid_q[s];
-      place_rob[QUEUE_DEPTH+ENGINES+s] = u_sched.comp_result_q[s].rob_idx;
-      place_slot[QUEUE_DEPTH+ENGINES+s] = u_sched.comp_result_q[s].ret_slot;
+      place_rob[QUEUE_DEPTH+ENGINES+s]   = u_sched.comp_result_q[s].rob_idx;
+      place_slot[QUEUE_DEPTH+ENGINES+s]  = u_sched.comp_result_q[s].ret_slot;
     end
     place_valid[PLACES-1] = u_sched.rob_valid_q;
-    place_rob[PLACES-1] = u_sched.rob_result_q.rob_idx;
-    place_slot[PLACES-1] = u_sched.rob_result_q.ret_slot;
+    place_rob[PLACES-1]   = u_sched.rob_result_q.rob_idx;
+    place_slot[PLACES-1]  = u_sched.rob_result_q.ret_slot;
   end
 
   // Each word held here sits in exactly one place, and every place holds a
@@ -395,10 +394,10 @@ module cbt_esc_sched_formal
   // the output register, a result follows a done handshake or a bypass
   // accept within SOURCES + 1 cycles and an abort pulse within
   // ABORT_CYCLES + SOURCES + 1 cycles.
-  logic [ENGINES-1:0]           done_fire_q;
-  logic [ENGINES-1:0][ID_W-1:0] done_id_q;
-  logic                         bypass_q;
-  logic [ID_W-1:0]              bypass_id_q;
+  logic [ENGINES-1:0]            done_fire_q;
+  logic [ENGINES-1:0][ ID_W-1:0] done_id_q;
+  logic                          bypass_q;
+  logic [   ID_W-1:0]            bypass_id_q;
   logic [ENGINES-1:0][AGE_W-1:0] abort_span_q;
 
   always_ff @(posedge clk) begin

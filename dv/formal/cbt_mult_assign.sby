@@ -7,7 +7,7 @@ faults_budget budget faults
 ~faults: mode prove
 ~faults: depth 4
 faults: mode bmc
-faults: depth 26
+faults: depth 40
 
 [engines]
 ~faults: smtbmc bitwuzla

@@ -3,16 +3,16 @@ module cbt_mult_assign_formal
   import cbt_pkg::*;
   import cbt_soft_pkg::*;
 (
-    input logic                            clk,
-    input logic                            ctrl_assign_valid,
-    input assign_cmd_t                     ctrl_assign_cmd,
-    input list_entry_t                     list_assign_rd_data,
-    input logic                            list_assign_rd_parity_error,
-    input penalty_t       [CANDIDATES-1:0] rel_assign_rd_penalty,
-    input logic                            rel_assign_rd_parity_error,
-    input logic                            assign_ctrl_ready,
-    input logic                            assign_mult_ready,
-    input logic                            clear
+    input logic                         clk,
+    input logic                         ctrl_assign_valid,
+    input assign_cmd_t                  ctrl_assign_cmd,
+    input list_entry_t                  list_assign_rd_data,
+    input logic                         list_assign_rd_parity_error,
+    input penalty_t    [CANDIDATES-1:0] rel_assign_rd_penalty,
+    input logic                         rel_assign_rd_parity_error,
+    input logic                         assign_ctrl_ready,
+    input logic                         assign_mult_ready,
+    input logic                         clear
 );
 
   // Reset in the first cycle only
@@ -27,16 +27,16 @@ module cbt_mult_assign_formal
 
   // Design under proof
 
-  logic                  ctrl_assign_ready;
-  logic                  assign_list_rd_en;
-  logic [     POS_W-1:0] assign_list_rd_addr;
-  logic                  assign_rel_rd_en;
-  logic [     POS_W-1:0] assign_rel_rd_addr;
-  logic                  assign_ctrl_valid;
-  assign_result_t        assign_ctrl_result;
-  logic                  assign_mult_valid;
-  mult_row_t             assign_mult_row;
-  logic                  parity_error;
+  logic                       ctrl_assign_ready;
+  logic                       assign_list_rd_en;
+  logic           [POS_W-1:0] assign_list_rd_addr;
+  logic                       assign_rel_rd_en;
+  logic           [POS_W-1:0] assign_rel_rd_addr;
+  logic                       assign_ctrl_valid;
+  assign_result_t             assign_ctrl_result;
+  logic                       assign_mult_valid;
+  mult_row_t                  assign_mult_row;
+  logic                       parity_error;
 
   cbt_mult_assign u_assign (
       .clk                        (clk),
@@ -95,12 +95,11 @@ module cbt_mult_assign_formal
 
   // Coefficients that K constraints need at smallest R multiplicity m_R,
   // from the basis of soft_pass.rst (elements j = 0 to L)
-  function automatic logic [31:0] capacity_need(input logic [POS_W-1:0] k,
-                                                 input logic [LIST_W-1:0] list_size,
-                                                 input logic [MULT_W-1:0] m_r,
-                                                 input logic [31:0] constraints);
-    logic signed [31:0] weight   [LIST_MAX+1];
-    logic        [31:0] base     [LIST_MAX+1];
+  function automatic logic [31:0] capacity_need(
+      input logic [POS_W-1:0] k, input logic [LIST_W-1:0] list_size, input logic [MULT_W-1:0] m_r,
+      input logic [31:0] constraints);
+    logic signed [31:0] weight [LIST_MAX+1];
+    logic        [31:0] base   [LIST_MAX+1];
     logic signed [31:0] lowest;
     logic        [31:0] need;
     lowest = '0;
@@ -123,12 +122,12 @@ module cbt_mult_assign_formal
     return need;
   endfunction
 
-  logic                  live;
-  logic [COST_W-1:0]     pass_budget;
-  logic [15:0]           bound;
-  logic [11:0]           triangle;
-  logic [31:0]           uniform;
-  logic [31:0]           constraints;
+  logic              live;
+  logic [COST_W-1:0] pass_budget;
+  logic [      15:0] bound;
+  logic [      11:0] triangle;
+  logic [      31:0] uniform;
+  logic [      31:0] constraints;
 
   // past ASSIGN_START (idle, bound, budget and start are states 0 to 3)
   assign live = 4'(u_assign.state_q) > 4'd3;
@@ -188,9 +187,9 @@ module cbt_mult_assign_formal
 
 `ifndef CBT_FORMAL_NO_CAPACITY
   p_capacity :
-  assert property (@(posedge clk) !rst_n || clear || !live ||
-                   (capacity_need(u_assign.cmd_q.k, u_assign.cmd_q.list_size, u_assign.m_r_q,
-                                  constraints) <= 32'(POLY_COEFFS)));
+  assert property (@(posedge clk) !rst_n || clear || !live || (capacity_need(
+      u_assign.cmd_q.k, u_assign.cmd_q.list_size, u_assign.m_r_q, constraints
+  ) <= 32'(POLY_COEFFS)));
 `endif
 
 endmodule
