@@ -206,7 +206,7 @@ the named unit in the copy, and runs a bounded check of that unit's
 properties. The target fails unless each fault breaks the properties named
 in its row, and ``FAULT_UNITS`` picks the units to run. The reorder buffer
 check runs 16 steps without the helpers, as written for its 13 faults. The
-scheduler check runs 12 steps and the assigner check 40 steps, both with the
+scheduler check runs 12 steps and the assigner check 12 steps, both with the
 helpers, with bitwuzla, because the scheduler's bounded check without them
 slowed to minutes per step after about 8 steps.
 
@@ -271,15 +271,23 @@ The faults of the scheduler and the assigner:
    * - dispatch from the queue's tail
      - ``cbt_esc_sched``
      - ``p_order``
-   * - no budget check in the greedy step
+   * - every R position preassigned, even when C_L < k
      - ``cbt_mult_assign``
      - ``p_cost_budget``
+   * - bound (k - 1)(L + 1)(L + 2)/2 not lowered by one
+     - ``cbt_mult_assign``
+     - ``p_budget_value``
    * - list size 1 bound of 2(k - 1) - 1 instead of 3(k - 1) - 1
      - ``cbt_mult_assign``
      - ``p_budget_value``
    * - the bound applied at k = 1
      - ``cbt_mult_assign``
      - ``p_budget_value``
+
+A greedy step with no budget check is not in the table. The first step
+waits for the first capacity limit, about 35 cycles after the command, and
+the bounded check of that fault had reached only step 29 after six
+minutes when we stopped it, with no result.
 
 Depth parameter
 ---------------
@@ -439,9 +447,14 @@ flush takes from the queue are covered by ``p_located``, ``p_order`` and
 The proof is k-induction at depth 6 with bitwuzla. Helper assertions
 (``h_*``) tie the scheduler's engine states, watchdog counters, queue
 pointers, completion paths and queue order to the harness, and are proved
-in the same run. Yices did not finish the induction step within ten minutes
+in the same run. Yices did not finish the induction step within five minutes
 while bitwuzla took seconds, and a bounded check beyond about 8 steps
 without the helpers was slow with either solver.
+
+The proof found no fault in the scheduler. While the harness was written,
+the first bounded runs failed only on slips of the harness itself (a pass
+start and a done beat in one cycle, and a done result whose path the
+engine left free), which were corrected in the harness.
 
 Multiplicity assigner
 ---------------------
@@ -507,6 +520,15 @@ occupied places), ``a_flush_order``, ``a_grant_wait``,
 assigner checker ``rtl/sva/cbt_mult_assign_sva.sv`` had
 ``a_cost_in_budget`` and ``a_constraints_in_capacity`` and now also checks
 ``a_budget_value`` and ``a_result_budget``.
+
+With the new assertions, the ``sched`` (10 tests), ``softfe`` (10) and
+``engine`` (12) suites passed on Poppy at seed 1 with no assertion failure.
+The ``top_soft`` suite ran its 7 tests with no assertion failure, but each
+test failed its own check on a register read of 0x0D4
+(``FRAMES_UNCOMBINED``), which the testbench model reads and the register
+block answers with PSLVERR. In a copy with the bypass fault of the table
+below, the ``sched`` suite stopped on ``a_located`` and
+``a_bypass_register``.
 
 Not proved
 ----------

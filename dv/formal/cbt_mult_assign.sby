@@ -7,7 +7,7 @@ faults_budget budget faults
 ~faults: mode prove
 ~faults: depth 4
 faults: mode bmc
-faults: depth 40
+faults: depth 12
 
 [engines]
 ~faults: smtbmc bitwuzla
