@@ -210,6 +210,14 @@ scheduler check runs 12 steps and the assigner check 12 steps, both with the
 helpers, with bitwuzla, because the scheduler's bounded check without them
 slowed to minutes per step after about 8 steps.
 
+Every fault in the table is caught. On the current RTL, with
+``FAULT_UNITS`` set to one unit at a time and the three runs side by side
+on a shared 8-core machine, the 13 reorder buffer faults took 551 s, the 5
+scheduler faults 247 s and the 4 assigner faults 124 s. Six of the new
+properties are broken by none of the planted faults: ``p_release``,
+``p_bypass_path``, ``p_grant_wait``, ``p_done_register``, ``p_abort_leave``
+and ``p_result_budget``.
+
 .. list-table::
    :header-rows: 1
 
