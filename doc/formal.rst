@@ -145,45 +145,78 @@ Runs
      - engine
      - result
      - run time
-   * - ``prove_depth2``
+   * - ``cbt_rob:prove_depth2``
      - smtbmc yices, k-induction
      - PASS
-     - 3 s
-   * - ``prove_depth4``
+     - 8 s
+   * - ``cbt_rob:prove_depth4``
      - smtbmc yices, k-induction
      - PASS
-     - 19 s
-   * - ``cover_depth4``
+     - 18 s
+   * - ``cbt_rob:cover_depth4``
      - smtbmc yices, 24 steps
      - PASS, all 6 covers reached
      - 4 s
-   * - ``prove_depth8``
-     - smtbmc yices, k-induction
+   * - ``cbt_esc_sched:prove``
+     - smtbmc bitwuzla, k-induction depth 6
      - PASS
+     - 16 s
+   * - ``cbt_esc_sched:cover``
+     - smtbmc bitwuzla, 14 steps
+     - PASS, all 5 covers reached
+     - 10 s
+   * - ``cbt_mult_assign:prove_budget``
+     - smtbmc bitwuzla, k-induction depth 4
+     - PASS
+     - 28 s
+   * - ``cbt_rob:prove_depth8``
+     - smtbmc yices, k-induction
+     - PASS (earlier run, not repeated)
      - 177 s
+   * - ``cbt_mult_assign:prove_capacity``
+     - smtbmc bitwuzla, k-induction depth 4
+     - UNKNOWN, the induction step fails on ``p_capacity``
+     - about 50 s
 
-The times are wall-clock times of ``make formal`` on a shared 2-core
-machine. ``prove_depth8`` is not in the default task list because of its run
-time, and runs with ``make formal FORMAL_TASKS=prove_depth8``. We tried
-``abc pdr`` on an early version of the depth-4 harness without helpers and
-stopped it after about two minutes with no result, so the proofs use
-k-induction with helpers instead.
+The first six tasks are the default list of ``make formal``, which took
+85 s in all on the current RTL, on an 8-core machine shared with other
+simulations. The tools it needs (sby, yosys, yices and bitwuzla) are
+checked first, and a missing one fails the target. ``prove_depth8`` is not
+in the default list because of its run time, and runs with
+``make formal FORMAL_TASKS=cbt_rob:prove_depth8``. Its time is from an
+earlier run on a shared 2-core machine. We tried ``abc pdr`` on an early
+version of the depth-4 harness without helpers and stopped it after about
+two minutes with no result, so the proofs use k-induction with helpers
+instead.
 
-The covers show that the assumptions leave the interesting cases reachable:
-a full buffer refusing a word, a record taken again after a rewind, a
-second lap of the sequence numbers, a data write queued in the cycle its
-result arrives, three writes outstanding on one entry, and a FAILED record
-after a failed data response.
+The reorder buffer covers show that its assumptions leave the interesting
+cases reachable: a full buffer refusing a word, a record taken again after a
+rewind, a second lap of the sequence numbers, a data write queued in the
+cycle its result arrives, three writes outstanding on one entry, and a
+FAILED record after a failed data response. The scheduler covers reach a
+bypass result, a timeout result, an ABORTED word from an engine and one
+from the queue, and all three completion registers full at once.
 
 Planted faults
 --------------
 
-``make formal-faults`` copies ``cbt_rob`` once for each row of
-``dv/formal/faults.csv``, changes one line, and runs a 16-step bounded check
-of the properties without the helpers. The target fails unless each fault
-breaks the properties named in its row. All 13 faults are caught, and every
-property is broken by at least one of them. The run took 12 minutes while a
-simulation shared the machine.
+The rows of ``dv/formal/faults.csv`` are deliberate test bugs. For each
+row, ``make formal-faults`` copies the proof sources, changes one line of
+the named unit in the copy, and runs a bounded check of that unit's
+properties. The target fails unless each fault breaks the properties named
+in its row, and ``FAULT_UNITS`` picks the units to run. The reorder buffer
+check runs 16 steps without the helpers, as written for its 13 faults. The
+scheduler check runs 12 steps and the assigner check 12 steps, both with the
+helpers, with bitwuzla, because the scheduler's bounded check without them
+slowed to minutes per step after about 8 steps.
+
+Every fault in the table is caught. On the current RTL, with
+``FAULT_UNITS`` set to one unit at a time and the three runs side by side
+on a shared 8-core machine, the 13 reorder buffer faults took 551 s, the 5
+scheduler faults 247 s and the 4 assigner faults 124 s. Six of the new
+properties are broken by none of the planted faults: ``p_release``,
+``p_bypass_path``, ``p_grant_wait``, ``p_done_register``, ``p_abort_leave``
+and ``p_result_budget``.
 
 .. list-table::
    :header-rows: 1
@@ -222,6 +255,47 @@ simulation shared the machine.
      - ``p_offer_next``, ``p_leave_bound``
    * - record offered only for even issue pointers
      - ``p_offer_next``, ``p_leave_bound``
+
+The faults of the scheduler and the assigner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - unit
+     - expected to fail
+   * - the flush drain does not advance the queue
+     - ``cbt_esc_sched``
+     - ``p_located``
+   * - a bypass word never enters its completion register
+     - ``cbt_esc_sched``
+     - ``p_located``, ``p_bypass_register``
+   * - the watchdog expires one cycle late
+     - ``cbt_esc_sched``
+     - ``p_watchdog_due``
+   * - a timed-out word completes before its engine is idle
+     - ``cbt_esc_sched``
+     - ``p_dispatch_idle``
+   * - dispatch from the queue's tail
+     - ``cbt_esc_sched``
+     - ``p_order``
+   * - every R position preassigned, even when C_L < k
+     - ``cbt_mult_assign``
+     - ``p_cost_budget``
+   * - bound (k - 1)(L + 1)(L + 2)/2 not lowered by one
+     - ``cbt_mult_assign``
+     - ``p_budget_value``
+   * - list size 1 bound of 2(k - 1) - 1 instead of 3(k - 1) - 1
+     - ``cbt_mult_assign``
+     - ``p_budget_value``
+   * - the bound applied at k = 1
+     - ``cbt_mult_assign``
+     - ``p_budget_value``
+
+A greedy step with no budget check is not in the table. The first step
+waits for the first capacity limit, about 35 cycles after the command, and
+the bounded check of that fault had reached only step 29 after six
+minutes when we stopped it, with no result.
 
 Depth parameter
 ---------------
@@ -381,9 +455,14 @@ flush takes from the queue are covered by ``p_located``, ``p_order`` and
 The proof is k-induction at depth 6 with bitwuzla. Helper assertions
 (``h_*``) tie the scheduler's engine states, watchdog counters, queue
 pointers, completion paths and queue order to the harness, and are proved
-in the same run. Yices did not finish the induction step within ten minutes
+in the same run. Yices did not finish the induction step within five minutes
 while bitwuzla took seconds, and a bounded check beyond about 8 steps
 without the helpers was slow with either solver.
+
+The proof found no fault in the scheduler. While the harness was written,
+the first bounded runs failed only on slips of the harness itself (a pass
+start and a done beat in one cycle, and a done result whose path the
+engine left free), which were corrected in the harness.
 
 Multiplicity assigner
 ---------------------
@@ -449,6 +528,15 @@ occupied places), ``a_flush_order``, ``a_grant_wait``,
 assigner checker ``rtl/sva/cbt_mult_assign_sva.sv`` had
 ``a_cost_in_budget`` and ``a_constraints_in_capacity`` and now also checks
 ``a_budget_value`` and ``a_result_budget``.
+
+With the new assertions, the ``sched`` (10 tests), ``softfe`` (10) and
+``engine`` (12) suites passed on Poppy at seed 1 with no assertion failure.
+The ``top_soft`` suite ran its 7 tests with no assertion failure, but each
+test failed its own check on a register read of 0x0D4
+(``FRAMES_UNCOMBINED``), which the testbench model reads and the register
+block answers with PSLVERR. In a copy with the bypass fault of the table
+below, the ``sched`` suite stopped on ``a_located`` and
+``a_bypass_register``.
 
 Not proved
 ----------
