@@ -46,6 +46,8 @@ TIMED_MESSAGE = re.compile(r"^\[(\d+)\] %(Error|Fatal)(?:-[A-Z0-9_]+)?: (.*)")
 UNTIMED_MESSAGE = re.compile(r"^%(Error|Fatal)(?:-[A-Z0-9_]+)?: (.*)")
 
 print_lock = threading.Lock()
+build_locks = {}
+build_locks_lock = threading.Lock()
 
 
 class SuiteError(Exception):
@@ -80,6 +82,7 @@ class Job:
     waves: bool
     coverage: bool
     timescale: str = TIMESCALE
+    obj_dir: Path = None
 
 
 @dataclass
@@ -202,7 +205,7 @@ def verilator_commands(job):
         "verilator", "--cc", "--exe", "--build",
         "--vpi", "--public-flat-rw",
         "--prefix", "Vtop", "-o", "sim",
-        "-Mdir", str(job.build_dir / "obj"),
+        "-Mdir", str(job.obj_dir or job.build_dir / "obj"),
         "--top-module", job.toplevel,
         "--timescale", job.timescale,
         "--assert",
@@ -224,7 +227,7 @@ def verilator_commands(job):
     # Random start values from the seed; assertion failures are counted
     # against the running test instead of ending the simulation.
     run = [
-        str(job.build_dir / "obj" / "sim"),
+        str((job.obj_dir or job.build_dir / "obj") / "sim"),
         "+verilator+rand+reset+2",
         f"+verilator+seed+{job.seed}",
         "+verilator+error+limit+1000000",
@@ -421,24 +424,38 @@ def run_suite(suite, simulator, args):
               defines=defines, parameters=suite.parameters, seed=args.seed,
               build_dir=build_dir, threads=args.threads, waves=args.waves,
               coverage=args.coverage)
+    # Suites with the same sources, options and parameters (the top-level ones)
+    # share one build, in a folder named after the hash of its inputs.
+    shared = ROOT / "build" / args.sim / "shared"
+    job.obj_dir = shared / "pending"
     builds, run, extra_env = simulator(job)
+    if builds:
+        job.obj_dir = shared / build_stamp(builds, job)[:16]
+        builds, run, extra_env = simulator(job)
     env = cocotb_env(suite, results, args)
     env.update(extra_env)
 
     # TIMEOUT_S covers the simulation alone, so a slow C++ build does not eat it
-    stamp_path = build_dir / "build.stamp"
+    stamp_path = job.obj_dir / "build.stamp"
     stamp = build_stamp(builds, job) if builds else ""
-    if builds and not (stamp_path.is_file() and stamp_path.read_text() == stamp):
-        stamp_path.unlink(missing_ok=True)
-        build_env = dict(env, MAKEFLAGS=f"-j{args.threads}")
-        for command in builds:
-            code = run_logged(command, result.log, build_dir, build_env, started + BUILD_TIMEOUT_S)
-            if code != 0:
-                reason = "timed out" if code is None else f"exited {code}"
-                result.errors.append(f"build {reason}")
-                result.seconds = time.monotonic() - started
-                return result
-        stamp_path.write_text(stamp)
+    with build_locks_lock:
+        lock = build_locks.setdefault(stamp, threading.Lock())
+    with lock:
+        if builds and not (stamp_path.is_file() and stamp_path.read_text() == stamp):
+            stamp_path.unlink(missing_ok=True)
+            job.obj_dir.mkdir(parents=True, exist_ok=True)
+            build_env = dict(env, MAKEFLAGS=f"-j{args.threads}")
+            for command in builds:
+                code = run_logged(command, result.log, build_dir, build_env, started + BUILD_TIMEOUT_S)
+                if code != 0:
+                    reason = "timed out" if code is None else f"exited {code}"
+                    result.errors.append(f"build {reason}")
+                    result.seconds = time.monotonic() - started
+                    return result
+            stamp_path.write_text(stamp)
+        elif builds:
+            with open(result.log, "a") as stream:
+                stream.write(f"build in {job.obj_dir.relative_to(ROOT)} is up to date\n")
 
     code = run_logged(run, result.log, build_dir, env, time.monotonic() + suite.timeout_s)
     result.seconds = time.monotonic() - started
