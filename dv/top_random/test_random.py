@@ -1,8 +1,10 @@
-"""Random top-level tests of dv/top, run as their own suite."""
+"""Random top-level tests of dv/top that no other suite runs."""
 
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
-from test_top_random import *  # noqa: E402,F401,F403
+import random_suites  # noqa: E402
+
+globals().update(random_suites.tests_for("top_random"))

@@ -1,0 +1,10 @@
+"""Random top-level tests of dv/top with frame errors, in a suite of their own."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
+
+import random_suites  # noqa: E402
+
+globals().update(random_suites.tests_for("top_random_frames"))
