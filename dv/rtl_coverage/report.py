@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the Verilator coverage of the suites, score the shipped RTL and list the cover points."""
+"""Merge the Verilator coverage of the suites, score the shipped RTL and check the cover points."""
 
 import argparse
 import re
@@ -18,7 +18,7 @@ import run  # noqa: E402
 SHIPPED = ROOT / "rtl" / "cbt_top.f"
 EXCLUSIONS = ROOT / "dv" / "rtl_coverage" / "exclusions.txt"
 TARGET = 90.0
-TOP_SUITE = "top"
+TOP_MODULE = "cbt_top"
 COVER_FILE = "coverage_top.yml"
 
 # Verilator files the arms ahead of the last in an if/else-if chain, every
@@ -87,8 +87,9 @@ def shipped_files():
 
 
 def coverage_suites(scored):
+    """Suites that compile scored files, and those of them that run the shipped top."""
     suites, errors = run.discover(ROOT)
-    chosen = {}
+    chosen, tops = {}, []
     for suite in suites.values():
         if suite.pytest is not None or not suite.toplevel:
             continue
@@ -102,9 +103,13 @@ def coverage_suites(scored):
         compiled = set(sources) & set(scored)
         if compiled:
             chosen[suite.name] = compiled
+            if suite.toplevel == TOP_MODULE:
+                tops.append(suite.name)
     if errors:
         raise ReportError("; ".join(errors))
-    return chosen
+    if not tops:
+        raise ReportError(f"no Verilator suite runs {TOP_MODULE}, so no cover points are sampled")
+    return chosen, sorted(tops)
 
 
 # Coverage data
@@ -310,29 +315,57 @@ def relative(path):
 
 # Cover points
 
-def cover_report(path, out):
+def read_cover_file(path):
     try:
         database = yaml.safe_load(path.read_text())
-    except yaml.YAMLError as error:
+    except (OSError, yaml.YAMLError) as error:
         raise ReportError(f"{relative(path)} is not readable: {error}") from error
     if not isinstance(database, dict):
         raise ReportError(f"{relative(path)} holds no cover points")
-    items = {name: item for name, item in database.items() if isinstance(item, dict) and "bins:_hits" in item}
+    items = {}
+    for name, item in database.items():
+        if not isinstance(item, dict) or "bins:_hits" not in item:
+            continue
+        bins = item["bins:_hits"]
+        least = item.get("at_least", 1)
+        if not isinstance(bins, dict) or not bins or not isinstance(least, int):
+            raise ReportError(f"{relative(path)}: cover point {name} is not understood")
+        for value, hits in bins.items():
+            if not isinstance(hits, int):
+                raise ReportError(f"{relative(path)}: bin {value} of {name} has no hit count")
+        items[name] = (least, bins)
     if not items:
         raise ReportError(f"{relative(path)} holds no cover points")
+    return items
+
+
+def cover_report(paths, out):
+    """Sum the bins over the top-level suites and return the bins not hit."""
+    merged = {}
+    for path in paths:
+        items = read_cover_file(path)
+        if merged and set(items) != set(merged):
+            raise ReportError(f"{relative(path)} names other cover points than {relative(paths[0])}")
+        for name, (least, bins) in items.items():
+            known = merged.setdefault(name, (least, {value: 0 for value in bins}))
+            if known[0] != least or set(known[1]) != set(bins):
+                raise ReportError(f"{relative(path)}: cover point {name} has other bins than {relative(paths[0])}")
+            for value, hits in bins.items():
+                known[1][value] += hits
     out("")
-    out(f"Cover points of the top suite ({relative(path)})")
+    out(f"Cover points of the top-level suites ({', '.join(path.parent.name for path in paths)})")
     out(f"{'cover point':28} {'bins hit':>9}  bins missed")
     hit_total = bins_total = 0
-    for name, item in sorted(items.items()):
-        least = item.get("at_least", 1)
-        bins = item["bins:_hits"]
+    missed_all = []
+    for name, (least, bins) in sorted(merged.items()):
         missed = [str(value) for value, hits in bins.items() if hits < least]
         hit = len(bins) - len(missed)
         hit_total += hit
         bins_total += len(bins)
+        missed_all += [f"{name} {value}" for value in missed]
         out(f"{name:28} {hit:>4}/{len(bins):<4}  {', '.join(missed) if missed else '-'}")
     out(f"{'all cover points':28} {hit_total:>4}/{bins_total:<4}")
+    return missed_all
 
 
 # Report
@@ -347,7 +380,7 @@ def main():
 
     try:
         scored, packages = shipped_files()
-        suites = coverage_suites(scored)
+        suites, tops = coverage_suites(scored)
     except ReportError as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
@@ -364,7 +397,7 @@ def main():
 
     errors = []
     try:
-        errors += check_inputs(args, scored, suites)
+        errors += check_inputs(args, scored, suites, tops)
         if errors:
             raise ReportError("coverage data incomplete")
         log = args.out / "verilator_coverage.log"
@@ -437,7 +470,8 @@ def main():
         out(f"Points of other kinds in the scored files, not counted: {kinds}")
 
     try:
-        cover_report(args.sim_dir / TOP_SUITE / COVER_FILE, out)
+        missed = cover_report([args.sim_dir / name / COVER_FILE for name in tops], out)
+        errors += [f"cover bin not hit: {bin_name}" for bin_name in missed]
     except ReportError as error:
         errors.append(str(error))
 
@@ -455,7 +489,7 @@ def main():
     return 1 if errors else 0
 
 
-def check_inputs(args, scored, suites):
+def check_inputs(args, scored, suites, tops):
     errors = []
     compiled = set().union(*suites.values()) if suites else set()
     for path in scored:
@@ -463,7 +497,7 @@ def check_inputs(args, scored, suites):
             errors.append(f"{relative(path)} is compiled by no Verilator suite")
     since = args.since.stat().st_mtime if args.since else None
     wanted = [args.sim_dir / name / "coverage.dat" for name in sorted(suites)]
-    wanted.append(args.sim_dir / TOP_SUITE / COVER_FILE)
+    wanted += [args.sim_dir / name / COVER_FILE for name in tops]
     for path in wanted:
         if not path.is_file():
             errors.append(f"{relative(path)} is missing")
