@@ -252,7 +252,8 @@ by these rules taken in order:
    one.
 
 A resident slot is also released as it stands once ``COMB_TIMEOUT`` cycles
-have passed since it was opened (``SLOTS_TIMEOUT``). ``COMB_TIMEOUT`` = 0
+have passed since it was opened, counted from the cycle in which its copy 0
+was judged at the head of the frame buffer's read-out (``SLOTS_TIMEOUT``). ``COMB_TIMEOUT`` = 0
 turns the timeout off. Each slot release by any cause puts its tag into the
 table of the last 16 released tags, which a reset empties.
 
@@ -817,9 +818,12 @@ from the rising edge at which ``bvalid`` and ``bready`` are both high for a
 record's response: a record that completes the count makes ``IRQ_STATUS.RECORD``
 read 1 and ``irq`` rise (when enabled) 4 cycles after that edge, and the time
 rule does so ``IRQ_COAL_TIME`` + 4 cycles after the edge of the oldest
-record counted. Writing either register applies from the next cycle, and
-the rules are checked every cycle, so lowering a register below what is
-already pending makes the event at once. A reset empties the count. With the
+record counted. A write to either register is used from the cycle after its
+APB access edge, and the rules are checked every cycle, so a lowered value
+that the pending count or age already meets sets ``IRQ_STATUS.RECORD`` and
+raises ``irq`` 2 cycles after that edge. A record answered ``IRQ_COAL_TIME``
+cycles after the oldest is counted in that event, and one answered a cycle
+later opens the next count. A reset empties the count. With the
 reset values (count 1, time 0) every record raises RECORD, as without
 coalescing. FAILED and the other bits are not coalesced.
 

@@ -179,9 +179,6 @@ Tests
      - ``test_compiling_profile_waits``
      - recommit with a new FCR under traffic
    * -
-     - ``test_multicopy_dropped``
-     - FRAMES_UNCOMBINED for every frame that is not a single copy
-   * -
      - ``test_input_enable_pause``
      - IN_EN cleared inside a frame and set again
    * - ``test_top_reset``
@@ -722,3 +719,104 @@ the ``dv/top`` bench, extended in ``soft_bench.py`` for two writes per
 escalated word. The suite declares ``SIMS = []`` and is not run until the
 soft engines are wired into ``cbt_top``. ``CBT_RESCUE_WORDS`` sets the word
 count of the rescue run (480 by default, 4,000 for the full run).
+
+
+Combining in the model and the ``dv/top_combine`` suite
+-------------------------------------------------------
+
+``dv/model/combining.py`` judges every closed frame of a valid profile by the
+five combining rules in order. It keeps up to four slots in the order they
+were opened, each with the 8-bit saturating sums of every codeword, the copy
+numbers added, and whether a codeword is complete in any copy, beside the
+tags of the last 16 slot releases. A released slot enters decoding codeword by codeword through the
+same path as a single copy, and its records carry COPIES and, from two
+copies on, the combined-copies flag. A test marks a slot's codeword as
+poisoned with ``combining.poison(tag, cw)``, and ``release_all`` releases
+every resident slot without counting it, as the flush does.
+
+The residency timeout needs time, which the model takes from the bench:
+``CombineClock`` in ``dv/top/combine_bench.py`` gives the model every cycle
+and stamps every accepted beat. The model opens a slot when copy 0 closes,
+while the block opens it when copy 0 is read out of the frame buffer, so the
+two deadlines differ by the read-out delay. The model lists every timeout
+that falls within a margin of a judged frame as ambiguous, and the tests
+that use the timeout require that list to be empty. The random runs write
+``COMB_TIMEOUT`` = 0 and keep no time.
+
+``dv/model/tests/test_model_combining.py`` works each rule on small frames
+of RS(24,16) at depth 3, with the sums checked against the copies' LLRs and
+the rescued words against reedsolo's codewords.
+
+The top-level tests live in ``dv/top/test_top_combine.py`` and run as the
+suite ``dv/top_combine`` (``make test SUITE=top_combine``). Every record,
+data slot and counter is compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+   * - ``test_combine_two_copies``, ``three``, ``four``
+     - six tags of RS(64,48) at depth 4 over AWGN at sigma 0.55, 0.65 and
+       0.75, and the fraction of words that fail alone in some copy but are
+       OK combined, logged as ``COMBINE_RESCUE``
+   * - ``test_late_duplicate_mismatch``
+     - a copy after the release, a copy 0 in the table and after 16 further
+       releases, copy 1 before copy 0, duplicates, a profile mismatch, the
+       duplicate judged before the profile, copy 3 without LAST_COPY
+   * - ``test_eviction_five_tags``
+     - five tags interleaved, two evictions, a late copy of an evicted tag
+   * - ``test_residency_timeout``
+     - ``COMB_TIMEOUT`` 3,000: one copy and two copies timed out, a slot
+       completed in time, then the timeout off for three times the limit
+   * - ``test_sum_range``
+     - four copies of +31 and -32, corrections at reliabilities 124 and
+       128 against ``SCREEN_THR`` 124, 125, 128 and 129
+   * - ``test_parity_slot``, ``test_parity_slot_incomplete``
+     - a flipped parity bit in a slot word before copy 1 is added, for a
+       complete and an incomplete codeword, and ``PARITY_ERRORS`` = 2
+   * - ``test_reset_with_slots_resident``
+     - reset while copies of resident tags arrive, then a copy of a
+       resident tag (late) and a copy 0 of a released tag (opens) offered
+       with an APB access and an encoder message from the first cycle
+   * - ``test_copies_line_rate``
+     - RS(255,223) at depth 8 back to back: two, three and four copies with
+       single copies between them, a timeout and an eviction, and the input
+       accept fraction logged as ``COMBINE_LINE_RATE`` (at least 98%)
+
+The parity tests take the slot RAM paths and layout from the combining
+store's section of ``design.rst``, wait until one of the four slots holds the
+planted sums of copy 0 at the symbol's pair word and half, and flip the
+word's parity bit (bit 130).
+
+The random runs of ``dv/top_random`` send 20% of their tags in the mixed
+test, and some of the fault items, as two to four copies with duplicates,
+early, short and late copies. A profile that a resident slot or the copies
+just queued use is not recommitted, because the specification does not say
+how a copy whose snapshot changed shape is laid into the slot.
+
+``make test SUITE=top_combine`` prints these figures on the simulator with
+seed 1:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+   * - input cycles that accept a beat, ``COMBINE_LINE_RATE``
+     - at least 98%
+     - 100% (51,000 beats in 51,000 cycles)
+   * - words failing alone in some copy that are OK combined,
+       ``COMBINE_RESCUE``
+     - none set
+     - 24 of 24 at two, three and four copies
+   * - first data write of a timed-out slot after copy 0 closed, at
+       ``COMB_TIMEOUT`` 3,000
+     - over 3,000 and at most 3,696
+     - 3,113 and 3,098 cycles
+
+The model's own deadline is not compared with the block's, since the tests
+keep every timeout far from other events. A model deadline moved by 400
+cycles still passes ``test_residency_timeout``, and only the two bounds
+above check the block's release time.
