@@ -12,6 +12,7 @@ MODULES = [
     "test_top_parity",
     "test_top_flush_smoke",
     "test_top_irq",
+    "test_top_cover",
 ]
 TIMEOUT_S = 3000
 KNOWN_FAIL = []
