@@ -444,7 +444,9 @@ def run_suite(suite, simulator, args):
         if builds and not (stamp_path.is_file() and stamp_path.read_text() == stamp):
             stamp_path.unlink(missing_ok=True)
             job.obj_dir.mkdir(parents=True, exist_ok=True)
-            build_env = dict(env, MAKEFLAGS=f"-j{args.threads}")
+            # The suites waiting on a shared build lend it their threads
+            threads = min(os.cpu_count() or 1, args.threads * args.sharing.get(build_group(suite), 1))
+            build_env = dict(env, MAKEFLAGS=f"-j{threads}")
             for command in builds:
                 code = run_logged(command, result.log, build_dir, build_env, started + BUILD_TIMEOUT_S)
                 if code != 0:
@@ -483,6 +485,10 @@ def run_suite(suite, simulator, args):
         result.errors.append(f"simulator exited {code} with every test passed")
         result.errors += untimed[:5]
     return result
+
+
+def build_group(suite):
+    return suite.toplevel, tuple(suite.sources), tuple(sorted(suite.parameters.items()))
 
 
 # Report
@@ -594,6 +600,9 @@ def main():
     selected.sort(key=lambda suite: -history.get(suite.name, 0.0))
     jobs = max(1, min(args.jobs, len(selected) or 1))
     args.threads = args.threads or max(1, (os.cpu_count() or 1) // jobs)
+    args.sharing = {}
+    for suite in selected:
+        args.sharing[build_group(suite)] = min(jobs, args.sharing.get(build_group(suite), 0) + 1)
 
     print(f"running {len(selected)} suites on {args.sim}, seed {args.seed}, {jobs} at once")
     started = time.monotonic()
