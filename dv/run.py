@@ -585,7 +585,8 @@ def main():
         print(f"run.py: no suite named {', '.join(unknown)}")
         print("0 passed, 1 failed")
         return 1
-    selected = [suites[name] for name in chosen] if chosen else list(suites.values())
+    # Folder order where no earlier run gave times, so the top-level suites go first
+    selected = [suite for suite in suites.values() if not chosen or suite.name in chosen]
     for suite in selected:
         if suite.sims is not None and args.sim not in suite.sims:
             print(f"{args.sim} {suite.name}: not run, the suite declares SIMS = {suite.sims}")
