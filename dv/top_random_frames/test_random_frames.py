@@ -5,6 +5,6 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
-import random_suites  # noqa: E402
+import split_suites  # noqa: E402
 
-globals().update(random_suites.tests_for("top_random_frames"))
+globals().update(split_suites.tests_for("test_top_random", "top_random_frames", "top_random"))
