@@ -683,7 +683,7 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_never_pass_wrong_word``
    * - Watchdog expiry, overload stall and bypass with a full queue, reset
        while both engines are busy
-     - ``top_soft::test_soft_engine_faults``
+     - ``top_soft_faults::test_soft_engine_faults``
    * - DR-6 and R-4: copies out of order, a copy after release however late,
        duplicates, profile mismatch, eviction and the residency timeout
      - planned, ``top::test_combining_copies``. The unit suite ``combine``
@@ -716,8 +716,9 @@ and reedsolo. ``dv/top_soft`` holds the planned soft-path cases
 ``test_line_rate_with_escalations``, ``test_faded_word_pass_time``,
 ``test_slow_consumer_screened_escalations``, ``test_soft_engine_faults``) on
 the ``dv/top`` bench, extended in ``soft_bench.py`` for two writes per
-escalated word. The suite declares ``SIMS = []`` and is not run until the
-soft engines are wired into ``cbt_top``. ``CBT_RESCUE_WORDS`` sets the word
+escalated word. ``test_soft_engine_faults`` runs in a suite of its own,
+``dv/top_soft_faults``, so that it runs beside the others (the split is listed
+in ``dv/top/split_suites.py``). ``CBT_RESCUE_WORDS`` sets the word
 count of the rescue run (480 by default, 4,000 for the full run).
 
 
