@@ -1,5 +1,7 @@
 """Cover points of the top-level plan, sampled by the checker."""
 
+import atexit
+
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 from model.records import FLAG_NAMES
@@ -47,3 +49,8 @@ def sample_stall(kind):
 
 def export():
     coverage_db.export_to_yaml(filename="coverage_top.yml")
+
+
+# Tests that check without finish() still write the database when the
+# simulator ends
+atexit.register(export)
