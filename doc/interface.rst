@@ -484,8 +484,9 @@ partly received frame is closed there as if its last beat had carried
    slots were opened, and counted in neither ``SLOTS_EVICTED`` nor
    ``SLOTS_TIMEOUT``.
 
-Every codeword released during the flush gets the next sequence number and
-completes ABORTED. The escalation queue and both soft engines abort. Every
+Until step 2 starts, a slot can still be evicted or time out as usual and is
+then counted as usual. Every codeword released during the flush, and every
+codeword that gets its sequence number during the flush, completes ABORTED. The escalation queue and both soft engines abort. Every
 word that had a sequence number when the flush started and is not yet final
 completes ABORTED, and a word that is final keeps its outcome. A word is
 final when the correction stream has decided it (OK, FAILED, or FAILED with
@@ -505,9 +506,9 @@ A halted output restarts at the start of a flush and issues the record that
 failed again first, then the records after it, which it issues again if they
 had been issued before the halt. When the frame buffer and every slot are
 empty, no frame is open, and ``PROD_IDX`` has reached the next sequence
-number, the flush ends: ``CTRL.FLUSH`` reads 0, ``IRQ_STATUS.FLUSH_DONE`` is
-set, and the soft input takes beats again from the next cycle (if
-``CTRL.IN_EN`` is set). A flush with nothing in flight ends within 64
+number, the flush ends: ``IRQ_STATUS.FLUSH_DONE`` is set, and from the next
+cycle ``CTRL.FLUSH`` and ``STATUS.FLUSH_ACTIVE`` read 0 and the soft input
+takes beats again (if ``CTRL.IN_EN`` is set). A flush with nothing in flight ends within 64
 cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect, except
 when a record write has failed again during the flush: the output has then
 halted again, and the flush waits until a write of 1 to ``CTRL.FLUSH``
@@ -589,7 +590,8 @@ Every register is 32 bits. Reserved bits read 0 and ignore writes. An access
 to an address that is not in the map, a write with ``pstrb`` other than
 4'b1111, and the specific cases named below answer with ``pslverr`` and change
 nothing. Writes to read-only registers are ignored without an error. Every
-access completes in two cycles (no wait states) outside reset.
+access completes in two cycles (no wait states) outside reset, and a read
+returns the register's value in the cycle of its access phase.
 
 .. list-table::
    :header-rows: 1
@@ -877,7 +879,8 @@ depends on the memory.
        and the word carries the retried flag and is decoded as usual
      - an error in that re-read poisons the word: FAILED, path hard, flags
        poisoned and retried
-   * - retention store or engine memory during a soft pass
+   * - retention store or engine memory during a soft pass, or in the
+       engine's parity check of its result before it sends it
      - the engine restarts the word once from the retention store, and the
        word carries the retried flag
      - FAILED, path soft, flags poisoned and retried
@@ -886,11 +889,19 @@ depends on the memory.
      -
 
 A read that is retried and then succeeds leaves no flag except where the
-table names retried. A word poisoned before it would escalate is not
+table names retried. A word poisoned in the output data queue keeps in its
+data slot the bytes its last write sent, and its LIST and PASSES are as
+reached. A word poisoned before it would escalate is not
 escalated, so its path is hard. The data slot of a poisoned word holds what
 the path it reached writes for a FAILED word of that path (see the slot
 contents above), computed from the data as read. A flipped parity bit alone
 leaves the data intact.
+
+A parity error while an engine sends a soft result to the output, which can
+only come from a flip after the engine's check of those bytes, completes the
+word FAILED with path soft and flag poisoned but not retried, with LIST,
+PASSES and CORRECTED 0 and the k bytes that the engine sent, as read, in the
+data slot.
 
 Requests that meet
 ------------------

@@ -225,13 +225,14 @@ every K up to 299.
 Interfaces
 ----------
 
-All three units use ``clk`` and the active-low asynchronous ``rst_n``. A
-command is taken only while the unit is idle, and the order of the units is
-the controller's job. The assigner also takes a synchronous ``clear``, which
-returns it to idle in one cycle and drops its pass, the limit chain
-included. The controller ties it low until it moves from the gated reset to
-clears. The key stream from the front end to the sort has no
-ready, because the histogram takes one key per cycle.
+All three units use ``clk`` and the active-low asynchronous ``rst_n``, which
+comes from the reset synchronizer and nothing else. Like every soft unit, they
+also take ``clear``, an active-high synchronous input. A cycle with ``clear``
+high drops the unit's word, and in the next cycle the unit shows its reset
+state and can take a command. A command is taken only while the unit is idle,
+and the order of the units is the controller's job. The key stream from the
+front end to the sort has no ready, because the histogram takes one key per
+cycle.
 
 .. list-table:: ``cbt_rel_frontend``
    :header-rows: 1
@@ -263,6 +264,9 @@ ready, because the histogram takes one key per cycle.
    * - ``parity_error``
      - out
      - one-cycle pulse per bad retention word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``cbt_rel_sort``
    :header-rows: 1
@@ -294,6 +298,9 @@ ready, because the histogram takes one key per cycle.
    * - ``parity_error``
      - out
      - one-cycle pulse per bad histogram or position word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``cbt_mult_assign``
    :header-rows: 1
@@ -452,8 +459,8 @@ Re-encoder
 The re-encoder (``cbt_reencode``) runs once per word after the sort. It turns
 the hard syndromes and the sorted list into the values that every pass of the
 word shares: psi, the column factors F_l and F_e, the transformed points
-y'_{e,c} of the open candidates and the coefficients of v(x). The results stay
-in two RAMs of its own, read by sort rank and by coefficient index.
+y'_{e,c} of the open candidates. The results stay in a RAM of its own, read
+by sort rank.
 
 We never form Gamma'. With F_e from the spec, Gamma'(x_e^-1) equals
 x_e^(2 - (n - k) - fcr) F_e, so the spec's Forney value becomes
@@ -480,8 +487,7 @@ The unit works in three walks over the sorted list:
    position's own x or j >= n - k. The product starts at x^fcr, so each rank
    leaves the chain with F_l or F_e. An R rank reads its hard decision from the
    position RAM and is written to the result RAM, and an open F_e goes into the
-   pipelined inverter. While the R ranks pass, v(x) is multiplied by
-   (x + x_l) with all coefficients in parallel.
+   pipelined inverter.
 3. Horner walk. After the factor walk has drained, the open positions go down
    the chain once more, and stage j now adds Omega coefficient j. Omega is kept
    right-aligned (S_i starts at stage 32 - (n - k) + i), so the same 32 stages
@@ -492,12 +498,6 @@ The unit works in three walks over the sorted list:
 The Omega step borrows the chain's multipliers. This is safe because the open
 walk leaves the chain empty, and the first entry of the factor walk reaches
 stage 0 one cycle after the last Omega step.
-
-v(x) is computed only for k up to 85. An initial element above m_R needs
-k + K + 1 coefficients at K >= k - 1 beside the K + 1 of g_0, so no basis can
-hold one when 3k > 256. For larger k the done beat reports ``vpoly_valid`` low
-and the v RAM is left alone. The 86 parallel multipliers of v(x) are the
-largest single block of the unit.
 
 .. list-table:: ``cbt_reencode``
    :header-rows: 1
@@ -525,15 +525,12 @@ largest single block of the unit.
    * - ``reenc_reader_rd_data``, ``reenc_reader_rd_parity_error``
      - out
      - ``reenc_entry_t`` one cycle after the read
-   * - ``reader_vpoly_rd_en``, ``reader_vpoly_rd_addr``
-     - in
-     - v RAM read by coefficient index
-   * - ``vpoly_reader_rd_data``, ``vpoly_reader_rd_parity_error``
-     - out
-     - coefficient one cycle after the read
    * - ``parity_error``
      - out
      - one-cycle pulse per bad list or position word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``reenc_cmd_t`` and ``reenc_done_t``
    :header-rows: 1
@@ -553,14 +550,11 @@ largest single block of the unit.
    * - ``syndromes``
      - 32 x 8
      - hard syndromes, element i is S_i, elements from n - k on are ignored
-   * - ``vpoly_valid``
-     - 1
-     - done beat: v RAM holds v(x), that is k <= 85
    * - ``parity_error``
      - 1
      - done beat: parity error on a list or position read of this word
 
-.. list-table:: Re-encoder RAMs
+.. list-table:: Re-encoder RAM
    :header-rows: 1
 
    * - RAM
@@ -575,17 +569,12 @@ largest single block of the unit.
      - ``reenc_entry_t``: stream index, x = alpha^d, factor (F_l for R ranks,
        F_e for open ranks), psi, and the four points by candidate rank (zero
        for R ranks)
-   * - v RAM
-     - ``cbt_ram_1r1w``
-     - 256 x 8 bits
-     - coefficient index
-     - v(x) lowest degree first, coefficients 0 to k
 
 The result RAM has a single port so that its 256 words map to an SRAM macro.
 A write wins over a read in the same cycle, so the interpolation engine and
 the rebuild read it only after the done beat. The checker holds the reader to
-that. The interpolation engine takes v(x) for element m_R + 1 and has to form
-the higher powers v^(j - m_R) itself.
+that. The interpolation engine builds the elements above m_R from the k roots
+x_l that it reads here, so the unit does not form v(x).
 
 For example, at RS(40,32) with rank 35 holding stream index 12, the entry at
 address 35 carries position 12, x = alpha^27, F_e, psi_12 and the four points
@@ -611,16 +600,16 @@ the done beat. The plan for RS(255,223) is 600 cycles.
      - 147
 
 Both are n + 2(n - k) + 91: nine setup cycles, the two list walks, the
-pipeline and chain drain and the Horner walk with its tail. For k <= 85 the
-k + 1 writes of v(x) start with the Horner walk, and they lengthen the count
-when k + 1 is more than about n - k + 36. That case was not timed.
+pipeline and chain drain and the Horner walk with its tail.
 
 A trial synthesis of the unit alone with the block's constraints
 (``make synth SYNTH_TOP=cbt_reencode SYNTH_FILELIST=rtl/cbt_soft_units.f
 SYNTH_SDC=syn/cbt_top.sdc``) met the 3,125 ps clock with 623 ps of slack and
 about 150 ps by the layout estimate, in 52,560 cells with 6,997 flops. The
 worst path runs from k through the open index and the F_e select into the
-point multiply and the result RAM's write data.
+point multiply and the result RAM's write data. That run still had the v(x)
+datapath (86 multipliers and a 256 x 8 RAM), which has since been removed, and
+it has not been repeated.
 
 Re-encoder verification
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,15 +617,12 @@ Re-encoder verification
 The suite ``dv/unit/reenc`` writes the position RAM and the sorted list of its
 testbench (``tb_reenc``) from the model's ``reliabilities`` and
 ``sort_positions``, runs the unit and compares every entry of the result RAM
-with ``reencode`` (psi, both factors, R and open positions and the points) and
-the v RAM with the v(x) that ``initial_basis`` builds. For the passes of a word
-it also builds every instantiated element above m_R from the v RAM and
-compares it with ``initial_basis``. The words are random at n = 24 to 64 over
-16 field polynomials and fcr 0, 1, 120 and random, RS(255,223), RS(40,32),
-k = 1 with n = 2t + 1, codewords, and small k with passes that end at m_R of
-0 to 3, under random backpressure on the done beat. A further test flips a
-bit in the ``mem`` array of each of the two result RAMs, the sorted list and
-the position RAM.
+with ``reencode`` (psi, both factors, R and open positions and the points).
+The words are random at n = 24 to 64 over 16 field polynomials and fcr 0, 1,
+120 and random, RS(255,223), RS(40,32), k = 1 with n = 2t + 1, codewords,
+and small k with passes that end at m_R of 0 to 3, under random backpressure
+on the done beat. A further test flips a bit in the ``mem`` array of the
+result RAM, the sorted list and the position RAM.
 
 The checker (``cbt_reencode_sva``) holds the handshakes, the quiet reset, that
 the Omega step finds the chain empty, that every factor entry sees all open
@@ -729,6 +715,9 @@ on every shift, for roots as well as constraints.
      - out
      - ``chunk_t``, 32 coefficients one cycle after the read, place
        32 chunk + lane in lane
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``interp_cmd_t``
    :header-rows: 1
@@ -990,9 +979,27 @@ series. Two kept candidates are the same word exactly when their series are
 equal, because the series are the syndromes of the pattern on R. A reused pass
 keeps the previous winner, so under rule B it stops whenever that winner
 exists. The word is released when the rule stops or the pass ran at the
-profile's maximum list size. The release reads the best slot (status OK) or
-the signs of the LLR sums (FAILED) through a four-entry FIFO, one symbol per
-cycle.
+profile's maximum list size.
+
+The released word is read twice. The first read is a check: right after the
+pass result that releases the word, the selector reads the k message symbols
+of the best slot (status OK), or the LLR sums whose signs give the hard
+decisions (FAILED), one per cycle, and drops the data. Only the parity flags
+matter here. The word RAM pulses ``parity_error`` and the retention store
+flags the engine's read while the engine still waits for the word result, so
+the engine can restart the word. The word result is valid k + 2 cycles after
+the pass result's handshake, which is k reads and one cycle for the parity
+of the last one. That is 34 cycles at RS(40,32), 225 at RS(255,223) and never
+more than 255 (``make test SUITE=factor`` checks it on every word). The
+release then reads the same k symbols again and sends them through a
+four-entry FIFO, one per cycle, with ``last`` on symbol k - 1. The parity
+symbols are never read, because the output DMA takes only the message.
+
+We read the word twice instead of copying it into a buffer, because a buffer
+would be one more 256 x 8 RAM with parity, which could flip between the copy
+and the release in the same way. Note that the check only catches what is
+already flipped when it reads. A flip between the check and the release is
+met by the release itself (see Parity, restart and abort).
 
 Factorizer and selector interfaces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1020,6 +1027,9 @@ Factorizer and selector interfaces
    * - ``parity_error``
      - out
      - pulse per bad node RAM word
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 .. list-table:: ``cbt_select``
    :header-rows: 1
@@ -1056,13 +1066,17 @@ Factorizer and selector interfaces
        ``select_ctrl_word_result``
      - out
      - ``select_word_result_t``: status, list size, passes and corrected
-       count, before the released word
+       count, after the check and before the released word
    * - ``select_dma_valid``, ``select_dma_ready``, ``select_dma_symbol``
      - out
-     - ``select_symbol_t``: stream index, symbol and last
+     - ``select_symbol_t``: stream index, symbol and last, for stream
+       indices 0 to k - 1
    * - ``parity_error``
      - out
-     - pulse per bad word RAM read
+     - pulse per bad word RAM read, in the check or the release
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 The winner is given by its series number. M and the distance of a candidate
 that is not kept carry no meaning.
@@ -1127,13 +1141,22 @@ reused passes, and hard-decoder failures at RS(40,32) and 6.2 dB that the
 model rescues. A directed test feeds its own series, with equal LLR
 magnitudes, a repeated series for an exact tie in M, a random series that must
 be dropped and the all-zero series, whose word is psi. Every output beat runs
-under random backpressure and is checked to hold while it waits.
+under random backpressure and is checked to hold while it waits. Every word
+also checks that its word result is valid exactly k + 2 cycles after the
+releasing pass result. ``test_check_parity`` flips the parity bit of message
+symbol 0, 17, 31 or 9 of the best slot after the last pass of an RS(40,32)
+word and expects one ``parity_error`` pulse in the check, in the cycle that
+reads that symbol and before the word result. With the bit put back before
+the release no second pulse may come, and left in place it must give a second
+pulse in the release.
 
 The bound checkers hold the handshakes, the strip bound that the column
 window rests on, the series count against the z-degree, that the node RAM
 reads never meet the writes of the same cycle, that a pass never writes the
 running best's slot, that the running best only improves within a word and
-that a stop always releases.
+that a stop always releases. For the check they hold that it sends nothing,
+reads exactly k symbols, ends within k + 1 cycles, and that the release sends
+only stream indices 0 to k - 1.
 
 Factorizer and selector, limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1154,29 +1177,32 @@ The engine controller (``cbt_soft_engine``, with the package
 escalated word at a time from the escalation scheduler, runs it through the
 units in the order of the spec and hands back the message bytes and the word
 result. The units keep every number of the spec, so the controller only
-orders them, moves data between their RAMs and counts.
+orders them, moves data between their RAMs and counts. Four helper modules
+hold the engine's own datapath (see Engine structure below).
 
 A word goes through these steps:
 
 1. Front end and sort (``cbt_rel_frontend``, ``cbt_rel_sort``), then the
    re-encoder (``cbt_reencode``), each on a command and a done beat.
-2. A by-stream copy of the re-encoder's result RAM: one walk over the sort
-   ranks writes ``{in R, psi, F}`` of every position into a 256 x 17 RAM
-   (``cbt_ram_sp``) addressed by stream index, which is what the rebuild
-   reads. The walk runs beside the first assignment and takes n + 2 cycles.
-3. For L = 1, 2, ... the assigner (``cbt_mult_assign``) with C_L from B, k
-   and L. From the result beat (m_R, K) the controller forms the spec's basis
+2. A by-stream copy of the re-encoder's result RAM (``cbt_soft_table``): one
+   walk over the sort ranks writes ``{in R, psi, F}`` of every position into
+   a 256 x 17 RAM (``cbt_ram_sp``) addressed by stream index, which is what
+   the rebuild reads. The walk runs beside the first assignment and takes
+   n + 2 cycles.
+3. For L = 1, 2, ... the assigner (``cbt_mult_assign``) with C_L from B, k and
+   L. From the result beat (m_R, K), ``cbt_soft_rows`` forms the spec's basis
    plan in one cycle: element j <= m_R is instantiated when
    j + K >= min(L, m_R), element j > m_R when (k - 1)(j - m_R) <= K, where the
-   products by 1 to 4 are shifts and adds. It notes the highest element (the
-   z-degree of the point conditions) and whether the roots of v are needed.
+   products by 1 to 4 are shifts and adds. It notes the highest element (the z-degree of the
+   point conditions) and whether the roots of v are needed.
 4. The rows of the matrix come out one per rank. A three-stage pipeline counts
    the items of each row (the point conditions sum max(0, m - s) over
    s <= top for each candidate, the component conditions
    m_l - m_R - max(0, j - m_R) over instantiated j < m_l) and writes only the
    rows with items, with their rank, into a 256 x 32 row RAM
    (``cbt_ram_1r1w``). The sum is the command's ``issued`` count.
-5. Unless the pass is reused, the interpolation command and the item stream:
+5. Unless the pass is reused, the interpolation command and the item stream
+   from the feeder (``cbt_soft_feed``):
    the k roots x_l from result RAM ranks 0 to k - 1 when an element above m_R
    is instantiated, then for each kept row the spec's issue order (candidates
    by rank, s upward, r upward for a point; j upward, r from max(0, j - m_R) for
@@ -1185,18 +1211,19 @@ A word goes through these steps:
    engine takes. Empty ranks cost nothing, and a kept row costs three cycles
    of reads and one cycle per candidate or component without items.
 6. The chosen element is copied chunk by chunk (8 reads) into a buffer of
-   2,048 flops, and the factorizer (``cbt_factor``) reads it through an
-   adapter: block b of component j is places offset_j + 32 b to + 31 of the
-   layout, taken from two buffered chunks by a byte rotation and cut to zero
-   at the component's length, one cycle after the read as the factorizer
-   expects. The series go straight to the selector (``cbt_select``), which
-   receives the word command once per word and one pass command per pass.
-   Its candidate beats are taken and not used.
+   2,048 flops (``cbt_soft_chunks``), and the factorizer (``cbt_factor``)
+   reads it through an adapter: block b of component j is places offset_j + 32
+   b to + 31 of the layout, taken from two buffered chunks by a byte rotation
+   and cut to zero at the component's length, one cycle after the read as the
+   factorizer expects. The series go straight to the selector
+   (``cbt_select``), which receives the word command once per word and one
+   pass command per pass. Its candidate beats are taken and not used.
 7. The selector's pass result says whether to release. If not, L rises and
-   step 3 repeats. On release the selector's word result is kept, and its
-   symbol stream passes through: positions 0 to k - 1 go out as
-   ``engine_dma_byte`` (last at k - 1), the parity symbols are dropped. The
-   done beat follows the last symbol.
+   step 3 repeats. On release the selector first checks the parity of the
+   k message symbols it will send (see Selection and release), and the
+   engine waits for the word result meanwhile. The word result is kept, and
+   the selector's k symbols then pass through as ``engine_dma_byte`` (last
+   at k - 1). The done beat follows the last symbol.
 
 A pass is reused when the assigner took as many greedy steps, at the same
 cost, as in the previous pass and the instantiated set is the same. The
@@ -1207,6 +1234,47 @@ step counts give equal matrices, and unequal counts give unequal costs. The
 controller therefore never stores or compares the rows of two passes. A
 reused pass still drains its rows and sends the selector a pass command with
 ``reused`` set.
+
+Engine structure
+~~~~~~~~~~~~~~~~
+
+The controller keeps the word state machine, the commands to the units, the
+arbitration of the shared read ports, the parity and restart rules and the
+poisoned release. The datapath that sits between the units is split into
+four modules, one per file, each with its own bound checker in ``rtl/sva/``.
+They see the controller's state only as a few strobes named ``ctrl_*``, and
+they take the controller's ``clear`` like the units do.
+
+.. list-table:: Soft engine modules
+   :header-rows: 1
+
+   * - module
+     - holds
+     - checker
+   * - ``cbt_soft_engine``
+     - state machine, unit commands, read port owners, parity, restart and
+       abort, poisoned release, byte stream and result
+     - ``cbt_soft_engine_sva``: reset state, byte and done handshakes, one
+       done per start, path SOFT, abort bound
+   * - ``cbt_soft_table``
+     - by-stream copy and its RAM (step 2)
+     - the walk covers ranks 0 to n - 1 with n writes, and the selector
+       reads only after it
+   * - ``cbt_soft_rows``
+     - basis plan, reuse test, row item counts and the row RAM (steps 3
+       and 4)
+     - plan inside L with ``top`` its highest element, kept rows in rank
+       order with at least one item each, feeder reads inside the kept rows
+   * - ``cbt_soft_feed``
+     - item feeder (step 5)
+     - item handshake, k roots before the rows, items inside the plan
+   * - ``cbt_soft_chunks``
+     - chunk buffer and the factorizer's read adapter (step 6)
+     - chunks 0 to 7 in order before the result is taken, no factorizer
+       read during the copy, zero outside the basis
+
+The split left the logic as it was, so every count below holds for the new
+structure cycle for cycle (see Cycles).
 
 Shared read ports
 ~~~~~~~~~~~~~~~~~
@@ -1237,21 +1305,39 @@ A parity pulse from any unit (front end, sort, assigner, re-encoder,
 factorizer, selector), a bad read of the result RAM, the by-stream RAM or the
 row RAM, or a retention read of the selector with its parity flag set, is a
 parity event, and ``parity_error`` pulses with it. During the passes of a
-word the first event restarts the word: the units are held in reset for one
-cycle (their reset is ``rst_n`` and a flop of the controller) and the word
+word the first event restarts the word: the units are cleared and the word
 starts again at the front end, with the flag ``retried``. The second event
 ends the word FAILED with ``poisoned`` (path SOFT): the controller then reads
 the k message symbols from the retention store itself and sends their hard
-decisions. The units have no flush, so the reset is also how an abort
-empties them: ``sched_engine_abort`` holds the units in reset for one cycle,
-drops the word and its byte stream without a handshake, and
-``sched_engine_start_ready`` is high again ``ENGINE_ABORT_CYCLES`` = 2 cycles
-after the abort cycle. The reset comes from a flop, so it is asserted and
-released on the clock.
+decisions. An abort (``sched_engine_abort``) clears the units in the same
+way and drops the word and its byte stream without a handshake.
 
-The release is not buffered. A parity event while the bytes go out can no
-longer restart the word, so it marks the result FAILED and ``poisoned``
-after the bytes already sent.
+The clear is a flop of the controller, ``units_clear_q``, set in the cycle
+after the abort, restart or poison, and it drives the ``clear`` input of
+every unit and helper module. Every asynchronous reset pin in the engine is
+on ``rst_n`` alone. Because the clear acts at the end of its cycle, the
+units still run for that one cycle. We therefore mask the parity event and
+the retention reads of the front end and the selector while
+``units_clear_q`` is high, which gives exactly the behaviour of the earlier
+design that held the units in reset for that cycle.
+``sched_engine_start_ready`` is low while the clear is pending, so it is
+high again ``ENGINE_ABORT_CYCLES`` = 2 cycles after the abort cycle, well
+inside the scheduler's bound of 16.
+
+The selector's key-equation solver (``cbt_kes``) is shared with the hard path
+and has no clear. When a clear finds it busy, the rebuild lets it finish the
+dropped series and discards the result, which takes at most nk + 1 cycles.
+The rebuild does not take a new series until then, and a restarted word
+reaches the rebuild hundreds of cycles later, so no pass waits for it.
+
+The selector's check of the released word runs while the controller waits
+in its word result state, which still counts as a busy word. A parity error
+in the check (word RAM, or the retention store for a FAILED word) therefore
+restarts the word or, on a retried word, poisons it, exactly as in a pass,
+and no byte has gone out yet. Once the bytes go out the word can no longer
+be restarted. A parity event in the release can only come from a flip after
+the check, and it marks the result FAILED and ``poisoned`` (not retried)
+after all k bytes as read have been sent.
 
 ``engine_sched_pass_start`` pulses once when the word starts (or restarts),
 which is the start of the pass at L = 1 with the front end, sort and
@@ -1275,6 +1361,20 @@ pass result is taken, split by the controller's state. Each seed runs three
 RS(255,223) words at 5.5 dB with 17 or 18 symbol errors, one that no pass
 rescues and two that the first pass rescues, once at max list 1 and B = 256
 and once at max list 4 and B = 640, under rule A.
+
+The counts were measured again at the same four seeds after the units moved
+to a synchronous clear and the controller was split into its five modules,
+and every count came out the same. These words have k = 223, so the removal
+of the re-encoder's v(x), which could lengthen the re-encoding only for
+k <= 85, does not show here.
+
+The check of the released word comes after the last selection result, so it
+does not enter these counts. With it, seeds 1 and 2 on the simulator gave
+2,355 to 3,402 cycles at max L 1 and 6,970 to 9,025 at max L 4, inside the
+ranges below. The check adds k + 2 cycles to every word, and the release no
+longer spends n - k cycles on the parity symbols, so the engine's time per
+word at RS(255,223), L = 1 and B = 256 rose by 192 cycles to 2,806 to 3,837
+at seed 1 (test ``test_rs255_list1_occupancy``).
 
 .. list-table:: Cycles per stage at RS(255,223)
    :header-rows: 1
@@ -1325,31 +1425,36 @@ Verification
 ~~~~~~~~~~~~
 
 The suite ``dv/unit/engine`` (testbench ``tb_engine``) holds the engine, all
-unit checkers and a retention stand-in with one-cycle reads and a planted
-parity fault on the next reads of one address. Every word is compared with
-``soft_decode``: status, the k message bytes (the released word's, or the
-hard decisions' when FAILED), list size, passes, corrected, the flags and the
-count of pass start pulses, under random backpressure on the bytes and the
-done beat. The tests cover RS(40,32) hard-decoder failures (t + 1 to t + 3
-errors at 6.2 dB) at max list 1 and 4 under both rules, rescued words,
-random codes at n = 24 to 64 with random fields, fcr, budgets and list sizes,
-a codeword with weak positions and a screened word with t - 1 weak errors,
-equal reliabilities, k = 1 with n = 2t + 1, budgets of 0, below and at k
-(m_R = 0 with the roots of v), RS(255,223) cycles, aborts in every stage
-including the factorizer and the release, a single and a persistent
-retention fault, and flipped bits in the position RAM, the row RAM and the
-by-stream RAM. The bound checker ``cbt_soft_engine_sva`` holds the reset
-state, the byte and done handshakes, one done per start, path SOFT, zero
-corrections on FAILED and the abort bound.
+unit checkers, the checkers of the four helper modules and a retention
+stand-in with one-cycle reads and a planted parity fault on the next reads of
+one address. Every word is compared with ``soft_decode``: status, the k
+message bytes (the released word's, or the hard decisions' when FAILED), list
+size, passes, corrected, the flags and the count of pass start pulses, under
+random backpressure on the bytes and the done beat. The tests cover RS(40,32)
+hard-decoder failures (t + 1 to t + 3 errors at 6.2 dB) at max list 1 and 4
+under both rules, rescued words, random codes at n = 24 to 64 with random
+fields, fcr, budgets and list sizes, a codeword with weak positions and a
+screened word with t - 1 weak errors, equal reliabilities, k = 1 with n =
+2t + 1, budgets of 0, below and at k (m_R = 0 with the roots of v),
+RS(255,223) cycles, aborts in every stage including the factorizer and the
+release, aborts while the rebuild's solver holds a series (the drained result
+must not reach the next word), a single and a persistent retention fault, and
+flipped bits in the position RAM, the row RAM and the by-stream RAM.
+``test_parity_word_ram`` flips the parity bit of message symbol 0 or 31 of
+the best slot as the check starts (restart, retried), of symbol 20 in the
+check of both tries (poisoned and retried, hard decisions sent), plants a
+retention fault on symbol k - 1 in the check of a FAILED word (restart) and
+flips symbol k - 1 after the check, once the release has begun (FAILED,
+poisoned, not retried, the released word's bytes sent). The bound
+checker ``cbt_soft_engine_sva`` holds the reset state, the byte and done
+handshakes, one done per start, path SOFT, zero corrections on FAILED and the
+abort bound. Each unit and helper checker stands down for any property that
+samples a clear cycle and checks that its module is idle in the cycle after
+the clear.
 
 Not built:
 
-* Buffering of the released word, so that a parity error during the release
-  could still restart it.
 * Overlap of two words (the front end of the next word under the passes of
   this one) and of a pass's rows with the previous pass's factorization.
-* A reader of the re-encoder's v RAM. The interpolation engine builds the
-  elements above m_R from the k roots, so the engine ties the v RAM's read
-  port off, and its v(x) datapath has no use in the engine.
 * Synthesis of the controller. The factorizer's read adapter (a chunk select
   and a 32-lane byte rotation in one cycle) is the path to watch.

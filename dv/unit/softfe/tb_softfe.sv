@@ -110,7 +110,8 @@ module tb_softfe
       .address     (tb_ret_wr_en ? tb_ret_wr_addr : ret_rd_addr),
       .write_data  (tb_ret_wr_data),
       .read_data   (ret_rd_data),
-      .parity_error(ret_rd_parity_error)
+      .parity_error(ret_rd_parity_error),
+      .clear       (1'b0)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +143,8 @@ module tb_softfe
       .reader_rel_rd_addr        (rel_rd_addr),
       .rel_reader_rd_data        (rel_rd_data),
       .rel_reader_rd_parity_error(rel_rd_parity_error),
-      .parity_error              (fe_parity_error)
+      .parity_error              (fe_parity_error),
+      .clear                     (1'b0)
   );
 
   // Position RAM readers take turns, as the engine controller will order them
@@ -178,7 +180,8 @@ module tb_softfe
       .reader_list_rd_addr        (list_rd_addr),
       .list_reader_rd_data        (list_rd_data),
       .list_reader_rd_parity_error(list_rd_parity_error),
-      .parity_error               (sort_parity_error)
+      .parity_error               (sort_parity_error),
+      .clear                      (1'b0)
   );
 
   always_comb begin
