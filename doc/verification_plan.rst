@@ -697,6 +697,13 @@ failing while 15 frames are queued). Every check also lives in the bench's
 per-burst checks of record content, slot content, attributes and the
 CONS_IDX window.
 
+These tests run in three suites so that the longest ones run in parallel:
+``top_random_bus`` runs ``test_random_bus_errors``, ``top_random_frames``
+runs ``test_random_frame_errors`` and ``top_random`` runs the rest. The
+table in ``dv/top/split_suites.py`` names the tests that leave their
+module's suite, and every other test stays in it, so a new test is never
+left out.
+
 Review cases on the soft path
 -----------------------------
 
