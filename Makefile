@@ -41,9 +41,12 @@ help:
 	@echo "make test    every cocotb suite on the simulator"
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
-	@echo "make formal  SymbiYosys proofs of the reorder buffer at small depths"
+	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler and assigner"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
+	@echo "make gls     the synthesized netlist in the simulator from unknown state (TESTS=regex)"
+	@echo "make pnr UNIT=name  synthesis, layout through the router, report check and equivalence of one unit"
+	@echo "make eqcheck UNIT=name  equivalence of the unit's routed netlist with its RTL"
 	@echo "make venv    Python environment in $(VENV)"
 	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_TIMEOUT=s)"
 	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
@@ -130,6 +133,26 @@ synth: $(SYNTH_FILELIST) $(SYNTH_SDC)
 	@test -s $(SYNTH_DIR)/ports.txt
 	@cat $(SYNTH_DIR)/summary.txt
 
+# Gate-level simulation
+# The synthesized netlist with the kit's cell models and the testbench's SRAM
+# macro models, from unknown state, outside CI. The netlist is synthesized
+# again only when it is missing or older than the RTL, constraints or script.
+GLS_NETLIST ?= $(SYNTH_DIR)/$(SYNTH_TOP).v
+GLS_THREADS ?= 2
+GLS_SOURCES := $(shell grep -v '^[+/\#]' $(SYNTH_FILELIST) 2>/dev/null)
+
+.PHONY: gls
+
+$(GLS_NETLIST): $(SYNTH_FILELIST) $(SYNTH_SDC) $(GLS_SOURCES) tools/synth.tcl
+	@$(MAKE) --no-print-directory synth
+	@test -s $@
+
+gls: venv $(GLS_NETLIST)
+	@start=$$(date +%s); \
+	CBT_GLS_NETLIST=$(abspath $(GLS_NETLIST)) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 \
+	  --threads $(GLS_THREADS) --suite gls $(if $(TESTS),--tests '$(TESTS)'); \
+	status=$$?; echo "gls: $$(( $$(date +%s) - start )) s wall time"; exit $$status
+
 # Soft-pass model rescue figures (RS(40,32), 4,000 words), outside CI
 .PHONY: rescue
 
@@ -176,33 +199,87 @@ coverage: venv
 	exit $$status
 
 # Formal proofs
-# SymbiYosys on the reorder buffer at small depths, with the harness in
-# dv/formal. Until cbt_rob takes its depth as a parameter, the proofs run on
-# a copy patched by dv/formal/cbt_rob_depth.patch. Every task must end PASS,
-# so a failed, undecided or missing proof fails the target. formal-faults
-# plants the faults of dv/formal/faults.csv and fails unless each is caught.
+# SymbiYosys on the reorder buffer at small depths, the escalation scheduler
+# with two engines and a queue of two, and the multiplicity assigner with
+# constrained commands, with the harnesses in dv/formal. Until cbt_rob takes
+# its depth as a parameter, its proofs run on a copy patched by
+# dv/formal/cbt_rob_depth.patch. A task is UNIT:TASK, or a cbt_rob task
+# alone. Every task must end PASS, so a failed, undecided or missing proof,
+# or a missing tool, fails the target. formal-faults plants the faults of
+# dv/formal/faults.csv and fails unless each is caught.
 FORMAL_DIR   ?= build/formal
-FORMAL_TASKS ?= prove_depth2 prove_depth4 cover_depth4
+FORMAL_TASKS ?= cbt_rob:prove_depth2 cbt_rob:prove_depth4 cbt_rob:cover_depth4 \
+  cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_budget
+FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
+FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_pkg.sv \
+  rtl/cbt_mult_queue.sv rtl/cbt_mult_limit.sv rtl/cbt_mult_assign.sv \
+  dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv
 
 .PHONY: formal formal-faults formal-src
 
 formal-src:
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found"; exit 1; }; \
+	done
 	@rm -rf $(FORMAL_DIR)/src && mkdir -p $(FORMAL_DIR)/src
-	@cp rtl/cbt_pkg.sv rtl/cbt_rob.sv dv/formal/cbt_rob_formal.sv $(FORMAL_DIR)/src/
-	@cp dv/formal/cbt_rob.sby $(FORMAL_DIR)/
+	@cp $(FORMAL_SRC) $(FORMAL_DIR)/src/
+	@cp dv/formal/*.sby $(FORMAL_DIR)/
 	@if ! grep -q 'parameter int unsigned DEPTH' $(FORMAL_DIR)/src/cbt_rob.sv; then \
 	  patch -s $(FORMAL_DIR)/src/cbt_rob.sv dv/formal/cbt_rob_depth.patch || exit 1; \
 	fi
 
 formal: formal-src
-	@cd $(FORMAL_DIR) && status=0; for task in $(FORMAL_TASKS); do \
+	@cd $(FORMAL_DIR) && status=0; total=$$(date +%s); for entry in $(FORMAL_TASKS); do \
+	  case $$entry in *:*) unit=$${entry%%:*}; task=$${entry#*:};; *) unit=cbt_rob; task=$$entry;; esac; \
 	  start=$$(date +%s); \
-	  sby -f cbt_rob.sby $$task > $$task.log 2>&1; \
-	  result=$$(grep -oE 'DONE \([A-Z]+' $$task.log | tail -1 | cut -c7-); \
-	  echo "formal: $$task $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
-	  grep -E 'failed assertion|unreached cover|ERROR' $$task.log; \
+	  sby -f $$unit.sby $$task > $$unit.$$task.log 2>&1; \
+	  result=$$(grep -oE 'DONE \([A-Z]+' $$unit.$$task.log | tail -1 | cut -c7-); \
+	  echo "formal: $$unit $$task $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	  grep -E 'failed assertion|unreached cover|ERROR' $$unit.$$task.log; \
 	  if [ "$$result" != PASS ]; then status=1; fi; \
-	done; exit $$status
+	done; echo "formal: all tasks in $$(( $$(date +%s) - total )) s"; exit $$status
 
 formal-faults: formal-src
-	$(PYTHON3) dv/formal/faults.py --work $(FORMAL_DIR)
+	$(PYTHON3) dv/formal/faults.py --work $(FORMAL_DIR) $(if $(FAULT_UNITS),$(addprefix --unit ,$(FAULT_UNITS)))
+
+# Layout
+# One unit at a time, from syn/pnr/config.mk and syn/pnr/cbt_unit.sdc, through
+# the detailed route. Synthesis adds the reset cut of synth_reset_cut.sdc,
+# which layout leaves out so that recovery and removal are timed.
+UNIT         ?= cbt_syndrome
+PNR_FILELIST ?= rtl/cbt_top.f
+PNR_DIR      ?= build/pnr/$(UNIT)
+PNR_CORES    ?= 4
+PNR_MACRO_LIBS = $(foreach m,$(UNIT_MACROS),$(realpath $(SYNTH_PLATFORM)/lib/NLDM/$(m).lib))
+PNR_RESULTS   = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base
+
+.PHONY: pnr pnr-synth pnr-route pnr-check eqcheck
+
+include syn/pnr/macros.mk
+
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-route
+	$(MAKE) --no-print-directory eqcheck; status=$$?; \
+	$(MAKE) --no-print-directory pnr-check && test $$status -eq 0
+
+pnr-synth: $(PNR_FILELIST) syn/pnr/cbt_unit.sdc syn/pnr/synth_reset_cut.sdc
+	@mkdir -p $(PNR_DIR)
+	cat syn/pnr/cbt_unit.sdc syn/pnr/synth_reset_cut.sdc > $(PNR_DIR)/synth.sdc
+	@export CBT_SYNTH_STAGES=$(abspath $(PNR_DIR)/stages); rm -rf $$CBT_SYNTH_STAGES; \
+	$(call synth_run,$(UNIT),$(PNR_FILELIST),$(PNR_DIR)/synth.sdc,$(PNR_DIR)/synth,$(SYNTH_DEFINES),$(SYNTH_MARGIN_PS))
+	@cat $(PNR_DIR)/synth/summary.txt
+
+pnr-route:
+	rm -rf $(PNR_DIR)/flow
+	@start=$$(date +%s); \
+	$(call pnr_run,$(UNIT),$(abspath syn/pnr/config.mk),$(abspath $(PNR_DIR)/flow),$(abspath $(PNR_DIR)/synth/$(UNIT).v),$(abspath syn/pnr/cbt_unit.sdc),route,$(PNR_CORES)); \
+	status=$$?; echo "route_seconds $$(( $$(date +%s) - start ))" > $(PNR_DIR)/route_time.txt; exit $$status
+
+pnr-check:
+	$(PYTHON3) syn/pnr/check_reports.py $(PNR_DIR) $(UNIT)
+
+eqcheck:
+	@test $(words $(PNR_MACRO_LIBS)) -eq $(words $(UNIT_MACROS)) || \
+	  { echo "eqcheck: a macro library of $(UNIT) is missing"; exit 1; }
+	@$(call eqcheck_run,$(UNIT),$(PNR_FILELIST),$(SYNTH_DEFINES),$(PNR_RESULTS)/5_route.v,$(PNR_DIR)/stages,$(PNR_MACRO_LIBS),$(PNR_DIR)/eqcheck)

@@ -361,15 +361,275 @@ a chain of eight compares that fed the parity bit of the hard word buffer
 macros. Word entry now registers the bit magnitudes and takes their minimum
 in a tree of three compare levels one stage later.
 
+Gate-level simulation
+---------------------
+
+``make gls`` runs the netlist of ``make synth`` in the simulator with the
+ASAP7 cell models of OpenROAD-flow-scripts (the RVT files and ``empty.v`` of
+``platforms/asap7/verilog/stdcell``) and with our own models of the four
+SRAM macros the netlist uses (``dv/gls/sram_models.sv``). The target
+synthesizes first when the netlist is missing or older than the RTL, the
+constraints or the synthesis script. It runs outside CI, and ``make test``
+leaves the ``gls`` suite out because the suite is marked to run only when
+named.
+
+The suite is marked as gate-level, so the runner starts every register and
+macro word as X instead of drawing a random two-state value, and it drops the
+cell models' specify blocks, because the netlist has no delays. The macro
+models keep to the requirements given above. A single-port read is
+registered and the output holds while ``ce_in`` is low and in a write cycle.
+A register file writes under ``wmask_in`` and a read of the address being
+written returns the old word.
+
+Gate-level names differ from the RTL, so only tests that work at the ports
+can run there. Tests that deposit parity flips into a memory cannot. The
+suite holds two:
+
+==================================  =======================================
+Test                                Checks
+==================================  ==============================================
+``test_reset_from_unknown_state``   ``rst_n`` low from time 0 for 8 cycles. Some
+                                    data output bits must be X in reset, which
+                                    shows that the run started from X. The nine
+                                    control outputs named in ``interface.rst``
+                                    must be 0 in reset and in the first cycle
+                                    after ``rst_n`` rises, and 0 or 1 at every
+                                    cycle from the third after the internal
+                                    reset ends up to cycle 32. An APB read of
+                                    ``ID`` set up in the cycle ``rst_n`` rises
+                                    must return 0x4352_0100 without ``pslverr``.
+``test_rs40_32_depth2_decoded``     one RS(40,32) frame of depth 2 (3 symbol
+                                    errors in the first word, none in the
+                                    second) through the top-level bench, with
+                                    every record and slot write checked against
+                                    the model, then ``PROD_IDX``, the counters
+                                    and ``IRQ_STATUS`` read back
+==================================  ==============================================
+
+These are the results of ``make gls`` on the netlist of this revision
+(1,034,640 cells), with the netlist reused and ``GLS_THREADS=2`` on a shared
+machine:
+
+==================================  ======  ===========  ==================================================
+Test                                Result  Cycles       Notes
+==================================  ======  ===========  ==================================================
+``test_reset_from_unknown_state``   pass    40           control outputs 0 throughout reset and known from
+                                                         the first cycle after ``rst_n`` rises, ``ID`` read
+                                                         with one wait state. In reset 60 bits of
+                                                         ``m_axi_awaddr``, all of ``m_axi_wdata`` and all of
+                                                         ``m_axis_enc_tdata`` were X
+``test_rs40_32_depth2_decoded``     pass    688          both words corrected, records, slots, ``PROD_IDX``,
+                                                         counters and ``IRQ_STATUS`` equal to the model
+==================================  ======  ===========  ==================================================
+
+The target took 458 s of wall time, of which the simulator spent 36 s on the
+reset test and 387 s on the decode test, about 1.8 cycles a second. The
+netlist itself took 12 minutes of ``make synth`` with ``SYNTH_THREADS=3``.
+
+The first run of the decode test stopped at cycle 303, right after the
+``CTRL`` write that sets ``IN_EN``, because ``s_axis_soft_tready`` was X.
+The stream source of the bench drives X on its idle data, user and last
+bits, and the soft input's ready looks at the profile and start-of-frame
+bits of the beat on offer even while ``tvalid`` is low. In the RTL the if
+statements of ingest take the else branch on X and hide this, while the
+netlist passes the X to the port. The decode test now drives those idle
+inputs with 0. In hardware the ready then follows whatever the source leaves
+on ``tuser``, which AXI4-Stream allows, so we changed no RTL.
+=======
+Layout
+------
+
+The block holds about a million cells, far more than one run of the layout
+flow should take, so we lay it out one unit at a time. ``make pnr UNIT=name``
+synthesizes the unit with the same script as ``make synth``, hands the
+netlist to the OpenROAD flow for ASAP7 and runs it through the detailed
+route, then checks the reports and proves the routed netlist equal to the
+unit's RTL. Every unit uses the same flow settings (``syn/pnr/config.mk``)
+and the same constraints (``syn/pnr/cbt_unit.sdc``). A unit differs only in
+its top name and in the macros that it holds (``syn/pnr/macros.mk``). All
+units are read from ``rtl/cbt_top.f``. The results go to ``build/pnr/UNIT``,
+and ``pnr_summary.txt`` there holds the figures below. ``tools/README.rst``
+says which tool runs each step.
+
+==========================  ==========================================
+Setting                     Value
+==========================  ==========================================
+Clock                       320 MHz (3,125 ps) on ``clk``
+Setup                       slow corner (``WC``), RVT cells and macros
+Hold                        fast corner (``BC``), RVT cells and macros
+Floorplan                   ``CORE_UTILIZATION`` 45%, aspect ratio 1
+Macro halo                  2 um on each side (``MACRO_PLACE_HALO``)
+Hold repair margin          20 ps (``HOLD_SLACK_MARGIN``)
+Threads                     4 (``NUM_CORES``)
+==========================  ==========================================
+
+The macro Liberty and LEF files of the unit are added to both corners
+(``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS``). They are the PDK's single
+characterization, so a macro has the same timing at both corners. The
+macros have no GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows.
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+The unit constraints give every port the same budget as the block's:
+940 ps maximum and 40 ps minimum input delay, 940 ps maximum and 20 ps
+minimum output delay, 4 fF load and a ``BUFx2_ASAP7_75t_R`` driver, with the
+same clock uncertainty. Inside the block ``rst_n`` of a unit comes from the
+reset synchronizer, so it is timed like any other input.
+
+The port delays count from the ideal clock edge at ``clk``, while the
+unit's own registers see the clock after its tree. That makes the input hold
+checks pessimistic and the input setup checks optimistic by the latency of
+the tree, which at the fast corner is about 60 ps in ``cbt_syndrome`` and
+130 to 140 ps in ``cbt_correct`` and ``cbt_out_dma``. Hold repair pays for it
+with buffers on the inputs. We also tried timing the ports against a virtual clock whose latency
+follows the tree, with the router's own alignment command. That sets one
+latency for both corners, 202 ps in ``cbt_syndrome``, close to the arrival
+at the slow corner, while the registers see the clock at about 57 ps at the
+fast corner. The outputs then failed hold at the fast corner (722 endpoints,
+worst -50.3 ps), so we went back to the clock port.
+
+Reset timing
+~~~~~~~~~~~~
+
+Synthesis of a unit reads the unit constraints followed by
+``syn/pnr/synth_reset_cut.sdc``, which cuts every asynchronous reset pin.
+Before placement the reset net has no buffer tree, so a recovery check on it
+would charge several nanoseconds to one net and push synthesis to relax the
+whole clock. Layout reads the unit constraints alone, so recovery and removal
+are timed at every stage once the flow has buffered the reset net. The
+report check fails a unit whose reports hold no path in the ``asynchronous``
+group, so the cut cannot return to layout unnoticed. The unit constraints
+have no other exception.
+
+Pass criteria
+~~~~~~~~~~~~~
+
+After the detailed route a hook (``syn/pnr/route_report.tcl``) extracts the
+wires with the platform's RC rules, reports the worst setup path of each
+group at the slow corner and the worst hold path at the fast corner, lists
+every endpoint with negative slack at each, counts the routed and open
+nets, and writes the routed netlist. ``syn/pnr/check_reports.py`` reads these
+reports and the router's DRC report and fails the unit on any of these:
+
+* a signal net with two or more pins and no wire,
+* a violation in the router's final DRC report, or a count that differs
+  from the router's last iteration,
+* a negative setup or recovery slack at the slow corner,
+* a negative hold or removal slack at the fast corner,
+* a missing report, a missing path group (``clk`` or ``asynchronous``), or
+  a line that it cannot parse.
+
+``make eqcheck UNIT=name`` then proves the routed netlist equal to the RTL
+with the macros compared at their pins, and only a proof passes. ``make pnr``
+runs the check after the proof and fails when either fails.
+
+Results
+~~~~~~~
+
+These figures were measured by ``make pnr UNIT=name
+SYNTH_THREADS=4`` on the RTL of this revision, one unit after another, on a
+machine shared with other work. Cells count every instance of the routed
+netlist, tap cells, buffers and macros included, and the area includes the
+macros. Nets counts the signal nets with two or more pins. The time is the
+wall time of the flow from floorplan to the detailed route.
+
+====================  ======  ===============  ==============  ===================  ===========  =========  =====
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  =====
+``cbt_syndrome``      0       11,363           16,264          1,849.5              16,108       0          83 s
+``cbt_kes``           0       26,147           37,432          4,174.0              37,055       0          172 s
+``cbt_correct``       4       17,602           31,161          5,151.0              30,940       0          90 s
+``cbt_rob``           0       19,172           27,151          3,516.0              26,389       0          96 s
+``cbt_out_dma``       9       11,482           22,875          4,710.8              21,405       0          53 s
+``cbt_chien``         0       44,498           61,080          7,163.0              60,394       0          99 s
+``cbt_combine``       64      35,289           65,550          31,391.6             58,102       0          119 s
+``cbt_word_entry``    0       13,859           20,871          2,615.3              20,657       0          61 s
+``cbt_deinterleave``  56      5,601            16,133          11,410.6             13,414       0          53 s
+``cbt_retention``     32      3,003            10,838          12,940.3             8,702        0          60 s
+``cbt_esc_sched``     0       22,479           33,007          4,227.7              32,725       0          85 s
+====================  ======  ===============  ==============  ===================  ===========  =========  =====
+
+====================  =============  =============  ============  ============  ===========  ===  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  ===========  =======
+``cbt_syndrome``      +1,103.0 ps    0 ps           +20.2 ps      0 ps          +62.5 ps     0    proven       pass
+``cbt_kes``           +1,373.4 ps    0 ps           +20.4 ps      0 ps          +72.0 ps     0    proven       pass
+``cbt_correct``       +135.1 ps      0 ps           -77.2 ps      -508.8 ps     +89.7 ps     0    proven       fail
+``cbt_rob``           +1,182.4 ps    0 ps           +19.0 ps      0 ps          +75.8 ps     0    proven       pass
+``cbt_out_dma``       +673.5 ps      0 ps           -107.2 ps     -4,460.8 ps   +8.2 ps      0    proven       fail
+``cbt_chien``         +1,474.9 ps    0 ps           +9.0 ps       0 ps          +50.9 ps     0    proven       pass
+``cbt_combine``       +615.9 ps      0 ps           +0.3 ps       0 ps          +135.4 ps    0    proven       pass
+``cbt_word_entry``    +857.1 ps      0 ps           +17.1 ps      0 ps          +85.1 ps     0    proven       pass
+``cbt_deinterleave``  +1,076.8 ps    0 ps           -165.8 ps     -92,667.3 ps  +77.5 ps     0    proven       fail
+``cbt_retention``     +953.5 ps      0 ps           +26.2 ps      0 ps          +244.5 ps    0    proven       pass
+``cbt_esc_sched``     +540.0 ps      0 ps           +15.7 ps      0 ps          +75.0 ps     0    proven       pass
+====================  =============  =============  ============  ============  ===========  ===  ===========  =======
+
+The setup column is the worst of the data and recovery checks, and the hold
+column the worst of the data and removal checks. The worst recovery slack at
+the slow corner was above 1,100 ps in every unit. Every routed netlist was
+proven equal to its RTL (exit 0 of the checker, with the macros compared at
+their pins). Eight units pass, and ``cbt_correct``, ``cbt_out_dma`` and
+``cbt_deinterleave`` fail hold at the fast corner.
+
+``cbt_ingest`` and ``cbt_encoder`` stopped at pin placement. They have 6,952
+and 10,479 port bits, and the die that 45% utilization gives them has room
+for 1,700 and 2,488 pins. A larger die for these two would break the rule of
+one configuration for every unit, so they are left for a layout in the
+block.
+
+Hold failures
+~~~~~~~~~~~~~
+
+All three failures are input ports that reach a register or macro pin with
+little logic between, and they come from the port model described under Unit
+constraints, not from the RTL. The hold repair before the route found over
+2,300 endpoints in ``cbt_correct`` and 3,000 in ``cbt_out_dma`` below the
+margin, nearly all behind inputs, and in all three units it stopped at the
+resizer's limit on inserted buffers. What was left after the route is listed
+here:
+
+====================  ==============================================  =========  ===============  =========
+Unit                  Path                                            Endpoints  Worst slack, BC  Tree, BC
+====================  ==============================================  =========  ===============  =========
+``cbt_correct``       ``entry_hbuf_wr_data`` to ``wd_in`` of the      7          -77.2 ps         67 ps
+                      hard word buffer macros (``u_hard_buf``)
+``cbt_correct``       the same inputs to ``addr_in`` of bank 0        2          -1.0 ps          67 ps
+``cbt_out_dma``       ``cons_idx`` and other inputs to                167        -107.2 ps        141 ps
+                      ``rec_distance_q`` and ``u_rec_fifo.entry_q``
+``cbt_deinterleave``  ``ingest_buffer_close_desc`` to                 885        -165.8 ps        199 ps
+                      ``u_close_fifo.entry_q``
+``cbt_deinterleave``  inputs to ``wd_in`` of the bank macros          130        -98.0 ps
+====================  ==============================================  =========  ===============  =========
+
+The write data of the hard word buffer goes from the port to the macro with
+only an input buffer, and the macro asks for 50 ps of hold. In the block it
+comes from the write register of word entry, which sits on the same clock
+tree, so the path would see the tree latency at both ends. We have not
+changed the RTL for these paths. A flop stage in front of the macro would
+cost a cycle of the hard buffer write, and the constraints, not the design,
+are the first suspect. The next step is to time the ports against a virtual
+clock with the latency of each corner's tree (for example an input delay
+counted from a register clock pin with ``-reference_pin``), or to raise the
+repair's buffer limit.
+
 Not run
 -------
 
-* Layout. No figure here includes placement, real wires, a clock tree or
-  repair, and the macros have not been placed.
-* Hold. Synthesis does not time hold, so the minimum delays and the hold
-  uncertainty are unchecked until layout.
-* Equivalence of the netlist against the RTL. The run keeps register
-  polarity so that the check can pair registers, but it has not been run.
+* Layout of the whole block, and of every unit not in the layout tables:
+  the two soft engines, ``cbt_regs``, ``cbt_ingest`` and ``cbt_encoder``
+  (pin placement failed, see Results), and the top level with its smaller
+  units. The figures under Results, before Layout, are from synthesis alone.
+* Hold and the fast corner outside the layout tables. Synthesis times
+  setup at the slow corner only.
+* Equivalence of the whole block's synthesis netlist. Only the routed
+  netlists of the units in the layout tables were proven.
+* The flow's last stage (fill, final report and GDS merge), KLayout DRC and
+  LVS, and simulation of the routed netlists. The layout stops after the
+  detailed route, so its DRC figure is the router's own.
+* Antenna checks. The flow writes ``drt_antennas.log``, but the report check
+  does not read it.
 * Runs of later RTL. The slack of the paths near the margin moved
   by over 100 ps between runs with small unrelated RTL changes (the APB
   paths by over 350 ps), so the figures above hold for this RTL only, and
@@ -377,7 +637,7 @@ Not run
 * Synthesis of the soft engine after its split into smaller modules, which
   is under way on its own. The engine figures above are from the RTL before
   the split.
-* Gate-level simulation, and any simulation with the macros, whose models
-  the testbench does not have yet.
-* The fast corner. Only the slow corner was timed.
+* Gate-level runs beyond the two tests above, of the layout's netlist or
+  with delays. The SRAM macro models are ours and have not been compared
+  with any model from the macros' source, because the PDK gives none.
 

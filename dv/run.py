@@ -26,6 +26,7 @@ PRECISION_PER_NS = 1000
 DEFAULT_TIMEOUT_S = 600
 BUILD_TIMEOUT_S = 1800
 LOG_TAIL_LINES = 25
+MESSAGES_PER_TEST = 20
 
 SETTINGS = {
     "TOPLEVEL": str,
@@ -36,6 +37,8 @@ SETTINGS = {
     "TIMEOUT_S": (int, float),
     "KNOWN_FAIL": list,
     "PYTEST": list,
+    "GATE_LEVEL": bool,
+    "ON_REQUEST": bool,
 }
 REQUIRED = ("TOPLEVEL", "SOURCES", "MODULES")
 # A suite that sets PYTEST runs those paths under pytest instead of a simulator
@@ -67,6 +70,8 @@ class Suite:
     known_fail: list = field(default_factory=list)
     warnings: list = field(default_factory=list)
     pytest: list = None
+    gate_level: bool = False
+    on_request: bool = False
 
 
 @dataclass
@@ -83,6 +88,8 @@ class Job:
     coverage: bool
     timescale: str = TIMESCALE
     obj_dir: Path = None
+    # A netlist with cell models: no timing checks and no random start state
+    gate_level: bool = False
 
 
 @dataclass
@@ -134,6 +141,8 @@ def load_suite(path):
         known_fail=list(values.get("KNOWN_FAIL", [])),
         warnings=warnings,
         pytest=values.get("PYTEST"),
+        gate_level=values.get("GATE_LEVEL", False),
+        on_request=values.get("ON_REQUEST", False),
     )
 
 
@@ -349,19 +358,33 @@ def attribute_messages(log, result):
         elif UNTIMED_MESSAGE.match(line):
             untimed.append(line.strip())
     ran = [test for test in result.tests if test.status != "skipped"]
+    # An assertion that fails on every cycle can print hundreds of thousands of
+    # lines, so each test keeps its first few and counts the rest
+    kept = {}
+    dropped = {}
     for time_ns, line in timed:
         owner = None
         for test in ran:
             if test.start_ns <= time_ns:
                 owner = test
         if owner is None or time_ns > ran[-1].stop_ns + 1.0:
-            result.errors.append(f"simulator error outside any test: {line}")
+            if len(result.errors) < MESSAGES_PER_TEST:
+                result.errors.append(f"simulator error outside any test: {line}")
             continue
         if owner.status == "passed":
             owner.status = "failed"
             owner.message = line
-        elif line not in owner.message:
+            kept[id(owner)] = 1
+        elif line in owner.message:
+            continue
+        elif kept.get(id(owner), 0) < MESSAGES_PER_TEST:
             owner.message += "\n" + line
+            kept[id(owner)] = kept.get(id(owner), 0) + 1
+        else:
+            dropped[id(owner)] = dropped.get(id(owner), 0) + 1
+    for test in ran:
+        if dropped.get(id(test)):
+            test.message += f"\n... and {dropped[id(test)]} more simulator errors"
     return bool(timed), untimed
 
 
@@ -423,7 +446,7 @@ def run_suite(suite, simulator, args):
     job = Job(toplevel=suite.toplevel, sources=sources, include_dirs=include_dirs,
               defines=defines, parameters=suite.parameters, seed=args.seed,
               build_dir=build_dir, threads=args.threads, waves=args.waves,
-              coverage=args.coverage)
+              coverage=args.coverage, gate_level=suite.gate_level)
     # Suites with the same sources, options and parameters (the top-level ones)
     # share one build, in a folder named after the hash of its inputs.
     shared = ROOT / "build" / args.sim / "shared"
@@ -576,7 +599,8 @@ def main():
     if args.list:
         for suite in suites.values():
             sims = ",".join(suite.sims) if suite.sims is not None else "every simulator"
-            print(f"{suite.name:24} {suite.directory.relative_to(ROOT)}  {sims}")
+            when = ", when named" if suite.on_request else ""
+            print(f"{suite.name:24} {suite.directory.relative_to(ROOT)}  {sims}{when}")
         return 0
 
     chosen = [name for name in args.suite.split(",") if name]
@@ -585,8 +609,10 @@ def main():
         print(f"run.py: no suite named {', '.join(unknown)}")
         print("0 passed, 1 failed")
         return 1
-    # Folder order where no earlier run gave times, so the top-level suites go first
-    selected = [suite for suite in suites.values() if not chosen or suite.name in chosen]
+    # A suite marked ON_REQUEST runs only when named. Folder order where no
+    # earlier run gave times, so the top-level suites go first.
+    selected = [suite for suite in suites.values()
+                if suite.name in chosen or (not chosen and not suite.on_request)]
     for suite in selected:
         if suite.sims is not None and args.sim not in suite.sims:
             print(f"{args.sim} {suite.name}: not run, the suite declares SIMS = {suite.sims}")
