@@ -42,7 +42,7 @@ help:
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
 	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler and assigner"
-	@echo "make coverage  line and branch coverage under Verilator, scored against 90%"
+	@echo "make coverage  line and branch coverage under Verilator, scored against 90%, and the cover points"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make gls     the synthesized netlist in the simulator from unknown state (TESTS=regex)"
 	@echo "make pnr UNIT=name  synthesis, layout through the router, report check and equivalence of one unit"
@@ -182,7 +182,7 @@ rescue-block: venv
 # Coverage
 # Line and branch coverage of the shipped RTL over every Verilator suite that
 # compiles part of it, scored against dv/rtl_coverage/exclusions.txt, and the
-# top suite's cover points. Reports go to COV_DIR.
+# cover points of the top-level suites, every bin to be hit. Reports go to COV_DIR.
 COV_DIR ?= build/coverage
 
 .PHONY: coverage

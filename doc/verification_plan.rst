@@ -423,24 +423,33 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of the shipped RTL, the
-files of ``rtl/cbt_top.f``, and lists the top suite's cover points. It runs
-``make test SIM=verilator COVERAGE=1`` on every Verilator suite that compiles
-at least one of those files, so the unit suites count alongside ``dv/top``.
-Each suite writes ``coverage.dat`` into its build folder under
-``build/verilator``. ``dv/rtl_coverage/report.py`` merges them with
-``verilator_coverage``, scores each file, applies
+files of ``rtl/cbt_top.f``, and checks the cover points of the top-level
+suites. It runs ``make test SIM=verilator COVERAGE=1`` on every Verilator
+suite that compiles at least one of those files, so the unit suites count
+alongside the top-level ones. Each suite writes ``coverage.dat`` into its
+build folder under ``build/verilator``. ``dv/rtl_coverage/report.py`` merges
+them with ``verilator_coverage``, scores each file, applies
 ``dv/rtl_coverage/exclusions.txt`` and writes ``report.txt``, ``merged.dat``,
 ``merged.info`` (lcov) and an annotated source tree into ``build/coverage``.
-The target fails when the total line or branch figure is under 90%, when an
-exclusion is malformed, has no reason, matches nothing or matches code that
-ran, and when a suite's coverage file or the cover point database is missing
-or older than the run. A failed test also fails the target, but the report is
-printed first.
 
-The packages (``cbt_pkg``, ``cbt_gf_pkg``), the testbench tops and the bound
-checkers under ``rtl/sva`` are not scored. ``cbt_gf_pkg`` is printed for
-information below the total. ``cbt_gf_mul`` holds only continuous
-assignments without a condition, so it has no coverage points.
+The target fails when any of these holds:
+
+* the total line or branch figure is under 90%,
+* an exclusion is malformed, has no reason, matches nothing or matches code
+  that ran,
+* a suite's coverage file or a top-level suite's cover point database is
+  missing, unreadable or older than the run,
+* a cover point bin is not hit in the sum over the top-level suites,
+* a test failed (the report is printed first).
+
+CI runs ``make coverage`` beside the other targets, and its test results
+stand as CI's Verilator run of every suite (see Time in CI below).
+
+The packages (``cbt_pkg``, ``cbt_gf_pkg`` and the soft packages), the
+testbench tops and the bound checkers under ``rtl/sva`` are not scored. The
+packages with coverage points are printed for information below the total.
+``cbt_gf_mul`` holds only continuous assignments without a condition, so it
+has no coverage points.
 
 Counting
 ~~~~~~~~
@@ -482,7 +491,7 @@ Each line of ``exclusions.txt`` names a file, a line, a line range or a
 pattern on the source line, optionally one point comment after ``@`` (for
 example ``@cond_then`` for one arm of a ``?:``), and a reason of at least two
 words. Only code that cannot run in this build may be excluded. The list
-holds:
+holds 16 lines:
 
 .. list-table::
    :header-rows: 1
@@ -490,45 +499,42 @@ holds:
    * - file
      - code
      - reason
-   * - ``cbt_profile_compile``
+   * - ``cbt_profile_compile``, ``cbt_encoder`` (two), ``cbt_kes``,
+       ``cbt_chien``, ``cbt_mult_limit``, ``cbt_mult_assign``,
+       ``cbt_interp``, ``cbt_factor``, ``cbt_rebuild``, ``cbt_select``
      - ``default`` of the state case
-     - the 3-bit state has five members and every assignment names one
-   * - ``cbt_encoder``
-     - ``default`` of the input state and of the output phase
-     - both are 2-bit states with three members, assigned only by name
-   * - ``cbt_ingest``
-     - ``default`` of the next-state case
-     - the four states fill the 2-bit encoding, so the case is full
-   * - ``cbt_kes``
+     - the state is an enumeration with fewer members than its encoding
+       holds, every assignment names a member, and the case sits in a
+       clocked block behind the asynchronous reset, so the spare encodings
+       never reach it
+   * - ``cbt_ingest``, ``cbt_rel_sort``, ``cbt_soft_feed``
      - ``default`` of the state case
-     - 2-bit state with three members, assigned only by name
+     - the members fill the encoding (four of 2 bits, eight of 3 bits), so
+       the case is full
    * - ``cbt_kes``
      - ``in_nk == '0`` arm of the start
      - compile rejects n - k below 2 and ingest takes frames of compiled
        profiles only, so n - k of 0 never reaches the key equation
    * - ``cbt_chien``
-     - ``default`` of the state case
-     - 3-bit state with six members, assigned only by name
-   * - ``cbt_chien``
      - body of ``lane_step``
      - a constant function called only for a localparam, so it never runs
        in simulation
 
-The inputs that the top ties off (``flush_active``, ``flush_hold``,
-``flush_restart``, ``esc_enable``, and the soft engine's result and DMA
-sources) need no exclusion, because the ``regs``, ``encoder``, ``ingest``,
-``rob`` and ``correct`` unit benches drive them and reach that code.
+A default of a state case in a combinational block is not excluded, because
+the random start state before the first reset can reach it. The one that did
+not run (``cbt_esc_sched``, below) stays in the count.
 
 Results
 ~~~~~~~
 
-``make coverage`` with seed 1 ran 16 suites (``correct``, ``encoder``,
-``entry``, ``factor``, ``fifo``, ``gf``, ``ingest``, ``interp``, ``kes``,
-``ram``, ``reenc``, ``regs``, ``rob``, ``softfe``, ``syndrome``, ``top``).
-Every scored file reached 100% of its lines and branches after the
-exclusions. The ``cbt_combine`` row predates the combining store, and neither
-it nor ``cbt_combine_read`` has been measured since, nor is the ``combine``
-suite in the run:
+``make coverage VENV=/work/venv JOBS=2`` with seed 1 ran 25 suites
+(``combine``, ``correct``, ``encoder``, ``engine``, ``entry``, ``factor``,
+``fifo``, ``gf``, ``ingest``, ``interp``, ``kes``, ``ram``, ``reenc``,
+``regs``, ``rob``, ``sched``, ``softfe``, ``syndrome``, ``top``,
+``top_combine``, ``top_random``, ``top_random_bus``, ``top_random_frames``,
+``top_soft``, ``top_soft_faults``) on the RTL after the soft engine's split
+into ``cbt_soft_feed``, ``cbt_soft_rows``, ``cbt_soft_chunks`` and
+``cbt_soft_table``. The figures are after the exclusions:
 
 .. list-table::
    :header-rows: 1
@@ -537,17 +543,17 @@ suite in the run:
      - lines
      - branches
    * - ``cbt_gf_inv``
-     - 37/37
-     - 8/8
-   * - ``cbt_ram_sp``
+     - 41/41
      - 10/10
-     - 5/5
-   * - ``cbt_ram_1r1w``
-     - 11/11
+   * - ``cbt_ram_sp``
+     - 12/12
      - 6/6
+   * - ``cbt_ram_1r1w``
+     - 13/13
+     - 7/7
    * - ``cbt_fifo``
-     - 15/15
-     - 16/16
+     - 18/18
+     - 19/19
    * - ``cbt_reg_slice``
      - 16/16
      - 13/13
@@ -558,32 +564,35 @@ suite in the run:
      - 94/94
      - 45/45
    * - ``cbt_irq``
-     - 18/18
-     - 12/12
+     - 42/42
+     - 26/26
    * - ``cbt_stats``
-     - 11/11
-     - 10/10
+     - 12/12
+     - 12/12
    * - ``cbt_regs``
-     - 140/140
-     - 79/79
+     - 160/160
+     - 86/86
    * - ``cbt_encoder``
      - 88/88
      - 56/56
    * - ``cbt_ingest``
-     - 137/137
-     - 58/58
+     - 139/139
+     - 60/60
    * - ``cbt_deinterleave``
      - 111/111
      - 49/49
+   * - ``cbt_combine_read``
+     - 47/49
+     - 25/26
    * - ``cbt_combine``
-     - 15/15
-     - 4/4
+     - 322/322
+     - 129/129
    * - ``cbt_word_entry``
      - 82/82
      - 34/34
    * - ``cbt_retention``
-     - 44/44
-     - 17/17
+     - 45/45
+     - 19/19
    * - ``cbt_syndrome``
      - 21/21
      - 11/11
@@ -602,84 +611,198 @@ suite in the run:
    * - ``cbt_correct``
      - 139/139
      - 63/63
+   * - ``cbt_rel_frontend``
+     - 162/162
+     - 68/68
+   * - ``cbt_rel_sort``
+     - 129/129
+     - 67/67
+   * - ``cbt_mult_limit``
+     - 68/69
+     - 35/36
+   * - ``cbt_mult_queue``
+     - 41/41
+     - 21/21
+   * - ``cbt_mult_assign``
+     - 243/245
+     - 150/151
+   * - ``cbt_reencode_chain``
+     - 28/28
+     - 18/18
+   * - ``cbt_reencode``
+     - 197/197
+     - 93/93
+   * - ``cbt_interp_weight``
+     - 125/125
+     - 55/55
+   * - ``cbt_interp``
+     - 250/253
+     - 140/142
+   * - ``cbt_factor_roots``
+     - 75/75
+     - 42/42
+   * - ``cbt_factor``
+     - 318/320
+     - 151/152
+   * - ``cbt_rebuild``
+     - 197/197
+     - 87/88
+   * - ``cbt_select``
+     - 171/173
+     - 115/116
+   * - ``cbt_soft_table``
+     - 28/28
+     - 17/17
+   * - ``cbt_soft_rows``
+     - 91/91
+     - 45/45
+   * - ``cbt_soft_feed``
+     - 92/93
+     - 61/62
+   * - ``cbt_soft_chunks``
+     - 41/41
+     - 22/22
+   * - ``cbt_soft_engine``
+     - 201/201
+     - 140/140
+   * - ``cbt_esc_sched``
+     - 194/196
+     - 95/96
    * - ``cbt_dma_pack``
      - 18/18
      - 14/14
    * - ``cbt_rob``
-     - 102/102
-     - 43/43
+     - 125/125
+     - 49/49
    * - ``cbt_out_dma``
      - 167/167
      - 67/67
+   * - ``cbt_flush``
+     - 14/14
+     - 18/19
    * - ``cbt_top``
-     - 25/25
+     - 32/32
      - no branches
    * - total
-     - 1,532/1,532 (100%)
-     - 732/732 (100%)
+     - 4,640/4,655 (99.7%)
+     - 2,362/2,373 (99.5%)
 
-Without the exclusions the totals are 1,531 of 1,542 lines (99.3%) and 732
-of 739 branches (99.1%), and the lowest file is ``cbt_kes`` at 93.8% and
-93.1%. No reachable line or branch was left uncovered. In the same run three
-tests failed (``test_rescue_words`` of ``factor``, ``test_random_bus_errors``
-and ``test_words_entered_output_halted`` of ``top``), so the target exited
-non-zero although the figures passed. On 8 cores shared with other jobs
-(load average 13 to 27), ``make coverage`` took 18 min 35 s from a clean build
-folder, where the ``top`` suite alone took 579 s, and 4 min 53 s with every
-simulator already built. A second run gave the same figures.
+Without the exclusions the totals are 4,639 of 4,676 lines (99.2%) and
+2,362 of 2,388 branches (98.9%). The report passed its own checks (figures,
+exclusions, cover points), but the target exited non-zero because one test
+failed under Verilator (``top::test_parity_engine0_histogram_once``, a
+record without the retried flag). Its stimulus was changed on the main line
+after this run so that the flip meets its read on every seed, and the run
+has not been repeated with that change.
+
+These arms were not reached and are not excluded:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - code
+     - what we know
+   * - ``cbt_combine_read``
+     - a parity retry that does not get the read port in its cycle
+     - reachable when the other slot reader holds the port, not aimed at
+       by any test
+   * - ``cbt_flush``
+     - ``FLUSH_CLOSE`` waiting for the input to go idle
+     - every flush in the tests found the input idle in the next cycle
+   * - ``cbt_esc_sched``
+     - ``default`` of the engine state case (combinational) and one line
+       of the engine generate loop
+     - the default needs a spare encoding, seen only before reset. The
+       generate line was not looked into
+   * - ``cbt_mult_assign``, ``cbt_select``
+     - parity error seen in the assigner and in the selection's series
+     - no test flips a bit in those memories at a read
+   * - ``cbt_mult_limit``, ``cbt_interp`` (two), ``cbt_factor``,
+       ``cbt_rebuild``, ``cbt_soft_feed``
+     - one arm each (list bound below the try value, a root item with no
+       root sweeps, an overflow flag, an empty block, the selection not
+       ready for the rebuild, a pass with no rows)
+     - not analysed for reachability
+
+The run took 56 min 18 s of wall time with two suites at once on 8 cores
+shared with other work (load average 7 to 14), of which the Verilator build
+of ``cbt_top`` with coverage took 11 min.
 
 Cover points
 ~~~~~~~~~~~~
 
-The bench exports the cover point database at the end of every test that
-calls ``finish()``, and the database holds every sample taken so far in the
-run, so the last such test writes the whole run. ``make coverage`` reads
-``build/verilator/top/coverage_top.yml``. Misses are listed but do not fail
-the target. The same run hit 74 of 85 bins:
+Every suite with ``cbt_top`` as its top writes ``coverage_top.yml`` into its
+build folder, at the end of every test that calls ``finish()`` and again
+when the simulator ends, so a test that checks without ``finish()`` still
+counts. The report sums the hits of each bin over those files, which must
+name the same cover points and bins, and fails on any bin not hit.
+``dv/top/test_top_cover.py`` holds three cases for bins that the other tests
+left to chance: a profile with n - k of 24 beside an encoder output paused
+half of the cycles (``sink_pause``), one profile for every even n - k, and a
+flush in the middle of a frame of an n = 100 profile (ABORTED in the
+``long`` class). The same run hit all 85 bins:
 
 .. list-table::
    :header-rows: 1
 
    * - cover point
      - bins hit
-     - missed, and why
    * - ``top.compile.reason``
      - 8/8
-     -
    * - ``top.stall.kind``
-     - 6/7
-     - ``sink_pause``: the encoder output is paused by ``test_encoder_backpressure``,
-       ``test_reset_mid_traffic`` and the random tests, but no test samples the
-       bin
+     - 7/7
    * - ``top.word.corrected``
-     - 17/18
-     - 17: the overflow bin, beyond t = 16 for n - k of 32
+     - 18/18
    * - ``top.word.depth``
      - 8/8
-     -
    * - ``top.word.flag``
-     - 5/7
-     - ``combined``, ``timeout``: combining and the soft engine are not in
-       this build
+     - 7/7
    * - ``top.word.k_one``
      - 2/2
-     -
    * - ``top.word.n``
      - 3/3
-     -
    * - ``top.word.n_x_status``
-     - 6/9
-     - every ABORTED cross, for the reason below
+     - 9/9
    * - ``top.word.nk``
-     - 15/16
-     - 24: reachable, but no profile in the run had n - k of 24. A profile
-       such as RS(48,24) in ``test_hard_profile_shapes`` would reach it
+     - 16/16
    * - ``top.word.path``
-     - 2/4
-     - soft (1) and bypass (2): no soft engine in this build
+     - 4/4
    * - ``top.word.status``
-     - 2/3
-     - ABORTED (2): flush is not in this build
+     - 3/3
+
+Time in CI
+~~~~~~~~~~
+
+CI aims at half an hour on 8 cores for lint, test, elab, coverage, formal
+and mutants. ``.ci/run`` starts ``make coverage`` first, in the background,
+and runs the others in turn beside it, each target half of the cores wide
+(``JOBS`` of 4 on 8 cores). The coverage run is CI's Verilator run of every
+suite, so the suites run once on each simulator. Three changes shorten the
+longest path:
+
+* The longest tests run in suites of their own (``top_random_bus``,
+  ``top_random_frames``, ``top_soft_faults``, listed in
+  ``dv/top/split_suites.py``), so they run in parallel. No test was dropped
+  or shortened.
+* Verilator suites with the same sources, options and parameters share one
+  build in ``build/verilator/shared``, so the seven suites on ``cbt_top``
+  build it once, and the build takes the threads of the suites waiting on
+  it.
+* Without times from an earlier run, suites start in folder order, which
+  puts the top-level suites first.
+
+Measured on this branch, on the shared 8 cores: ``make lint`` 52 s,
+``make elab`` 2 s, the Verilator build of ``cbt_top`` 11 min, and the
+longest Verilator suites ``top_random_bus`` 717 s, ``top_random_frames``
+454 s, ``top_soft`` about 800 s (11 tests, ``test_never_pass_wrong_word``
+319 s) and ``top_soft_faults`` 285 s of simulation. ``make mutants`` took
+171 s when last timed. The simulator's suites and ``make formal`` were not
+timed here, and ``.ci/run`` has not been run as a whole, so the half hour is
+not shown. The coverage side alone is at least the ``cbt_top`` build plus
+the longest top-level suite, about 25 minutes on this loaded machine.
+``top_soft`` is now the longest suite and can be split in the same way if
+the whole run is over the aim.
 
 Random top-level tests
 ----------------------
