@@ -796,10 +796,10 @@ Measured on this branch, on the shared 8 cores: ``make lint`` 52 s,
 ``make elab`` 2 s, the Verilator build of ``cbt_top`` 11 min, and the
 longest Verilator suites ``top_random_bus`` 717 s, ``top_random_frames``
 454 s, ``top_soft`` about 800 s (11 tests, ``test_never_pass_wrong_word``
-319 s) and ``top_soft_faults`` 285 s of simulation. ``make mutants`` took
-171 s when last timed. The simulator's suites and ``make formal`` were not
-timed here, and ``.ci/run`` has not been run as a whole, so the half hour is
-not shown. The coverage side alone is at least the ``cbt_top`` build plus
+319 s) and ``top_soft_faults`` 285 s of simulation. ``make mutants JOBS=2``
+took 554 s on the current table (``dv/mutants/README.rst``). The
+simulator's suites and ``make formal`` were not timed here, and ``.ci/run``
+has not been run as a whole, so the half hour is not shown. The coverage side alone is at least the ``cbt_top`` build plus
 the longest top-level suite, about 25 minutes on this loaded machine.
 ``top_soft`` is now the longest suite and can be split in the same way if
 the whole run is over the aim.
