@@ -634,9 +634,10 @@ Not run
   by over 100 ps between runs with small unrelated RTL changes (the APB
   paths by over 350 ps), so the figures above hold for this RTL only, and
   the final synthesis after integration must be read the same way.
-* Synthesis of the soft engine after its split into smaller modules, which
-  is under way on its own. The engine figures above are from the RTL before
-  the split.
+* Per-unit figures of the soft engine after its split into smaller modules.
+  The whole block was synthesized again after the split as the first step
+  of ``make gls`` (1,034,640 cells, 185 macros, worst setup slack +334.1 ps),
+  but the per-unit tables above are from the RTL before the split.
 * Gate-level runs beyond the two tests above, of the layout's netlist or
   with delays. The SRAM macro models are ours and have not been compared
   with any model from the macros' source, because the PDK gives none.

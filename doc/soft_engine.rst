@@ -444,13 +444,10 @@ cycle before.
 Not built
 ---------
 
-* The engine controller, the RAM read arbitration between the units (the
-  testbench orders them by hand) and the double buffering that would let the
-  front end of one word run under the passes of another.
+* The double buffering that would let the front end of one word run under
+  the passes of another.
 * An inverse map from stream index to sort rank, which the later units may
   want for R membership by position.
-* Synthesis and timing. The stage split follows the one-operation-per-stage
-  rule, but no netlist or timing report exists for these units yet.
 
 
 Re-encoder
@@ -877,8 +874,6 @@ feeds the inverter.
 
 Not built yet:
 
-* The controller's side: reading the re-encoder's RAM into the item stream
-  and the sorted list into roots. The testbench feeds items directly.
 * An overlap of the update sweep with the next discrepancy sweep, which
   would bring a constraint with a pivot close to 14 + c cycles but needs a
   second multiplier array per element.

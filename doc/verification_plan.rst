@@ -310,8 +310,8 @@ waiting or take it from the store's timeout pulse and the judgments before it.
      - the input rate figures below
 
 The ``ingest`` suite runs on the same bench and reference, and its random mix
-includes copies. The top-level model does not combine yet, so no top-level
-test reaches the store with more than one copy.
+includes copies. At the top level, ``top_combine`` and the random suites
+send copies through the block and compare every record with the model.
    * -
      - ``test_parity_retention_once``, ``_twice``
      - a flip in the retention store that the engine reads once (restored
@@ -383,11 +383,9 @@ database is written to ``coverage_top.yml`` in the suite's build folder.
 Open items
 ----------
 
-* Flush is not in this build, and the top-level model does not combine, so
-  ABORTED, the combined-copies flag, COPIES above 1 and the copy and slot
-  counters are not reached at the top level.
-* WORDS_ESCALATED is only logged, since no word reaches an engine in this
-  build. WORDS_SCREENED is compared by the random tests.
+* After a flush, WORDS_SCREENED and WORDS_ESCALATED are checked between
+  bounds, because an ABORTED word may or may not have been screened or
+  handed to an engine.
 * The set-against-clear sweep of IRQ_STATUS shows the offset where a record
   response stops being cleared, but the bench cannot see the internal cycle
   in which the event lands, so it checks only that the bit is cleared before
@@ -875,8 +873,10 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft_faults::test_soft_engine_faults``
    * - DR-6 and R-4: copies out of order, a copy after release however late,
        duplicates, profile mismatch, eviction and the residency timeout
-     - planned, ``top::test_combining_copies``. The unit suite ``combine``
-       covers these rules against its own reference
+     - ``top_combine::test_late_duplicate_mismatch``,
+       ``top_combine::test_reset_with_slots_resident`` and the eviction and
+       timeout tests of ``top_combine``, and the unit suite ``combine``
+       against its own reference
    * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
        every accepted codeword completes, ABORTED where not final
      - ``top::test_flush_under_traffic``, ``top::test_flush_halted_output``
