@@ -119,7 +119,12 @@ class FlushDriver:
         """
         bench = self.bench
         while True:
+            before = bench.monitor.last_progress
             ctrl, status = await self.read_flags()
+            # The flag reads themselves are no progress, or a flush that never ends would keep
+            # the cycle watchdog below from ever firing
+            if bench.monitor.last_progress == bench.cycle:
+                bench.monitor.last_progress = before
             if not ctrl and not status:
                 break
             if bench.cycle - bench.monitor.last_progress > bound + bench.soft_allowance() \

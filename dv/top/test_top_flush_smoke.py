@@ -111,7 +111,7 @@ async def check_flush_counters(bench):
 
 
 @cocotb.test()
-async def test_flush_nothing_in_flight(dut):
+async def test_flush_smoke_nothing_in_flight(dut):
     """A flush with nothing in flight ends within 64 cycles, sets FLUSH_DONE, aborts nothing and
     leaves the input enabled; a second flush behaves the same."""
     bench = await start_flush_bench(dut)
