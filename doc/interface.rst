@@ -349,7 +349,7 @@ Record fields
    * - [70:64]
      - FLAGS
      - bit 64 screened, 65 retried, 66 poisoned, 67 timeout, 68 length
-       error, 69 bus error, 70 combined copies
+       error, 69 bus error, 70 combined copies, 71 extrinsic valid
    * - [79:72]
      - CORRECTED
      - symbols in which the released word differs from the hard decisions,
@@ -450,19 +450,20 @@ Every burst uses ``awid`` 0, ``awburst`` INCR, ``awlock`` 0, ``awcache``
 4'b0011, ``awprot`` 0 and ``awqos`` 0. W beats may be sent before, with or
 after their AW handshake, and the block accepts ``bresp`` in any order of
 cycles since it uses one ID. The record of a word is issued only after every
-data write of that word has been answered, and records are issued strictly in
-sequence order.
+data and extrinsic write of that word has been answered, and records are
+issued strictly in sequence order.
 
 Flow control. Software owns the consumer index ``CONS_IDX``, a free-running
-32-bit count of the records it has read. The block never issues a data or
-record write for sequence number s unless s - ``CONS_IDX`` < N in 32-bit
-unsigned arithmetic, so it never overwrites a slot or record that software has
-not consumed. A slow consumer backs up the block, which then stops the input,
+32-bit count of the records it has read. The block never issues a data,
+extrinsic or record write for sequence number s unless s - ``CONS_IDX`` < N in
+32-bit unsigned arithmetic, so it never overwrites a slot or record that
+software has not consumed. A slow consumer backs up the block, which then stops the input,
 and nothing is dropped. ``PROD_IDX`` is the free-running count of records
 answered OKAY, and it advances after each record's response.
 
-Bus errors. A data write answered with any response other than OKAY makes its
-word FAILED with the bus-error flag, even if it was about to complete ABORTED.
+Bus errors. A data or extrinsic write answered with any response other than
+OKAY makes its word FAILED with the bus-error flag, even if it was about to
+complete ABORTED.
 A record write answered other than OKAY halts the output:
 ``PROD_IDX`` stays at that record, ``STATUS.DMA_HALTED`` is set, the record's
 sequence number is kept in ``DMA_ERR_SEQ`` and ``IRQ_STATUS.DMA_ERROR`` is
@@ -471,6 +472,132 @@ again first. Records that were already issued when the error response
 arrived may still be written to memory, but they do not advance
 ``PROD_IDX``, are not counted and raise no interrupt, and the restart issues
 them again.
+
+Extrinsic output
+----------------
+
+A profile with ``PEXT.EXT_EN`` set gives the inner soft-output decoder
+extrinsic information for iterative decoding, in the max-log form of the list
+decoder's extrinsic that the thesis "Adaptive and iterative list decoding of
+Reed-Solomon codes" proposes (chapter V, Extrinsic Information from the KV
+List Decoder). For every word of such a profile the block writes an
+extrinsic slot next to the word's data slot, with one signed byte per bit of
+every symbol. Slots are indexed by sequence number like data slots, so the
+record and the consumer index tell software which slots are valid, and no
+new ordering rule is needed in software.
+
+Values
+~~~~~~
+
+For the word at hand, lambda(j, b) is the 8-bit LLR sum of bit b at stream
+index j that decoding used (the sum of the copies, -128 to 127), h(j) the
+hard decision, and d the word the block released (the corrected word on the
+hard path, the released candidate on the soft path). The metric M(c) of a
+word c is the sum of ``|lambda(j, b)|`` (0 to 128) over every j < n and bit b
+where bit b of c(j) differs from bit b of h(j). It is the product reliability
+M of ``soft_pass.rst`` and fits in 18 bits.
+
+The candidate set C is {d} on the hard path. On the soft path it is d
+together with every kept candidate (a codeword that passed the syndrome
+check) of the last pass, whether that pass was computed or reused. A word
+that is in C twice counts once. d is the running best over the passes, so
+M(d) <= M(c) for every c in C, and d need not come from the last pass (rule
+B can release the winner of an earlier pass).
+
+For every j < n and b = 0 to 7, with v the value of bit b of d(j) and s = +1
+when v = 0 and -1 when v = 1:
+
+* If some c in C differs from d in bit b of position j, let D be the smallest
+  M(c) over those c, minus M(d). D is a nonnegative integer of up to 18 bits.
+  The value is e(j, b) = s D - lambda(j, b), computed exactly (at least 20
+  bits, signed) and only then saturated to -127..127.
+* Otherwise e(j, b) = s BETA, with BETA the profile's 7-bit value (0 to 127).
+  Here lambda is not subtracted.
+
+The output byte is e(j, b) as 8-bit two's complement, never -128. A tie (D =
+0) gives -lambda, saturated, so lambda = -128 gives +127 and lambda = 127
+gives -127. BETA = 0 gives 0 for every bit without a competitor. For
+example, with BETA 16 a hard-final word with lambda(j, 3) = +31 and bit 3 of
+d(j) equal to 0 gives +16. A competitor 300 above M(d) that differs in a bit
+with v = 0 and lambda = +100 gives 300 - 100 = 200, saturated to +127.
+
+Layout
+~~~~~~
+
+The extrinsic region starts at ``EXT_BASE`` (4 KB aligned). The word with
+sequence number s owns extrinsic slot s mod N at ``EXT_BASE + 2048 (s mod
+N)``, with N the ring size. Byte 8j + b of the slot is e(j, b), so symbol j
+takes bytes 8j to 8j + 7 in the bit order of the input beat (byte b for bit b
+where the input has tdata[6b+5:6b]). A word writes ceil(n/2) beats of 16
+bytes: beat i holds symbol 2i on ``wdata[63:0]`` and symbol 2i + 1 on
+``wdata[127:64]``. When n is odd the last beat has ``wstrb`` 16'h00FF. No
+other byte of the slot is written.
+
+The beats are written in chunks of at most 8 beats (16 symbols). Chunk c of
+a word is one INCR burst at ``EXT_BASE + 2048 (s mod N) + 128 c`` with
+``awlen`` equal to its beat count minus 1, ``awsize`` 4 and the same
+``awid``, ``awcache`` and other fields as a data burst. At RS(255,223) a word
+writes 128 beats in 16 bursts of 8.
+
+Writers and validity
+~~~~~~~~~~~~~~~~~~~~
+
+Every word of an extrinsic-enabled profile that passes the correction stream
+gets its slot written by the hard path, n symbols computed with C = {d}
+from the corrected word. Like the data, this write is speculative. A word
+that a soft engine releases OK gets its slot written again by the engine,
+with the soft path's candidate set, and the engine's write is always issued
+after every chunk of the hard path's write for that slot. An engine writes
+no extrinsic for a word that it completes FAILED.
+
+Record bit 71, EXT_VALID, is 1 exactly when STATUS is OK and the word's
+profile snapshot has EXT_EN set. The slot then holds the values above for
+the released word. When EXT_VALID is 0 the slot's content is undefined. A
+profile without EXT_EN never writes its extrinsic slots.
+
+Write order
+~~~~~~~~~~~
+
+The block issues three classes of bursts on its one write ID: records, data
+and extrinsic chunks. Each class is issued in its production order (records
+in sequence order, data words in the order their last byte was produced,
+extrinsic chunks in the order their last symbol was produced). At every
+burst issue a record goes first, then data, then extrinsic. An extrinsic
+chunk is issued only once all its symbols are held inside the block, so a
+burst never waits on the W channel for a source.
+
+An extrinsic burst is issued only when no other extrinsic burst has beats
+that are not yet in the block's 4-beat W buffer. A data burst that is ready
+to issue therefore goes out at the next issue cycle, and its W beats follow
+at most the rest of one extrinsic burst and the W buffer, 12 beats at most.
+
+Every slot's writes land in order. The hard path's data and extrinsic for a
+word are produced while the word passes the correction stream, before the
+word can reach an engine, so within each class they are issued ahead of the
+engine's. Writes on one ID to one address complete in issue order, and a
+slot index is used again only after software has consumed the record of its
+previous word.
+
+Errors, flush and reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An extrinsic write answered other than OKAY makes its word FAILED with the
+bus-error flag, exactly as a data write does, and EXT_VALID is then 0.
+Extrinsic reads follow the word's parity rules (see Memory parity errors). A
+flush or reset treats extrinsic writes as it treats data writes: a word
+completed ABORTED has EXT_VALID 0, and words in flight at a reset produce no
+completion.
+
+Iteration
+~~~~~~~~~
+
+An iteration of the inner decoder sends the frame again with the extrinsic
+applied, as a new frame, and it must carry a new frame tag. Sent as copies
+under the old tag, its copy 0 (without LAST_COPY) is one of the last 16 tags
+released from combining slots and is dropped as late and counted in
+``COPIES_LATE``, with no completion. A single copy that reuses a tag is
+decoded like any other frame, but software cannot tell its records from the
+first iteration's by the tag.
 
 Flush
 -----
@@ -585,7 +712,9 @@ invalid until a later commit succeeds. A compile takes at most 300 cycles.
      - MAX_LIST <= 4
 
 Reason 0 means the last commit succeeded. N is an 8-bit field, so N <= 255
-always holds.
+always holds. ``PEXT`` adds no rule: every value of EXT_EN and BETA is legal,
+and a commit copies them into the compiled profile with the other fields, so
+a frame snapshots them at SOF like the code parameters.
 
 Register map
 ------------
@@ -705,6 +834,17 @@ returns the register's value in the cycle of its access phase.
      - RO
      - 0
      - sequence number of the record whose write failed
+   * - 0x050
+     - EXT_BASE_LO
+     - RW
+     - 0
+     - [31:12] extrinsic region base address bits [31:12], [11:0] read 0 and
+       ignore writes
+   * - 0x054
+     - EXT_BASE_HI
+     - RW
+     - 0
+     - extrinsic region base address bits [63:32]
    * - 0x07C
      - STAT_CLEAR
      - WO
@@ -726,6 +866,11 @@ returns the register's value in the cycle of its access phase.
      - 0
      - [3:0] DEPTH, [18:8] BUDGET, [22:20] MAX_LIST, [24] STOP_RULE (0 rule A,
        1 rule B), [25] OVERLOAD (0 stall, 1 bypass)
+   * - 0x40C + 0x20 p
+     - PEXT p
+     - RW
+     - 0
+     - [0] EXT_EN (extrinsic output), [14:8] BETA
    * - 0x408 + 0x20 p
      - PSTATE p
      - RO
@@ -882,17 +1027,18 @@ depends on the memory.
      - the address is read again once
      - the word is poisoned: FAILED, path hard (none if incomplete), flag
        poisoned, never escalated
-   * - hard word buffer
-     - the correction stream reads the word again from the retention store,
-       and the word carries the retried flag and is decoded as usual
-     - an error in that re-read poisons the word: FAILED, path hard, flags
-       poisoned and retried
+   * - hard word buffer, or the retention store read by the correction
+       stream beside it for an extrinsic-enabled word
+     - the correction stream runs the word again from the retention store
+       alone, and the word carries the retried flag and is decoded as usual
+     - an error in that second run poisons the word: FAILED, path hard,
+       flags poisoned and retried
    * - retention store or engine memory during a soft pass, or in the
        engine's parity check of its result before it sends it
      - the engine restarts the word once from the retention store, and the
        word carries the retried flag
      - FAILED, path soft, flags poisoned and retried
-   * - output data queue
+   * - output data queue or output extrinsic queue
      - the word is poisoned: FAILED, flag poisoned, path as reached
      -
 
@@ -910,6 +1056,19 @@ only come from a flip after the engine's check of those bytes, completes the
 word FAILED with path soft and flag poisoned but not retried, with LIST,
 PASSES and CORRECTED 0 and the k bytes that the engine sent, as read, in the
 data slot.
+
+For an extrinsic-enabled word every read that its extrinsic needs is under
+these rules. In the correction stream the first parity error, in the hard
+word buffer or in the retention store, runs the word again from the
+retention store, and the second run sends only the data bytes and extrinsic
+symbols that the first run had not sent, so no byte is written twice. On
+the soft path the engine's check of a word it will release OK reads, for
+every j < n, the symbol of every word in C and the LLR sums, which are
+exactly the reads of its release stream. An error in the check restarts the
+word or, on a retried word, poisons it, as in a pass. An error in the
+release stream itself poisons the word as for its data (FAILED, path soft,
+poisoned, not retried), and the stream still sends all k data bytes and n
+extrinsic symbols as computed from the data as read.
 
 Requests that meet
 ------------------
@@ -954,3 +1113,10 @@ Requests that meet
    * - two data writes for one slot
      - the later write is always the later burst on the bus, so memory holds
        the later data once both are answered
+   * - two extrinsic writes for one slot (hard path, then a soft engine)
+     - as for data: every chunk of the later write is a later burst than
+       every chunk of the earlier one
+   * - ``EXT_BASE`` written with words in flight
+     - as for ``SLOT_BASE``
+   * - a data burst and an extrinsic burst both ready to issue
+     - the data burst is issued first (see Extrinsic output)

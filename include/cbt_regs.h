@@ -22,6 +22,8 @@
 #define CBT_REG_PROD_IDX           0x044u
 #define CBT_REG_CONS_IDX           0x048u
 #define CBT_REG_DMA_ERR_SEQ        0x04Cu
+#define CBT_REG_EXT_BASE_LO        0x050u
+#define CBT_REG_EXT_BASE_HI        0x054u
 #define CBT_REG_STAT_CLEAR         0x07Cu
 
 /* Statistics counters, 32 bits, wrapping */
@@ -53,6 +55,7 @@
 #define CBT_REG_PCODE(p)           (0x400u + 0x20u * (unsigned)(p))
 #define CBT_REG_PSOFT(p)           (0x404u + 0x20u * (unsigned)(p))
 #define CBT_REG_PSTATE(p)          (0x408u + 0x20u * (unsigned)(p))
+#define CBT_REG_PEXT(p)            (0x40Cu + 0x20u * (unsigned)(p))
 
 /* Reset values */
 #define CBT_RESET_ID               0x43520100u
@@ -82,6 +85,7 @@
 #define CBT_IRQ_COAL_TIME_MASK     0xFFFFFFu
 #define CBT_SLOT_BASE_LO_MASK      0xFFFFFF00u
 #define CBT_RING_BASE_LO_MASK      0xFFFFFFF0u
+#define CBT_EXT_BASE_LO_MASK       0xFFFFF000u
 #define CBT_RING_LOG2_MASK         0x1Fu
 #define CBT_RING_LOG2_MIN          6u
 #define CBT_RING_LOG2_MAX          16u
@@ -138,6 +142,15 @@
 #define CBT_OVERLOAD_STALL         0u
 #define CBT_OVERLOAD_BYPASS        1u
 
+/* PEXT */
+#define CBT_PEXT_EXT_EN_SHIFT      0
+#define CBT_PEXT_EXT_EN_MASK       0x1u
+#define CBT_PEXT_BETA_SHIFT        8
+#define CBT_PEXT_BETA_MASK         0x7Fu
+#define CBT_PEXT(ext_en, beta) \
+  ((((unsigned)(ext_en) & CBT_PEXT_EXT_EN_MASK) << CBT_PEXT_EXT_EN_SHIFT) | \
+   (((unsigned)(beta) & CBT_PEXT_BETA_MASK) << CBT_PEXT_BETA_SHIFT))
+
 /* PSTATE */
 #define CBT_PSTATE_STATE_SHIFT     0
 #define CBT_PSTATE_STATE_MASK      0x3u
@@ -167,6 +180,13 @@
 #define CBT_RECORD_BYTES           16u
 #define CBT_SLOT_BYTES             256u
 
+/*
+ * Extrinsic slot of sequence number s at EXT_BASE + 2048 (s mod N): byte
+ * 8j + b is the signed extrinsic value of bit b of symbol j.
+ */
+#define CBT_EXT_SLOT_BYTES         2048u
+#define CBT_EXT_BYTE(j, b)         (8u * (unsigned)(j) + (unsigned)(b))
+
 #define CBT_REC_SEQ_WORD           0
 #define CBT_REC_SEQ_SHIFT          0
 #define CBT_REC_SEQ_MASK           0xFFFFFFFFull
@@ -187,7 +207,7 @@
 #define CBT_REC_PATH_MASK          0x3ull
 #define CBT_REC_FLAGS_WORD         1
 #define CBT_REC_FLAGS_SHIFT        0
-#define CBT_REC_FLAGS_MASK         0x7Full
+#define CBT_REC_FLAGS_MASK         0xFFull
 #define CBT_REC_CORRECTED_WORD     1
 #define CBT_REC_CORRECTED_SHIFT    8
 #define CBT_REC_CORRECTED_MASK     0xFFull
@@ -234,5 +254,6 @@
 #define CBT_FLAG_LENGTH_ERROR      (1u << 4)
 #define CBT_FLAG_BUS_ERROR         (1u << 5)
 #define CBT_FLAG_COMBINED          (1u << 6)
+#define CBT_FLAG_EXT_VALID         (1u << 7)
 
 #endif /* CBT_REGS_H */

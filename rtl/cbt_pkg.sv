@@ -61,6 +61,20 @@ package cbt_pkg;
   localparam int unsigned RING_LOG2_MIN = 6;
   localparam int unsigned RING_LOG2_MAX = 16;
 
+  // Extrinsic output: one signed byte per bit, two symbols per beat, chunks
+  // of at most eight beats, and up to five candidate words per word
+  localparam int unsigned BETA_W          = 7;
+  localparam int unsigned EXT_BYTE_W      = 8;
+  localparam int unsigned EXT_SYM_W       = BITS_PER_SYM * EXT_BYTE_W;
+  localparam int unsigned EXT_SLOT_BYTES  = 2048;
+  localparam int unsigned EXT_SLOT_SHIFT  = 11;
+  localparam int unsigned EXT_BASE_SHIFT  = 12;
+  localparam int unsigned EXT_CHUNK_BEATS = 8;
+  localparam int unsigned EXT_CHUNK_SYMS  = 16;
+  localparam int unsigned EXT_CANDS       = 5;
+  localparam int unsigned EXT_CAND_W      = 3;
+  localparam int unsigned EXT_METRIC_W    = 18;
+
   // Soft input tuser fields
   localparam int unsigned TUSER_TAG_LSB     = 0;
   localparam int unsigned TUSER_COPY_LSB    = 16;
@@ -72,6 +86,7 @@ package cbt_pkg;
   typedef logic [RED_CONSTS-1:0][SYM_W-1:0] gf_red_t;
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic [BITS_PER_SYM-1:0][LLR_W-1:0] sym_llr_t;
+  typedef logic [BITS_PER_SYM-1:0][EXT_BYTE_W-1:0] ext_sym_t;
 
   typedef enum logic [1:0] {
     STATUS_OK      = 2'd0,
@@ -120,6 +135,8 @@ package cbt_pkg;
     logic [LIST_W-1:0]   max_list;
     logic                stop_rule;
     logic                overload;
+    logic                ext_en;
+    logic [BETA_W-1:0]   beta;
   } prof_user_t;
 
   // Compiled profile, snapshotted per frame
@@ -220,7 +237,7 @@ package cbt_pkg;
     logic                  reserved1;
     logic [LIST_W-1:0]     list_size;
     logic [SYM_W-1:0]      corrected;
-    logic                  reserved0;
+    logic                  ext_valid;
     rec_flags_t            flags;
     logic                  reserved_copies;
     logic [2:0]            copies;

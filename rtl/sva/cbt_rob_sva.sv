@@ -35,7 +35,7 @@ module cbt_rob_sva
     input status_e                                rob_dma_rec_status,
     input logic    [    SEQ_W-1:0]                rob_dma_rec_reserved3,
     input logic                                   rob_dma_rec_reserved_copies,
-    input logic    [          2:0]                rob_dma_rec_reserved_bits,
+    input logic    [          1:0]                rob_dma_rec_reserved_bits,
     input logic                                   dma_rob_rec_done,
     input logic                                   dma_rob_rewind,
     input logic    [  COUNT_W-1:0]                count_q,
@@ -237,7 +237,7 @@ bind cbt_rob cbt_rob_sva #(
     .rob_dma_rec_reserved3(rob_dma_rec.reserved3),
     .rob_dma_rec_reserved_copies(rob_dma_rec.reserved_copies),
     .rob_dma_rec_reserved_bits({
-      rob_dma_rec.reserved1, rob_dma_rec.reserved0, rob_dma_rec.reserved_cw
+      rob_dma_rec.reserved1, rob_dma_rec.reserved_cw
     }),
     .dma_rob_rec_done(dma_rob_rec_done),
     .dma_rob_rewind(dma_rob_rewind),

@@ -21,7 +21,7 @@ PROF_COMPILING = 2
 
 # prof_snap_t fields, most significant first
 USER_FIELDS = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
-               ("max_list", 3), ("stop_rule", 1), ("overload", 1)]
+               ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7)]
 SNAP_FIELDS = [("user", sum(width for _, width in USER_FIELDS)), ("index", 4), ("red", 56),
                ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 SNAP_W = sum(width for _, width in SNAP_FIELDS)

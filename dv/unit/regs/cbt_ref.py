@@ -216,7 +216,8 @@ def psoft_value(depth=1, budget=0, max_list=0, stop_rule=0, overload=0):
 # Compiled entry layout (prof_snap_t, packed, first field most significant)
 SNAP_FIELDS = [
     ("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
-    ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("index", 4),
+    ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
+    ("index", 4),
     ("red", 8 * RED_CONSTS), ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("nk", 6), ("t", 5),
     ("roots", 8 * NK_MAX),
 ]

@@ -37,7 +37,7 @@ FLAG_COMBINED = 1 << 6
 
 # Packed struct layouts of cbt_pkg, first field at the top
 PROF_USER = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
-             ("max_list", 3), ("stop_rule", 1), ("overload", 1)]
+             ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7)]
 PROF_SNAP = [("user", PROF_USER), ("index", 4), ("red", 56), ("alpha_fcr", 8),
              ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 WORD_HDR = [("prof", PROF_SNAP), ("tag", 16), ("cw_index", 3), ("copies", 2),
