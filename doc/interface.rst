@@ -346,7 +346,7 @@ Record fields
    * - [62:60]
      - COPIES
      - copies summed into the word, 1 to 4
-   * - [70:64]
+   * - [71:64]
      - FLAGS
      - bit 64 screened, 65 retried, 66 poisoned, 67 timeout, 68 length
        error, 69 bus error, 70 combined copies, 71 extrinsic valid
@@ -542,13 +542,23 @@ writes 128 beats in 16 bursts of 8.
 Writers and validity
 ~~~~~~~~~~~~~~~~~~~~
 
-Every word of an extrinsic-enabled profile that passes the correction stream
-gets its slot written by the hard path, n symbols computed with C = {d}
-from the corrected word. Like the data, this write is speculative. A word
-that a soft engine releases OK gets its slot written again by the engine,
-with the soft path's candidate set, and the engine's write is always issued
-after every chunk of the hard path's write for that slot. An engine writes
-no extrinsic for a word that it completes FAILED.
+Every word of an extrinsic-enabled profile passes the correction stream and
+gets its slot written there by the hard path, n symbols computed with C =
+{d}, where d is the word the correction stream sends: the corrected word
+when the locator was accepted, otherwise the hard decisions (zero symbols
+where an incomplete codeword has no data). The hard path thus writes the
+extrinsic of exactly the words whose data it writes. Like the data, this
+write is speculative. A word that a soft engine releases OK gets its slot
+written again by the engine, with the soft path's candidate set, and the
+engine's write is always issued after every chunk of the hard path's write
+for that slot. An engine starts an extrinsic write only for a word that it
+releases OK. A parity error in that release still completes the word FAILED
+after the whole write (see Memory parity errors).
+
+On the hard path C holds d alone, so the values do not depend on lambda.
+The correction stream still reads the LLR sums beside the hard word buffer,
+through the same datapath as the engines, and a parity error in that read
+follows the word's parity rules like any other read of the word.
 
 Record bit 71, EXT_VALID, is 1 exactly when STATUS is OK and the word's
 profile snapshot has EXT_EN set. The slot then holds the values above for
@@ -568,8 +578,9 @@ burst never waits on the W channel for a source.
 
 An extrinsic burst is issued only when no other extrinsic burst has beats
 that are not yet in the block's 4-beat W buffer. A data burst that is ready
-to issue therefore goes out at the next issue cycle, and its W beats follow
-at most the rest of one extrinsic burst and the W buffer, 12 beats at most.
+to issue therefore goes out at the next issue cycle, or after one record,
+and its W beats follow at most the rest of one extrinsic burst, the W
+buffer and that record, 13 beats at most.
 
 Every slot's writes land in order. The hard path's data and extrinsic for a
 word are produced while the word passes the correction stream, before the
@@ -592,12 +603,14 @@ Iteration
 ~~~~~~~~~
 
 An iteration of the inner decoder sends the frame again with the extrinsic
-applied, as a new frame, and it must carry a new frame tag. Sent as copies
-under the old tag, its copy 0 (without LAST_COPY) is one of the last 16 tags
-released from combining slots and is dropped as late and counted in
-``COPIES_LATE``, with no completion. A single copy that reuses a tag is
-decoded like any other frame, but software cannot tell its records from the
-first iteration's by the tag.
+applied, as a new frame, and it must carry a new frame tag. When the
+previous iteration was sent as copies, its tag is among the last 16 tags
+released from combining slots, so a copy 0 without LAST_COPY under that tag
+is dropped as late and counted in ``COPIES_LATE``, with no completion. A
+single copy never enters that table, so copies that reuse its tag are
+combined and decoded, and a single copy that reuses a tag is decoded like
+any other frame. In both cases software cannot tell the records of the two
+iterations apart by the tag.
 
 Flush
 -----
@@ -866,17 +879,17 @@ returns the register's value in the cycle of its access phase.
      - 0
      - [3:0] DEPTH, [18:8] BUDGET, [22:20] MAX_LIST, [24] STOP_RULE (0 rule A,
        1 rule B), [25] OVERLOAD (0 stall, 1 bypass)
-   * - 0x40C + 0x20 p
-     - PEXT p
-     - RW
-     - 0
-     - [0] EXT_EN (extrinsic output), [14:8] BETA
    * - 0x408 + 0x20 p
      - PSTATE p
      - RO
      - 0
      - [1:0] STATE (0 invalid, 1 valid, 2 compiling), [7:4] REJECT reason of
        the last commit
+   * - 0x40C + 0x20 p
+     - PEXT p
+     - RW
+     - 0
+     - [0] EXT_EN (extrinsic output), [14:8] BETA
 
 Statistics counters are 32 bits and wrap. Each counts one event per cycle at
 most.
@@ -1086,7 +1099,8 @@ Requests that meet
        and messages wait at their first beat until the compile ends
    * - recommit with other values between two copies of one tag
      - the later copy has another snapshot and is dropped as a mismatch,
-       and the slot goes on with copy 0's snapshot
+       and the slot goes on with copy 0's snapshot. A change of EXT_EN or
+       BETA alone counts as another snapshot too
    * - commit while a compile runs
      - ``pslverr``, nothing changes
    * - APB access during a compile
