@@ -29,6 +29,7 @@ module cbt_regs
     output logic         [           23:0] comb_timeout,
     output logic         [ AXI_ADDR_W-1:0] slot_base,
     output logic         [ AXI_ADDR_W-1:0] ring_base,
+    output logic         [ AXI_ADDR_W-1:0] ext_base,
     output logic         [            4:0] ring_log2,
     output logic         [      SEQ_W-1:0] cons_idx,
     input  logic         [      SEQ_W-1:0] prod_idx,
@@ -63,6 +64,8 @@ module cbt_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_PROD_IDX = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_CONS_IDX = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_DMA_ERR_SEQ = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EXT_BASE_LO = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EXT_BASE_HI = 12'h054;
   localparam logic [APB_ADDR_W-1:0] ADDR_STAT_CLEAR = 12'h07C;
 
   // Profile window 0x400 + 0x20 p
@@ -71,6 +74,7 @@ module cbt_regs
   localparam logic [2:0] PROFILE_PCODE = 3'd0;
   localparam logic [2:0] PROFILE_PSOFT = 3'd1;
   localparam logic [2:0] PROFILE_PSTATE = 3'd2;
+  localparam logic [2:0] PROFILE_PEXT = 3'd3;
   localparam int unsigned STAT_INDEX_W = 5;
 
   // Reset values
@@ -133,6 +137,8 @@ module cbt_regs
   logic        [            31:0] slot_base_hi_q;
   logic        [            31:4] ring_base_lo_q;
   logic        [            31:0] ring_base_hi_q;
+  logic        [           31:12] ext_base_lo_q;
+  logic        [            31:0] ext_base_hi_q;
   logic        [             4:0] ring_log2_q;
   logic        [            15:0] irq_coal_count_q;
   logic        [            23:0] irq_coal_time_q;
@@ -146,6 +152,7 @@ module cbt_regs
   logic                           write_stat_clear;
   logic        [    PROFILES-1:0] write_pcode;
   logic        [    PROFILES-1:0] write_psoft;
+  logic        [    PROFILES-1:0] write_pext;
 
   // Profiles
   prof_user_t  [    PROFILES-1:0] staging_q;
@@ -200,7 +207,7 @@ module cbt_regs
     setup_hit = 1'b1;
     if (paddr[11:9] == PROFILE_WINDOW) begin
       setup_hit = (paddr[4:2] == PROFILE_PCODE) || (paddr[4:2] == PROFILE_PSOFT) ||
-                  (paddr[4:2] == PROFILE_PSTATE);
+                  (paddr[4:2] == PROFILE_PSTATE) || (paddr[4:2] == PROFILE_PEXT);
     end else if (paddr[11:7] == STATS_WINDOW) begin
       setup_hit = 32'(paddr[6:2]) < STAT_EVENTS;
     end else begin
@@ -209,7 +216,7 @@ module cbt_regs
         ADDR_PROFILE_COMMIT, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_IRQ_COAL_COUNT,
         ADDR_IRQ_COAL_TIME, ADDR_SLOT_BASE_LO, ADDR_SLOT_BASE_HI, ADDR_RING_BASE_LO,
         ADDR_RING_BASE_HI, ADDR_RING_LOG2, ADDR_PROD_IDX, ADDR_CONS_IDX, ADDR_DMA_ERR_SEQ,
-        ADDR_STAT_CLEAR:
+        ADDR_EXT_BASE_LO, ADDR_EXT_BASE_HI, ADDR_STAT_CLEAR:
         setup_hit = 1'b1;
         default: setup_hit = 1'b0;
       endcase
@@ -268,6 +275,10 @@ module cbt_regs
           read_data[1:0] = prof_state_q[addr_profile];
           read_data[7:4] = reject_q[addr_profile];
         end
+        PROFILE_PEXT: begin
+          read_data[0]    = staging_q[addr_profile].ext_en;
+          read_data[14:8] = staging_q[addr_profile].beta;
+        end
         default: read_data = '0;
       endcase
     end else if (addr_in_stats) begin
@@ -300,6 +311,8 @@ module cbt_regs
         ADDR_PROD_IDX: read_data = prod_idx;
         ADDR_CONS_IDX: read_data = cons_idx_q;
         ADDR_DMA_ERR_SEQ: read_data = dma_err_seq;
+        ADDR_EXT_BASE_LO: read_data[31:12] = ext_base_lo_q;
+        ADDR_EXT_BASE_HI: read_data = ext_base_hi_q;
         default: read_data = '0;
       endcase
     end
@@ -317,6 +330,8 @@ module cbt_regs
                             (addr_profile_reg == PROFILE_PCODE);
     assign write_psoft[p] = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
                             (addr_profile_reg == PROFILE_PSOFT);
+    assign write_pext[p]  = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
+                            (addr_profile_reg == PROFILE_PEXT);
   end
 
   // Control registers
@@ -332,6 +347,8 @@ module cbt_regs
       slot_base_hi_q <= '0;
       ring_base_lo_q <= '0;
       ring_base_hi_q <= '0;
+      ext_base_lo_q  <= '0;
+      ext_base_hi_q  <= '0;
       ring_log2_q    <= RING_LOG2_RESET;
       cons_idx_q     <= '0;
     end else begin
@@ -363,6 +380,12 @@ module cbt_regs
       if (apb_write && addr_word == ADDR_RING_BASE_HI) begin
         ring_base_hi_q <= pwdata;
       end
+      if (apb_write && addr_word == ADDR_EXT_BASE_LO) begin
+        ext_base_lo_q <= pwdata[31:12];
+      end
+      if (apb_write && addr_word == ADDR_EXT_BASE_HI) begin
+        ext_base_hi_q <= pwdata;
+      end
       if (apb_write && addr_word == ADDR_RING_LOG2) begin
         ring_log2_q <= pwdata[4:0];
       end
@@ -391,6 +414,7 @@ module cbt_regs
   assign comb_timeout       = comb_timeout_q;
   assign slot_base          = {slot_base_hi_q, slot_base_lo_q, 8'h00};
   assign ring_base          = {ring_base_hi_q, ring_base_lo_q, 4'h0};
+  assign ext_base           = {ext_base_hi_q, ext_base_lo_q, 12'h000};
   assign ring_log2          = ring_log2_q;
   assign cons_idx           = cons_idx_q;
 
@@ -415,6 +439,10 @@ module cbt_regs
           staging_q[p].max_list  <= pwdata[22:20];
           staging_q[p].stop_rule <= pwdata[24];
           staging_q[p].overload  <= pwdata[25];
+        end
+        if (write_pext[p]) begin
+          staging_q[p].ext_en <= pwdata[0];
+          staging_q[p].beta   <= pwdata[14:8];
         end
       end
     end

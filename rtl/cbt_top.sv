@@ -239,6 +239,7 @@ module cbt_top
   // The combining store reads these, and this build has none.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [23:0] regs_comb_timeout;
+  logic [AXI_ADDR_W-1:0] regs_ext_base;
   logic correct_word_escalated;
   logic sched_word_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -329,6 +330,7 @@ module cbt_top
       .comb_timeout    (regs_comb_timeout),
       .slot_base       (regs_slot_base),
       .ring_base       (regs_ring_base),
+      .ext_base        (regs_ext_base),
       .ring_log2       (regs_ring_log2),
       .cons_idx        (regs_cons_idx),
       .prod_idx        (dma_prod_idx),

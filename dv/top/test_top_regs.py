@@ -10,31 +10,48 @@ from model.profiles import (REJECT_DEPTH, REJECT_K_ZERO, REJECT_LIST, REJECT_N_R
                             REJECT_NK_RANGE, REJECT_POLY, STATE_INVALID, STATE_VALID, ProfileFields)
 from model.top_model import IRQ_COMPILE_DONE, IRQ_DROP, IRQ_FAILED, IRQ_RECORD, STATISTICS, frame_beats
 
+from unit.regs.cbt_ref import table_entry
+
 from codes import encode
 from tb import (CONS_IDX, CTRL, DMA_ERR_SEQ, ID, IRQ_ENABLE, IRQ_STATUS, PROD_IDX, PROFILE_COMMIT, RING_BASE_HI,
                 RING_BASE_LO, RING_LOG2, SCREEN_THR, SLOT_BASE_HI, SLOT_BASE_LO, STAT_CLEAR, STATUS,
                 STATUS_COMPILE_BUSY, STATUS_INPUT_IDLE, WATCHDOG, COMB_TIMEOUT, pcode, psoft, pstate,
                 random_message, standard_setup, start_bench)
 
+EXT_BASE_LO = 0x050
+EXT_BASE_HI = 0x054
+
+
+def pext(index):
+    return 0x40C + 0x20 * index
+
+
+def pext_value(ext_en, beta):
+    return (ext_en & 1) | (beta & 0x7F) << 8
+
+
 RESET_VALUES = {
     ID: 0x43520100, CTRL: 0, SCREEN_THR: 0x18, WATCHDOG: 0x4000, COMB_TIMEOUT: 0x10000,
     PROFILE_COMMIT: 0, IRQ_STATUS: 0, IRQ_ENABLE: 0, SLOT_BASE_LO: 0, SLOT_BASE_HI: 0, RING_BASE_LO: 0,
     RING_BASE_HI: 0, RING_LOG2: 6, PROD_IDX: 0, CONS_IDX: 0, DMA_ERR_SEQ: 0, IRQ_COAL_COUNT: 1, IRQ_COAL_TIME: 0,
+    EXT_BASE_LO: 0, EXT_BASE_HI: 0,
 }
 
 # read-write registers and their writable bits
 RW_MASKS = {
     CTRL: 0x3, SCREEN_THR: 0xFF, WATCHDOG: 0xFFFFFF, COMB_TIMEOUT: 0xFFFFFF, IRQ_ENABLE: 0x7F,
     SLOT_BASE_LO: 0xFFFFFF00, SLOT_BASE_HI: 0xFFFFFFFF, RING_BASE_LO: 0xFFFFFFF0, RING_BASE_HI: 0xFFFFFFFF,
-    CONS_IDX: 0xFFFFFFFF, IRQ_COAL_COUNT: 0xFFFF, IRQ_COAL_TIME: 0xFFFFFF,
+    CONS_IDX: 0xFFFFFFFF, IRQ_COAL_COUNT: 0xFFFF, IRQ_COAL_TIME: 0xFFFFFF, EXT_BASE_LO: 0xFFFFF000,
+    EXT_BASE_HI: 0xFFFFFFFF,
 }
 CTRL_FLUSH = 1 << 4
 IRQ_FLUSH_DONE = 1 << 6
 PSOFT_MASK = 0xF | 0x7FF << 8 | 0x7 << 20 | 1 << 24 | 1 << 25
+PEXT_MASK = 0x1 | 0x7F << 8
 
 READ_ONLY = [ID, STATUS, PROD_IDX, DMA_ERR_SEQ] + list(STATISTICS.values())
 
-UNMAPPED = [0x01C, 0x050, 0x060, 0x078, 0x0D8, 0x100, 0x3FC, 0x40C, 0x410, 0x41C, 0x5EC, 0x600,
+UNMAPPED = [0x01C, 0x058, 0x060, 0x078, 0x0D8, 0x100, 0x3FC, 0x410, 0x414, 0x41C, 0x5F4, 0x600,
             0x800, 0xFFC]
 
 GOOD = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
@@ -50,7 +67,7 @@ async def test_register_reset_values(dut):
         got = await bench.read(address)
         bench.check(got == 0, f"counter {address:#05x} resets to {got:#x}")
     for index in range(16):
-        for address in (pcode(index), psoft(index), pstate(index)):
+        for address in (pcode(index), psoft(index), pstate(index), pext(index)):
             got = await bench.read(address)
             bench.check(got == 0, f"profile register {address:#05x} resets to {got:#x}")
 
@@ -87,6 +104,14 @@ async def test_register_access(dut):
             await bench.write(psoft(index), value)
             got = await bench.read(psoft(index))
             bench.check(got == value & PSOFT_MASK, f"PSOFT {index}: wrote {value:#x}, read {got:#x}")
+            await bench.write(pext(index), value)
+            got = await bench.read(pext(index))
+            bench.check(got == value & PEXT_MASK, f"PEXT {index}: wrote {value:#x}, read {got:#x}")
+
+    # EXT_BASE_LO bits [11:0] take a write without an error and read 0
+    await bench.write(EXT_BASE_LO, 0x0000_0FFF)
+    got = await bench.read(EXT_BASE_LO)
+    bench.check(got == 0, f"EXT_BASE_LO reads {got:#x} after a write of 0xFFF")
 
     # RING_LOG2 takes 6 to 16 only
     for value in range(6, 17):
@@ -116,6 +141,13 @@ async def test_register_access(dut):
     await bench.write(pcode(2), 0x11111111)
     await bench.write(pcode(2), 0x22222222, expect_error=True, strobe=0x3)
     bench.check(await bench.read(pcode(2)) == 0x11111111, "PCODE changed by a partial write")
+    await bench.write(pext(2), pext_value(1, 0x2C))
+    await bench.write(EXT_BASE_LO, 0x1234_5000)
+    for strobe in (0x0, 0x1, 0x3, 0xE):
+        await bench.write(pext(2), 0, expect_error=True, strobe=strobe)
+        await bench.write(EXT_BASE_LO, 0xFFFF_F000, expect_error=True, strobe=strobe)
+    bench.check(await bench.read(pext(2)) == pext_value(1, 0x2C), "PEXT changed by a partial write")
+    bench.check(await bench.read(EXT_BASE_LO) == 0x1234_5000, "EXT_BASE_LO changed by a partial write")
 
     # paddr[1:0] are ignored
     await bench.write(SCREEN_THR | 3, 0x5A)
@@ -304,6 +336,7 @@ async def test_commit_while_busy(dut):
     await bench.write(psoft(1), GOOD.psoft)
     await bench.write(pcode(2), GOOD.pcode)
     await bench.write(psoft(2), GOOD.psoft)
+    await bench.write(pext(1), pext_value(1, 0x21))
     bench.model.table.write(1, GOOD)
     await bench.write(PROFILE_COMMIT, 1)
     busy = await bench.read(PROFILE_COMMIT)
@@ -315,13 +348,23 @@ async def test_commit_while_busy(dut):
     # registers stay served during the compile, and staging writes reach only the next commit
     await bench.write(pcode(1), GOOD.with_(k=30).pcode)
     bench.check(await bench.read(pcode(1)) == GOOD.with_(k=30).pcode, "PCODE write during a compile lost")
+    await bench.write(pext(1), pext_value(0, 0x5E))
+    bench.check(await bench.read(pext(1)) == pext_value(0, 0x5E), "PEXT write during a compile lost")
+    still = await bench.read(pstate(1))
     bench.check(busy == 1 | 1 << 8, f"PROFILE_COMMIT reads {busy:#x} during the compile")
     bench.check(status & STATUS_COMPILE_BUSY, f"STATUS {status:#x} without COMPILE_BUSY during the compile")
     bench.check(state & 3 == 2, f"PSTATE 1 reads {state:#x} during the compile")
+    bench.check(still & 3 == 2, f"PSTATE 1 reads {still:#x} after the PEXT write, the compile ended too early")
     await bench.wait_compile(1)
     bench.check(await bench.read(pstate(2)) == 0, "the refused commit changed profile 2")
     after = await bench.read(PROFILE_COMMIT)
     bench.check(after == 1, f"PROFILE_COMMIT reads {after:#x} after the refused commit")
+
+    # the compiled entry took PEXT as it stood at the commit, and staging keeps the later write
+    entry = table_entry(int(dut.prof_table.value), 1)
+    bench.check((entry["ext_en"], entry["beta"]) == (1, 0x21),
+                f"compiled EXT_EN {entry['ext_en']} BETA {entry['beta']:#x}, expected 1 and 0x21 from the commit")
+    bench.check(await bench.read(pext(1)) == pext_value(0, 0x5E), "PEXT staging lost after the compile")
     await bench.finish(stats=False, irq=False)
 
 

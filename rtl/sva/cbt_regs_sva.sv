@@ -17,6 +17,7 @@ module cbt_regs_sva
     input logic                          write_commit,
     input logic                          compile_regs_busy,
     input logic                          compile_regs_done,
+    input logic        [ PROF_IDX_W-1:0] compile_regs_index,
     input logic        [IRQ_SOURCES-1:0] irq_status,
     input logic        [IRQ_SOURCES-1:0] irq_enable,
     input prof_state_e [   PROFILES-1:0] prof_state,
@@ -67,6 +68,14 @@ module cbt_regs_sva
         prof_gen[p]
     ));
 
+    // Staging writes, PEXT included, reach the table only through a compile
+    a_entry_changes_on_load :
+    assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+        prof_table[p]
+    ) |-> $past(
+        compile_regs_done && compile_regs_index == PROF_IDX_W'(p)
+    ));
+
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
       prof_state[p] == PROF_INVALID || prof_state[p] == PROF_VALID ||
@@ -76,23 +85,24 @@ module cbt_regs_sva
 endmodule
 
 bind cbt_regs cbt_regs_sva u_cbt_regs_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .psel             (psel),
-    .penable          (penable),
-    .paddr_word       (paddr[APB_ADDR_W-1:2]),
-    .pready           (pready),
-    .pslverr          (pslverr),
-    .irq              (irq),
-    .access_word      (addr_word[APB_ADDR_W-1:2]),
-    .write_commit     (write_commit),
-    .compile_regs_busy(compile_regs_busy),
-    .compile_regs_done(compile_regs_done),
-    .irq_status       (irq_status),
-    .irq_enable       (irq_enable),
-    .prof_state       (prof_state),
-    .prof_table       (prof_table),
-    .prof_gen         (prof_gen)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .psel              (psel),
+    .penable           (penable),
+    .paddr_word        (paddr[APB_ADDR_W-1:2]),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .irq               (irq),
+    .access_word       (addr_word[APB_ADDR_W-1:2]),
+    .write_commit      (write_commit),
+    .compile_regs_busy (compile_regs_busy),
+    .compile_regs_done (compile_regs_done),
+    .compile_regs_index(compile_regs_index),
+    .irq_status        (irq_status),
+    .irq_enable        (irq_enable),
+    .prof_state        (prof_state),
+    .prof_table        (prof_table),
+    .prof_gen          (prof_gen)
 );
 
 /* verilator lint_on SYNCASYNCNET */

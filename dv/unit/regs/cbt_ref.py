@@ -54,6 +54,8 @@ REGISTERS = {
     "PROD_IDX": (0x044, "RO", 0, 0),
     "CONS_IDX": (0x048, "RW", 0, 0xFFFFFFFF),
     "DMA_ERR_SEQ": (0x04C, "RO", 0, 0),
+    "EXT_BASE_LO": (0x050, "RW", 0, 0xFFFFF000),
+    "EXT_BASE_HI": (0x054, "RW", 0, 0xFFFFFFFF),
     "STAT_CLEAR": (0x07C, "WO", 0, 0),
 }
 
@@ -190,6 +192,7 @@ class IrqRef:
 
 PROF_INVALID, PROF_VALID, PROF_COMPILING = 0, 1, 2
 PSOFT_MASK = 0x0F | (0x7FF << 8) | (0x7 << 20) | (1 << 24) | (1 << 25)
+PEXT_MASK = 0x1 | (0x7F << 8)
 
 
 def pcode_addr(p):
@@ -204,6 +207,10 @@ def pstate_addr(p):
     return 0x408 + 0x20 * p
 
 
+def pext_addr(p):
+    return 0x40C + 0x20 * p
+
+
 def pcode_value(poly, fcr, n, k):
     return (poly & 0xFF) | (fcr & 0xFF) << 8 | (n & 0xFF) << 16 | (k & 0xFF) << 24
 
@@ -211,6 +218,10 @@ def pcode_value(poly, fcr, n, k):
 def psoft_value(depth=1, budget=0, max_list=0, stop_rule=0, overload=0):
     return (depth & 0xF) | (budget & 0x7FF) << 8 | (max_list & 0x7) << 20 | \
         (stop_rule & 1) << 24 | (overload & 1) << 25
+
+
+def pext_value(ext_en=0, beta=0):
+    return (ext_en & 1) | (beta & 0x7F) << 8
 
 
 # Compiled entry layout (prof_snap_t, packed, first field most significant)

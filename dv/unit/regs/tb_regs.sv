@@ -29,6 +29,7 @@ module tb_regs
     output logic [                    23:0] comb_timeout,
     output logic [          AXI_ADDR_W-1:0] slot_base,
     output logic [          AXI_ADDR_W-1:0] ring_base,
+    output logic [          AXI_ADDR_W-1:0] ext_base,
     output logic [                     4:0] ring_log2,
     output logic [               SEQ_W-1:0] cons_idx,
     // Status inputs
@@ -78,6 +79,7 @@ module tb_regs
       .comb_timeout    (comb_timeout),
       .slot_base       (slot_base),
       .ring_base       (ring_base),
+      .ext_base        (ext_base),
       .ring_log2       (ring_log2),
       .cons_idx        (cons_idx),
       .prod_idx        (prod_idx),

@@ -10,9 +10,10 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from cbt_ref import (
-    IRQ_ALL, IRQ_BITS, RECORD_PULSE_LATENCY, IrqRef, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES, PSOFT_MASK, REGISTERS,
-    STAT_BASE, STATISTICS, apb_manual, expected_entry, expected_reject, gen_entry, is_primitive,
-    load_profile, pcode_addr, pcode_value, psoft_addr, psoft_value, pstate_addr, start_bench,
+    IRQ_ALL, IRQ_BITS, RECORD_PULSE_LATENCY, IrqRef, PEXT_MASK, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES,
+    PSOFT_MASK, REGISTERS, STAT_BASE, STATISTICS, apb_manual, expected_entry, expected_reject, gen_entry,
+    is_primitive, load_profile, pcode_addr, pcode_value, pext_addr, pext_value, psoft_addr, psoft_value,
+    pstate_addr, start_bench,
     PARITY_COUNT_W, stat_event_bit, stat_event_value, state_entry, table_entry, wait_compile,
 )
 
@@ -69,9 +70,10 @@ async def compile_and_measure(bench, p):
     return cycles
 
 
-async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0):
+async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0, ext_en=0, beta=0):
     await bench.write(pcode_addr(p), pcode_value(poly, fcr, n, k))
     await bench.write(psoft_addr(p), psoft_value(depth=depth, max_list=max_list, budget=0x155))
+    await bench.write(pext_addr(p), pext_value(ext_en, beta))
     cycles = await compile_and_measure(bench, p)
     reason = expected_reject(poly, fcr, n, k, depth, max_list)
     pstate = await bench.read(pstate_addr(p))
@@ -84,7 +86,8 @@ async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0):
         entry = table_entry(int(bench.dut.prof_table_flat.value), p)
         gen = gen_entry(int(bench.dut.prof_gen_flat.value), p)
         user = {"poly": poly, "fcr": fcr, "n": n, "k": k, "depth": depth, "budget": 0x155,
-                "max_list": max_list, "stop_rule": 0, "overload": 0, "index": p}
+                "max_list": max_list, "stop_rule": 0, "overload": 0, "ext_en": ext_en, "beta": beta,
+                "index": p}
         for name, value in user.items():
             assert entry[name] == value, f"profile {p} field {name}: {entry[name]} != {value}"
         for name in ("red", "alpha_fcr", "alpha_1mfcr", "nk", "t", "roots"):
@@ -105,7 +108,7 @@ async def test_reset_values(dut):
         value = await bench.read(STAT_BASE + 4 * index)
         assert value == 0, f"{name} resets to {value:#x}"
     for p in range(PROFILES):
-        for addr in (pcode_addr(p), psoft_addr(p), pstate_addr(p)):
+        for addr in (pcode_addr(p), psoft_addr(p), pstate_addr(p), pext_addr(p)):
             value = await bench.read(addr)
             assert value == 0, f"profile register {addr:#x} resets to {value:#x}"
     assert states(dut) == 0
@@ -115,6 +118,7 @@ async def test_reset_values(dut):
     assert int(dut.comb_timeout.value) == 0x10000
     assert int(dut.ring_log2.value) == 6
     assert int(dut.slot_base.value) == 0 and int(dut.ring_base.value) == 0
+    assert int(dut.ext_base.value) == 0
     assert int(dut.cons_idx.value) == 0
     assert int(dut.irq.value) == 0
 
@@ -139,6 +143,8 @@ async def test_read_write(dut):
     await bench.write(REGISTERS["SLOT_BASE_HI"][0], 0x9ABCDEF0)
     await bench.write(REGISTERS["RING_BASE_LO"][0], 0x0FEDCBA9)
     await bench.write(REGISTERS["RING_BASE_HI"][0], 0x87654321)
+    await bench.write(REGISTERS["EXT_BASE_LO"][0], 0x2468ACE1)
+    await bench.write(REGISTERS["EXT_BASE_HI"][0], 0x13579BDF)
     await bench.write(REGISTERS["RING_LOG2"][0], 16)
     await bench.write(REGISTERS["CONS_IDX"][0], 0xDEADBEEF)
     await bench.write(REGISTERS["SCREEN_THR"][0], 0x7F)
@@ -147,6 +153,7 @@ async def test_read_write(dut):
     await bench.write(REGISTERS["CTRL"][0], 0x3)
     assert int(dut.slot_base.value) == 0x9ABCDEF0_12345600
     assert int(dut.ring_base.value) == 0x87654321_0FEDCBA0
+    assert int(dut.ext_base.value) == 0x13579BDF_2468A000
     assert int(dut.ring_log2.value) == 16
     assert int(dut.cons_idx.value) == 0xDEADBEEF
     assert int(dut.screen_thr.value) == 0x7F
@@ -156,12 +163,17 @@ async def test_read_write(dut):
     await bench.write(REGISTERS["CTRL"][0], 0x2)
     assert int(dut.ctrl_in_en.value) == 0 and int(dut.ctrl_enc_en.value) == 1
     # Profile staging registers
+    pext_patterns = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00007F01, 0xFFFF80FE]
     for p in range(PROFILES):
         await bench.write(pcode_addr(p), 0x01020304 * (p + 1) & 0xFFFFFFFF)
         await bench.write(psoft_addr(p), 0xFFFFFFFF if p % 2 else 0x5A5A5A5A)
+        await bench.write(pext_addr(p), pext_patterns[p % len(pext_patterns)])
     for p in range(PROFILES):
         assert await bench.read(pcode_addr(p)) == 0x01020304 * (p + 1) & 0xFFFFFFFF
         assert await bench.read(psoft_addr(p)) == (0xFFFFFFFF if p % 2 else 0x5A5A5A5A) & PSOFT_MASK
+        value = await bench.read(pext_addr(p))
+        want = pext_patterns[p % len(pext_patterns)] & PEXT_MASK
+        assert value == want, f"PEXT {p} reads {value:#x}, want {want:#x}"
 
 
 @cocotb.test()
@@ -264,20 +276,23 @@ async def test_flush_start_after_reset(dut):
 @cocotb.test()
 async def test_slave_errors(dut):
     bench = await start(dut)
-    unmapped = [0x01C, 0x050, 0x060, 0x078, 0x0D4, 0x0D8, 0x0FC, 0x100, 0x200, 0x3FC,
-                0x40C, 0x410, 0x41C, 0x5EC, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
+    unmapped = [0x01C, 0x058, 0x060, 0x078, 0x0D4, 0x0D8, 0x0FC, 0x100, 0x200, 0x3FC,
+                0x410, 0x414, 0x41C, 0x5F4, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
     for addr in unmapped:
         assert await bench.read(addr, error=True) == 0, f"unmapped {addr:#x} read data"
         await bench.write(addr, 0xFFFFFFFF, error=True)
     # Partial strobes change nothing
     for name in ("SCREEN_THR", "CONS_IDX", "IRQ_ENABLE", "IRQ_COAL_COUNT", "IRQ_COAL_TIME",
-                 "SLOT_BASE_HI"):
+                 "SLOT_BASE_HI", "EXT_BASE_LO", "EXT_BASE_HI"):
         addr, _, reset_value, _ = REGISTERS[name]
         for strobe in (0x0, 0x1, 0x7, 0xE, 0x8):
             await bench.write(addr, 0xFFFFFFFF, strb=strobe, error=True)
         assert await bench.read(addr) == reset_value, f"{name} changed on a partial write"
     await bench.write(pcode_addr(2), 0xFFFFFFFF, strb=0x3, error=True)
     assert await bench.read(pcode_addr(2)) == 0
+    for strobe in (0x0, 0x1, 0x3, 0xD):
+        await bench.write(pext_addr(6), 0xFFFFFFFF, strb=strobe, error=True)
+    assert await bench.read(pext_addr(6)) == 0, "PEXT changed on a partial write"
     await bench.write(COMMIT, 1, strb=0x1, error=True)
     assert await bench.read(COMMIT) == 0, "a partial write committed a profile"
     await bench.write(REGISTERS["ID"][0], 0, strb=0x1, error=True)
@@ -316,6 +331,52 @@ async def test_first_cycle_after_reset(dut):
     assert not error
     rdata, error, waits = await apb_manual(dut, REGISTERS["CONS_IDX"][0])
     assert rdata == 0xCAFE and not error and waits == 0
+
+
+@cocotb.test()
+async def test_extrinsic_registers(dut):
+    bench = await start(dut)
+    ext_lo = REGISTERS["EXT_BASE_LO"][0]
+    ext_hi = REGISTERS["EXT_BASE_HI"][0]
+
+    # Low 12 bits of EXT_BASE_LO read 0 and take writes without an error
+    await bench.write(ext_hi, 0x0000_0001)
+    await bench.write(ext_lo, 0x7654_3FFF)
+    assert await bench.read(ext_lo) == 0x7654_3000
+    assert int(dut.ext_base.value) == 0x1_7654_3000
+    await bench.write(ext_lo, 0x0000_0FFF)
+    assert await bench.read(ext_lo) == 0
+    assert int(dut.ext_base.value) == 0x1_0000_0000
+    for bit in range(32):
+        await bench.write(ext_lo, 1 << bit)
+        value = await bench.read(ext_lo)
+        want = (1 << bit) & 0xFFFFF000
+        assert value == want, f"EXT_BASE_LO bit {bit}: read {value:#x}"
+        assert int(dut.ext_base.value) == 1 << 32 | want, f"ext_base after bit {bit}"
+    for bit in range(32):
+        await bench.write(ext_hi, 1 << bit)
+        assert await bench.read(ext_hi) == 1 << bit
+        assert int(dut.ext_base.value) == (1 << bit) << 32 | 1 << 31
+
+    # PEXT fields, bit by bit, and no overlap with PCODE or PSOFT of the same profile
+    for bit in range(32):
+        await bench.write(pext_addr(9), 1 << bit)
+        value = await bench.read(pext_addr(9))
+        assert value == (1 << bit) & PEXT_MASK, f"PEXT bit {bit}: read {value:#x}"
+    await bench.write(pext_addr(9), 0)
+    await bench.write(pcode_addr(9), 0xFFFFFFFF)
+    await bench.write(psoft_addr(9), 0xFFFFFFFF)
+    assert await bench.read(pext_addr(9)) == 0, "a PCODE or PSOFT write reached PEXT"
+    await bench.write(pext_addr(9), 0xFFFFFFFF)
+    await bench.write(pcode_addr(9), 0)
+    await bench.write(psoft_addr(9), 0)
+    assert await bench.read(pext_addr(9)) == PEXT_MASK, "a PCODE or PSOFT write cleared PEXT"
+    await bench.write(pext_addr(9), 0)
+    assert await bench.read(pcode_addr(9)) == 0 and await bench.read(psoft_addr(9)) == 0, \
+        "a PEXT write reached PCODE or PSOFT"
+    for p in range(PROFILES):
+        if p != 9:
+            assert await bench.read(pext_addr(p)) == 0, f"a write to profile 9 reached PEXT {p}"
 
 
 # Interrupts
@@ -999,6 +1060,61 @@ async def test_commit_while_busy(dut):
 
 
 @cocotb.test()
+async def test_pext_commit(dut):
+    """EXT_EN and BETA reach the compiled entry through a commit, and add no compile rule."""
+    bench = await start(dut)
+    rng = random.Random(5)
+    settings = [(ext_en, beta) for ext_en in (0, 1) for beta in (0, 1, 0x40, 0x55, 0x7F)]
+    settings += [(rng.getrandbits(1), rng.getrandbits(7)) for _ in range(6)]
+    for index, (ext_en, beta) in enumerate(settings):
+        p = (3 * index) % PROFILES
+        reason, _ = await check_profile(bench, p, 0x1D, index, 40, 32, depth=2, ext_en=ext_en, beta=beta)
+        assert reason == 0
+    # Reject reasons are those of the code fields alone
+    cases = [(0x1D, 0, 40, 33, 1, 0), (0x1D, 0, 40, 32, 9, 0), (0x1B, 0, 40, 32, 1, 0),
+             (0x1D, 0, 40, 32, 1, 5)]
+    for index, (poly, fcr, n, k, depth, max_list) in enumerate(cases):
+        reason, _ = await check_profile(bench, 11, poly, fcr, n, k, depth, max_list, ext_en=1, beta=0x7F)
+        assert reason == expected_reject(poly, fcr, n, k, depth, max_list) != 0, f"case {index}"
+    # A rejected commit leaves the last accepted entry, EXT fields included
+    assert (await check_profile(bench, 12, 0x2B, 3, 60, 50, ext_en=1, beta=0x33))[0] == 0
+    before = table_entry(int(dut.prof_table_flat.value), 12)
+    assert (await check_profile(bench, 12, 0x2B, 3, 60, 51, ext_en=0, beta=0x4C))[0] == 2
+    assert table_entry(int(dut.prof_table_flat.value), 12) == before
+
+
+@cocotb.test()
+async def test_pext_staging_during_compile(dut):
+    """A PEXT write during a compile changes staging only, and the next commit takes it."""
+    bench = await start(dut)
+    await bench.write(pext_addr(1), pext_value(1, 0x21))
+    await bench.write(pext_addr(2), pext_value(1, 0x12))
+    await load_profile(bench, 2, 0x1D, 0, 40, 32)
+    await bench.write(pcode_addr(1), pcode_value(0x1D, 0, 255, 223))
+    await bench.write(psoft_addr(1), psoft_value(depth=8))
+    await bench.write(COMMIT, 1)
+    await bench.write(pext_addr(1), pext_value(0, 0x5E))
+    await bench.write(pext_addr(2), pext_value(0, 0x6A))
+    assert await bench.read(pstate_addr(1)) == PROF_COMPILING, "the compile ended before the PEXT write"
+    assert await bench.read(pext_addr(1)) == pext_value(0, 0x5E)
+    entry = table_entry(int(dut.prof_table_flat.value), 2)
+    assert (entry["ext_en"], entry["beta"]) == (1, 0x12), "a PEXT write changed a compiled entry"
+    await wait_compile(bench)
+    assert await bench.read(pstate_addr(1)) == PROF_VALID
+    entry = table_entry(int(dut.prof_table_flat.value), 1)
+    assert (entry["ext_en"], entry["beta"]) == (1, 0x21), \
+        f"compiled EXT_EN {entry['ext_en']} BETA {entry['beta']:#x}, want the values at the commit"
+    assert await bench.read(pext_addr(1)) == pext_value(0, 0x5E)
+    entry = table_entry(int(dut.prof_table_flat.value), 2)
+    assert (entry["ext_en"], entry["beta"]) == (1, 0x12)
+    await bench.write(COMMIT, 1)
+    await wait_compile(bench)
+    entry = table_entry(int(dut.prof_table_flat.value), 1)
+    assert (entry["ext_en"], entry["beta"]) == (0, 0x5E), "the recommit did not take the new PEXT"
+    assert (entry["n"], entry["k"], entry["depth"]) == (255, 223, 8)
+
+
+@cocotb.test()
 async def test_recommit_keeps_old_entry(dut):
     """While a valid profile recompiles its old compiled entry stays in place."""
     bench = await start(dut)
@@ -1033,7 +1149,7 @@ async def test_header_matches_map(dut):
         checks.append((f"CBT_REG_{name}", STAT_BASE + 4 * index))
     for p in (0, 1, 15):
         checks += [(f"CBT_REG_PCODE({p})", pcode_addr(p)), (f"CBT_REG_PSOFT({p})", psoft_addr(p)),
-                   (f"CBT_REG_PSTATE({p})", pstate_addr(p))]
+                   (f"CBT_REG_PSTATE({p})", pstate_addr(p)), (f"CBT_REG_PEXT({p})", pext_addr(p))]
     for name, bit in IRQ_BITS.items():
         checks.append((f"CBT_IRQ_{name}", 1 << bit))
     checks += [
@@ -1043,6 +1159,8 @@ async def test_header_matches_map(dut):
         ("CBT_PROFILE_COMMIT_BUSY", 1 << 8),
         ("CBT_PCODE(0x1D, 2, 255, 223)", pcode_value(0x1D, 2, 255, 223)),
         ("CBT_PSOFT(8, 0x155, 4, 1, 1)", psoft_value(8, 0x155, 4, 1, 1)),
+        ("CBT_PEXT(1, 0x55)", pext_value(1, 0x55)), ("CBT_PEXT(0, 0x7F)", pext_value(0, 0x7F)),
+        ("CBT_EXT_BASE_LO_MASK", REGISTERS["EXT_BASE_LO"][3]),
         ("CBT_PSTATE_STATE(0x61)", 1), ("CBT_PSTATE_REJECT(0x61)", 6),
         ("CBT_REC_SEQ(0x1122334455667788ull)", 0x55667788),
         ("CBT_REC_TAG(0x0000ABCD00000000ull)", 0xABCD),
@@ -1050,12 +1168,12 @@ async def test_header_matches_map(dut):
         ("CBT_REC_PROFILE(0x00A0000000000000ull)", 0xA),
         ("CBT_REC_STATUS(0x0200000000000000ull)", 2),
         ("CBT_REC_PATH(0x0C00000000000000ull)", 3),
-        ("CBT_REC_FLAGS(0x7Full)", 0x7F),
+        ("CBT_REC_FLAGS(0x1FFull)", 0xFF),
         ("CBT_REC_CORRECTED(0xAB00ull)", 0xAB),
         ("CBT_REC_LIST(0x70000ull)", 7),
         ("CBT_REC_PASSES(0xF00000ull)", 0xF),
         ("CBT_REC_K(0xDF000000ull)", 0xDF),
-        ("CBT_FLAG_SCREENED", 1 << 0), ("CBT_FLAG_COMBINED", 1 << 6),
+        ("CBT_FLAG_SCREENED", 1 << 0), ("CBT_FLAG_COMBINED", 1 << 6), ("CBT_FLAG_EXT_VALID", 1 << 7),
         ("CBT_STATUS_OK", 0), ("CBT_STATUS_FAILED", 1), ("CBT_STATUS_ABORTED", 2),
         ("CBT_PATH_HARD", 0), ("CBT_PATH_SOFT", 1), ("CBT_PATH_BYPASS", 2), ("CBT_PATH_NONE", 3),
         ("CBT_REJECT_LIST", 7), ("CBT_PROF_STATE_COMPILING", 2),
