@@ -53,3 +53,4 @@ rtl/cbt_rob.sv
 rtl/cbt_out_dma.sv
 rtl/cbt_flush.sv
 rtl/cbt_top.sv
+rtl/cbt_extrinsic.sv

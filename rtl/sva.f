@@ -33,3 +33,4 @@ rtl/sva/cbt_soft_chunks_sva.sv
 rtl/sva/cbt_soft_engine_sva.sv
 rtl/sva/cbt_syndrome_sva.sv
 rtl/sva/cbt_word_entry_sva.sv
+rtl/sva/cbt_extrinsic_sva.sv
