@@ -90,6 +90,8 @@ class Job:
     obj_dir: Path = None
     # A netlist with cell models: no timing checks and no random start state
     gate_level: bool = False
+    # Compile jobs of a build, set only when it runs, so it never changes the build's stamp
+    build_jobs: int = 0
 
 
 @dataclass
@@ -232,6 +234,11 @@ def verilator_commands(job):
     build += [f"-G{name}={value}" for name, value in job.parameters.items()]
     build += [str(config.share_dir / "lib" / "verilator" / "verilator.cpp")]
     build += [str(path) for path in job.sources]
+    # Verilator calls make with -j 1 unless it is given a job count, and that
+    # overrides MAKEFLAGS. With a count it would also merge the C++ files into
+    # one per job, which built more slowly here than the files one by one.
+    if job.build_jobs:
+        build += ["--build-jobs", str(job.build_jobs), "--output-groups", "0"]
 
     # Random start values from the seed; assertion failures are counted
     # against the running test instead of ending the simulation.
@@ -471,6 +478,8 @@ def run_suite(suite, simulator, args):
             job.obj_dir.mkdir(parents=True, exist_ok=True)
             # The suites waiting on a shared build lend it their threads
             threads = min(os.cpu_count() or 1, args.threads * args.sharing.get(build_group(suite), 1))
+            job.build_jobs = threads
+            builds, _, _ = simulator(job)
             build_env = dict(env, MAKEFLAGS=f"-j{threads}")
             for command in builds:
                 code = run_logged(command, result.log, build_dir, build_env, started + BUILD_TIMEOUT_S)

@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
 
 from model import channel
 from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK
@@ -319,7 +320,7 @@ class WrittenWordFlip:
 
     QUIET_CYCLES = 16
 
-    def __init__(self, bench, arrays, events):
+    def __init__(self, bench, arrays, events, rams=None):
         self.bench = bench
         self.arrays = arrays
         self.events = events
@@ -336,6 +337,43 @@ class WrittenWordFlip:
             for address, value in enumerate(values):
                 array[address].value = value
             self.values.append(values)
+
+        # With the RAM wrappers given, a scan after the first reads only the
+        # words written since the last one, which the write ports tell, instead
+        # of every word. Reading every word each cycle is slow for large RAMs.
+        self.rams = rams
+        self.scanned = False
+        self.writes = []
+        self.pending = set()
+        self.watch = cocotb.start_soon(self._watch()) if rams is not None else None
+
+    async def _watch(self):
+        # a write sampled here lands at the next rising edge
+        dut = self.bench.dut
+        while True:
+            await FallingEdge(dut.clk)
+            now = get_sim_time()
+            for number, ram in enumerate(self.rams):
+                if int(ram.write_enable.value):
+                    self.writes.append((now, number, int(ram.write_address.value)))
+
+    def _scan_order(self):
+        """(array number, address) of every word that can differ from self.values, in scan order."""
+        now = get_sim_time()
+        landed = {(number, address) for time, number, address in self.writes
+                  if time < now and address < len(self.arrays[number])}
+        self.writes = [write for write in self.writes if write[0] >= now]
+        if self.rams is None or not self.scanned:
+            self.scanned = True
+            self.pending = set()
+            return [(number, address) for number, array in enumerate(self.arrays) for address in range(len(array))]
+        landed |= self.pending
+        self.pending = set()
+        return sorted(landed)
+
+    def _flip(self, array, address, value):
+        array[address].value = value
+        self.pending.add((next(n for n, a in enumerate(self.arrays) if a is array), address))
 
     async def run(self):
         dut = self.bench.dut
@@ -356,7 +394,7 @@ class WrittenWordFlip:
                 if current != value and self.rearm:
                     self.rearm = False
                     self.flipped = (array, address, current ^ parity_bit(array))
-                    array[address].value = current ^ parity_bit(array)
+                    self._flip(array, address, current ^ parity_bit(array))
                     self.flips += 1
                 elif current != value:
                     # written again before a read met it
@@ -365,19 +403,20 @@ class WrittenWordFlip:
                 continue
             if quiet:
                 quiet -= 1
-            for number, array in enumerate(self.arrays):
-                values = self.values[number]
-                for address in range(len(array)):
-                    value = int(array[address].value)
-                    if value != values[address]:
-                        values[address] = value
-                        if self.flipped is None and not quiet:
-                            flipped = value ^ parity_bit(array)
-                            array[address].value = flipped
-                            self.flipped = (array, address, flipped)
-                            self.flips += 1
+            for number, address in self._scan_order():
+                array, values = self.arrays[number], self.values[number]
+                value = int(array[address].value)
+                if value != values[address]:
+                    values[address] = value
+                    if self.flipped is None and not quiet:
+                        flipped = value ^ parity_bit(array)
+                        self._flip(array, address, flipped)
+                        self.flipped = (array, address, flipped)
+                        self.flips += 1
 
     def _restore(self):
+        if self.watch is not None and not self.watch.done():
+            self.watch.cancel()
         if self.flipped is not None:
             array, address, value = self.flipped
             if int(array[address].value) == value:
@@ -524,7 +563,9 @@ async def engine_case(dut, name, engine, events):
     if name == "histogram" and events == 1:
         flipper = PrefixReadFlip(bench, arrays[0])
     elif name == "node RAM":
-        flipper = WrittenWordFlip(bench, arrays, max(events, 1))
+        path = MEMORIES[name].rsplit(".", 1)[0]
+        rams = [_follow(dut, path.format(engine=engine, row=row)) for row in range(len(arrays))]
+        flipper = WrittenWordFlip(bench, arrays, max(events, 1), rams)
     else:
         flipper = AddressFlip(bench, arrays, max(events, 1))
     task = cocotb.start_soon(flipper.run())

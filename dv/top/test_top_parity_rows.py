@@ -9,7 +9,7 @@ from model.hard import PATH_SOFT, STATUS_FAILED
 from model.records import FLAG_POISONED, FLAG_RETRIED
 from model.top_model import IRQ_PARITY, frame_beats
 
-from test_top_parity import PARITY_ERRORS, SOFT, engine_arrays, parity_bit, poison, rescued_words
+from test_top_parity import MEMORIES, PARITY_ERRORS, SOFT, _follow, engine_arrays, parity_bit, poison, rescued_words
 from tb import IRQ_ENABLE, IRQ_STATUS, CheckError, start_bench, standard_setup
 
 FIELDS = SOFT.with_(depth=1)
@@ -35,6 +35,8 @@ class RowFlips:
         self.bench = bench
         self.arrays = arrays
         self.chosen = chosen
+        path = MEMORIES["node RAM"].rsplit(".", 1)[0]
+        self.rams = {row: _follow(bench.dut, path.format(engine=ENGINE, row=row)) for row in chosen}
         self.flips = 0
         self.values = []
         for array in arrays:
@@ -45,20 +47,33 @@ class RowFlips:
             self.values.append([marker] * len(array))
         self.task = cocotb.start_soon(self._run())
 
+    def _check(self, row, address):
+        array, values = self.arrays[row], self.values[row]
+        value = int(array[address].value)
+        if value != values[address]:
+            if address % BANK_COLUMNS >= FIRST_COLUMN[row]:
+                value ^= parity_bit(array)
+                array[address].value = value
+                self.flips += 1
+            values[address] = value
+
     async def _run(self):
+        # Reading every word of a row each cycle took most of the test's time, so
+        # after one full pass only the word written at the last rising edge is
+        # checked. Its write port is sampled one falling edge earlier.
         dut = self.bench.dut
+        await FallingEdge(dut.clk)
+        for row in self.chosen:
+            for address in range(len(self.arrays[row])):
+                self._check(row, address)
+        written = {}
         while True:
+            for row, address in written.items():
+                if address < len(self.arrays[row]):
+                    self._check(row, address)
+            written = {row: int(ram.write_address.value) for row, ram in self.rams.items()
+                       if int(ram.write_enable.value)}
             await FallingEdge(dut.clk)
-            for row in self.chosen:
-                array, values = self.arrays[row], self.values[row]
-                for address in range(len(array)):
-                    value = int(array[address].value)
-                    if value != values[address]:
-                        if address % BANK_COLUMNS >= FIRST_COLUMN[row]:
-                            value ^= parity_bit(array)
-                            array[address].value = value
-                            self.flips += 1
-                        values[address] = value
 
 
 async def watch_irq(bench, rises):

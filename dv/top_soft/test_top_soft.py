@@ -124,18 +124,21 @@ async def test_never_pass_wrong_word(dut):
     rs, gf = reference(fields)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     t = (fields.n - fields.k) // 2
+    # Every error count goes in once instead of at random: each split of t + 1
+    # to 2t errors with one or two on reliable positions, and each weak count twice
+    splits = [(total, reliable) for total in range(t + 1, 2 * t + 1) for reliable in (1, 2)]
+    weak_counts = list(range(t + 1, 2 * t + 1)) * 2
     sent, others, kinds, llrs = [], [], [], []
-    for i in range(48):
+    for i in range(3 * len(splits)):
         kind = ("reliable", "miscorrection", "weak")[i % 3]
         other = None
         if kind == "reliable":
-            total = int(rng.integers(t + 1, 2 * t + 1))
-            reliable = int(rng.integers(1, 3))
+            total, reliable = splits[i // 3]
             codeword, llr = planted(fields, rng, weak=total - reliable, reliable=reliable)
         elif kind == "miscorrection":
             codeword, other, llr = miscorrection(fields, rng)
         else:
-            codeword, llr = planted(fields, rng, weak=int(rng.integers(t + 1, 2 * t + 1)))
+            codeword, llr = planted(fields, rng, weak=weak_counts[i // 3])
         sent.append(codeword)
         others.append(other)
         kinds.append(kind)
