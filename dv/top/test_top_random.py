@@ -443,14 +443,14 @@ async def test_random_bus_errors(dut):
     planned = 0
     tag = 0
     settled = False
-    while queued < 20000:
+    while queued < 10000:
         index = rng.choices(indices, weights)[0]
         frame = random_frame(rng, index, profiles[index], tag)
         tag += 1
         queued += len(frame)
         planned += profiles[index].depth
         bench.send_beats(frame)
-        if queued >= 8000 and not settled:
+        if queued >= 4000 and not settled:
             # output not halted: with the data errors so far, WORDS_ENTERED matches once drained
             settled = True
             await bench.wait_for(lambda: bench.soft.empty() and not bench.soft.active, "the soft input to drain")

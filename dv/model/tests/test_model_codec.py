@@ -25,9 +25,29 @@ def profile(n, k, poly, fcr, depth=1):
     return CompiledProfile(ProfileFields(poly=poly, fcr=fcr, n=n, k=k, depth=depth))
 
 
+# modes the fields had before this module switched them
+FIELD_MODES = {}
+
+
+@pytest.fixture(scope="module", autouse=True)
+def restore_field_modes():
+    yield
+    for field, mode in FIELD_MODES.items():
+        field.compile(mode)
+
+
 @lru_cache(maxsize=None)
 def galois_field(poly):
-    return galois.GF(2**8, irreducible_poly=0x100 | poly)
+    """The field in galois's pure-Python mode, put back to its own mode when the module ends.
+
+    Compiling the JIT ufuncs costs about ten seconds a field, far more than
+    these few words take in Python. galois keeps one class per field, so the
+    old mode is restored for the test files that use the same field later.
+    """
+    field = galois.GF(2**8, irreducible_poly=0x100 | poly)
+    FIELD_MODES.setdefault(field, field.ufunc_mode)
+    field.compile("python-calculate")
+    return field
 
 
 @lru_cache(maxsize=None)
