@@ -1,9 +1,11 @@
 // Correction stream of the hard path. Each word is read from the hard word
 // buffer one symbol per cycle, corrected from the error list, sent to the
 // output DMA up to byte k-1 and folded into a re-check of its nk syndromes,
-// and the decision stage then completes it or escalates it. A parity error in
-// the buffer restarts the word from the retention store; the restarted pass
-// sends only the bytes that were not sent yet.
+// and the decision stage then completes it or escalates it. A word of an
+// extrinsic-enabled profile also reads its LLR sums from the retention store
+// beside the buffer and streams n extrinsic symbols of C = {d} to the DMA.
+// The first parity error of a word restarts it from the retention store
+// alone, and the restarted run sends only the bytes and symbols not sent yet.
 module cbt_correct
   import cbt_pkg::*;
 (
@@ -25,13 +27,18 @@ module cbt_correct
     input  sym_llr_t                       ret_correct_rd_data,
     input  logic                           ret_correct_rd_parity_error,
     input  logic         [      REL_W-1:0] screen_thr,
-    input  logic                           esc_enable,
     output logic                           correct_dma_valid,
     input  logic                           correct_dma_ready,
     output logic         [      SYM_W-1:0] correct_dma_byte,
     output logic                           correct_dma_last,
     output logic         [      SEQ_W-1:0] correct_dma_seq,
     output logic         [  ROB_IDX_W-1:0] correct_dma_rob_idx,
+    output logic                           correct_ext_valid,
+    input  logic                           correct_ext_ready,
+    output ext_sym_t                       correct_ext_data,
+    output logic                           correct_ext_last,
+    output logic         [      SEQ_W-1:0] correct_ext_seq,
+    output logic         [  ROB_IDX_W-1:0] correct_ext_rob_idx,
     output logic                           correct_rob_valid,
     output word_result_t                   correct_rob_result,
     output logic                           correct_esc_valid,
@@ -49,6 +56,7 @@ module cbt_correct
   localparam int unsigned ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
   localparam int unsigned WORD_COUNT_W = $clog2(WORD_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(T_MAX);
+  localparam int unsigned PEND_W = 2;
 
   // One symbol on its way from the memories to the correction stage
   typedef struct packed {
@@ -56,6 +64,7 @@ module cbt_correct
     logic             first;
     logic             last;
     hard_sym_t        symbol;
+    sym_llr_t         llrs;
     logic             retry;
     logic             poison;
   } item_t;
@@ -73,25 +82,40 @@ module cbt_correct
     logic [ROB_IDX_W-1:0] rob_idx;
   } dma_beat_t;
 
-  // Hard symbol and reliability from the eight bit LLRs
+  typedef struct packed {
+    logic                 last;
+    logic [SEQ_W-1:0]     seq;
+    logic [ROB_IDX_W-1:0] rob_idx;
+  } ext_tag_t;
+
+  typedef struct packed {
+    ext_sym_t data;
+    ext_tag_t tag;
+  } ext_beat_t;
+
+  // Hard symbol and reliability from the eight bit LLRs. The smallest
+  // magnitude is taken as a tree of pairs, because a chain of eight compares
+  // on the retention store's read data does not fit in the cycle.
   function automatic hard_sym_t hard_from_llrs(input sym_llr_t llrs);
-    hard_sym_t             result;
-    logic      [REL_W-1:0] magnitude;
-    result.hard = '0;
-    result.rel  = '1;
+    hard_sym_t                                 result;
+    logic      [BITS_PER_SYM-1:0][REL_W-1:0] level;
     for (int unsigned b = 0; b < BITS_PER_SYM; b++) begin
       result.hard[b] = llrs[b][LLR_W-1];
-      magnitude      = llrs[b][LLR_W-1] ? -llrs[b] : llrs[b];
-      if (magnitude < result.rel) begin
-        result.rel = magnitude;
+      level[b]       = llrs[b][LLR_W-1] ? -llrs[b] : llrs[b];
+    end
+    for (int unsigned width = BITS_PER_SYM / 2; width >= 1; width = width / 2) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        level[i] = (level[2*i+1] < level[2*i]) ? level[2*i+1] : level[2*i];
       end
     end
+    result.rel = level[0];
     return result;
   endfunction
 
   // Read stage
   logic                            r_busy_q;
   logic                            r_retry_q;
+  logic                            r_ext_q;
   logic         [       POS_W-1:0] r_index_q;
   logic         [       POS_W-1:0] r_n_q;
   logic         [ HARD_SLOT_W-1:0] r_hard_slot_q;
@@ -106,16 +130,19 @@ module cbt_correct
   logic         [ HARD_SLOT_W-1:0] issue_hard_slot;
   logic         [  RET_SLOT_W-1:0] issue_ret_slot;
   logic                            issue_retry;
+  logic                            issue_ext;
   logic                            issue_last;
 
   // Memory stage
   logic                            m_valid_q;
   logic                            m_retry_q;
+  logic                            m_ext_q;
   logic                            m_first_q;
   logic                            m_last_q;
   logic         [       POS_W-1:0] m_index_q;
   hard_sym_t                       hbuf_data;
   logic                            hbuf_parity_error;
+  logic                            ret_parity_error;
   logic                            m_parity_error;
   item_t                           m_item;
 
@@ -142,8 +169,13 @@ module cbt_correct
   gf_t                             out_symbol;
   logic                            fixed;
   logic                            d_send;
+  logic                            ext_send;
+  logic                            d_offer;
   logic                            d_go;
+  logic                            dma_push;
+  logic                            ext_push;
   logic         [       POS_W-1:0] sent_q;
+  logic         [       POS_W-1:0] ext_sent_q;
   logic         [         T_W-1:0] error_ptr_q;
   logic         [       SYM_W-1:0] corrected_q;
   logic                            any_fix_q;
@@ -156,9 +188,37 @@ module cbt_correct
   dma_beat_t                       dma_beat;
   dma_beat_t                       dma_out;
 
+  // Extrinsic side
+  logic                            ext_push_ready;
+  logic         [  EXT_CANDS-1:0][SYM_W-1:0] ext_cand_sym;
+  ext_tag_t                        ext_tag;
+  logic                            ext_pipe_valid;
+  logic                            ext_pipe_ready;
+  ext_sym_t                        ext_pipe_data;
+  ext_tag_t                        ext_pipe_tag;
+  ext_beat_t                       ext_pipe_beat;
+  ext_beat_t                       ext_out;
+
+  // Takes still owed to the decision
+  logic                            data_last_push;
+  logic                            data_last_take;
+  logic                            ext_last_push;
+  logic                            ext_last_take;
+  logic         [      PEND_W-1:0] data_pend_q;
+  logic         [      PEND_W-1:0] ext_pend_q;
+  logic         [      PEND_W-1:0] data_pend_next;
+  logic         [      PEND_W-1:0] ext_pend_next;
+  logic                            data_wait_q;
+  logic                            ext_wait_q;
+  logic                            takes_done;
+
   // Decision stage
   logic                            fin_free;
   logic                            fin_valid_q;
+  logic                            hold_q;
+  logic                            hold_escalate_q;
+  logic                            release_ok;
+  logic                            release_escalate;
   logic                            fin_accepted_q;
   esc_req_t                        esc_req_q;
   logic                            esc_valid_q;
@@ -180,6 +240,8 @@ module cbt_correct
   logic                            credit_valid_q;
   logic         [ HARD_SLOT_W-1:0] credit_slot_q;
   logic                            parity_error_q;
+  logic                            parity_both_q;
+  logic                            parity_second_q;
   logic                            escalated_q;
   logic                            screened_q;
 
@@ -199,6 +261,7 @@ module cbt_correct
   assign issue_hard_slot     = r_start ? chien_correct_ctx.hard_slot : r_hard_slot_q;
   assign issue_ret_slot      = r_start ? chien_correct_ctx.ret_slot : r_ret_slot_q;
   assign issue_retry         = r_start ? 1'b0 : r_retry_q;
+  assign issue_ext           = r_start ? chien_correct_ctx.hdr.prof.user.ext_en : r_ext_q;
   assign issue_last          = (issue_index == issue_n - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,12 +283,13 @@ module cbt_correct
   always_ff @(posedge clk) begin
     if (r_start) begin
       r_n_q         <= chien_correct_ctx.hdr.prof.user.n;
+      r_ext_q       <= chien_correct_ctx.hdr.prof.user.ext_en;
       r_hard_slot_q <= chien_correct_ctx.hard_slot;
       r_ret_slot_q  <= chien_correct_ctx.ret_slot;
     end
   end
 
-  assign correct_ret_rd_en   = r_issue && issue_retry;
+  assign correct_ret_rd_en   = r_issue && (issue_retry || issue_ext);
   assign correct_ret_rd_slot = issue_ret_slot;
   assign correct_ret_rd_addr = issue_index;
 
@@ -243,9 +307,10 @@ module cbt_correct
       .parity_error (hbuf_parity_error)
   );
 
-  // Memory stage. The item that meets a parity error in the buffer is
-  // dropped, and the read stage starts the word again from the retention
-  // store. An error in the retention store poisons the word, which streams on.
+  // Memory stage. The item that meets the first parity error of a word, in
+  // the buffer or in the retention store read beside it, is dropped, and the
+  // read stage starts the word again from the retention store. An error in
+  // that second run poisons the word, which streams on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_valid_q <= 1'b0;
@@ -257,19 +322,22 @@ module cbt_correct
   always_ff @(posedge clk) begin
     if (r_issue) begin
       m_retry_q <= issue_retry;
+      m_ext_q   <= issue_ext;
       m_first_q <= (issue_index == '0);
       m_last_q  <= issue_last;
       m_index_q <= issue_index;
     end
   end
 
-  assign m_parity_error = m_retry_q ? (ret_correct_rd_valid && ret_correct_rd_parity_error)
-      : hbuf_parity_error;
+  assign ret_parity_error = ret_correct_rd_valid && ret_correct_rd_parity_error;
+  assign m_parity_error = m_retry_q ? ret_parity_error
+      : (hbuf_parity_error || (m_ext_q && ret_parity_error));
 
   assign m_item.index = m_index_q;
   assign m_item.first = m_first_q;
   assign m_item.last = m_last_q;
   assign m_item.symbol = m_retry_q ? hard_from_llrs(ret_correct_rd_data) : hbuf_data;
+  assign m_item.llrs = ret_correct_rd_data;
   assign m_item.retry = m_retry_q;
   assign m_item.poison = m_retry_q && m_parity_error;
 
@@ -322,8 +390,15 @@ module cbt_correct
   assign fixed = (fix_value != '0);
   assign out_symbol = item.symbol.hard ^ fix_value;
 
+  // A symbol moves on only when each output that takes it has room. The two
+  // pushes are qualified by each other's ready, so neither output ever takes
+  // a symbol that stays in the queue.
   assign d_send = (item.index < word.ctx.hdr.prof.user.k) && (item.index == sent_q);
-  assign d_go = item_valid && word_valid && (!d_send || dma_push_ready) && (!item.last || fin_free);
+  assign ext_send = word.ctx.hdr.prof.user.ext_en && (item.index == ext_sent_q);
+  assign d_offer = item_valid && word_valid && (!item.last || fin_free);
+  assign dma_push = d_offer && d_send && (!ext_send || ext_push_ready);
+  assign ext_push = d_offer && ext_send && (!d_send || dma_push_ready);
+  assign d_go = d_offer && (!d_send || dma_push_ready) && (!ext_send || ext_push_ready);
 
   // Syndromes of the output, highest position first
   for (genvar i = 0; i < NK_MAX; i++) begin : g_recheck
@@ -351,14 +426,18 @@ module cbt_correct
     end
   end
 
-  // Bytes sent of the current word, kept across a restart
+  // Bytes and extrinsic symbols sent of the current word, kept across a
+  // restart
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sent_q <= '0;
+      sent_q     <= '0;
+      ext_sent_q <= '0;
     end else if (d_go && item.last) begin
-      sent_q <= '0;
-    end else if (d_go && d_send) begin
-      sent_q <= sent_q + 1'b1;
+      sent_q     <= '0;
+      ext_sent_q <= '0;
+    end else if (d_go) begin
+      sent_q     <= sent_q + POS_W'(d_send);
+      ext_sent_q <= ext_sent_q + POS_W'(ext_send);
     end
   end
 
@@ -372,7 +451,7 @@ module cbt_correct
   ) u_dma_slice (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (item_valid && d_send),
+      .in_valid (dma_push),
       .in_ready (dma_push_ready),
       .in_data  (dma_beat),
       .out_valid(correct_dma_valid),
@@ -384,6 +463,96 @@ module cbt_correct
   assign correct_dma_last    = dma_out.last;
   assign correct_dma_seq     = dma_out.seq;
   assign correct_dma_rob_idx = dma_out.rob_idx;
+
+  // Extrinsic of C = {d}, with d the corrected symbol
+  always_comb begin
+    ext_cand_sym    = '0;
+    ext_cand_sym[0] = out_symbol;
+  end
+
+  assign ext_tag.last    = item.last;
+  assign ext_tag.seq     = word.ctx.seq;
+  assign ext_tag.rob_idx = word.ctx.rob_idx;
+
+  cbt_extrinsic #(
+      .TAG_BITS($bits(ext_tag_t))
+  ) u_extrinsic (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (1'b0),
+      .in_valid      (ext_push),
+      .in_ready      (ext_push_ready),
+      .in_llr        (item.llrs),
+      .in_cand_sym   (ext_cand_sym),
+      .in_cand_valid (EXT_CANDS'(1)),
+      .in_cand_metric('0),
+      .in_best       ('0),
+      .in_beta       (word.ctx.hdr.prof.user.beta),
+      .in_tag        (ext_tag),
+      .out_valid     (ext_pipe_valid),
+      .out_ready     (ext_pipe_ready),
+      .out_ext       (ext_pipe_data),
+      .out_tag       (ext_pipe_tag)
+  );
+
+  // The slice keeps the DMA's ready out of the correction stage
+  assign ext_pipe_beat.data = ext_pipe_data;
+  assign ext_pipe_beat.tag  = ext_pipe_tag;
+
+  cbt_reg_slice #(
+      .WIDTH($bits(ext_beat_t))
+  ) u_ext_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ext_pipe_valid),
+      .in_ready (ext_pipe_ready),
+      .in_data  (ext_pipe_beat),
+      .out_valid(correct_ext_valid),
+      .out_ready(correct_ext_ready),
+      .out_data (ext_out)
+  );
+
+  assign correct_ext_data    = ext_out.data;
+  assign correct_ext_last    = ext_out.tag.last;
+  assign correct_ext_seq     = ext_out.tag.seq;
+  assign correct_ext_rob_idx = ext_out.tag.rob_idx;
+
+  // Last byte and last symbol in flight. The reorder buffer counts a word's
+  // writes from the DMA's take, so the decision holds the word's outcome
+  // until both of its lasts are taken. Only the deciding word can have a
+  // last in flight when its last symbol passes, and the next word's lasts
+  // are taken after its own, so one flag per output is enough.
+  assign data_last_push = dma_push && dma_push_ready && dma_beat.last;
+  assign data_last_take = correct_dma_valid && correct_dma_ready && correct_dma_last;
+  assign ext_last_push  = ext_push && ext_push_ready && item.last;
+  assign ext_last_take  = correct_ext_valid && correct_ext_ready && correct_ext_last;
+  assign data_pend_next = data_pend_q + PEND_W'(data_last_push) - PEND_W'(data_last_take);
+  assign ext_pend_next  = ext_pend_q + PEND_W'(ext_last_push) - PEND_W'(ext_last_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_pend_q <= '0;
+      ext_pend_q  <= '0;
+      data_wait_q <= 1'b0;
+      ext_wait_q  <= 1'b0;
+    end else begin
+      data_pend_q <= data_pend_next;
+      ext_pend_q  <= ext_pend_next;
+      if (d_go && item.last) begin
+        data_wait_q <= (data_pend_next != '0);
+        ext_wait_q  <= (ext_pend_next != '0);
+      end else begin
+        if (data_last_take) begin
+          data_wait_q <= 1'b0;
+        end
+        if (ext_last_take) begin
+          ext_wait_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign takes_done = (!data_wait_q || data_last_take) && (!ext_wait_q || ext_last_take);
 
   // Credit of the hard slot once the word's last symbol is through
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,22 +574,35 @@ module cbt_correct
 
   // Decision. The word's record moves into the escalation request register
   // with its last symbol, and the outcome is taken in the following cycle
-  // from the final state of the correction stage.
+  // from the final state of the correction stage. It goes out then, or is
+  // held until the word's last byte and last extrinsic symbol are taken.
   // Only flops decide whether the decision register is free, so the
   // escalation handshake does not reach back into the read stage.
-  assign fin_free = !fin_valid_q && !esc_valid_q;
+  assign fin_free = !fin_valid_q && !esc_valid_q && !hold_q;
+  assign release_ok = (fin_valid_q && !escalate || hold_q && !hold_escalate_q) && takes_done;
+  assign release_escalate = (fin_valid_q && escalate || hold_q && hold_escalate_q) && takes_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fin_valid_q <= 1'b0;
+      hold_q      <= 1'b0;
       esc_valid_q <= 1'b0;
     end else begin
       fin_valid_q <= d_go && item.last;
-      if (fin_valid_q) begin
-        esc_valid_q <= escalate;
+      if (fin_valid_q || hold_q) begin
+        hold_q <= !takes_done;
+      end
+      if (release_escalate) begin
+        esc_valid_q <= 1'b1;
       end else if (correct_esc_ready) begin
         esc_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fin_valid_q) begin
+      hold_escalate_q <= escalate;
     end
   end
 
@@ -455,7 +637,7 @@ module cbt_correct
   assign screen = any_fix_q && all_high_q;
   assign poisoned = fin_poisoned || poison_q;
   assign final_ok = fin_accepted_q && recheck_zero && !screen;
-  assign escalate = !fin_incomplete && !poisoned && !final_ok && esc_enable && (fin_max_list != '0);
+  assign escalate = !fin_incomplete && !poisoned && !final_ok && (fin_max_list != '0);
 
   always_comb begin
     if (!fin_accepted_q) begin
@@ -478,15 +660,20 @@ module cbt_correct
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_q <= 1'b0;
-      parity_error_q <= 1'b0;
-      escalated_q    <= 1'b0;
-      screened_q     <= 1'b0;
+      result_valid_q  <= 1'b0;
+      parity_error_q  <= 1'b0;
+      parity_both_q   <= 1'b0;
+      parity_second_q <= 1'b0;
+      escalated_q     <= 1'b0;
+      screened_q      <= 1'b0;
     end else begin
-      result_valid_q <= fin_valid_q && !escalate;
-      parity_error_q <= m_valid_q && m_parity_error;
-      escalated_q    <= fin_valid_q && escalate;
-      screened_q     <= fin_valid_q && fin_flags.screened;
+      result_valid_q  <= release_ok;
+      parity_error_q  <= m_valid_q && m_parity_error;
+      parity_both_q   <= m_valid_q && !m_retry_q && m_ext_q && hbuf_parity_error
+          && ret_parity_error;
+      parity_second_q <= parity_both_q;
+      escalated_q     <= release_escalate;
+      screened_q      <= fin_valid_q && fin_flags.screened;
     end
   end
 
@@ -514,7 +701,9 @@ module cbt_correct
   assign correct_rob_result = result_q;
   assign correct_esc_valid  = esc_valid_q;
   assign correct_esc_req    = esc_req_q;
-  assign parity_error       = parity_error_q;
+  // Errors of both memories in one read count one each. The second pulse
+  // trails by a cycle, which is free because the restart reads nothing then.
+  assign parity_error       = parity_error_q || parity_second_q;
   assign word_escalated     = escalated_q;
   assign word_screened      = screened_q;
 

@@ -18,7 +18,14 @@ module cbt_correct_sva
     input logic                       correct_dma_last,
     input logic     [      SEQ_W-1:0] correct_dma_seq,
     input logic     [  ROB_IDX_W-1:0] correct_dma_rob_idx,
+    input logic                       correct_ext_valid,
+    input logic                       correct_ext_ready,
+    input ext_sym_t                   correct_ext_data,
+    input logic                       correct_ext_last,
+    input logic     [      SEQ_W-1:0] correct_ext_seq,
+    input logic     [  ROB_IDX_W-1:0] correct_ext_rob_idx,
     input logic                       correct_rob_valid,
+    input logic     [  ROB_IDX_W-1:0] correct_rob_rob_idx,
     input status_e                    correct_rob_status,
     input path_e                      correct_rob_path,
     input logic                       correct_rob_poisoned,
@@ -29,6 +36,12 @@ module cbt_correct_sva
     input esc_req_t                   correct_esc_req,
     input logic                       correct_entry_credit_valid,
     input logic                       word_escalated,
+    input logic                       dma_push_fire,
+    input logic                       dma_push_last,
+    input logic                       ext_push_fire,
+    input logic                       ext_push_last,
+    input logic     [      POS_W-1:0] push_index,
+    input logic                       push_ext_en,
     input logic                       item_push,
     input logic                       item_push_ready,
     input logic                       item_pop,
@@ -36,9 +49,54 @@ module cbt_correct_sva
 );
 
   localparam int unsigned OPEN_W = 4;
+  localparam int unsigned ROB_SLOTS = 1 << ROB_IDX_W;
 
   // Words taken from the Chien stage and not yet given back as a credit
   logic [OPEN_W-1:0] open_words_q;
+
+  // Next index each output expects, and the lasts taken per reorder entry
+  logic [POS_W-1:0] data_next_q;
+  logic [POS_W-1:0] ext_next_q;
+  logic [ROB_SLOTS-1:0] data_taken_q;
+  logic [ROB_SLOTS-1:0] ext_taken_q;
+  logic outcome;
+  logic [ROB_IDX_W-1:0] outcome_idx;
+  logic data_last_take;
+  logic ext_last_take;
+
+  assign outcome = correct_rob_valid || word_escalated;
+  assign outcome_idx = correct_esc_req.ctx.rob_idx;
+  assign data_last_take = correct_dma_valid && correct_dma_ready && correct_dma_last;
+  assign ext_last_take = correct_ext_valid && correct_ext_ready && correct_ext_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_next_q  <= '0;
+      ext_next_q   <= '0;
+      data_taken_q <= '0;
+      ext_taken_q  <= '0;
+    end else begin
+      if (dma_push_fire) begin
+        data_next_q <= dma_push_last ? '0 : data_next_q + 1'b1;
+      end
+      if (ext_push_fire) begin
+        ext_next_q <= ext_push_last ? '0 : ext_next_q + 1'b1;
+      end
+      for (int unsigned i = 0; i < ROB_SLOTS; i++) begin
+        if (outcome && outcome_idx == ROB_IDX_W'(i)) begin
+          data_taken_q[i] <= 1'b0;
+          ext_taken_q[i]  <= 1'b0;
+        end else begin
+          if (data_last_take && correct_dma_rob_idx == ROB_IDX_W'(i)) begin
+            data_taken_q[i] <= 1'b1;
+          end
+          if (ext_last_take && correct_ext_rob_idx == ROB_IDX_W'(i)) begin
+            ext_taken_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,6 +123,17 @@ module cbt_correct_sva
       correct_dma_rob_idx
   ));
 
+  a_ext_stable :
+  assert property (correct_ext_valid && !correct_ext_ready |=> correct_ext_valid && $stable(
+      correct_ext_data
+  ) && $stable(
+      correct_ext_last
+  ) && $stable(
+      correct_ext_seq
+  ) && $stable(
+      correct_ext_rob_idx
+  ));
+
   a_esc_stable :
   assert property (correct_esc_valid && !correct_esc_ready |=> correct_esc_valid && $stable(
       correct_esc_req
@@ -86,6 +155,28 @@ module cbt_correct_sva
 
   a_item_has_word :
   assert property (item_pop |-> word_valid);
+
+  // Every byte and extrinsic symbol of a word once, in order
+  a_data_in_order :
+  assert property (dma_push_fire |-> push_index == data_next_q);
+
+  a_ext_in_order :
+  assert property (ext_push_fire |-> push_index == ext_next_q && push_ext_en);
+
+  // An outcome only after its word's last byte and last symbol were taken
+  a_outcome_word :
+  assert property (correct_rob_valid |-> correct_rob_rob_idx == outcome_idx);
+
+  a_outcome_after_data :
+  assert property (outcome |-> data_taken_q[outcome_idx]);
+
+  a_outcome_after_ext :
+  assert property (outcome && correct_esc_req.ctx.hdr.prof.user.ext_en
+      |-> ext_taken_q[outcome_idx]);
+
+  a_ext_only_enabled :
+  assert property (outcome && !correct_esc_req.ctx.hdr.prof.user.ext_en
+      |-> !ext_taken_q[outcome_idx]);
 
   // Outcomes and credits
   a_one_outcome :
@@ -127,7 +218,14 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .correct_dma_last          (correct_dma_last),
     .correct_dma_seq           (correct_dma_seq),
     .correct_dma_rob_idx       (correct_dma_rob_idx),
+    .correct_ext_valid         (correct_ext_valid),
+    .correct_ext_ready         (correct_ext_ready),
+    .correct_ext_data          (correct_ext_data),
+    .correct_ext_last          (correct_ext_last),
+    .correct_ext_seq           (correct_ext_seq),
+    .correct_ext_rob_idx       (correct_ext_rob_idx),
     .correct_rob_valid         (correct_rob_valid),
+    .correct_rob_rob_idx       (correct_rob_result.rob_idx),
     .correct_rob_status        (correct_rob_result.status),
     .correct_rob_path          (correct_rob_result.path),
     .correct_rob_poisoned      (correct_rob_result.flags.poisoned),
@@ -138,6 +236,12 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .correct_esc_req           (correct_esc_req),
     .correct_entry_credit_valid(correct_entry_credit_valid),
     .word_escalated            (word_escalated),
+    .dma_push_fire             (dma_push && dma_push_ready),
+    .dma_push_last             (dma_beat.last),
+    .ext_push_fire             (ext_push && ext_push_ready),
+    .ext_push_last             (item.last),
+    .push_index                (item.index),
+    .push_ext_en               (word.ctx.hdr.prof.user.ext_en),
     .item_push                 (item_push),
     .item_push_ready           (item_push_ready),
     .item_pop                  (d_go),

@@ -1,6 +1,7 @@
 """Cycle-level environment around tb_correct: word entry, solver hand-over,
 retention store, output DMA, reorder buffer and escalation port models, and a
-scoreboard that predicts every word's bytes and outcome from rs_ref."""
+scoreboard that predicts every word's bytes and outcome from rs_ref and its
+extrinsic symbols from the model."""
 
 from dataclasses import dataclass, field
 
@@ -9,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 import rs_ref
+from model import extrinsic as ext_model
 
 CLOCK_NS = 10
 HARD_SLOTS = 4
@@ -45,16 +47,22 @@ class Word:
     max_list: int = 1
     hbuf_flips: tuple = ()
     ret_errors: tuple = ()
+    ret_first_errors: tuple = ()
+    ext_en: bool = False
+    beta: int = 0
     hard_slot: int = None
     ret_slot: int = None
     # Filled by the environment
     thr: int = None
-    esc_enable: int = None
     kes_ready_cycle: int = None
     kes_cycle: int = None
     chien_cycle: int = None
     first_byte_cycle: int = None
     data: list = field(default_factory=list)
+    ext: list = field(default_factory=list)
+    ext_cycles: list = field(default_factory=list)
+    runs: int = 0
+    early: list = field(default_factory=list)
     outcomes: list = field(default_factory=list)
     credits: list = field(default_factory=list)
 
@@ -66,6 +74,25 @@ class Word:
     @property
     def rob_idx(self):
         return self.seq % ROB_DEPTH
+
+    @property
+    def llrs(self):
+        return [rs_ref.llrs_for(symbol, mags)
+                for symbol, mags in zip(self.received, self.magnitudes)]
+
+    @property
+    def retried(self):
+        return bool(self.hbuf_flips) or (self.ext_en and bool(self.ret_first_errors))
+
+    @property
+    def parity_errors(self):
+        """Parity errors the word meets: those of the first run's first failing
+        read (one per memory), then every one of the second run."""
+        if not self.retried:
+            return 0
+        ret_first = set(self.ret_first_errors) if self.ext_en else set()
+        first = min(set(self.hbuf_flips) | ret_first)
+        return (first in self.hbuf_flips) + (first in ret_first) + len(self.ret_errors)
 
 
 def build_word(code, rng, seq, errors=0, *, positions=None, low=1, high=128,
@@ -96,6 +123,23 @@ def build_word(code, rng, seq, errors=0, *, positions=None, low=1, high=128,
     return word
 
 
+def corrected_word(word):
+    """The n symbols the stream sends on, with the corrections it applies."""
+    code = word.code
+    accepted, errors = rs_ref.reference_decode(code, word.lam, word.omega, word.length)
+    fixes = {} if word.incomplete or not accepted else {i: v for i, v in errors.items() if v}
+    out = list(word.received)
+    for i, value in fixes.items():
+        out[i] ^= value
+    return out
+
+
+def expected_ext(word):
+    """n lists of eight extrinsic bytes, from the model with C = {d}."""
+    values = ext_model.hard_extrinsic(word.llrs, corrected_word(word), word.beta)
+    return [[int(v) & 0xFF for v in row] for row in values]
+
+
 def expected(word):
     """(data bytes, outcome tuple) of a word under the unit's rules."""
     code = word.code
@@ -107,7 +151,7 @@ def expected(word):
     recheck_zero = not any(code.syndromes(out))
     rel = word.rel
     screen = bool(fixes) and all(rel[i] >= word.thr for i in fixes)
-    retried = bool(word.hbuf_flips)
+    retried = word.retried
     poisoned = word.poisoned or (retried and bool(word.ret_errors))
     flags = flags_value(combined=word.copies != 0,
                         length_error=word.length_error or word.incomplete,
@@ -119,7 +163,7 @@ def expected(word):
         outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0)
     elif accepted and recheck_zero and not screen:
         outcome = ("rob", STATUS_OK, PATH_HARD, flags, len(fixes))
-    elif word.esc_enable and word.max_list >= 1:
+    elif word.max_list >= 1:
         reason = ESC_LOCATOR if not accepted else (ESC_RECHECK if not recheck_zero else ESC_SCREEN)
         outcome = ("esc", reason, flags, len(fixes))
     else:
@@ -128,16 +172,17 @@ def expected(word):
 
 
 class Env:
-    def __init__(self, dut, rng, dma_ready_rate=1.0, esc_ready_rate=1.0, solver_delay=None):
+    def __init__(self, dut, rng, dma_ready_rate=1.0, esc_ready_rate=1.0, solver_delay=None,
+                 ext_ready_rate=1.0):
         self.dut = dut
         self.rng = rng
         self.dma_ready_rate = dma_ready_rate
+        self.ext_ready_rate = ext_ready_rate
         self.esc_ready_rate = esc_ready_rate
         self.solver_delay = solver_delay
         self.hold_kes = False
         self.cycle = 0
         self.thr = 255
-        self.esc_enable = 1
         self.words = {}
         self.entry_queue = []
         self.kes_queue = []
@@ -167,27 +212,22 @@ class Env:
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         for name in ("kes_valid", "hbuf_wr_en", "ret_rd_valid", "ret_rd_parity_error",
-                     "dma_ready", "esc_ready"):
+                     "dma_ready", "esc_ready", "ext_ready"):
             getattr(dut, name).value = 0
         dut.screen_thr.value = self.thr
-        dut.esc_enable.value = self.esc_enable
         self.drive_word_fields(None)
         await Timer(3 * CLOCK_NS, unit="ns")
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.loop())
 
-    def settings(self, thr=None, esc_enable=None):
+    def settings(self, thr=None):
         if thr is not None:
             self.thr = thr
             self.dut.screen_thr.value = thr
-        if esc_enable is not None:
-            self.esc_enable = esc_enable
-            self.dut.esc_enable.value = esc_enable
 
     def submit(self, word):
         word.thr = self.thr
-        word.esc_enable = self.esc_enable
         word.ret_slot = self.next_ret_slot
         self.next_ret_slot = (self.next_ret_slot + 1) % RET_SLOTS
         self.words[word.seq] = word
@@ -219,6 +259,7 @@ class Env:
             profile = {"poly": 0, "fcr": 0, "n": 0, "k": 0, "nk": 0, "t": 0,
                        "red": [0] * 7, "alpha_fcr": 0, "alpha_1mfcr": 0, "roots": [0] * 32}
             max_list = tag = copies = length_error = incomplete = poisoned = 0
+            ext_en = beta = 0
             seq = rob_idx = ret_slot = hard_slot = 0
         else:
             dut.kes_locator.value = rs_ref.pack(word.lam, 8)
@@ -227,6 +268,7 @@ class Env:
             dut.kes_syndromes.value = rs_ref.pack(word.syndromes, 8)
             profile = word.code.profile()
             max_list, tag, copies = word.max_list, word.seq & 0xFFFF, word.copies
+            ext_en, beta = word.ext_en, word.beta
             length_error, incomplete, poisoned = word.length_error, word.incomplete, word.poisoned
             seq, rob_idx, ret_slot, hard_slot = word.seq, word.rob_idx, word.ret_slot, word.hard_slot
         dut.prof_poly.value = profile["poly"]
@@ -234,6 +276,8 @@ class Env:
         dut.prof_n.value = profile["n"]
         dut.prof_k.value = profile["k"]
         dut.prof_max_list.value = max_list
+        dut.prof_ext_en.value = int(ext_en)
+        dut.prof_beta.value = beta
         dut.prof_red.value = rs_ref.pack(profile["red"], 8)
         dut.prof_alpha_fcr.value = profile["alpha_fcr"]
         dut.prof_alpha_1mfcr.value = profile["alpha_1mfcr"]
@@ -264,6 +308,10 @@ class Env:
                 self.step()
             except AssertionError as error:
                 self.errors.append(f"cycle {self.cycle}: {error}")
+            # A retention answer with an error stops the next read in the
+            # same cycle, so the read is sampled once the inputs have settled
+            await Timer(1, unit="ns")
+            self.sample_ret_read()
 
     def step(self):
         dut = self.dut
@@ -280,10 +328,10 @@ class Env:
         chien_valid = int(dut.chien_valid.value)
         chien_ready = int(dut.chien_ready.value)
         dma_valid = int(dut.dma_valid.value)
+        ext_valid = int(dut.ext_valid.value)
         rob_valid = int(dut.rob_valid.value)
         esc_valid = int(dut.esc_valid.value)
         credit_valid = int(dut.credit_valid.value)
-        ret_rd_en = int(dut.ret_rd_en.value)
 
         for name in self.stats:
             self.stats[name] += int(getattr(dut, "stat_" + name).value)
@@ -308,18 +356,18 @@ class Env:
             dut.ret_rd_valid.value = 1
             dut.ret_rd_data.value = rs_ref.pack(llrs, 8)
             word = self.retry_active.get(slot)
-            error = word is not None and address in word.ret_errors
+            error = False
+            if word is not None:
+                # A non-extrinsic word reads the store in its second run only
+                run = word.runs - 1 if word.ext_en else word.runs
+                errors = word.ret_first_errors if run == 0 else word.ret_errors
+                error = run <= 1 and address in errors
             dut.ret_rd_parity_error.value = int(error)
             self.ret_reads.append((slot, address))
         else:
             dut.ret_rd_valid.value = 0
             dut.ret_rd_parity_error.value = 0
         self.ret_pending = None
-        if ret_rd_en:
-            slot = int(dut.ret_rd_slot.value)
-            address = int(dut.ret_rd_addr.value)
-            self.ret_pending = (slot, address)
-            self.retry_active.setdefault(slot, self.ret_owner(slot))
 
         # Output DMA
         ready = int(self.rng.random() < self.dma_ready_rate)
@@ -333,6 +381,19 @@ class Env:
                 word.first_byte_cycle = cycle
             word.data.append((int(dut.dma_byte.value), int(dut.dma_last.value)))
 
+        # Extrinsic output
+        ready = int(self.rng.random() < self.ext_ready_rate)
+        dut.ext_ready.value = ready
+        if ext_valid and ready:
+            seq = int(dut.ext_seq.value)
+            word = self.words.get(seq)
+            assert word is not None, f"extrinsic symbol for unknown sequence number {seq}"
+            assert int(dut.ext_rob_idx.value) == word.rob_idx, f"extrinsic rob_idx of word {seq}"
+            value = int(dut.ext_data.value)
+            word.ext_cycles.append(cycle)
+            word.ext.append(([(value >> (8 * b)) & 0xFF for b in range(8)],
+                             int(dut.ext_last.value)))
+
         # Reorder buffer
         if rob_valid:
             rob_idx = int(dut.rob_rob_idx.value)
@@ -340,6 +401,7 @@ class Env:
                        and w.kes_cycle is not None]
             assert matches, f"result for rob_idx {rob_idx} with no word waiting"
             word = min(matches, key=lambda w: w.seq)
+            self.check_taken(word)
             word.outcomes.append(("rob", int(dut.rob_status.value), int(dut.rob_path.value),
                                   int(dut.rob_flags.value), int(dut.rob_corrected.value)))
             word.rob_extra = (int(dut.rob_ret_slot.value), int(dut.rob_list_size.value),
@@ -354,6 +416,8 @@ class Env:
                        int(dut.esc_ret_slot.value))
             if self.esc_waiting is not None:
                 assert payload == self.esc_waiting, "escalation request changed while stalled"
+            elif payload[0] in self.words:
+                self.check_taken(self.words[payload[0]])
             self.esc_waiting = payload
             if ready:
                 self.esc_waiting = None
@@ -416,6 +480,23 @@ class Env:
         else:
             dut.hbuf_wr_en.value = 0
 
+    def sample_ret_read(self):
+        dut = self.dut
+        if not int(dut.ret_rd_en.value):
+            return
+        slot = int(dut.ret_rd_slot.value)
+        address = int(dut.ret_rd_addr.value)
+        self.ret_pending = (slot, address)
+        self.retry_active.setdefault(slot, self.ret_owner(slot))
+        word = self.retry_active[slot]
+        if word is not None and address == 0:
+            word.runs += 1
+
+    def check_taken(self, word):
+        """An outcome may only follow its word's last data byte and last extrinsic symbol."""
+        if len(word.data) < word.code.k or (word.ext_en and len(word.ext) < word.code.n):
+            word.early.append((self.cycle, len(word.data), len(word.ext)))
+
     def ret_owner(self, slot):
         owners = [w for w in self.words.values() if w.ret_slot == slot and not w.credits
                   and w.kes_cycle is not None]
@@ -446,4 +527,23 @@ class Env:
                 faults.append(f"{name}: escalation syndromes or ret_slot differ")
             if len(word.credits) != 1:
                 faults.append(f"{name}: {len(word.credits)} credit returns")
+            if word.early:
+                faults.append(f"{name}: outcome before its last byte or symbol was taken "
+                              f"(cycle, bytes, symbols) {word.early[0]}")
+            faults.extend(self.check_ext(word, name))
+        return faults
+
+    def check_ext(self, word, name):
+        if not word.ext_en:
+            return [f"{name}: {len(word.ext)} extrinsic symbols without EXT_EN"] if word.ext else []
+        faults = []
+        want = expected_ext(word)
+        got = [symbol for symbol, _ in word.ext]
+        lasts = [last for _, last in word.ext]
+        if got != want:
+            bad = [j for j, (a, b) in enumerate(zip(got, want)) if a != b][:5]
+            faults.append(f"{name}: {len(got)} extrinsic symbols, expected {len(want)}, "
+                          f"first differences at {bad}")
+        if lasts != [0] * (len(want) - 1) + [1]:
+            faults.append(f"{name}: extrinsic last flag not on symbol n-1 only")
         return faults

@@ -16,6 +16,8 @@ module tb_correct
     input  logic [             POS_W-1:0] prof_n,
     input  logic [             POS_W-1:0] prof_k,
     input  logic [            LIST_W-1:0] prof_max_list,
+    input  logic                          prof_ext_en,
+    input  logic [            BETA_W-1:0] prof_beta,
     input  logic [  RED_CONSTS*SYM_W-1:0] prof_red,
     input  logic [             SYM_W-1:0] prof_alpha_fcr,
     input  logic [             SYM_W-1:0] prof_alpha_1mfcr,
@@ -46,7 +48,6 @@ module tb_correct
     input  logic                          ret_rd_parity_error,
     // Settings
     input  logic [             REL_W-1:0] screen_thr,
-    input  logic                          esc_enable,
     // Output DMA
     output logic                          dma_valid,
     input  logic                          dma_ready,
@@ -54,6 +55,13 @@ module tb_correct
     output logic                          dma_last,
     output logic [             SEQ_W-1:0] dma_seq,
     output logic [         ROB_IDX_W-1:0] dma_rob_idx,
+    // Extrinsic output
+    output logic                          ext_valid,
+    input  logic                          ext_ready,
+    output logic [         EXT_SYM_W-1:0] ext_data,
+    output logic                          ext_last,
+    output logic [             SEQ_W-1:0] ext_seq,
+    output logic [         ROB_IDX_W-1:0] ext_rob_idx,
     // Reorder buffer
     output logic                          rob_valid,
     output logic [         ROB_IDX_W-1:0] rob_rob_idx,
@@ -102,6 +110,8 @@ module tb_correct
     ctx.hdr.prof.user.k        = prof_k;
     ctx.hdr.prof.user.depth    = DEPTH_W'(1);
     ctx.hdr.prof.user.max_list = prof_max_list;
+    ctx.hdr.prof.user.ext_en   = prof_ext_en;
+    ctx.hdr.prof.user.beta     = prof_beta;
     ctx.hdr.prof.red           = prof_red;
     ctx.hdr.prof.alpha_fcr     = prof_alpha_fcr;
     ctx.hdr.prof.alpha_1mfcr   = prof_alpha_1mfcr;
@@ -158,13 +168,18 @@ module tb_correct
       .ret_correct_rd_data        (ret_rd_data),
       .ret_correct_rd_parity_error(ret_rd_parity_error),
       .screen_thr                 (screen_thr),
-      .esc_enable                 (esc_enable),
       .correct_dma_valid          (dma_valid),
       .correct_dma_ready          (dma_ready),
       .correct_dma_byte           (dma_byte),
       .correct_dma_last           (dma_last),
       .correct_dma_seq            (dma_seq),
       .correct_dma_rob_idx        (dma_rob_idx),
+      .correct_ext_valid          (ext_valid),
+      .correct_ext_ready          (ext_ready),
+      .correct_ext_data           (ext_data),
+      .correct_ext_last           (ext_last),
+      .correct_ext_seq            (ext_seq),
+      .correct_ext_rob_idx        (ext_rob_idx),
       .correct_rob_valid          (rob_valid),
       .correct_rob_result         (result),
       .correct_esc_valid          (esc_valid),

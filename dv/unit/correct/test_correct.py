@@ -1,5 +1,7 @@
 """Root search and correction (cbt_chien into cbt_correct) against rs_ref and galois."""
 
+import copy
+
 import cocotb
 from cocotb.triggers import FallingEdge
 
@@ -108,13 +110,12 @@ async def test_locator_scale_and_degree(dut):
 @cocotb.test()
 async def test_uncorrectable(dut):
     """Words past t stream their hard decisions and escalate, or fail when
-    escalation is off or the profile's list size is 0."""
+    the profile's list size is 0."""
     env, rng = await setup(dut, 13)
     seq = Sequence()
     codes = [code_for(0x11D, 0, N_FULL, K_FULL), code_for(0x12B, 1, 64, 48)]
     reasons = set()
-    for esc_enable, max_list in ((1, 2), (0, 2), (1, 0)):
-        env.settings(esc_enable=esc_enable)
+    for max_list in (2, 1, 0):
         batch = []
         for code in codes:
             for count in (code.t + 1, code.t + 3, 2 * code.t, 2 * code.t + 5):
@@ -127,7 +128,7 @@ async def test_uncorrectable(dut):
             if outcome[0] == "esc":
                 reasons.add(outcome[1])
             else:
-                assert esc_enable == 0 or max_list == 0 or outcome[1] == STATUS_OK
+                assert max_list == 0 or outcome[1] == STATUS_OK
     assert ESC_LOCATOR in reasons, "no rejected locator among the uncorrectable words"
     finish(env)
 
@@ -152,8 +153,7 @@ async def test_recheck(dut):
     for word in words:
         data, outcome, accepted = expected(word)
         assert accepted and outcome[:2] == ("esc", ESC_RECHECK), outcome
-    env.settings(esc_enable=0)
-    more = [build_word(code, rng, seq(), 2, tamper=bent_omega)]
+    more = [build_word(code, rng, seq(), 2, tamper=bent_omega, max_list=0)]
     for word in more:
         env.submit(word)
     await env.drain()
@@ -169,7 +169,7 @@ async def test_screen(dut):
     seq = Sequence()
     code = code_for(0x11D, 0, N_FULL, K_FULL)
     thr = 60
-    env.settings(thr=thr, esc_enable=1)
+    env.settings(thr=thr)
 
     def at_least(value):
         return [rng.randint(value, 128) for _ in range(8)]
@@ -204,9 +204,8 @@ async def test_screen(dut):
         else:
             assert outcome[:3] == ("rob", STATUS_OK, PATH_HARD), f"{name}: {outcome}"
 
-    env.settings(esc_enable=0)
     positions = rng.sample(range(code.n), 2)
-    late = build_word(code, rng, seq(), positions=positions,
+    late = build_word(code, rng, seq(), positions=positions, max_list=0,
                       error_magnitudes={p: at_least(thr) for p in positions})
     env.submit(late)
     await env.drain()
@@ -356,3 +355,159 @@ async def test_backpressure(dut):
 
 async def env_cycle(env):
     await FallingEdge(env.dut.clk)
+
+
+# Extrinsic output
+
+EXT_PROFILES = [
+    (0x11D, 0, 255, 223),
+    (0x12D, 0, 7, 3),
+    (0x1F5, 1, 17, 1),
+    (0x14D, 120, 64, 32),
+    (0x163, 120, 203, 187),
+]
+
+
+def ext_word(code, rng, seq, errors, beta=None, **options):
+    if beta is None:
+        beta = rng.choice((0, 1, 64, 127, rng.randrange(128)))
+    return build_word(code, rng, seq, errors, ext_en=True, beta=beta, **options)
+
+
+async def run_back_to_back(env, words, limit=60000):
+    env.hold_kes = True
+    for word in words:
+        env.submit(word)
+    while len(env.kes_queue) < min(4, len(words)):
+        await env_cycle(env)
+    env.hold_kes = False
+    await env.drain(limit=limit)
+
+
+@cocotb.test()
+async def test_ext_values(dut):
+    """Extrinsic words with beta 0 and 127, odd and small n, interleaved with
+    plain words, uncorrectable, incomplete and poisoned ones."""
+    env, rng = await setup(dut, 21, solver_delay=0)
+    seq = Sequence()
+    words = []
+    for poly, fcr, n, k in EXT_PROFILES:
+        code = code_for(poly, fcr, n, k)
+        for beta in (0, 127):
+            words.append(ext_word(code, rng, seq(), rng.randint(0, code.t), beta=beta))
+            words.append(build_word(code, rng, seq(), rng.randint(0, code.t)))
+        words.append(ext_word(code, rng, seq(), code.t + 2, max_list=2))
+        words.append(ext_word(code, rng, seq(), code.t + 2, max_list=0))
+    code = code_for(0x12B, 1, 33, 17)
+    words.append(ext_word(code, rng, seq(), 3, incomplete=True, length_error=True))
+    words.append(ext_word(code, rng, seq(), 2, poisoned=True))
+    words.append(ext_word(code, rng, seq(), 2, copies=2))
+    await run_back_to_back(env, words)
+    betas = {w.beta for w in words if w.ext_en}
+    assert {0, 127} <= betas
+    assert sum(1 for w in words if w.ext_en and w.outcomes and w.outcomes[0][0] == "esc") >= 4
+    finish(env)
+
+
+@cocotb.test()
+async def test_ext_backpressure(dut):
+    """Random stalls on both outputs and on escalation, on a random mix of
+    extrinsic and plain words, some with parity flips."""
+    env, rng = await setup(dut, 22, dma_ready_rate=0.5, ext_ready_rate=0.35,
+                           esc_ready_rate=0.3, solver_delay=0)
+    seq = Sequence()
+    codes = [code_for(*profile) for profile in EXT_PROFILES]
+    env.settings(thr=100)
+    words = []
+    for _ in range(30):
+        code = rng.choice(codes)
+        options = {}
+        kind = rng.random()
+        if kind < 0.15:
+            options["hbuf_flips"] = (rng.randrange(code.n),)
+        elif kind < 0.25:
+            options["ret_first_errors"] = (rng.randrange(code.n),)
+        errors = rng.randint(0, code.t) if rng.random() < 0.7 else code.t + 1
+        if rng.random() < 0.6:
+            words.append(ext_word(code, rng, seq(), errors, **options))
+        else:
+            options.pop("ret_first_errors", None)
+            words.append(build_word(code, rng, seq(), errors, **options))
+    await run_back_to_back(env, words, limit=150000)
+    finish(env)
+
+
+@cocotb.test()
+async def test_ext_parity(dut):
+    """A retention error in the first run of an extrinsic word, or a flip in
+    its hard word buffer entry, reruns it from the retention store with the
+    retried flag, right values and no byte sent twice; an error in the second
+    run poisons it."""
+    env, rng = await setup(dut, 23, dma_ready_rate=0.8, ext_ready_rate=0.6, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    small = code_for(0x12D, 0, 7, 3)
+    words = []
+    for where in (0, 1, code.k - 1, code.k, code.k + 1, code.n - 1):
+        words.append(ext_word(code, rng, seq(), rng.randint(0, code.t), ret_first_errors=(where,)))
+        words.append(build_word(code, rng, seq(), rng.randint(0, code.t)))
+    for where in (0, code.k // 2, code.n - 1):
+        words.append(ext_word(code, rng, seq(), rng.randint(0, code.t), hbuf_flips=(where,)))
+    words.append(ext_word(code, rng, seq(), 4, hbuf_flips=(90,), ret_first_errors=(30,)))
+    words.append(ext_word(code, rng, seq(), 4, hbuf_flips=(60,), ret_first_errors=(60,)))
+    words.append(ext_word(small, rng, seq(), 1, ret_first_errors=(6,)))
+    words.append(ext_word(small, rng, seq(), 2, hbuf_flips=(2,)))
+    poisoned = [
+        ext_word(code, rng, seq(), 3, ret_first_errors=(50,), ret_errors=(10,)),
+        ext_word(code, rng, seq(), 3, hbuf_flips=(200,), ret_errors=(230,)),
+        ext_word(code, rng, seq(), code.t + 2, ret_first_errors=(5,), ret_errors=(254,),
+                 max_list=2),
+        ext_word(small, rng, seq(), 1, ret_first_errors=(1,), ret_errors=(0, 6)),
+    ]
+    words.extend(poisoned)
+    words.append(ext_word(code, rng, seq(), 2))
+    await run_back_to_back(env, words, limit=120000)
+    finish(env)
+    for word in words:
+        if word.ext_en and word.retried and not word.ret_errors:
+            assert word.outcomes and word.outcomes[0][3] & 2, f"word {word.seq} not retried"
+    for word in poisoned:
+        assert word.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD), word.outcomes
+        assert word.outcomes[0][3] & 6 == 6, f"word {word.seq} flags {word.outcomes[0][3]:#x}"
+    want = sum(w.parity_errors for w in words)
+    assert env.stats["parity_error"] == want, (env.stats, want)
+
+
+@cocotb.test()
+async def test_ext_throughput(dut):
+    """Extrinsic words at RS(255,223) keep one symbol per cycle on both
+    outputs with no gap, and the first data byte is as early as a plain word's."""
+    env, rng = await setup(dut, 24)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    rows = []
+    plain = build_word(code, rng, seq(), 8)
+    twin = copy.deepcopy(plain)
+    twin.seq, twin.ext_en, twin.beta = seq(), True, 40
+    for word in (plain, twin):
+        env.submit(word)
+        await env.drain()
+        rows.append(word.first_byte_cycle - word.kes_cycle)
+    dut._log.info("first data byte after the solver, plain and extrinsic: %s", rows)
+    assert rows[0] == rows[1], f"extrinsic word's first byte later {rows}"
+
+    words = [ext_word(code, rng, seq(), rng.randint(0, code.t)) for _ in range(12)]
+    credits_before = len(env.credit_cycles)
+    await run_back_to_back(env, words)
+    finish(env)
+    gaps = [b - a for a, b in zip(env.credit_cycles[credits_before:],
+                                  env.credit_cycles[credits_before + 1:])]
+    starts = [w.first_byte_cycle for w in words]
+    byte_gaps = [b - a for a, b in zip(starts, starts[1:])]
+    ext_cycles = [c for w in words for c in w.ext_cycles]
+    ext_steps = {b - a for a, b in zip(ext_cycles, ext_cycles[1:])}
+    dut._log.info("credit spacing %s, first byte spacing %s, extrinsic steps %s",
+                  gaps, byte_gaps, ext_steps)
+    assert all(g == code.n for g in gaps), f"cycles per word {gaps}"
+    assert all(g == code.n for g in byte_gaps), f"first byte spacing {byte_gaps}"
+    assert ext_steps == {1}, f"extrinsic symbols not one per cycle: {ext_steps}"
