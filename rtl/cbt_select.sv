@@ -2,10 +2,9 @@
 // rebuilt into a slot of the word RAM, the kept candidate with the smallest M
 // wins its pass (first found on ties), and the running best over the passes
 // is the word we release. After every pass the stopping rule decides between
-// the next list size and the release, which streams the best word, or the hard
-// decisions when no pass found a candidate. Before the word result we read
-// the k message symbols of the release once without sending them, so that a
-// parity error there still finds the engine able to restart the word.
+// the next list size and the release. The release unit reads the word RAM
+// through its own port, and we keep for it the slots of the released word and
+// of the last pass's kept candidates with their metrics.
 module cbt_select
   import cbt_pkg::*;
   import cbt_factor_pkg::*;
@@ -36,9 +35,13 @@ module cbt_select
     output logic                                   select_ctrl_word_valid,
     input  logic                                   select_ctrl_word_ready,
     output select_word_result_t                    select_ctrl_word_result,
-    output logic                                   select_dma_valid,
-    input  logic                                   select_dma_ready,
-    output select_symbol_t                         select_dma_symbol,
+    input  logic                [       SLOTS-1:0] release_word_rd_en,
+    input  logic                [       POS_W-1:0] release_word_rd_addr,
+    output logic                [       SLOTS-1:0][SYM_W-1:0] word_release_rd_data,
+    output logic                                   select_release_best_valid,
+    output logic                [      SLOT_W-1:0] select_release_best_slot,
+    output logic                [       SLOTS-1:0] select_release_member,
+    output logic                [       SLOTS-1:0][METRIC_W-1:0] select_release_metric,
     output logic                [SLOT_COUNT_W-1:0] parity_errors,
     input  logic                                   clear
 );
@@ -46,8 +49,6 @@ module cbt_select
   localparam int unsigned ROOT_W = SYM_W + 1;
   localparam int unsigned PRODUCT_W = 2 * POS_W;
   localparam int unsigned ROOT_STEP_W = $clog2(SYM_W + 1);
-  localparam int unsigned RELEASE_DEPTH = 4;
-  localparam int unsigned RELEASE_COUNT_W = $clog2(RELEASE_DEPTH + 1);
 
   typedef enum logic [3:0] {
     SELECT_IDLE    = 4'd0,
@@ -59,9 +60,7 @@ module cbt_select
     SELECT_DECIDE  = 4'd6,
     SELECT_RESULT  = 4'd7,
     SELECT_WORD    = 4'd8,
-    SELECT_RELEASE = 4'd9,
-    SELECT_SETTLE  = 4'd10,
-    SELECT_CHECK   = 4'd11
+    SELECT_SETTLE  = 4'd10
   } select_state_e;
 
   select_state_e                                    state_q;
@@ -107,6 +106,9 @@ module cbt_select
   logic            [         SLOT_W-1:0]            best_slot_q;
   logic            [         PASS_W-1:0]            passes_q;
   logic                                             parity_seen_q;
+  logic            [          SLOTS-1:0]            kept_slots_q;
+  logic            [          SLOTS-1:0][METRIC_W-1:0] slot_metric_q;
+  logic                                             cand_take;
 
   // Rebuild
   logic                                             rebuild_setup;
@@ -127,30 +129,11 @@ module cbt_select
   rebuild_result_t                                  rebuild_result;
   rebuild_result_t                                  cand_result_q;
 
-  // Word RAM, check and release
+  // Word RAM
   logic            [          SLOTS-1:0]            slot_write;
   logic            [          SLOTS-1:0]            slot_read;
-  logic            [          SLOTS-1:0][SYM_W-1:0] slot_read_data;
-  logic            [          SYM_W-1:0]            best_read_data;
   logic            [          SLOTS-1:0]            slot_parity_error;
-  logic            [          POS_W-1:0]            read_position_q;
-  logic                                             read_restart;
-  logic                                             read_done_q;
-  logic                                             check_issue;
-  logic                                             release_issue;
-  logic                                             read_issue;
-  logic                                             fetch_valid_q;
-  logic            [          POS_W-1:0]            fetch_position_q;
-  logic                                             fetch_from_word_q;
-  logic                                             fetch_from_best;
   logic                                             setup_q;
-  select_symbol_t                                   fetch_symbol;
-  // The issue keeps room in the FIFO, and the bound checker holds in_ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                             fifo_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic            [RELEASE_COUNT_W-1:0]            fifo_count;
-  gf_t                                              hard_symbol;
 
   assign ctrl_select_word_ready = (state_q == SELECT_IDLE) && rebuild_cmd_ready;
   assign word_accept = ctrl_select_word_valid && ctrl_select_word_ready;
@@ -208,21 +191,11 @@ module cbt_select
         end
         SELECT_RESULT: begin
           if (select_ctrl_pass_ready) begin
-            state_q <= result_release_q ? SELECT_CHECK : SELECT_PASS;
-          end
-        end
-        SELECT_CHECK: begin
-          if (read_done_q) begin
-            state_q <= SELECT_WORD;
+            state_q <= result_release_q ? SELECT_WORD : SELECT_PASS;
           end
         end
         SELECT_WORD: begin
           if (select_ctrl_word_ready) begin
-            state_q <= SELECT_RELEASE;
-          end
-        end
-        SELECT_RELEASE: begin
-          if (read_done_q && !fetch_valid_q && !select_dma_valid) begin
             state_q <= SELECT_IDLE;
           end
         end
@@ -305,6 +278,7 @@ module cbt_select
   end
 
   assign better = cand_result_q.kept && (!win_valid_q || cand_result_q.metric < win_metric_q);
+  assign cand_take = (state_q == SELECT_CAND) && select_ctrl_cand_ready;
 
   // Pass winner, the smallest M and the first found on ties
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,6 +303,26 @@ module cbt_select
       if (better) begin
         win_valid_q <= 1'b1;
       end
+    end
+  end
+
+  // Kept candidates of the last computed pass by slot, with their metrics. A
+  // reused pass keeps them, as it keeps the winner.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_slots_q <= '0;
+    end else if (clear || word_accept) begin
+      kept_slots_q <= '0;
+    end else if (pass_accept && !ctrl_select_pass.reused) begin
+      kept_slots_q <= '0;
+    end else if (cand_take && cand_result_q.kept) begin
+      kept_slots_q[free_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_take && cand_result_q.kept) begin
+      slot_metric_q[free_slot] <= cand_result_q.metric;
     end
   end
 
@@ -433,7 +427,7 @@ module cbt_select
   // Word RAM, one slot per candidate of a pass and one for the running best
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     assign slot_write[slot] = word_wr_en && word_wr_slot == SLOT_W'(slot);
-    assign slot_read[slot]  = read_issue && fetch_from_best && best_slot_q == SLOT_W'(slot);
+    assign slot_read[slot]  = release_word_rd_en[slot];
 
     cbt_ram_sp #(
         .WIDTH(SYM_W),
@@ -443,88 +437,28 @@ module cbt_select
         .rst_n       (rst_n),
         .read_enable (slot_read[slot]),
         .write_enable(slot_write[slot]),
-        .address     (slot_write[slot] ? word_wr_addr : read_position_q),
+        .address     (slot_write[slot] ? word_wr_addr : release_word_rd_addr),
         .write_data  (word_wr_data),
-        .read_data   (slot_read_data[slot]),
+        .read_data   (word_release_rd_data[slot]),
         .parity_error(slot_parity_error[slot]),
         .clear       (clear)
     );
   end
 
-  // Check and release. Both read the k message symbols in order from the
-  // best slot, or the LLR sums for the hard decisions, one per cycle. The
-  // check drops what it reads and only lets the RAM flag its parity, and the
-  // release then sends the same symbols through a small FIFO.
-  assign fetch_from_best = best_valid_q;
-  assign read_restart = (state_q == SELECT_RESULT) || (state_q == SELECT_WORD);
-  assign check_issue = (state_q == SELECT_CHECK) && !read_done_q;
-  assign release_issue   = (state_q == SELECT_RELEASE) && !read_done_q
-      && (32'(fifo_count) + 32'(fetch_valid_q) < RELEASE_DEPTH - 1);
-  assign read_issue = check_issue || release_issue;
+  assign select_llr_rd_en   = rebuild_llr_rd_en;
+  assign select_llr_rd_addr = rebuild_llr_rd_addr;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_done_q   <= 1'b0;
-      fetch_valid_q <= 1'b0;
-    end else if (clear) begin
-      read_done_q   <= 1'b0;
-      fetch_valid_q <= 1'b0;
-    end else begin
-      if (read_restart) begin
-        read_done_q <= 1'b0;
-      end else if (read_issue && read_position_q == word_q.k - 1'b1) begin
-        read_done_q <= 1'b1;
-      end
-      fetch_valid_q <= release_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_restart) begin
-      read_position_q <= '0;
-    end else if (read_issue) begin
-      read_position_q <= read_position_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_issue) begin
-      fetch_position_q  <= read_position_q;
-      fetch_from_word_q <= fetch_from_best;
-    end
-  end
-
-  assign select_llr_rd_en = rebuild_llr_rd_en || (read_issue && !fetch_from_best);
-  assign select_llr_rd_addr = (state_q == SELECT_CHECK || state_q == SELECT_RELEASE) ?
-      read_position_q : rebuild_llr_rd_addr;
-
-  // Symbol of the best slot, zero for a slot past the last
-  assign best_read_data = (best_slot_q < SLOT_W'(SLOTS)) ? slot_read_data[best_slot_q] : '0;
+  // Candidate set of the release
+  assign select_release_best_valid = best_valid_q;
+  assign select_release_best_slot  = best_slot_q;
+  assign select_release_metric     = slot_metric_q;
 
   always_comb begin
-    for (int unsigned bit_index = 0; bit_index < BITS_PER_SYM; bit_index++) begin
-      hard_symbol[bit_index] = llr_select_rd_data[bit_index][LLR_W-1];
+    select_release_member = kept_slots_q;
+    if (best_valid_q) begin
+      select_release_member[best_slot_q] = 1'b1;
     end
-    fetch_symbol.position = fetch_position_q;
-    fetch_symbol.symbol   = fetch_from_word_q ? best_read_data : hard_symbol;
-    fetch_symbol.last     = fetch_position_q == word_q.k - 1'b1;
   end
-
-  cbt_fifo #(
-      .WIDTH($bits(select_symbol_t)),
-      .DEPTH(RELEASE_DEPTH)
-  ) u_release_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fetch_valid_q),
-      .in_ready (fifo_in_ready),
-      .in_data  (fetch_symbol),
-      .out_valid(select_dma_valid),
-      .out_ready(select_dma_ready),
-      .out_data (select_dma_symbol),
-      .count    (fifo_count),
-      .clear    (clear)
-  );
 
   // Beats
   assign select_ctrl_cand_valid                  = (state_q == SELECT_CAND);

@@ -29,4 +29,6 @@ rtl/cbt_soft_table.sv
 rtl/cbt_soft_rows.sv
 rtl/cbt_soft_feed.sv
 rtl/cbt_soft_chunks.sv
+rtl/cbt_extrinsic.sv
+rtl/cbt_soft_release.sv
 rtl/cbt_soft_engine.sv

@@ -25,10 +25,10 @@ module cbt_select_sva
     input logic                                   select_ctrl_word_valid,
     input logic                                   select_ctrl_word_ready,
     input select_word_result_t                    select_ctrl_word_result,
-    input logic                                   select_dma_valid,
-    input logic                                   select_dma_ready,
-    input select_symbol_t                         select_dma_symbol,
-    input logic                [       POS_W-1:0] word_k,
+    input logic                [       SLOTS-1:0] select_release_member,
+    input logic                [       SLOTS-1:0] kept_slots_q,
+    input logic                [      LIST_W-1:0] kept_count_q,
+    input logic                [       SLOTS-1:0][METRIC_W-1:0] slot_metric_q,
     input logic                                   word_accept,
     input logic                                   rebuild_cmd_valid,
     input logic                                   rebuild_cmd_ready,
@@ -36,11 +36,6 @@ module cbt_select_sva
     input logic                                   best_valid_q,
     input logic                [      SLOT_W-1:0] best_slot_q,
     input logic                [    METRIC_W-1:0] best_metric_q,
-    input logic                                   fetch_valid_q,
-    input logic                                   fifo_in_ready,
-    input logic                                   checking,
-    input logic                                   check_issue,
-    input logic                                   word_state,
     input logic                                   clear
 );
 
@@ -57,23 +52,6 @@ module cbt_select_sva
     end
   end
 
-  // Check reads and cycles since the pass result
-  logic [POS_W:0] check_reads_q;
-  logic [POS_W:0] check_cycles_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_reads_q  <= '0;
-      check_cycles_q <= '0;
-    end else if (clear || !checking) begin
-      check_reads_q  <= '0;
-      check_cycles_q <= '0;
-    end else begin
-      check_reads_q  <= check_reads_q + (POS_W + 1)'(check_issue);
-      check_cycles_q <= check_cycles_q + 1'b1;
-    end
-  end
-
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || clear || clear_q);
@@ -82,12 +60,12 @@ module cbt_select_sva
   a_reset_idle :
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |->
                    !select_ctrl_cand_valid && !select_ctrl_pass_valid
-                   && !select_ctrl_word_valid && !select_dma_valid);
+                   && !select_ctrl_word_valid);
 
   a_clear_idle :
   assert property (disable iff (!rst_n) clear |=>
                    !select_ctrl_cand_valid && !select_ctrl_pass_valid
-                   && !select_ctrl_word_valid && !select_dma_valid);
+                   && !select_ctrl_word_valid);
 
   // Handshakes
   a_word_cmd_stable :
@@ -125,11 +103,6 @@ module cbt_select_sva
       select_ctrl_word_result
   ));
 
-  a_dma_stable :
-  assert property (select_dma_valid && !select_dma_ready |=> select_dma_valid && $stable(
-      select_dma_symbol
-  ));
-
   // A pass candidate never lands on the running best
   a_slot_free :
   assert property (rebuild_cmd_valid && best_valid_q |-> free_slot != best_slot_q);
@@ -162,26 +135,23 @@ module cbt_select_sva
   assert property (select_ctrl_word_valid && select_ctrl_word_result.status != STATUS_OK |->
                    select_ctrl_word_result.corrected == '0);
 
-  a_last_symbol :
-  assert property (select_dma_valid |-> select_dma_symbol.last ==
-                   (select_dma_symbol.position == word_k - 1'b1));
+  // Candidate set of the release: one slot per kept candidate of the last
+  // computed pass, none of them the running best's, whose metric its slot keeps
+  a_kept_slots :
+  assert property (select_ctrl_pass_valid |-> $countones(kept_slots_q) == 32'(kept_count_q));
 
-  a_message_only :
-  assert property (select_dma_valid |-> select_dma_symbol.position < word_k);
+  a_member_count :
+  assert property (select_ctrl_word_valid && best_valid_q |-> $countones(select_release_member)
+                   == 32'(kept_count_q) + 32'(!kept_slots_q[best_slot_q]));
 
-  // The check reads all k message symbols, sends nothing and ends within
-  // k + 1 cycles, so the word result comes k + 2 cycles after the pass result
-  a_check_quiet :
-  assert property (checking |-> !select_dma_valid && !fetch_valid_q);
+  a_best_metric :
+  assert property (best_valid_q |-> slot_metric_q[best_slot_q] == best_metric_q);
 
-  a_check_bound :
-  assert property (checking |-> check_cycles_q <= (POS_W + 1)'(word_k));
+  a_member_best :
+  assert property (best_valid_q |-> select_release_member[best_slot_q]);
 
-  a_check_complete :
-  assert property (checking ##1 word_state |-> $past(check_reads_q) == (POS_W + 1)'(word_k));
-
-  a_release_room :
-  assert property (fetch_valid_q |-> fifo_in_ready);
+  a_member_failed :
+  assert property (select_ctrl_word_valid && !best_valid_q |-> select_release_member == '0);
 
   // Every word RAM slot with a bad read counts, also in the cycle that a
   // clear follows
@@ -215,10 +185,10 @@ bind cbt_select cbt_select_sva u_cbt_select_sva (
     .select_ctrl_word_valid (select_ctrl_word_valid),
     .select_ctrl_word_ready (select_ctrl_word_ready),
     .select_ctrl_word_result(select_ctrl_word_result),
-    .select_dma_valid       (select_dma_valid),
-    .select_dma_ready       (select_dma_ready),
-    .select_dma_symbol      (select_dma_symbol),
-    .word_k                 (word_q.k),
+    .select_release_member  (select_release_member),
+    .kept_slots_q           (kept_slots_q),
+    .kept_count_q           (kept_count_q),
+    .slot_metric_q          (slot_metric_q),
     .word_accept            (word_accept),
     .rebuild_cmd_valid      (rebuild_cmd_valid),
     .rebuild_cmd_ready      (rebuild_cmd_ready),
@@ -226,10 +196,5 @@ bind cbt_select cbt_select_sva u_cbt_select_sva (
     .best_valid_q           (best_valid_q),
     .best_slot_q            (best_slot_q),
     .best_metric_q          (best_metric_q),
-    .fetch_valid_q          (fetch_valid_q),
-    .fifo_in_ready          (fifo_in_ready),
-    .checking               (state_q == SELECT_CHECK),
-    .check_issue            (check_issue),
-    .word_state             (state_q == SELECT_WORD),
     .clear                  (clear)
 );

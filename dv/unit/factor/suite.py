@@ -14,12 +14,16 @@ SOURCES = [
     "rtl/cbt_factor.sv",
     "rtl/cbt_rebuild.sv",
     "rtl/cbt_select.sv",
+    "rtl/cbt_extrinsic.sv",
+    "rtl/cbt_soft_release.sv",
     "rtl/sva/cbt_kes_sva.sv",
     "rtl/sva/cbt_fifo_sva.sv",
     "rtl/sva/cbt_ram_sva.sv",
     "rtl/sva/cbt_factor_sva.sv",
     "rtl/sva/cbt_select_sva.sv",
     "rtl/sva/cbt_rebuild_sva.sv",
+    "rtl/sva/cbt_soft_release_sva.sv",
+    "rtl/sva/cbt_extrinsic_sva.sv",
     "dv/unit/factor/tb_factor.sv",
 ]
 MODULES = ["test_factor", "test_select"]

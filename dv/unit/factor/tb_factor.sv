@@ -2,6 +2,9 @@
 // for the interpolation polynomial and two RAMs for the re-encoder and the
 // LLRs. tb_route sends the series from the factorizer to the test (0), from
 // the test to the selector (1) or from the factorizer to the selector (2).
+// The release unit is driven as the engine drives it: the check starts with
+// the pass result that releases the word, the word result is shown once the
+// check is done, and the stream starts when it is taken.
 module tb_factor
   import cbt_pkg::*;
   import cbt_factor_pkg::*;
@@ -57,6 +60,12 @@ module tb_factor
     output logic                                            dma_valid,
     input  logic                                            dma_ready,
     output logic         [      $bits(select_symbol_t)-1:0] dma_symbol,
+    input  logic                                            word_ext_en,
+    input  logic         [                      BETA_W-1:0] word_beta,
+    output logic                                            ext_valid,
+    input  logic                                            ext_ready,
+    output logic         [           $bits(ext_sym_t)-1:0] ext_data,
+    output logic                                            ext_last,
     output logic         [cbt_factor_pkg::SLOT_COUNT_W-1:0] select_parity_errors
 );
 
@@ -113,6 +122,31 @@ module tb_factor
   select_pass_result_t             pass_beat;
   select_word_result_t             word_beat;
   select_symbol_t                  dma_beat;
+  logic                            select_llr_rd_en;
+  logic                [POS_W-1:0] select_llr_rd_addr;
+  logic                            release_llr_rd_en;
+  logic                [POS_W-1:0] release_llr_rd_addr;
+  logic                            select_word_valid;
+  logic                            select_word_ready;
+  logic                            check_done;
+  logic                            release_check;
+  logic                            release_stream;
+  logic                [SLOTS-1:0] release_word_rd_en;
+  logic                [POS_W-1:0] release_word_rd_addr;
+  logic                [SLOTS-1:0][SYM_W-1:0] word_release_rd_data;
+  logic                            best_valid;
+  logic               [SLOT_W-1:0] best_slot;
+  logic                [SLOTS-1:0] member;
+  logic                [SLOTS-1:0][METRIC_W-1:0] metric;
+  logic                [POS_W-1:0] dma_position_q;
+  gf_t                             dma_byte;
+  logic                            dma_last;
+  ext_sym_t                        ext_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            stream_done;
+  logic                            release_fire;
+  logic                            release_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (tb_reenc_wr_en) begin
@@ -142,6 +176,7 @@ module tb_factor
   assign pass_result          = pass_beat;
   assign word_result          = word_beat;
   assign dma_symbol           = dma_beat;
+  assign ext_data             = ext_beat;
 
   cbt_select u_select (
       .clk                    (clk),
@@ -158,8 +193,8 @@ module tb_factor
       .select_reenc_rd_en     (reenc_rd_en),
       .select_reenc_rd_addr   (reenc_rd_addr),
       .reenc_select_rd_data   (reenc_rd_data),
-      .select_llr_rd_en       (llr_rd_en),
-      .select_llr_rd_addr     (llr_rd_addr),
+      .select_llr_rd_en       (select_llr_rd_en),
+      .select_llr_rd_addr     (select_llr_rd_addr),
       .llr_select_rd_data     (llr_rd_data),
       .select_ctrl_cand_valid (cand_valid),
       .select_ctrl_cand_ready (cand_ready),
@@ -167,14 +202,72 @@ module tb_factor
       .select_ctrl_pass_valid (pass_result_valid),
       .select_ctrl_pass_ready (pass_result_ready),
       .select_ctrl_pass_result(pass_beat),
-      .select_ctrl_word_valid (word_result_valid),
-      .select_ctrl_word_ready (word_result_ready),
+      .select_ctrl_word_valid (select_word_valid),
+      .select_ctrl_word_ready (select_word_ready),
       .select_ctrl_word_result(word_beat),
-      .select_dma_valid       (dma_valid),
-      .select_dma_ready       (dma_ready),
-      .select_dma_symbol      (dma_beat),
+      .release_word_rd_en       (release_word_rd_en),
+      .release_word_rd_addr     (release_word_rd_addr),
+      .word_release_rd_data     (word_release_rd_data),
+      .select_release_best_valid(best_valid),
+      .select_release_best_slot (best_slot),
+      .select_release_member    (member),
+      .select_release_metric    (metric),
       .parity_errors          (select_parity_errors),
       .clear                  (1'b0)
+  );
+
+  // Release, sequenced as in the engine
+  assign llr_rd_en         = select_llr_rd_en || release_llr_rd_en;
+  assign llr_rd_addr       = release_llr_rd_en ? release_llr_rd_addr : select_llr_rd_addr;
+  assign release_check     = pass_result_valid && pass_result_ready && pass_beat.release_word;
+  assign word_result_valid = select_word_valid && check_done;
+  assign select_word_ready = word_result_ready && check_done;
+  assign release_stream    = select_word_valid && select_word_ready;
+
+  always_ff @(posedge clk) begin
+    if (release_stream) begin
+      dma_position_q <= '0;
+    end else if (dma_valid && dma_ready) begin
+      dma_position_q <= dma_position_q + 1'b1;
+    end
+  end
+
+  assign dma_beat.position = dma_position_q;
+  assign dma_beat.symbol   = dma_byte;
+  assign dma_beat.last     = dma_last;
+
+  cbt_soft_release u_release (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_release_check       (release_check),
+      .ctrl_release_stream      (release_stream),
+      .ctrl_release_ext_en      (word_ext_en),
+      .ctrl_release_beta        (word_beta),
+      .n                        (word_n),
+      .k                        (word_k),
+      .select_release_best_valid(best_valid),
+      .select_release_best_slot (best_slot),
+      .select_release_member    (member),
+      .select_release_metric    (metric),
+      .release_ctrl_check_done  (check_done),
+      .release_ctrl_stream_done (stream_done),
+      .release_word_rd_en       (release_word_rd_en),
+      .release_word_rd_addr     (release_word_rd_addr),
+      .word_release_rd_data     (word_release_rd_data),
+      .release_llr_rd_en        (release_llr_rd_en),
+      .release_llr_rd_addr      (release_llr_rd_addr),
+      .llr_release_rd_data      (llr_rd_data),
+      .release_dma_valid        (dma_valid),
+      .release_dma_ready        (dma_ready),
+      .release_dma_byte         (dma_byte),
+      .release_dma_last         (dma_last),
+      .release_ext_valid        (ext_valid),
+      .release_ext_ready        (ext_ready),
+      .release_ext_data         (ext_beat),
+      .release_ext_last         (ext_last),
+      .release_sched_fire       (release_fire),
+      .release_sched_last       (release_last),
+      .clear                    (1'b0)
   );
 
   always_ff @(posedge clk) begin

@@ -14,6 +14,7 @@ import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
+from model import extrinsic as ext  # noqa: E402
 from model import soft_pass as sp  # noqa: E402
 
 import factor_env as env  # noqa: E402
@@ -131,21 +132,47 @@ def stop_decision(prof, tau, entry, previous):
     return bool(np.array_equal(entry.candidates[entry.winner], previous.candidates[previous.winner]))
 
 
-def check_word_wait(problems, label, prof, wait):
-    """The parity check of the k message symbols lies between the last pass result and the word
+def check_word_wait(problems, label, prof, wait, reads=None):
+    """The parity check of the release's reads lies between the last pass result and the word
     result. ``wait`` counts the cycles after the pass result's handshake in which the word result
-    is not yet valid: k reads and one cycle for the last read's parity, so the word result is valid
-    in the (k + 2)th cycle, never later than 255 cycles after the last pass."""
-    if wait != prof.k + 1:
+    is not yet valid: one cycle per read position (k, or n for an extrinsic word) and one for the
+    last read's parity, so the word result is valid in the (k + 2)th cycle, never later than 257
+    cycles after the last pass."""
+    reads = prof.k if reads is None else reads
+    if wait != reads + 1:
         problems.append(f"{label}: word result valid {wait + 1} cycles after the pass result, "
-                        f"expected k + 2 = {prof.k + 2}")
+                        f"expected {reads + 2}")
 
 
-async def run_word(bench, prof, llr, label, chain=False, on_release=None):
+def unpack_ext(value):
+    out = []
+    for b in range(8):
+        byte = (value >> (8 * b)) & 0xFF
+        out.append(byte - 256 if byte & 0x80 else byte)
+    return out
+
+
+async def collect_ext(bench, count, out):
+    """Extrinsic symbols under random backpressure until count are taken."""
+    dut = bench.dut
+    cycles = 0
+    while len(out) < count:
+        dut.ext_ready.value = int(random.random() < bench.ready_rate)
+        await Timer(1, unit="ns")
+        if int(dut.ext_valid.value) and int(dut.ext_ready.value):
+            out.append((unpack_ext(int(dut.ext_data.value)), int(dut.ext_last.value)))
+        await FallingEdge(dut.clk)
+        cycles += 1
+        assert cycles < CYCLE_LIMIT, "extrinsic symbols never came"
+    dut.ext_ready.value = 0
+
+
+async def run_word(bench, prof, llr, label, chain=False, on_release=None, beta=None):
     """One word through the selector, every pass checked against the model's
     trace. With chain set, the series come from the factorizer. on_release is
-    awaited right after the pass result that releases the word. Returns the
-    model result and the cycles of each computed pass."""
+    awaited right after the pass result that releases the word. beta turns on
+    the extrinsic output, whose every symbol is checked too. Returns the model
+    result and the cycles of each computed pass."""
     dut = bench.dut
     prof = sp.Profile.coerce(prof)
     code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
@@ -158,6 +185,9 @@ async def run_word(bench, prof, llr, label, chain=False, on_release=None):
     pass_cycles = {}
 
     dut.tb_route.value = 2 if chain else 1
+    dut.word_ext_en.value = int(beta is not None)
+    dut.word_beta.value = beta or 0
+    ext_word = beta is not None and result.status == "OK"
     await bench.load_word(code, llr, enc)
     await bench.start_word(prof, code)
 
@@ -218,8 +248,11 @@ async def run_word(bench, prof, llr, label, chain=False, on_release=None):
                 await on_release()
             break
 
+    symbols = []
+    if ext_word:
+        collector = cocotb.start_soon(collect_ext(bench, prof.n, symbols))
     word, wait = await bench.take(dut.word_result_valid, dut.word_result_ready, dut.word_result, WORD)
-    check_word_wait(problems, label, prof, wait)
+    check_word_wait(problems, label, prof, wait, prof.n if ext_word else prof.k)
     expect = {"status": STATUS[result.status], "list_size": result.list_size,
               "passes": result.passes, "corrected": result.corrected}
     for name, value in expect.items():
@@ -231,6 +264,16 @@ async def run_word(bench, prof, llr, label, chain=False, on_release=None):
         if symbol != want_symbol:
             problems.append(f"{label}: released {symbol}, model {want_symbol}")
             break
+    if ext_word:
+        await collector
+        want_ext = ext.soft_extrinsic(llr, result, beta)
+        for j, (values, last) in enumerate(symbols):
+            if values != [int(v) for v in want_ext[j]] or last != int(j == prof.n - 1):
+                problems.append(f"{label}: extrinsic symbol {j} {values} last {last}, model "
+                                f"{[int(v) for v in want_ext[j]]}")
+                break
+    elif int(dut.ext_valid.value):
+        problems.append(f"{label}: extrinsic symbol of a word without them")
     if on_release is None and int(dut.select_parity_errors.value):
         problems.append(f"{label}: parity error")
 
@@ -270,6 +313,27 @@ async def test_select_random_short(dut):
         llr = word_for(prof, rng, float(rng.uniform(0.45, 0.7)))
         await run_word(bench, prof, llr, f"word {word} RS({prof.n},{prof.k}) rule {prof.stop_rule} "
                        f"max L {prof.max_list}")
+
+
+@cocotb.test()
+async def test_select_ext(dut):
+    """Extrinsic output of the release: rescued noisy words under both rules, a FAILED word
+    (no symbols) and a word whose last pass was reused, at beta 0, 127 and between, every
+    symbol against the model under backpressure."""
+    bench = SelectBench(dut, ready_rate=0.6)
+    await bench.start()
+    rng = numpy_rng()
+    betas = (0, 127, 33)
+    for word in range(8):
+        prof, llr = find_word(rng, lambda p, r: r.status == "OK", rule="AB"[word % 2])
+        beta = betas[word % 3]
+        await run_word(bench, prof, llr, f"word {word} RS({prof.n},{prof.k}) rule "
+                       f"{prof.stop_rule} max L {prof.max_list} beta {beta}", beta=beta)
+    prof, llr = find_word(rng, lambda p, r: r.status == "FAILED")
+    await run_word(bench, prof, llr, "FAILED word beta 64", beta=64)
+    prof, llr = find_word(rng, lambda p, r: r.status == "OK" and r.trace[-1].reused)
+    await run_word(bench, prof, llr, f"reused last pass RS({prof.n},{prof.k}) rule "
+                   f"{prof.stop_rule} beta 127", beta=127)
 
 
 def find_word(rng, want, tries=400, **limits):
