@@ -2,9 +2,11 @@
 // sort read the word from the retention store, the re-encoder runs once, and
 // each list size then runs the assigner, the interpolation engine fed with the
 // roots of v and the constraints in the spec's issue order, the factorizer and
-// the selector, which checks the released word's parity and then sends it. A
-// parity error up to the end of that check restarts the word once by clearing
-// the units for a cycle; an abort does the same and leaves the engine idle.
+// the selector. The release unit then checks the parity of every read of the
+// release and sends the word, with its extrinsic values for a profile that asks
+// for them. A parity error up to the end of that check restarts the word once
+// by clearing the units for a cycle; an abort does the same and leaves the
+// engine idle.
 module cbt_soft_engine
   import cbt_pkg::*;
 (
@@ -27,6 +29,14 @@ module cbt_soft_engine
     output logic                               engine_dma_last,
     output logic         [          SEQ_W-1:0] engine_dma_seq,
     output logic         [      ROB_IDX_W-1:0] engine_dma_rob_idx,
+    output logic                               engine_ext_valid,
+    input  logic                               engine_ext_ready,
+    output ext_sym_t                           engine_ext_data,
+    output logic                               engine_ext_last,
+    output logic         [          SEQ_W-1:0] engine_ext_seq,
+    output logic         [      ROB_IDX_W-1:0] engine_ext_rob_idx,
+    output logic                               engine_sched_release_fire,
+    output logic                               engine_sched_release_last,
     output logic                               engine_sched_done_valid,
     input  logic                               engine_sched_done_ready,
     output word_result_t                       engine_sched_done_result,
@@ -232,14 +242,31 @@ module cbt_soft_engine
   logic select_ctrl_word_ready;
   cbt_factor_pkg::select_word_result_t select_ctrl_word_result;
   cbt_factor_pkg::select_word_result_t word_result_q;
-  logic select_dma_valid;
-  logic select_dma_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  cbt_factor_pkg::select_symbol_t select_dma_symbol;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [cbt_factor_pkg::SLOT_COUNT_W-1:0] select_parity_errors;
   logic pass_result_accept;
-  logic release_end;
+
+  // Release
+  logic [cbt_factor_pkg::SLOTS-1:0] release_word_rd_en;
+  logic [POS_W-1:0] release_word_rd_addr;
+  logic [cbt_factor_pkg::SLOTS-1:0][SYM_W-1:0] word_release_rd_data;
+  logic select_release_best_valid;
+  logic [cbt_factor_pkg::SLOT_W-1:0] select_release_best_slot;
+  logic [cbt_factor_pkg::SLOTS-1:0] select_release_member;
+  logic [cbt_factor_pkg::SLOTS-1:0][cbt_factor_pkg::METRIC_W-1:0] select_release_metric;
+  logic release_check;
+  logic release_stream;
+  logic release_check_done;
+  logic release_stream_done;
+  logic release_llr_rd_en;
+  logic [POS_W-1:0] release_llr_rd_addr;
+  logic release_dma_valid;
+  logic release_dma_ready;
+  logic [SYM_W-1:0] release_dma_byte;
+  logic release_dma_last;
+  logic release_ext_valid;
+  logic release_fire;
+  logic release_last;
+  logic word_result_accept;
 
   // Retention port and the poisoned release
   read_owner_e ret_owner_q;
@@ -313,7 +340,7 @@ module cbt_soft_engine
   end
 
   assign pass_result_accept = select_ctrl_pass_valid && select_ctrl_pass_ready;
-  assign release_end = select_dma_valid && select_dma_ready && select_dma_symbol.last;
+  assign word_result_accept = select_ctrl_word_valid && select_ctrl_word_ready;
 
   always_comb begin
     state_d = state_q;
@@ -335,8 +362,8 @@ module cbt_soft_engine
           state_d = select_ctrl_pass_result.release_word ? ENG_SEL_WORD : ENG_ASSIGN;
         end
       end
-      ENG_SEL_WORD: if (select_ctrl_word_valid) state_d = ENG_RELEASE;
-      ENG_RELEASE:  if (release_end) state_d = ENG_DONE;
+      ENG_SEL_WORD: if (word_result_accept) state_d = ENG_RELEASE;
+      ENG_RELEASE:  if (release_stream_done) state_d = ENG_DONE;
       ENG_HARD: begin
         if (engine_dma_valid && engine_dma_ready && engine_dma_last) state_d = ENG_DONE;
       end
@@ -786,8 +813,7 @@ module cbt_soft_engine
   assign ctrl_select_pass.reused = (state_q == ENG_REUSE);
   assign select_ctrl_pass_ready = (state_q == ENG_FACTOR && cmd_sent_q && cmd2_sent_q)
       || (state_q == ENG_REUSE && cmd_sent_q);
-  assign select_ctrl_word_ready = (state_q == ENG_SEL_WORD);
-  assign select_dma_ready = (state_q == ENG_RELEASE) && engine_dma_ready;
+  assign select_ctrl_word_ready = (state_q == ENG_SEL_WORD) && release_check_done;
 
   cbt_select u_select (
       .clk                    (clk),
@@ -816,22 +842,68 @@ module cbt_soft_engine
       .select_ctrl_word_valid (select_ctrl_word_valid),
       .select_ctrl_word_ready (select_ctrl_word_ready),
       .select_ctrl_word_result(select_ctrl_word_result),
-      .select_dma_valid       (select_dma_valid),
-      .select_dma_ready       (select_dma_ready),
-      .select_dma_symbol      (select_dma_symbol),
+      .release_word_rd_en       (release_word_rd_en),
+      .release_word_rd_addr     (release_word_rd_addr),
+      .word_release_rd_data     (word_release_rd_data),
+      .select_release_best_valid(select_release_best_valid),
+      .select_release_best_slot (select_release_best_slot),
+      .select_release_member    (select_release_member),
+      .select_release_metric    (select_release_metric),
       .parity_errors          (select_parity_errors),
       .clear                  (units_clear_q)
   );
 
   always_ff @(posedge clk) begin
-    if (select_ctrl_word_valid && select_ctrl_word_ready) begin
+    if (word_result_accept) begin
       word_result_q <= select_ctrl_word_result;
     end
   end
 
+  // Check from the pass result that releases the word, stream once the word
+  // result is taken
+  assign release_check = pass_result_accept && select_ctrl_pass_result.release_word
+      && !restart && !poison && !sched_engine_abort;
+  assign release_stream = (state_q == ENG_SEL_WORD) && word_result_accept && !restart && !poison
+      && !sched_engine_abort;
+  assign release_dma_ready = (state_q == ENG_RELEASE) && engine_dma_ready;
+
+  cbt_soft_release u_release (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_release_check       (release_check),
+      .ctrl_release_stream      (release_stream),
+      .ctrl_release_ext_en      (prof.user.ext_en),
+      .ctrl_release_beta        (prof.user.beta),
+      .n                        (n),
+      .k                        (k),
+      .select_release_best_valid(select_release_best_valid),
+      .select_release_best_slot (select_release_best_slot),
+      .select_release_member    (select_release_member),
+      .select_release_metric    (select_release_metric),
+      .release_ctrl_check_done  (release_check_done),
+      .release_ctrl_stream_done (release_stream_done),
+      .release_word_rd_en       (release_word_rd_en),
+      .release_word_rd_addr     (release_word_rd_addr),
+      .word_release_rd_data     (word_release_rd_data),
+      .release_llr_rd_en        (release_llr_rd_en),
+      .release_llr_rd_addr      (release_llr_rd_addr),
+      .llr_release_rd_data      (ret_engine_rd_data),
+      .release_dma_valid        (release_dma_valid),
+      .release_dma_ready        (release_dma_ready),
+      .release_dma_byte         (release_dma_byte),
+      .release_dma_last         (release_dma_last),
+      .release_ext_valid        (release_ext_valid),
+      .release_ext_ready        (engine_ext_ready && state_q == ENG_RELEASE),
+      .release_ext_data         (engine_ext_data),
+      .release_ext_last         (engine_ext_last),
+      .release_sched_fire       (release_fire),
+      .release_sched_last       (release_last),
+      .clear                    (units_clear_q)
+  );
+
   // Retention port: front end, selector, then the poisoned word's own reads
   assign fe_ret_read = fe_ret_rd_en && !units_clear_q;
-  assign select_ret_read = select_llr_rd_en && !units_clear_q;
+  assign select_ret_read = (select_llr_rd_en || release_llr_rd_en) && !units_clear_q;
   assign hard_read = (state_q == ENG_HARD) && !hard_pending_q && !hard_out_valid_q;
   assign engine_ret_rd_en = fe_ret_read || select_ret_read || hard_read;
   assign engine_ret_rd_slot = fe_ret_read ? fe_ret_rd_slot : req_q.ctx.ret_slot;
@@ -843,7 +915,7 @@ module cbt_soft_engine
       engine_ret_rd_addr = fe_ret_rd_addr;
     end else if (select_ret_read) begin
       ret_owner_d        = OWNER_B;
-      engine_ret_rd_addr = select_llr_rd_addr;
+      engine_ret_rd_addr = release_llr_rd_en ? release_llr_rd_addr : select_llr_rd_addr;
     end else if (hard_read) begin
       ret_owner_d = OWNER_C;
     end
@@ -906,14 +978,28 @@ module cbt_soft_engine
       engine_dma_byte  = hard_byte_q;
       engine_dma_last  = hard_position_q == k - 1'b1;
     end else begin
-      engine_dma_valid = (state_q == ENG_RELEASE) && select_dma_valid;
-      engine_dma_byte  = select_dma_symbol.symbol;
-      engine_dma_last  = select_dma_symbol.last;
+      engine_dma_valid = (state_q == ENG_RELEASE) && release_dma_valid;
+      engine_dma_byte  = release_dma_byte;
+      engine_dma_last  = release_dma_last;
     end
   end
 
-  assign engine_dma_seq          = req_q.ctx.seq;
-  assign engine_dma_rob_idx      = req_q.ctx.rob_idx;
+  assign engine_dma_seq     = req_q.ctx.seq;
+  assign engine_dma_rob_idx = req_q.ctx.rob_idx;
+  assign engine_ext_valid   = (state_q == ENG_RELEASE) && release_ext_valid;
+  assign engine_ext_seq     = req_q.ctx.seq;
+  assign engine_ext_rob_idx = req_q.ctx.rob_idx;
+
+  // Release items for the scheduler's watchdog and flush
+  always_comb begin
+    if (state_q == ENG_HARD) begin
+      engine_sched_release_fire = engine_dma_valid && engine_dma_ready;
+      engine_sched_release_last = engine_dma_valid && engine_dma_ready && engine_dma_last;
+    end else begin
+      engine_sched_release_fire = (state_q == ENG_RELEASE) && release_fire;
+      engine_sched_release_last = (state_q == ENG_RELEASE) && release_last;
+    end
+  end
 
   assign engine_sched_done_valid = (state_q == ENG_DONE);
   always_comb begin

@@ -14,6 +14,15 @@ module cbt_soft_engine_sva
     input logic                               engine_dma_ready,
     input logic         [                7:0] engine_dma_byte,
     input logic                               engine_dma_last,
+    input logic                               engine_ext_valid,
+    input logic                               engine_ext_ready,
+    input ext_sym_t                           engine_ext_data,
+    input logic                               engine_ext_last,
+    input logic                               engine_sched_release_fire,
+    input logic                               engine_sched_release_last,
+    input logic         [          POS_W-1:0] n,
+    input logic         [          POS_W-1:0] k,
+    input logic                               ext_word,
     input logic                               engine_sched_done_valid,
     input logic                               engine_sched_done_ready,
     input word_result_t                       engine_sched_done_result,
@@ -38,6 +47,29 @@ module cbt_soft_engine_sva
     end
   end
 
+  // Bytes, extrinsic symbols and release ends of the word in flight
+  logic [POS_W:0] bytes_q;
+  logic [POS_W:0] symbols_q;
+  logic [1:0]     release_ends_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bytes_q        <= '0;
+      symbols_q      <= '0;
+      release_ends_q <= '0;
+    end else if (sched_engine_abort || (sched_engine_start_valid && sched_engine_start_ready)) begin
+      bytes_q        <= '0;
+      symbols_q      <= '0;
+      release_ends_q <= '0;
+    end else begin
+      bytes_q   <= bytes_q + (POS_W + 1)'(engine_dma_valid && engine_dma_ready);
+      symbols_q <= symbols_q + (POS_W + 1)'(engine_ext_valid && engine_ext_ready);
+      if (engine_sched_release_last && release_ends_q != 2'd3) begin
+        release_ends_q <= release_ends_q + 1'b1;
+      end
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -57,6 +89,14 @@ module cbt_soft_engine_sva
       engine_dma_last
   ));
 
+  a_ext_stable :
+  assert property (engine_ext_valid && !engine_ext_ready && !sched_engine_abort |=>
+                   engine_ext_valid && $stable(
+      engine_ext_data
+  ) && $stable(
+      engine_ext_last
+  ));
+
   a_done_stable :
   assert property (engine_sched_done_valid && !engine_sched_done_ready && !sched_engine_abort |=>
                    engine_sched_done_valid && $stable(
@@ -72,6 +112,25 @@ module cbt_soft_engine_sva
 
   a_dma_in_flight :
   assert property (engine_dma_valid |-> in_flight_q);
+
+  a_ext_in_flight :
+  assert property (engine_ext_valid |-> in_flight_q);
+
+  // Extrinsic values only for a word of an extrinsic profile that the
+  // selector released OK, and the done beat after every byte and symbol
+  a_ext_word_only :
+  assert property (engine_ext_valid |-> ext_word);
+
+  a_done_after_release :
+  assert property (engine_sched_done_valid |-> bytes_q == (POS_W + 1)'(k)
+                   && symbols_q == (ext_word ? (POS_W + 1)'(n) : '0) && release_ends_q == 2'd1);
+
+  a_release_fire :
+  assert property (engine_sched_release_fire == (engine_dma_valid && engine_dma_ready
+                   || engine_ext_valid && engine_ext_ready));
+
+  a_release_last :
+  assert property (engine_sched_release_last |-> engine_sched_release_fire);
 
   a_pass_in_flight :
   assert property (engine_sched_pass_start |-> in_flight_q);
@@ -115,6 +174,16 @@ bind cbt_soft_engine cbt_soft_engine_sva u_cbt_soft_engine_sva (
     .engine_dma_ready        (engine_dma_ready),
     .engine_dma_byte         (engine_dma_byte),
     .engine_dma_last         (engine_dma_last),
+    .engine_ext_valid        (engine_ext_valid),
+    .engine_ext_ready        (engine_ext_ready),
+    .engine_ext_data         (engine_ext_data),
+    .engine_ext_last         (engine_ext_last),
+    .engine_sched_release_fire(engine_sched_release_fire),
+    .engine_sched_release_last(engine_sched_release_last),
+    .n                       (n),
+    .k                       (k),
+    .ext_word                (prof.user.ext_en && word_result_q.status == STATUS_OK
+                              && !poisoned_q),
     .engine_sched_done_valid (engine_sched_done_valid),
     .engine_sched_done_ready (engine_sched_done_ready),
     .engine_sched_done_result(engine_sched_done_result),

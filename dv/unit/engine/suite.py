@@ -17,6 +17,8 @@ SOURCES = [
     "rtl/sva/cbt_soft_rows_sva.sv",
     "rtl/sva/cbt_soft_feed_sva.sv",
     "rtl/sva/cbt_soft_chunks_sva.sv",
+    "rtl/sva/cbt_soft_release_sva.sv",
+    "rtl/sva/cbt_extrinsic_sva.sv",
     "rtl/sva/cbt_soft_engine_sva.sv",
     "dv/unit/engine/tb_engine.sv",
 ]

@@ -24,6 +24,8 @@ module tb_engine
     input  logic [            BUDGET_W-1:0] req_budget,
     input  logic [              LIST_W-1:0] req_max_list,
     input  logic                            req_stop_rule,
+    input  logic                            req_ext_en,
+    input  logic [              BETA_W-1:0] req_beta,
     input  logic [            NK_MAX*8-1:0] req_roots,
     input  logic [            NK_MAX*8-1:0] req_syndromes,
     input  logic [          RET_SLOT_W-1:0] req_ret_slot,
@@ -39,6 +41,14 @@ module tb_engine
     output logic                            dma_last,
     output logic [               SEQ_W-1:0] dma_seq,
     output logic [           ROB_IDX_W-1:0] dma_rob_idx,
+    output logic                            ext_valid,
+    input  logic                            ext_ready,
+    output logic [           EXT_SYM_W-1:0] ext_data,
+    output logic                            ext_last,
+    output logic [               SEQ_W-1:0] ext_seq,
+    output logic [           ROB_IDX_W-1:0] ext_rob_idx,
+    output logic                            release_fire,
+    output logic                            release_last,
     output logic                            done_valid,
     input  logic                            done_ready,
     output logic [$bits(word_result_t)-1:0] done_result,
@@ -66,6 +76,8 @@ module tb_engine
     req.ctx.hdr.prof.user.budget    = req_budget;
     req.ctx.hdr.prof.user.max_list  = req_max_list;
     req.ctx.hdr.prof.user.stop_rule = req_stop_rule;
+    req.ctx.hdr.prof.user.ext_en    = req_ext_en;
+    req.ctx.hdr.prof.user.beta      = req_beta;
     req.ctx.hdr.prof.red            = cbt_gf_pkg::gf_red_from_poly(req_poly);
     req.ctx.hdr.prof.nk             = NK_W'(req_n - req_k);
     req.ctx.hdr.prof.t              = T_W'((req_n - req_k) >> 1);
@@ -124,6 +136,14 @@ module tb_engine
       .engine_dma_last           (dma_last),
       .engine_dma_seq            (dma_seq),
       .engine_dma_rob_idx        (dma_rob_idx),
+      .engine_ext_valid          (ext_valid),
+      .engine_ext_ready          (ext_ready),
+      .engine_ext_data           (ext_data),
+      .engine_ext_last           (ext_last),
+      .engine_ext_seq            (ext_seq),
+      .engine_ext_rob_idx        (ext_rob_idx),
+      .engine_sched_release_fire (release_fire),
+      .engine_sched_release_last (release_last),
       .engine_sched_done_valid   (done_valid),
       .engine_sched_done_ready   (done_ready),
       .engine_sched_done_result  (result),

@@ -16,6 +16,7 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from model import channel  # noqa: E402
+from model import extrinsic as ext  # noqa: E402
 from model import soft_pass as sp  # noqa: E402
 
 CLOCK_NS = 10
@@ -38,7 +39,7 @@ INPUTS = ("tb_ret_wr_en", "tb_ret_wr_slot", "tb_ret_wr_addr", "tb_ret_wr_data", 
           "tb_fault_addr", "tb_fault_count", "start_valid", "req_poly", "req_fcr", "req_n",
           "req_k", "req_budget", "req_max_list", "req_stop_rule", "req_roots", "req_syndromes",
           "req_ret_slot", "req_seq", "req_rob_idx", "req_flags", "tb_abort", "dma_ready",
-          "done_ready")
+          "done_ready", "req_ext_en", "req_beta", "ext_ready")
 
 
 def unpack_result(value):
@@ -47,6 +48,15 @@ def unpack_result(value):
     for name, width in RESULT:
         position -= width
         out[name] = (value >> position) & ((1 << width) - 1)
+    return out
+
+
+def unpack_ext(value):
+    """Eight signed extrinsic bytes of one symbol, byte b for bit b."""
+    out = []
+    for b in range(8):
+        byte = (value >> (8 * b)) & 0xFF
+        out.append(byte - 256 if byte & 0x80 else byte)
     return out
 
 
@@ -106,10 +116,11 @@ def channel_word(code, rng, ebn0_db, errors_low, errors_high):
 
 
 class Bench:
-    def __init__(self, dut, dma_rate=1.0, done_rate=1.0):
+    def __init__(self, dut, dma_rate=1.0, done_rate=1.0, ext_rate=1.0):
         self.dut = dut
         self.dma_rate = dma_rate
         self.done_rate = done_rate
+        self.ext_rate = ext_rate
         self.seq = 0
 
     async def start(self):
@@ -141,12 +152,14 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.tb_fault_en.value = 0
 
-    async def run(self, prof, llr, slot=3, flags=FLAG_SCREENED, hook=None, syndromes=None):
-        """One word; returns the result fields, the message bytes, the cycles per
-        stage and the cycles from the start to each pass result."""
+    async def run(self, prof, llr, slot=3, flags=FLAG_SCREENED, hook=None, syndromes=None,
+                  beta=None):
+        """One word; returns the result fields, the message bytes, the extrinsic symbols, the
+        cycles per stage and the cycles from the start to each pass result. beta enables the
+        extrinsic output with that value."""
         dut = self.dut
         prof = sp.Profile.coerce(prof)
-        await self.request(prof, llr, slot, flags, syndromes)
+        await self.request(prof, llr, slot, flags, syndromes, beta)
         dut.start_valid.value = 1
         while True:
             await Timer(1, unit="ns")
@@ -157,7 +170,7 @@ class Bench:
         dut.start_valid.value = 0
         return await self.collect(prof, hook)
 
-    async def request(self, prof, llr, slot=3, flags=FLAG_SCREENED, syndromes=None):
+    async def request(self, prof, llr, slot=3, flags=FLAG_SCREENED, syndromes=None, beta=None):
         """Load the word into the retention stand-in and drive the request fields."""
         dut = self.dut
         code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
@@ -172,7 +185,8 @@ class Bench:
                   "req_stop_rule": int(prof.stop_rule == "B"),
                   "req_roots": pack_array(roots, 8), "req_syndromes": pack_array(syndromes, 8),
                   "req_ret_slot": slot, "req_seq": self.seq, "req_rob_idx": self.seq % 64,
-                  "req_flags": flags}
+                  "req_flags": flags, "req_ext_en": int(beta is not None),
+                  "req_beta": beta or 0}
         for name, value in fields.items():
             getattr(dut, name).value = value
 
@@ -183,6 +197,8 @@ class Bench:
         pass_ends = []
         pass_starts = 0
         message = []
+        symbols = []
+        release_last = []
         problems = []
         cycle = 0
         result = None
@@ -195,6 +211,7 @@ class Bench:
                 stages[name] = stages.get(name, 0) + 1
             dut.dma_ready.value = int(random.random() < self.dma_rate)
             dut.done_ready.value = int(random.random() < self.done_rate)
+            dut.ext_ready.value = int(random.random() < self.ext_rate)
             await Timer(1, unit="ns")
             if state in PASS_STATES and int(dut.u_engine.pass_result_accept.value):
                 pass_ends.append(cycle + 1)
@@ -206,6 +223,19 @@ class Bench:
                                     f"at byte {len(message) - 1}")
                 if int(dut.dma_seq.value) != self.seq:
                     problems.append("sequence number on the byte stream")
+            ext_fire = int(dut.ext_valid.value) and int(dut.ext_ready.value)
+            if ext_fire:
+                symbols.append(unpack_ext(int(dut.ext_data.value)))
+                if int(dut.ext_last.value) != int(len(symbols) == prof.n):
+                    problems.append(f"last flag {int(dut.ext_last.value)} "
+                                    f"at extrinsic symbol {len(symbols) - 1}")
+                if int(dut.ext_seq.value) != self.seq or int(dut.ext_rob_idx.value) != self.seq % 64:
+                    problems.append("sequence number on the extrinsic stream")
+            byte_fire = int(dut.dma_valid.value) and int(dut.dma_ready.value)
+            if int(dut.release_fire.value) != int(bool(byte_fire or ext_fire)):
+                problems.append(f"release fire {int(dut.release_fire.value)} at cycle {cycle}")
+            if int(dut.release_last.value):
+                release_last.append((len(message), len(symbols)))
             if int(dut.done_valid.value) and int(dut.done_ready.value):
                 result = unpack_result(int(dut.done_result.value))
             await FallingEdge(dut.clk)
@@ -213,15 +243,42 @@ class Bench:
             assert cycle < WORD_LIMIT, "word never completed"
         dut.dma_ready.value = 0
         dut.done_ready.value = 0
-        return {"result": result, "message": message, "stages": stages, "pass_ends": pass_ends,
-                "pass_starts": pass_starts, "problems": problems, "cycles": cycle}
+        dut.ext_ready.value = 0
+        if len(release_last) != 1 or release_last[0] != (len(message), len(symbols)):
+            problems.append(f"release ends {release_last}, {len(message)} bytes and "
+                            f"{len(symbols)} extrinsic symbols")
+        return {"result": result, "message": message, "symbols": symbols, "stages": stages,
+                "pass_ends": pass_ends, "pass_starts": pass_starts, "problems": problems,
+                "cycles": cycle}
 
 
-def compare(dut, prof, llr, got, label, flags=FLAG_SCREENED, retried=False, poisoned=False):
+def compare_ext(prof, llr, got, model, beta, problems):
+    """Every extrinsic symbol of an OK word of an extrinsic profile against the model, none for
+    any other word."""
+    if beta is None or model.status != "OK":
+        if got["symbols"]:
+            problems.append(f"{len(got['symbols'])} extrinsic symbols, none expected")
+        return
+    want = ext.soft_extrinsic(llr, model, beta)
+    if len(got["symbols"]) != prof.n:
+        problems.append(f"{len(got['symbols'])} extrinsic symbols, n = {prof.n}")
+    for j, (values, expect) in enumerate(zip(got["symbols"], want)):
+        if values != [int(v) for v in expect]:
+            problems.append(f"extrinsic symbol {j}: {values}, model {[int(v) for v in expect]}")
+            break
+
+
+def compare(dut, prof, llr, got, label, flags=FLAG_SCREENED, retried=False, poisoned=False,
+            beta=None):
     prof = sp.Profile.coerce(prof)
     model = sp.soft_decode(llr, prof)
     res = got["result"]
     problems = list(got["problems"])
+    if poisoned:
+        if got["symbols"]:
+            problems.append(f"{len(got['symbols'])} extrinsic symbols on a poisoned word")
+    else:
+        compare_ext(prof, llr, got, model, beta, problems)
     hard = [int(v) for v in sp.hard_decisions(llr)]
     if poisoned:
         want = {"status": STATUS["FAILED"], "corrected": 0}
@@ -374,7 +431,7 @@ async def test_k1(dut):
 async def test_rs255_cycles(dut):
     """RS(255,223) words just past t errors: L = 1 at cost 256 (limit 4,000
     cycles from the start to the selection result) and max list 4 at cost 640
-    (limit 12,000), with the cycles of every stage."""
+    (limit 12,000), with the cycles of every stage, the extrinsic output on."""
     bench = Bench(dut)
     await bench.start()
     rng = numpy_rng()
@@ -395,8 +452,9 @@ async def test_rs255_cycles(dut):
         for max_list, (budget, limit) in limits.items():
             prof = sp.Profile(poly=0x11D, fcr=1, n=255, k=223, budget=budget, max_list=max_list,
                               stop_rule="A")
-            got = await bench.run(prof, llr)
-            compare(dut, prof, llr, got, f"RS(255,223) word {word} max L {max_list} B {budget}")
+            got = await bench.run(prof, llr, beta=64)
+            compare(dut, prof, llr, got, f"RS(255,223) word {word} max L {max_list} B {budget}",
+                    beta=64)
             total = got["pass_ends"][-1]
             stages = ", ".join(f"{name} {got['stages'][name]}" for name in STAGES
                                if name in got["stages"])
@@ -411,20 +469,25 @@ async def test_rs255_cycles(dut):
 @cocotb.test()
 async def test_rs255_list1_occupancy(dut):
     """Engine time per word at RS(255,223), list size 1 and cost 256 (the line-rate escalation
-    profile), start handshake to done handshake, on words just past t errors."""
+    profile), start handshake to done handshake, on words just past t errors, each word once
+    without and once with the extrinsic output."""
     bench = Bench(dut)
     await bench.start()
     rng = numpy_rng()
     code = sp.Code(0x11D, 0, 255, 223)
     prof = sp.Profile(poly=0x11D, fcr=0, n=255, k=223, budget=256, max_list=1, stop_rule="A")
-    occupancy = []
+    occupancy = {None: [], 64: []}
     for word in range(12):
         llr = channel_word(code, rng, 5.5, code.t + 1, code.t + 2)
-        got = await bench.run(prof, llr)
-        compare(dut, prof, llr, got, f"RS(255,223) L 1 B 256 word {word}")
-        occupancy.append(got["cycles"])
-        assert got["pass_ends"][-1] <= 4000, f"word {word}: pass result at {got['pass_ends'][-1]} cycles"
-    dut._log.info(f"OCCUPANCY RS(255,223) L 1 B 256, start to done in cycles: {occupancy}")
+        for beta in occupancy:
+            got = await bench.run(prof, llr, beta=beta)
+            compare(dut, prof, llr, got, f"RS(255,223) L 1 B 256 word {word} beta {beta}",
+                    beta=beta)
+            occupancy[beta].append(got["cycles"])
+            assert got["pass_ends"][-1] <= 4000, f"word {word}: pass result at {got['pass_ends'][-1]} cycles"
+    dut._log.info(f"OCCUPANCY RS(255,223) L 1 B 256, start to done in cycles: {occupancy[None]}")
+    dut._log.info(f"OCCUPANCY RS(255,223) L 1 B 256 extrinsic on, start to done in cycles: "
+                  f"{occupancy[64]}")
 
 
 @cocotb.test()
@@ -704,3 +767,256 @@ async def test_small_budgets(dut):
         got = await bench.run(prof, llr)
         compare(dut, prof, llr, got, f"RS({prof.n},{prof.k}) B {prof.budget} max L "
                 f"{prof.max_list} rule {prof.stop_rule}")
+
+
+def ext_cases(prof, model):
+    """Cases of the extrinsic tests that one OK word shows."""
+    if model.status != "OK":
+        return set()
+    last = model.trace[-1]
+    released = np.asarray(model.word)
+    competitors = {tuple(int(v) for v in c) for c in last.candidates
+                   if not np.array_equal(c, released)}
+    cases = {f"L {model.list_size} rule {prof.stop_rule}"}
+    if last.reused:
+        cases.add("reused")
+    if prof.stop_rule == "B" and (last.winner is None
+                                  or not np.array_equal(last.candidates[last.winner], released)):
+        cases.add("rule B, d from an earlier pass")
+    if competitors:
+        cases.add("competitor")
+    if len(competitors) >= 2:
+        cases.add("two competitors")
+    return cases
+
+
+EXT_CASES = [f"L {size} rule {rule}" for size in range(1, 5) for rule in "AB"] + [
+    "reused", "rule B, d from an earlier pass", "competitor", "two competitors"]
+
+
+def ambiguous_word(code, rng, ways):
+    """LLRs between two or three codewords at the minimum distance from each other (c, c + e
+    and c + a e, e a shifted generator). On the positions of e the hard decisions follow the
+    words in turn, with one position of a two-way word on neither, and the bits that lead to
+    any of the words get small magnitudes, so the list decoder tends to find them all."""
+    gf = code.gf
+    generator = gf.poly_from_roots(gf.alpha_pow(code.fcr + np.arange(code.nk)))
+    first = codeword(code, rng)
+    shift = int(rng.integers(0, code.k))
+    offset = np.zeros(code.n, dtype=np.int64)
+    offset[shift:shift + code.nk + 1] = np.asarray(generator, dtype=np.int64)
+    offset = offset[::-1]
+    words = [first, first ^ offset, first ^ gf.mul(offset, int(rng.integers(2, 256)))][:ways]
+    for word in words:
+        assert not np.any(code.syndromes(word)), "offset word is not a codeword"
+    differ = np.flatnonzero(offset)
+    rng.shuffle(differ)
+    received = first.copy()
+    for index, s in enumerate(differ):
+        received[s] = words[index % ways][s]
+    if ways == 2:
+        third = differ[-1]
+        received[third] = first[third] ^ int(rng.integers(1, 256))
+        if received[third] == words[1][third]:
+            received[third] ^= 0x80
+    magnitude = rng.integers(40, 90, size=(code.n, 8))
+    for s in differ:
+        near = 0
+        for word in words:
+            near |= int(word[s] ^ received[s])
+        for b in range(8):
+            if near >> b & 1:
+                magnitude[s, b] = rng.integers(1, 12)
+    bits = (received[:, None] >> np.arange(8)) & 1
+    return magnitude * (1 - 2 * bits)
+
+
+AMBIGUOUS_CODES = [(40, 32, 640), (30, 20, 1000), (24, 16, 640), (24, 12, 1000), (24, 8, 1000)]
+
+
+def find_ext_word(rng, wanted, tries=400):
+    """A code, profile and word showing one of the wanted cases: words between two codewords
+    mostly, channel words at t + 1 to t + 3 errors otherwise."""
+    for attempt in range(tries):
+        n, k, budget = AMBIGUOUS_CODES[int(rng.integers(0, len(AMBIGUOUS_CODES)))]
+        prof = sp.Profile(poly=int(rng.choice([0x11D, 0x12B])), fcr=int(rng.integers(0, 3)),
+                          n=n, k=k, budget=budget, max_list=int(rng.integers(1, 5)),
+                          stop_rule=str(rng.choice(["A", "B"])))
+        code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+        if attempt % 4 == 3:
+            llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        else:
+            llr = ambiguous_word(code, rng, 2 + attempt % 2)
+        model = sp.soft_decode(llr, prof)
+        cases = ext_cases(prof, model) & wanted
+        if cases:
+            return prof, llr, cases
+    return None
+
+
+@cocotb.test()
+async def test_ext_cases(dut):
+    """Extrinsic values of released words against the model: list sizes 1 to 4 under both
+    stopping rules, a reused last pass, a rule-B word whose released word came from an earlier
+    pass, last passes with one and two competitors, beta 0 and 127, with backpressure on the
+    bytes and the extrinsic symbols."""
+    bench = Bench(dut, dma_rate=0.7, ext_rate=0.4)
+    await bench.start()
+    rng = numpy_rng()
+    missing = set(EXT_CASES)
+    betas = [0, 127, 1, 64]
+    words = 0
+    while missing:
+        found = find_ext_word(rng, missing)
+        if found is None:
+            break
+        prof, llr, cases = found
+        beta = betas[words % len(betas)]
+        got = await bench.run(prof, llr, beta=beta)
+        compare(dut, prof, llr, got, f"RS({prof.n},{prof.k}) max L {prof.max_list} rule "
+                f"{prof.stop_rule} beta {beta}: {sorted(cases)}", beta=beta)
+        missing -= cases
+        words += 1
+    assert not missing, f"no word found for {sorted(missing)}"
+
+
+@cocotb.test()
+async def test_ext_mixed(dut):
+    """Words with and without the extrinsic output in turn, FAILED words of an extrinsic
+    profile (no symbols), and random words at beta 0 and 127 with the extrinsic stream stalled
+    for long stretches."""
+    bench = Bench(dut, dma_rate=0.8, ext_rate=0.15)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    seen = {"OK": 0, "FAILED": 0}
+    for word in range(10):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=1 + word % 4,
+                          stop_rule="AB"[word % 2])
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        beta = None if word % 2 else (0, 127)[word // 2 % 2]
+        got = await bench.run(prof, llr, beta=beta)
+        model = compare(dut, prof, llr, got, f"word {word} beta {beta}", beta=beta)
+        if beta is not None:
+            seen[model.status] += 1
+    for status in ("OK", "FAILED"):
+        if not seen[status]:
+            prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4,
+                              stop_rule="A")
+            llr = rescued_or_failed(code, prof, rng, status)
+            got = await bench.run(prof, llr, beta=16)
+            compare(dut, prof, llr, got, f"{status} word beta 16", beta=16)
+
+
+class CompetitorFlip:
+    """Flips the parity bit of symbol ``address`` in a word RAM slot of the candidate set other
+    than the released word's when the engine enters ``state``, once."""
+
+    def __init__(self, dut, state, address):
+        self.dut = dut
+        self.state = state
+        self.address = address
+        self.previous = None
+        self.slot = None
+
+    async def __call__(self, cycle):
+        state = int(self.dut.u_engine.state_q.value)
+        entered = state == self.state and self.previous != self.state
+        self.previous = state
+        if entered and self.slot is None:
+            select = self.dut.u_engine.u_select
+            member = int(select.select_release_member.value)
+            best = int(select.best_slot_q.value)
+            others = [slot for slot in range(5) if member >> slot & 1 and slot != best]
+            assert others, "no competitor slot in the candidate set"
+            self.slot = others[-1]
+            memory = select.g_slot[self.slot].u_word_ram.mem
+            memory[self.address].value = int(memory[self.address].value) ^ WORD_RAM_PARITY
+
+
+@cocotb.test()
+async def test_ext_parity(dut):
+    """Parity of an extrinsic release. A flipped parity bit of the last parity symbol (n - 1)
+    of a competitor's slot, which the message check of a word without extrinsic never reads,
+    restarts the word when it is flipped as the check starts (retried, values as the model
+    says). Flipped once the release stream has begun, it poisons the word: FAILED, poisoned,
+    not retried, with all k bytes and n symbols sent as read."""
+    bench = Bench(dut, dma_rate=0.8, ext_rate=0.6)
+    await bench.start()
+    rng = numpy_rng()
+    found = find_ext_word(rng, {"competitor"})
+    assert found is not None, "no word with a competitor"
+    prof, llr, _ = found
+    beta = 40
+
+    flip = CompetitorFlip(dut, 12, prof.n - 1)
+    got = await bench.run(prof, llr, hook=flip, beta=beta)
+    assert flip.slot is not None, "never reached the check"
+    compare(dut, prof, llr, got, f"competitor slot {flip.slot} flipped in the check",
+            retried=True, beta=beta)
+
+    flip = CompetitorFlip(dut, 13, prof.n - 1)
+    got = await bench.run(prof, llr, hook=flip, beta=beta)
+    assert flip.slot is not None, "never reached the release"
+    model = sp.soft_decode(llr, prof)
+    res = got["result"]
+    want = {"status": STATUS["FAILED"], "path": PATH_SOFT, "flags": FLAG_SCREENED | FLAG_POISONED,
+            "corrected": 0, "list_size": 0, "passes": 0}
+    problems = list(got["problems"])
+    problems += [f"{name} {res[name]}, expected {value}" for name, value in want.items()
+                 if res[name] != value]
+    if got["message"] != [int(v) for v in model.word[:prof.k]]:
+        problems.append(f"message differs from the released word ({len(got['message'])} bytes)")
+    compare_ext(prof, llr, got, model, beta, problems)
+    for line in problems:
+        dut._log.error(f"flip in the extrinsic release: {line}")
+    assert not problems, f"flip in the extrinsic release: {len(problems)} mismatches"
+
+
+@cocotb.test()
+async def test_ext_abort(dut):
+    """Abort in the middle of an extrinsic release, with symbols inside the extrinsic datapath:
+    the engine is idle within the bound with no byte or symbol offered, and the next extrinsic
+    word gives the model's values."""
+    bench = Bench(dut, ext_rate=0.5)
+    await bench.start()
+    rng = numpy_rng()
+    found = find_ext_word(rng, {"competitor"})
+    assert found is not None, "no word with a competitor"
+    prof, llr, _ = found
+    for delay in (3, prof.k + 5):
+        await bench.request(prof, llr, 4, beta=90)
+        dut.start_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        waited = 0
+        while int(dut.u_engine.state_q.value) != 13:
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < WORD_LIMIT, "never reached the release"
+        symbols = 0
+        for _ in range(delay):
+            dut.dma_ready.value = 1
+            dut.ext_ready.value = int(random.random() < 0.5)
+            await Timer(1, unit="ns")
+            symbols += int(dut.ext_valid.value) and int(dut.ext_ready.value)
+            await FallingEdge(dut.clk)
+        dut.dma_ready.value = 0
+        dut.ext_ready.value = 0
+        busy = int(dut.u_engine.u_release.u_extrinsic.out_valid.value)
+        dut.tb_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.tb_abort.value = 0
+        waited = 1
+        while not int(dut.start_ready.value):
+            assert not int(dut.ext_valid.value) and not int(dut.dma_valid.value)
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited <= 10 * ABORT_CYCLES, "engine not idle after the abort"
+        assert waited <= ABORT_CYCLES, f"idle {waited} cycles after the abort"
+        assert not int(dut.ext_valid.value) and not int(dut.dma_valid.value)
+        dut._log.info(f"abort {delay} cycles into the extrinsic release ({symbols} symbols taken, "
+                      f"datapath holding a symbol {busy}): idle after {waited}")
+        got = await bench.run(prof, llr, beta=90)
+        compare(dut, prof, llr, got, f"extrinsic word after the abort {delay} cycles into the "
+                f"release", beta=90)
