@@ -1,17 +1,20 @@
-// AXI4 write manager for data slots and completion records. Every source's
-// words are queued whole, and a ticket handed out when a word's last byte
-// arrives puts all sources' words into one production order, in which the
-// data bursts are issued. Records come from the reorder buffer in sequence
-// order and may pass data that the consumer window still holds, because a
-// record's own data is always older than any data it passes. Responses go
-// back to the reorder buffer, and a failed record write halts the output.
+// AXI4 write manager for data slots, extrinsic slots and completion records.
+// Every source's words are queued whole and its extrinsic symbols in chunks
+// of up to 8 beats, and tickets handed out as words and chunks finish put
+// each class into one production order across sources. At every issue a
+// record goes first, then data, then extrinsic, and a record may pass data
+// or extrinsic that the consumer window still holds, because its own writes
+// are always older. Responses go back to the reorder buffer, and a failed
+// record write halts the output.
 module cbt_out_dma
   import cbt_pkg::*;
 #(
     parameter  int unsigned NUM_SRC    = 3,
     parameter  int unsigned SRC_WORDS  = 4,
+    parameter  int unsigned EXT_CHUNKS = 16,
     parameter  int unsigned MAX_BURSTS = 8,
     localparam int unsigned SLOT_W     = $clog2(SRC_WORDS),
+    localparam int unsigned EXT_SLOT_W = $clog2(EXT_CHUNKS),
     localparam int unsigned SRC_W      = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
     input  logic                                    clk,
@@ -23,11 +26,19 @@ module cbt_out_dma
     input  logic    [   NUM_SRC-1:0]                src_dma_last,
     input  logic    [   NUM_SRC-1:0][    SEQ_W-1:0] src_dma_seq,
     input  logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] src_dma_rob_idx,
+    // Extrinsic sources
+    input  logic    [   NUM_SRC-1:0]                src_ext_valid,
+    output logic    [   NUM_SRC-1:0]                src_ext_ready,
+    input  ext_sym_t [  NUM_SRC-1:0]                src_ext_data,
+    input  logic    [   NUM_SRC-1:0]                src_ext_last,
+    input  logic    [   NUM_SRC-1:0][    SEQ_W-1:0] src_ext_seq,
+    input  logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] src_ext_rob_idx,
     // Ring set-up and pointers
     // Low address bits below a slot or a record are 0 by definition
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic    [AXI_ADDR_W-1:0]                slot_base,
     input  logic    [AXI_ADDR_W-1:0]                ring_base,
+    input  logic    [AXI_ADDR_W-1:0]                ext_base,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic    [           4:0]                ring_log2,
     input  logic    [     SEQ_W-1:0]                cons_idx,
@@ -40,6 +51,8 @@ module cbt_out_dma
     // Reorder buffer
     output logic    [   NUM_SRC-1:0]                dma_rob_enq_valid,
     output logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
+    output logic    [   NUM_SRC-1:0]                dma_rob_ext_enq_valid,
+    output logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx,
     output logic                                    dma_rob_resp_valid,
     output logic    [ ROB_IDX_W-1:0]                dma_rob_resp_idx,
     output logic                                    dma_rob_resp_bus_error,
@@ -79,6 +92,10 @@ module cbt_out_dma
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned BEAT_W = $clog2(SLOT_BYTES / AXI_STRB_W);
   localparam int unsigned RAM_AW = SLOT_W + BEAT_W;
+  localparam int unsigned EXT_BEAT_W = $clog2(EXT_CHUNK_BEATS);
+  localparam int unsigned EXT_RAM_AW = EXT_SLOT_W + EXT_BEAT_W;
+  localparam int unsigned CHUNK_W = SYM_W - $clog2(EXT_CHUNK_SYMS);
+  localparam int unsigned BURST_SLOT_W = (EXT_SLOT_W > SLOT_W) ? EXT_SLOT_W : SLOT_W;
   localparam int unsigned TICKET_W = $clog2(NUM_SRC * SRC_WORDS) + 1;
   localparam int unsigned BURST_CNT_W = $clog2(MAX_BURSTS + 1);
   localparam int unsigned SLOT_SHIFT = $clog2(SLOT_BYTES);
@@ -94,6 +111,8 @@ module cbt_out_dma
   localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
   localparam int unsigned SETTLE_CYCLES = 2;
   localparam logic [BURST_CNT_W-1:0] BURST_LIMIT = BURST_CNT_W'(MAX_BURSTS);
+  localparam logic [BURST_CNT_W-1:0] EXT_BURST_LIMIT = BURST_CNT_W'(MAX_BURSTS - 2);
+  localparam logic [LANE_W-1:0] HALF_LAST_LANE = LANE_W'(LANES / 2 - 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
@@ -101,8 +120,9 @@ module cbt_out_dma
   // W queue entry, one per burst in AW order
   typedef struct packed {
     logic                 is_record;
+    logic                 is_ext;
     logic [SRC_W-1:0]     src;
-    logic [SLOT_W-1:0]    slot;
+    logic [BURST_SLOT_W-1:0] slot;
     logic [BEAT_W-1:0]    last_beat;
     logic [LANE_W-1:0]    last_lane;
     logic [ROB_IDX_W-1:0] rob_idx;
@@ -161,6 +181,30 @@ module cbt_out_dma
   logic    [  ROB_IDX_W-1:0]                 match_rob_idx;
   logic    [      SYM_W-1:0]                 match_last_byte;
 
+  // Extrinsic head
+  logic    [    NUM_SRC-1:0]                 ext_chunk_done;
+  logic    [      SRC_W-1:0]                 ext_head_src;
+  logic    [ EXT_SLOT_W-1:0]                 ext_head_slot;
+  logic    [  ROB_IDX_W-1:0]                 ext_head_rob_idx;
+  // Head state that only the checkers read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      ext_head_valid;
+  logic    [      SEQ_W-1:0]                 ext_head_seq;
+  logic    [    CHUNK_W-1:0]                 ext_head_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [ EXT_BEAT_W-1:0]                 ext_head_last_beat;
+  logic                                      ext_head_half;
+  logic                                      ext_head_take;
+  logic    [    NUM_SRC-1:0]                 ext_read_enable;
+  logic    [ EXT_RAM_AW-1:0]                 ext_read_address;
+  logic    [    NUM_SRC-1:0][AXI_DATA_W-1:0] ext_read_data;
+  logic    [    NUM_SRC-1:0]                 ext_parity_error;
+  logic    [    NUM_SRC-1:0]                 ext_slot_free;
+  logic                                      ext_head_ready;
+  logic    [ AXI_ADDR_W-1:0]                 ext_addr;
+  logic                                      ext_open_q;
+  logic                                      ext_close;
+
   // Window and addresses
   logic    [      SEQ_W-1:0]                 outside_mask_q;
   logic    [      SEQ_W-1:0]                 data_distance_q;
@@ -185,6 +229,8 @@ module cbt_out_dma
   logic                                      issue_space;
   logic                                      rec_issue;
   logic                                      data_issue;
+  logic                                      ext_issue;
+  logic                                      data_coming;
   logic                                      burst_issue;
   logic                                      aw_in_ready;
   aw_t                                       aw_in;
@@ -203,6 +249,7 @@ module cbt_out_dma
   logic                                      beat_last;
   logic                                      stage_valid_q;
   logic                                      stage_is_record_q;
+  logic                                      stage_is_ext_q;
   logic    [      SRC_W-1:0]                 stage_src_q;
   logic                                      stage_last_q;
   logic    [     LANE_W-1:0]                 stage_last_lane_q;
@@ -351,6 +398,47 @@ module cbt_out_dma
     end
   end
 
+  // Extrinsic chunk queues and head
+
+  cbt_ext_queue #(
+      .NUM_SRC(NUM_SRC),
+      .CHUNKS (EXT_CHUNKS)
+  ) u_ext_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ext_base          (ext_base),
+      .cons_idx          (cons_idx),
+      .outside_mask      (outside_mask_q),
+      .src_ext_valid     (src_ext_valid),
+      .src_ext_ready     (src_ext_ready),
+      .src_ext_data      (src_ext_data),
+      .src_ext_last      (src_ext_last),
+      .src_ext_seq       (src_ext_seq),
+      .src_ext_rob_idx   (src_ext_rob_idx),
+      .ext_chunk_done    (ext_chunk_done),
+      .ext_head_valid    (ext_head_valid),
+      .ext_head_ready    (ext_head_ready),
+      .ext_head_addr     (ext_addr),
+      .ext_head_take     (ext_head_take),
+      .ext_head_src      (ext_head_src),
+      .ext_head_slot     (ext_head_slot),
+      .ext_head_seq      (ext_head_seq),
+      .ext_head_rob_idx  (ext_head_rob_idx),
+      .ext_head_index    (ext_head_index),
+      .ext_head_last_beat(ext_head_last_beat),
+      .ext_head_half     (ext_head_half),
+      .ext_read_enable   (ext_read_enable),
+      .ext_read_address  (ext_read_address),
+      .ext_read_data     (ext_read_data),
+      .ext_parity_error  (ext_parity_error),
+      .ext_slot_free     (ext_slot_free)
+  );
+
+  // A chunk counts in the reorder buffer from the cycle its last symbol is taken
+  assign dma_rob_ext_enq_valid = ext_chunk_done;
+  assign dma_rob_ext_enq_idx   = src_ext_rob_idx;
+  assign ext_head_take         = ext_issue;
+
   // Consumer window and addresses
 
   // The window test takes two stages (distance, then its high bits), so a
@@ -412,35 +500,67 @@ module cbt_out_dma
 
   // Burst issue
 
-  // Records go first. Data waiting on the window never holds a record back.
+  // Records go first, then data, then extrinsic. A class waiting on the
+  // window never holds a later class back.
+  // Extrinsic also waits while a data word is on its way to the head or
+  // settling there, so data that is about to be ready is never passed, but
+  // not behind a head that the window holds. It
+  // goes out only while no other extrinsic burst still has beats to read,
+  // so a data burst never waits behind more than one of them and the W
+  // buffer. The last two outstanding bursts are kept for data and records.
   assign issue_space = !halted_q && (bursts_q != BURST_LIMIT) && aw_in_ready;
   assign rec_issue = issue_space && rob_dma_rec_valid && (rec_settle_q == 2'(SETTLE_CYCLES)) &&
       rec_in_window_q && (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH));
   assign data_issue = issue_space && !rec_issue && data_head_valid_q &&
       (data_settle_q == 2'(SETTLE_CYCLES)) && data_in_window_q;
-  assign burst_issue = rec_issue || data_issue;
+  assign data_coming = data_head_valid_q ?
+      ((data_settle_q != 2'(SETTLE_CYCLES)) || data_in_window_q) : (|head_match);
+  assign ext_issue = issue_space && !rec_issue && !data_coming && ext_head_ready &&
+      (bursts_q < EXT_BURST_LIMIT) && (!ext_open_q || ext_close);
+  assign burst_issue = rec_issue || data_issue || ext_issue;
   assign dma_rob_rec_ready = rec_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_open_q <= 1'b0;
+    end else if (ext_issue || ext_close) begin
+      ext_open_q <= ext_issue;
+    end
+  end
 
   always_comb begin
     if (rec_issue) begin
       aw_in = '{addr: rec_addr, len: '0};
       burst_in = '{
           is_record: 1'b1,
+          is_ext: 1'b0,
           src: '0,
           slot: '0,
           last_beat: '0,
           last_lane: '0,
           rob_idx: '0
       };
-    end else begin
+    end else if (data_issue) begin
       aw_in = '{addr: data_addr, len: data_head_last_byte_q[SYM_W-1:LANE_W]};
       burst_in = '{
           is_record: 1'b0,
+          is_ext: 1'b0,
           src: data_head_src_q,
-          slot: data_head_slot_q,
+          slot: BURST_SLOT_W'(data_head_slot_q),
           last_beat: data_head_last_byte_q[SYM_W-1:LANE_W],
           last_lane: data_head_last_byte_q[LANE_W-1:0],
           rob_idx: data_head_rob_idx_q
+      };
+    end else begin
+      aw_in = '{addr: ext_addr, len: BEAT_W'(ext_head_last_beat)};
+      burst_in = '{
+          is_record: 1'b0,
+          is_ext: 1'b1,
+          src: ext_head_src,
+          slot: ext_head_slot,
+          last_beat: BEAT_W'(ext_head_last_beat),
+          last_lane: ext_head_half ? HALF_LAST_LANE : LANE_W'(LANES - 1),
+          rob_idx: ext_head_rob_idx
       };
     end
   end
@@ -507,11 +627,16 @@ module cbt_out_dma
   assign beat_credit = (32'(w_count) + 32'(stage_valid_q)) < W_QUEUE_DEPTH;
   assign beat_issue = burst_valid && beat_credit;
   assign beat_last = burst_out.is_record || (beat_q == burst_out.last_beat);
-  assign bank_read_address = {burst_out.slot, beat_q};
+  assign bank_read_address = {burst_out.slot[SLOT_W-1:0], beat_q};
+  assign ext_read_address = {burst_out.slot[EXT_SLOT_W-1:0], beat_q[EXT_BEAT_W-1:0]};
+  assign ext_close = beat_issue && beat_last && burst_out.is_ext;
 
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_bank_ctrl
-    assign bank_read_enable[s] = beat_issue && !burst_out.is_record && (burst_out.src == SRC_W'(s));
+    assign bank_read_enable[s] = beat_issue && !burst_out.is_record && !burst_out.is_ext &&
+        (burst_out.src == SRC_W'(s));
     assign bank_slot_free[s] = bank_read_enable[s] && beat_last;
+    assign ext_read_enable[s] = beat_issue && burst_out.is_ext && (burst_out.src == SRC_W'(s));
+    assign ext_slot_free[s] = ext_read_enable[s] && beat_last;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -529,6 +654,7 @@ module cbt_out_dma
   always_ff @(posedge clk) begin
     if (beat_issue) begin
       stage_is_record_q <= burst_out.is_record;
+      stage_is_ext_q    <= burst_out.is_ext;
       stage_src_q       <= burst_out.src;
       stage_last_q      <= beat_last;
       stage_last_lane_q <= burst_out.is_record ? LANE_W'(LANES - 1) : burst_out.last_lane;
@@ -542,8 +668,8 @@ module cbt_out_dma
     stage_bank_parity = 1'b0;
     for (int s = 0; s < NUM_SRC; s++) begin
       if (stage_src_q == SRC_W'(s)) begin
-        stage_bank_data   = bank_read_data[s];
-        stage_bank_parity = bank_parity_error[s];
+        stage_bank_data   = stage_is_ext_q ? ext_read_data[s] : bank_read_data[s];
+        stage_bank_parity = stage_is_ext_q ? ext_parity_error[s] : bank_parity_error[s];
       end
     end
   end

@@ -9,6 +9,7 @@ module cbt_out_dma_sva
     parameter  int unsigned MAX_BURSTS  = 8,
     parameter  int unsigned TICKET_W    = 4,
     parameter  int unsigned BEAT_W      = 4,
+    parameter  int unsigned CHUNK_W     = 4,
     localparam int unsigned BURST_CNT_W = $clog2(MAX_BURSTS + 1)
 ) (
     input logic                   clk,
@@ -46,6 +47,8 @@ module cbt_out_dma_sva
     input logic [   TICKET_W-1:0] head_ticket_q,
     input logic                   data_head_valid_q,
     input logic [      SEQ_W-1:0] data_head_seq_q,
+    input logic [            1:0] data_settle_q,
+    input logic                   data_in_window_q,
     input logic                   rob_dma_rec_valid,
     input logic [      SEQ_W-1:0] rob_dma_rec_seq,
     input logic                   rec_issue,
@@ -61,7 +64,18 @@ module cbt_out_dma_sva
     input logic                   resp_valid,
     input logic                   b_fire,
     input logic [     BEAT_W-1:0] aw_in_len,
-    input logic                   aw_in_ready
+    input logic                   aw_in_ready,
+    // Extrinsic
+    input logic [    NUM_SRC-1:0] ext_chunk_done,
+    input logic [    NUM_SRC-1:0][SEQ_W-1:0] src_ext_seq,
+    input logic [    NUM_SRC-1:0] src_ext_valid,
+    input logic [    NUM_SRC-1:0] src_ext_ready,
+    input logic [    NUM_SRC-1:0] src_ext_last,
+    input logic                   ext_issue,
+    input logic                   ext_head_valid,
+    input logic [      SEQ_W-1:0] ext_head_seq,
+    input logic [    CHUNK_W-1:0] ext_head_index,
+    input logic                   ext_close
 );
 
   // Bursts between selection and their last W beat never exceed MAX_BURSTS,
@@ -74,6 +88,7 @@ module cbt_out_dma_sva
   logic                 w_fire;
   logic [   BEAT_W-1:0] burst_len_q    [LOG_DEPTH];
   logic [LOG_DEPTH-1:0] burst_record_q;
+  logic [LOG_DEPTH-1:0] burst_ext_q;
   logic [    LOG_W-1:0] issue_ptr_q;
   logic [    LOG_W-1:0] aw_ptr_q;
   logic [    LOG_W-1:0] w_ptr_q;
@@ -86,13 +101,71 @@ module cbt_out_dma_sva
   logic [      SEQ_W:0] ring_size;
   logic [    SEQ_W-1:0] rec_distance;
   logic [    SEQ_W-1:0] data_distance;
+  logic [    SEQ_W-1:0] ext_distance;
+  logic [          1:0] ext_unbuffered_q;
 
-  assign burst_issue   = rec_issue || data_issue;
+  // Extrinsic chunks in production order, source order within a cycle
+  localparam int unsigned CHUNK_LOG_W = 7;
+  logic [      SEQ_W-1:0] chunk_seq_q      [1 << CHUNK_LOG_W];
+  logic [    CHUNK_W-1:0] chunk_index_q    [1 << CHUNK_LOG_W];
+  logic [CHUNK_LOG_W-1:0] chunk_done_ptr_q;
+  logic [CHUNK_LOG_W-1:0] chunk_issue_ptr_q;
+  logic [    NUM_SRC-1:0][SYM_W-1:0] ext_symbol_index;
+
+  // Symbol position of every source's stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ext_symbol_index <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (src_ext_valid[s] && src_ext_ready[s]) begin
+          ext_symbol_index[s] <= src_ext_last[s] ? '0 : ext_symbol_index[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [NUM_SRC-1:0] chunk_end;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      chunk_end[s] = src_ext_valid[s] && src_ext_ready[s] &&
+          (src_ext_last[s] || (ext_symbol_index[s][3:0] == 4'hF));
+    end
+  end
+
+  a_ext_chunk_done :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_chunk_done == chunk_end);
+
+  assign burst_issue   = rec_issue || data_issue || ext_issue;
   assign aw_fire       = m_axi_awvalid && m_axi_awready;
   assign w_fire        = m_axi_wvalid && m_axi_wready;
   assign ring_size     = (SEQ_W + 1)'(1) << ring_log2;
   assign rec_distance  = rob_dma_rec_seq - cons_idx;
   assign data_distance = data_head_seq_q - cons_idx;
+  assign ext_distance  = ext_head_seq - cons_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_done_ptr_q  <= '0;
+      chunk_issue_ptr_q <= '0;
+      ext_unbuffered_q  <= '0;
+    end else begin
+      automatic logic [CHUNK_LOG_W-1:0] ptr = chunk_done_ptr_q;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (ext_chunk_done[s]) begin
+          chunk_seq_q[ptr]   <= src_ext_seq[s];
+          chunk_index_q[ptr] <= ext_symbol_index[s][SYM_W-1:SYM_W-CHUNK_W];
+          ptr = ptr + 1'b1;
+        end
+      end
+      chunk_done_ptr_q <= ptr;
+      if (ext_issue) begin
+        chunk_issue_ptr_q <= chunk_issue_ptr_q + 1'b1;
+      end
+      ext_unbuffered_q <= ext_unbuffered_q + 2'(ext_issue) - 2'(ext_close);
+    end
+  end
 
   always_comb begin
     done_now = '0;
@@ -106,6 +179,7 @@ module cbt_out_dma_sva
     if (burst_issue) begin
       burst_len_q[issue_ptr_q]    <= aw_in_len;
       burst_record_q[issue_ptr_q] <= rec_issue;
+      burst_ext_q[issue_ptr_q]    <= ext_issue;
     end
   end
 
@@ -164,7 +238,9 @@ module cbt_out_dma_sva
         m_axi_bvalid,
         word_done,
         rec_issue,
-        data_issue
+        data_issue,
+        ext_issue,
+        ext_chunk_done
       }
   ));
 
@@ -243,18 +319,63 @@ module cbt_out_dma_sva
   a_rec_issue_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rec_issue |-> rob_dma_rec_valid);
 
+  a_ext_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_issue |-> ext_head_valid);
+
+  a_ext_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ext_issue |-> (SEQ_W + 1)'(ext_distance) < ring_size);
+
   a_no_issue_halted :
-  assert property (@(posedge clk) disable iff (!rst_n) halted_q |-> !rec_issue && !data_issue);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    halted_q |-> !rec_issue && !data_issue && !ext_issue);
 
   a_issue_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rec_issue && data_issue));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rec_issue, data_issue, ext_issue}));
 
   a_issue_aw_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_issue || data_issue |-> aw_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_issue |-> aw_in_ready);
+
+  // Class order at an issue: data that is settled and inside the window
+  // is never passed by extrinsic
+  a_data_before_ext :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ext_issue |-> !(data_head_valid_q && (data_settle_q == 2'd2) && data_in_window_q));
+
+  a_ext_keeps_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ext_issue |-> bursts_q < BURST_CNT_W'(MAX_BURSTS - 2));
+
+  // Extrinsic chunks in the order their last symbol was taken
+  a_ext_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ext_issue |-> (ext_head_seq == chunk_seq_q[chunk_issue_ptr_q]) &&
+      (ext_head_index == chunk_index_q[chunk_issue_ptr_q]) && (chunk_issue_ptr_q != chunk_done_ptr_q));
+
+  // A data burst never sits behind more than one extrinsic burst that still
+  // has beats outside the W buffer. Single-expression form for the formal
+  // tools: !rst_n || (ext_unbuffered_q <= 1).
+  a_ext_unbuffered :
+  assert property (@(posedge clk) disable iff (!rst_n) ext_unbuffered_q <= 2'd1);
+
+  a_data_behind_one_ext :
+  assert property (@(posedge clk) disable iff (!rst_n) data_issue |-> ext_unbuffered_q <= 2'd1);
+
+  // Extrinsic burst format. Single-expression form for the formal tools:
+  // !rst_n || !m_axi_awvalid || !burst_ext_q[aw_ptr_q] ||
+  //   ((m_axi_awaddr[6:0] == 0) && (m_axi_awlen < 8))
+  a_ext_aw_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && burst_ext_q[aw_ptr_q] |-> (m_axi_awaddr[6:0] == '0) && (m_axi_awlen < 8'd8));
+
+  a_ext_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && burst_ext_q[w_ptr_q] |->
+      (m_axi_wstrb == '1) || (m_axi_wlast && (m_axi_wstrb == 16'h00FF)));
 
   // Queues never overflow
   a_burst_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_issue || data_issue |-> burst_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) burst_issue |-> burst_in_ready);
 
   a_rec_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) rec_issue |-> rec_queue_in_ready);
@@ -304,7 +425,8 @@ bind cbt_out_dma cbt_out_dma_sva #(
     .NUM_SRC   (NUM_SRC),
     .MAX_BURSTS(MAX_BURSTS),
     .TICKET_W  (TICKET_W),
-    .BEAT_W    (BEAT_W)
+    .BEAT_W    (BEAT_W),
+    .CHUNK_W   (CHUNK_W)
 ) u_cbt_out_dma_sva (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -338,6 +460,8 @@ bind cbt_out_dma cbt_out_dma_sva #(
     .head_ticket_q     (head_ticket_q),
     .data_head_valid_q (data_head_valid_q),
     .data_head_seq_q   (data_head_seq_q),
+    .data_settle_q     (data_settle_q),
+    .data_in_window_q  (data_in_window_q),
     .rob_dma_rec_valid (rob_dma_rec_valid),
     .rob_dma_rec_seq   (rob_dma_rec.seq),
     .rec_issue         (rec_issue),
@@ -353,7 +477,17 @@ bind cbt_out_dma cbt_out_dma_sva #(
     .resp_valid        (resp_valid),
     .b_fire            (b_fire),
     .aw_in_len         (aw_in.len),
-    .aw_in_ready       (aw_in_ready)
+    .aw_in_ready       (aw_in_ready),
+    .ext_chunk_done    (ext_chunk_done),
+    .src_ext_seq       (src_ext_seq),
+    .src_ext_valid     (src_ext_valid),
+    .src_ext_ready     (src_ext_ready),
+    .src_ext_last      (src_ext_last),
+    .ext_issue         (ext_issue),
+    .ext_head_valid    (ext_head_valid),
+    .ext_head_seq      (ext_head_seq),
+    .ext_head_index    (ext_head_index),
+    .ext_close         (ext_close)
 );
 
 /* verilator lint_on SYNCASYNCNET */
