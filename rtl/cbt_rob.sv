@@ -1,12 +1,13 @@
 // Reorder buffer of the 64 words in flight. A word takes the next sequence
 // number and its entry at word entry, and the entry then collects the final
-// result from the hard or soft path and counts the word's data writes that
-// the output DMA has queued and answered. The head entry's completion record
-// goes to the DMA once its result is final and none of its data writes is
-// outstanding, and the entry frees when the DMA reports the record answered.
-// A flush marks every entry not yet final, and every entry allocated while
-// it runs, to complete ABORTED. A marked entry still waits for its result,
-// because the result is what says that no more data writes will come.
+// result from the hard or soft path and counts the word's data writes and
+// extrinsic chunks that the output DMA has queued and answered. The head
+// entry's completion record goes to the DMA once its result is final and none
+// of its writes is outstanding, and the entry frees when the DMA reports the
+// record answered. A flush marks every entry not yet final, and every entry
+// allocated while it runs, to complete ABORTED. A marked entry still waits
+// for its result, because the result is what says that no more writes will
+// come.
 module cbt_rob
   import cbt_pkg::*;
 #(
@@ -25,6 +26,7 @@ module cbt_rob
     input  logic         [     SYM_W-1:0]                entry_rob_k,
     input  rec_flags_t                                   entry_rob_flags,
     input  logic         [           2:0]                entry_rob_copies,
+    input  logic                                         entry_rob_ext_en,
     // Flush
     input  logic                                         flush_mark,
     input  logic                                         flush_active,
@@ -46,6 +48,8 @@ module cbt_rob
     // Output DMA
     input  logic         [   NUM_SRC-1:0]                dma_rob_enq_valid,
     input  logic         [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
+    input  logic         [   NUM_SRC-1:0]                dma_rob_ext_enq_valid,
+    input  logic         [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx,
     input  logic                                         dma_rob_resp_valid,
     input  logic         [ ROB_IDX_W-1:0]                dma_rob_resp_idx,
     input  logic                                         dma_rob_resp_bus_error,
@@ -58,7 +62,8 @@ module cbt_rob
 );
 
   localparam int unsigned COUNT_W = ROB_IDX_W + 1;
-  localparam int unsigned PENDING_W = 2;
+  // Two data writes and 2 x 16 extrinsic chunks at most
+  localparam int unsigned PENDING_W = 6;
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(ROB_DEPTH);
 
   // Fields taken at allocation
@@ -69,6 +74,7 @@ module cbt_rob
     logic [SYM_W-1:0]      k;
     rec_flags_t            flags;
     logic [2:0]            copies;
+    logic                  ext_en;
   } entry_info_t;
 
   // Fields taken from the final result
@@ -134,7 +140,8 @@ module cbt_rob
           profile: entry_rob_profile,
           k: entry_rob_k,
           flags: entry_rob_flags,
-          copies: entry_rob_copies
+          copies: entry_rob_copies,
+          ext_en: entry_rob_ext_en
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -173,6 +180,9 @@ module cbt_rob
       enq_hits = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         if (dma_rob_enq_valid[s] && (dma_rob_enq_idx[s] == ROB_IDX_W'(e))) begin
+          enq_hits = enq_hits + 1'b1;
+        end
+        if (dma_rob_ext_enq_valid[s] && (dma_rob_ext_enq_idx[s] == ROB_IDX_W'(e))) begin
           enq_hits = enq_hits + 1'b1;
         end
       end
@@ -236,7 +246,7 @@ module cbt_rob
   end
 
   // An entry completes ABORTED when marked by a flush or when the
-  // scheduler aborted it, unless a data write of it failed on the bus
+  // scheduler aborted it, unless a write of it failed on the bus
   for (genvar e = 0; e < ROB_DEPTH; e++) begin : g_aborted
     assign entry_aborted[e] = (aborted_q[e] || (result_q[e].status == STATUS_ABORTED))
         && !bus_error_q[e];
@@ -282,6 +292,7 @@ module cbt_rob
     head_record.list_size = head_result.list_size;
     head_record.passes    = head_result.passes;
     head_record.k         = head_info.k;
+    head_record.ext_valid = (head_status == STATUS_OK) && head_info.ext_en;
     if (head_aborted) begin
       head_record.path      = PATH_NONE;
       head_record.flags     = '0;

@@ -6,7 +6,7 @@ module cbt_rob_formal
     parameter  int unsigned NUM_SRC   = 3,
     localparam int unsigned ENTRY_W   = $clog2(DEPTH),
     localparam int unsigned FLIGHT_W  = ENTRY_W + 2,
-    localparam int unsigned PENDING_W = 3
+    localparam int unsigned PENDING_W = 6
 ) (
     input logic                                   clk,
     // Word entry
@@ -17,6 +17,7 @@ module cbt_rob_formal
     input logic    [    SYM_W-1:0]                entry_rob_k,
     input rec_flags_t                             entry_rob_flags,
     input logic    [          2:0]                entry_rob_copies,
+    input logic                                   entry_rob_ext_en,
     // Flush
     input logic                                   flush_mark,
     input logic                                   flush_active,
@@ -28,6 +29,8 @@ module cbt_rob_formal
     // Data writes
     input logic    [  NUM_SRC-1:0]                dma_rob_enq_valid,
     input logic    [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
+    input logic    [  NUM_SRC-1:0]                dma_rob_ext_enq_valid,
+    input logic    [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx,
     input logic                                   dma_rob_resp_valid,
     input logic    [ROB_IDX_W-1:0]                dma_rob_resp_idx,
     input logic                                   dma_rob_resp_bus_error,
@@ -40,7 +43,8 @@ module cbt_rob_formal
 );
 
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = DEPTH;
-  localparam logic [PENDING_W-1:0] PENDING_CAPACITY = PENDING_W'(3);
+  // Two data writes and 2 x 16 extrinsic chunks per word
+  localparam logic [PENDING_W-1:0] PENDING_CAPACITY = PENDING_W'(2 + 2 * EXT_CHUNK_SYMS);
 
   function automatic logic in_range(logic [ROB_IDX_W-1:0] idx);
     return 32'(idx) < DEPTH;
@@ -89,6 +93,7 @@ module cbt_rob_formal
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
       .entry_rob_copies      (entry_rob_copies),
+      .entry_rob_ext_en      (entry_rob_ext_en),
       .flush_mark            (flush_mark),
       .flush_active          (flush_active),
       .hard_rob_valid        (hard_rob_valid),
@@ -103,6 +108,8 @@ module cbt_rob_formal
       .irq_failed            (irq_failed),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
+      .dma_rob_ext_enq_idx   (dma_rob_ext_enq_idx),
       .dma_rob_resp_valid    (dma_rob_resp_valid),
       .dma_rob_resp_idx      (dma_rob_resp_idx),
       .dma_rob_resp_bus_error(dma_rob_resp_bus_error),
@@ -172,6 +179,7 @@ module cbt_rob_formal
   logic [    DEPTH-1:0] aborted_q;
   logic [    DEPTH-1:0] taken_q;
   logic [    SEQ_W-1:0] seq_q           [DEPTH];
+  logic [    DEPTH-1:0] ext_en_q;
   logic [    TAG_W-1:0] tag_q           [DEPTH];
   status_e              status_q        [DEPTH];
   logic [PENDING_W-1:0] pending_q       [DEPTH];
@@ -220,12 +228,16 @@ module cbt_rob_formal
       end
     end
     assign rec_fields_match[e] = (rob_dma_rec.tag == tag_q[e]) &&
-        (rob_dma_rec.status == expected_status);
+        (rob_dma_rec.status == expected_status) &&
+        (rob_dma_rec.ext_valid == ((expected_status == STATUS_OK) && ext_en_q[e]));
 
     always_comb begin
       enq_count[e] = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         if (dma_rob_enq_valid[s] && (dma_rob_enq_idx[s] == ROB_IDX_W'(e))) begin
+          enq_count[e] = enq_count[e] + 1'b1;
+        end
+        if (dma_rob_ext_enq_valid[s] && (dma_rob_ext_enq_idx[s] == ROB_IDX_W'(e))) begin
           enq_count[e] = enq_count[e] + 1'b1;
         end
       end
@@ -244,6 +256,7 @@ module cbt_rob_formal
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= '0;
         tag_q[e]     <= '0;
+        ext_en_q[e]  <= 1'b0;
         status_q[e]  <= STATUS_OK;
         pending_q[e] <= '0;
       end else if (alloc_hit[e]) begin
@@ -255,6 +268,7 @@ module cbt_rob_formal
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= rob_entry_seq;
         tag_q[e]     <= entry_rob_tag;
+        ext_en_q[e]  <= entry_rob_ext_en;
         pending_q[e] <= '0;
       end else begin
         if (retire_hit[e]) begin
@@ -339,8 +353,9 @@ module cbt_rob_formal
 
   // Environment
   // Results and data writes only name words in flight. A result comes once,
-  // a data write is queued before its word is final and answered after, and
-  // no entry has more than three writes outstanding.
+  // a data write or extrinsic chunk is queued before its word is final and
+  // answered after, and no entry has more writes outstanding than a word
+  // can make.
 
   a_hard_live :
   assume property (@(posedge clk) !hard_rob_valid ||
@@ -364,6 +379,12 @@ module cbt_rob_formal
         (in_range(dma_rob_enq_idx[s]) &&
          owned_q[dma_rob_enq_idx[s][ENTRY_W-1:0]] &&
          !final_q[dma_rob_enq_idx[s][ENTRY_W-1:0]]));
+
+    a_ext_enq_live :
+    assume property (@(posedge clk) !dma_rob_ext_enq_valid[s] ||
+        (in_range(dma_rob_ext_enq_idx[s]) &&
+         owned_q[dma_rob_ext_enq_idx[s][ENTRY_W-1:0]] &&
+         !final_q[dma_rob_ext_enq_idx[s][ENTRY_W-1:0]]));
   end
 
   a_resp_outstanding :
@@ -452,6 +473,9 @@ module cbt_rob_formal
   c_pending_full :
   cover property (@(posedge clk) rst_n && (pending_full != '0));
 
+  c_ext_valid_record :
+  cover property (@(posedge clk) rst_n && rec_fire && rob_dma_rec.ext_valid);
+
   c_failed_record :
   cover property (@(posedge clk) rst_n && rec_fire && (rob_dma_rec.status == STATUS_FAILED) &&
       (rec_hit & failed_q) != '0);
@@ -529,7 +553,10 @@ module cbt_rob_formal
 
     h_pending :
     assert property (@(posedge clk) !rst_n || !owned_q[e] ||
-        ((pending_q[e] <= PENDING_CAPACITY) && (u_rob.pending_q[e] == pending_q[e][1:0])));
+        ((pending_q[e] <= PENDING_CAPACITY) && (u_rob.pending_q[e] == pending_q[e])));
+
+    h_ext_en :
+    assert property (@(posedge clk) !rst_n || !owned_q[e] || (u_rob.info_q[e].ext_en == ext_en_q[e]));
 
     h_failed :
     assert property (@(posedge clk) !rst_n || !owned_q[e] ||

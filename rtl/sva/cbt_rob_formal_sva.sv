@@ -8,7 +8,7 @@ module cbt_rob_formal_sva
     parameter  int unsigned NUM_SRC   = 3,
     parameter  int unsigned DEPTH     = ROB_DEPTH,
     localparam int unsigned ENTRY_W   = $clog2(DEPTH),
-    localparam int unsigned PENDING_W = 3
+    localparam int unsigned PENDING_W = 6
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -17,6 +17,7 @@ module cbt_rob_formal_sva
     input logic    [    SEQ_W-1:0]                rob_entry_seq,
     input logic    [ROB_IDX_W-1:0]                rob_entry_idx,
     input logic    [    TAG_W-1:0]                entry_rob_tag,
+    input logic                                   entry_rob_ext_en,
     input logic                                   flush_mark,
     input logic                                   flush_active,
     input logic                                   hard_rob_valid,
@@ -27,6 +28,8 @@ module cbt_rob_formal_sva
     input status_e                                soft_rob_status,
     input logic    [  NUM_SRC-1:0]                dma_rob_enq_valid,
     input logic    [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
+    input logic    [  NUM_SRC-1:0]                dma_rob_ext_enq_valid,
+    input logic    [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx,
     input logic                                   dma_rob_resp_valid,
     input logic    [ROB_IDX_W-1:0]                dma_rob_resp_idx,
     input logic                                   dma_rob_resp_bus_error,
@@ -36,12 +39,14 @@ module cbt_rob_formal_sva
     input logic    [    SEQ_W-1:0]                rob_dma_rec_seq,
     input logic    [    TAG_W-1:0]                rob_dma_rec_tag,
     input status_e                                rob_dma_rec_status,
+    input logic                                   rob_dma_rec_ext_valid,
     input logic                                   dma_rob_rec_done,
     input logic                                   dma_rob_rewind
 );
 
   localparam logic [SEQ_W-1:0] DEPTH_SEQ = DEPTH;
-  localparam logic [PENDING_W-1:0] PENDING_CAPACITY = PENDING_W'(3);
+  // Two data writes and 2 x 16 extrinsic chunks per word
+  localparam logic [PENDING_W-1:0] PENDING_CAPACITY = PENDING_W'(2 + 2 * EXT_CHUNK_SYMS);
 
   function automatic logic in_range(logic [ROB_IDX_W-1:0] idx);
     return 32'(idx) < DEPTH;
@@ -64,6 +69,7 @@ module cbt_rob_formal_sva
   logic [    DEPTH-1:0] aborted_q;
   logic [    DEPTH-1:0] taken_q;
   logic [    SEQ_W-1:0] seq_q                [DEPTH];
+  logic [    DEPTH-1:0] ext_en_q;
   logic [    TAG_W-1:0] tag_q                [DEPTH];
   status_e              status_q             [DEPTH];
   logic [PENDING_W-1:0] pending_q            [DEPTH];
@@ -114,12 +120,16 @@ module cbt_rob_formal_sva
       end
     end
     assign rec_fields_match[e] = (rob_dma_rec_tag == tag_q[e]) &&
-        (rob_dma_rec_status == expected_status);
+        (rob_dma_rec_status == expected_status) &&
+        (rob_dma_rec_ext_valid == ((expected_status == STATUS_OK) && ext_en_q[e]));
 
     always_comb begin
       enq_count[e] = '0;
       for (int s = 0; s < NUM_SRC; s++) begin
         if (dma_rob_enq_valid[s] && (dma_rob_enq_idx[s] == ROB_IDX_W'(e))) begin
+          enq_count[e] = enq_count[e] + 1'b1;
+        end
+        if (dma_rob_ext_enq_valid[s] && (dma_rob_ext_enq_idx[s] == ROB_IDX_W'(e))) begin
           enq_count[e] = enq_count[e] + 1'b1;
         end
       end
@@ -139,6 +149,7 @@ module cbt_rob_formal_sva
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= '0;
         tag_q[e]     <= '0;
+        ext_en_q[e]  <= 1'b0;
         status_q[e]  <= STATUS_OK;
         pending_q[e] <= '0;
       end else if (alloc_hit[e]) begin
@@ -150,6 +161,7 @@ module cbt_rob_formal_sva
         taken_q[e]   <= 1'b0;
         seq_q[e]     <= rob_entry_seq;
         tag_q[e]     <= entry_rob_tag;
+        ext_en_q[e]  <= entry_rob_ext_en;
         pending_q[e] <= '0;
       end else begin
         if (retire_hit[e]) begin
@@ -217,6 +229,10 @@ module cbt_rob_formal_sva
     a_enq_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       dma_rob_enq_valid[s] |-> in_range(dma_rob_enq_idx[s]));
+
+    a_ext_enq_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dma_rob_ext_enq_valid[s] |-> in_range(dma_rob_ext_enq_idx[s]));
   end
 
   a_enq_live :
@@ -289,6 +305,9 @@ module cbt_rob_formal_sva
   c_reissue :
   cover property (@(posedge clk) disable iff (!rst_n) (rec_hit & taken_q) != '0);
 
+  c_ext_valid_record :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_fire && rob_dma_rec_ext_valid);
+
   c_failed_record :
   cover property (@(posedge clk) disable iff (!rst_n)
     rec_fire && (rob_dma_rec_status == STATUS_FAILED) && ((rec_hit & failed_q) != '0));
@@ -305,6 +324,7 @@ bind cbt_rob cbt_rob_formal_sva #(
     .rob_entry_seq         (rob_entry_seq),
     .rob_entry_idx         (rob_entry_idx),
     .entry_rob_tag         (entry_rob_tag),
+    .entry_rob_ext_en      (entry_rob_ext_en),
     .flush_mark            (flush_mark),
     .flush_active          (flush_active),
     .hard_rob_valid        (hard_rob_valid),
@@ -315,6 +335,8 @@ bind cbt_rob cbt_rob_formal_sva #(
     .soft_rob_status       (soft_rob_result.status),
     .dma_rob_enq_valid     (dma_rob_enq_valid),
     .dma_rob_enq_idx       (dma_rob_enq_idx),
+    .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
+    .dma_rob_ext_enq_idx   (dma_rob_ext_enq_idx),
     .dma_rob_resp_valid    (dma_rob_resp_valid),
     .dma_rob_resp_idx      (dma_rob_resp_idx),
     .dma_rob_resp_bus_error(dma_rob_resp_bus_error),
@@ -324,6 +346,7 @@ bind cbt_rob cbt_rob_formal_sva #(
     .rob_dma_rec_seq       (rob_dma_rec.seq),
     .rob_dma_rec_tag       (rob_dma_rec.tag),
     .rob_dma_rec_status    (rob_dma_rec.status),
+    .rob_dma_rec_ext_valid (rob_dma_rec.ext_valid),
     .dma_rob_rec_done      (dma_rob_rec_done),
     .dma_rob_rewind        (dma_rob_rewind)
 );

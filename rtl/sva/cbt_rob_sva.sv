@@ -6,7 +6,7 @@ module cbt_rob_sva
   import cbt_pkg::*;
 #(
     parameter  int unsigned NUM_SRC   = 3,
-    parameter  int unsigned PENDING_W = 2,
+    parameter  int unsigned PENDING_W = 6,
     localparam int unsigned COUNT_W   = ROB_IDX_W + 1
 ) (
     input logic                                   clk,
@@ -26,6 +26,9 @@ module cbt_rob_sva
     input logic                                   irq_failed,
     input logic    [  NUM_SRC-1:0]                dma_rob_enq_valid,
     input logic    [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
+    input logic    [  NUM_SRC-1:0]                dma_rob_ext_enq_valid,
+    input logic    [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx,
+    input logic                                   rob_dma_rec_ext_valid,
     input logic                                   dma_rob_resp_valid,
     input logic    [ROB_IDX_W-1:0]                dma_rob_resp_idx,
     input logic                                   rob_dma_rec_valid,
@@ -47,7 +50,8 @@ module cbt_rob_sva
 );
 
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(ROB_DEPTH);
-  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
+  // Two data writes and 2 x 16 extrinsic chunks per word
+  localparam logic [PENDING_W-1:0] PENDING_MAX = PENDING_W'(2 + 2 * EXT_CHUNK_SYMS);
 
   logic                 alloc_fire;
   logic                 rec_fire;
@@ -138,9 +142,17 @@ module cbt_rob_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       dma_rob_enq_valid[s] |-> !final_q[dma_rob_enq_idx[s]]);
 
+    a_ext_enq_before_final :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dma_rob_ext_enq_valid[s] |-> !final_q[dma_rob_ext_enq_idx[s]]);
+
+    a_ext_enq_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dma_rob_ext_enq_valid[s] |-> pending_q[dma_rob_ext_enq_idx[s]] < PENDING_MAX);
+
     a_enq_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
-      dma_rob_enq_valid[s] |-> pending_q[dma_rob_enq_idx[s]] != PENDING_MAX);
+      dma_rob_enq_valid[s] |-> pending_q[dma_rob_enq_idx[s]] < PENDING_MAX);
   end
 
   a_resp_outstanding :
@@ -176,6 +188,10 @@ module cbt_rob_sva
   a_rec_corrected_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_dma_rec_valid && (rob_dma_rec_status != STATUS_OK) |-> rob_dma_rec_corrected == '0);
+
+  a_ext_valid_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_dma_rec_valid && rob_dma_rec_ext_valid |-> rob_dma_rec_status == STATUS_OK);
 
   a_done_issued :
   assert property (@(posedge clk) disable iff (!rst_n) dma_rob_rec_done |-> issued != '0);
@@ -227,6 +243,9 @@ bind cbt_rob cbt_rob_sva #(
     .irq_failed(irq_failed),
     .dma_rob_enq_valid(dma_rob_enq_valid),
     .dma_rob_enq_idx(dma_rob_enq_idx),
+    .dma_rob_ext_enq_valid(dma_rob_ext_enq_valid),
+    .dma_rob_ext_enq_idx(dma_rob_ext_enq_idx),
+    .rob_dma_rec_ext_valid(rob_dma_rec.ext_valid),
     .dma_rob_resp_valid(dma_rob_resp_valid),
     .dma_rob_resp_idx(dma_rob_resp_idx),
     .rob_dma_rec_valid(rob_dma_rec_valid),

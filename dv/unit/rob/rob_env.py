@@ -1,5 +1,6 @@
 """Environment for the reorder buffer and output DMA: drivers, an AXI write subordinate, a consumer and the reference."""
 
+import bisect
 import heapq
 import random
 from dataclasses import dataclass, field
@@ -15,6 +16,12 @@ SLOT_BYTES = 256
 RECORD_BYTES = 16
 BEAT_BYTES = 16
 MAX_K = 253
+N_MAX = 255
+EXT_SLOT_BYTES = 2048
+EXT_CHUNK_BYTES = 128
+EXT_CHUNK_SYMS = 16
+EXT_SYM_BYTES = 8
+W_BUFFER_BEATS = 4
 
 OK, FAILED, ABORTED = 0, 1, 2
 PATH_HARD, PATH_SOFT, PATH_BYPASS, PATH_NONE = 0, 1, 2, 3
@@ -31,6 +38,7 @@ FLAG_COMBINED = 1 << 6
 
 SLOT_BASE = 0x0000_0012_3400_0000
 RING_BASE = 0x0000_0034_5600_0000
+EXT_BASE = 0x0000_0056_7800_0000
 
 
 class CheckError(AssertionError):
@@ -61,8 +69,12 @@ class Word:
     k: int
     entry_flags: int
     copies: int = 1
+    ext_en: bool = False
+    n: int = 0
     hard_data: bytes = None
     soft_data: bytes = None
+    hard_ext: list = None
+    soft_ext: list = None
     soft_source: int = 1
     result_port: str = "hard"
     result: Result = None
@@ -71,6 +83,10 @@ class Word:
     writes: list = field(default_factory=list)
     bursts_issued: int = 0
     bursts_answered: int = 0
+    ext_writes: list = field(default_factory=list)
+    ext_bursts_issued: int = 0
+    ext_bursts_answered: int = 0
+    parts_left: int = 0
     bus_error: bool = False
     poisoned: bool = False
     record_written: bool = False
@@ -79,6 +95,7 @@ class Word:
     record_issued: bool = False
     result_sent: bool = False
     flush_aborted: bool = False
+    hold_result: bool = False
 
 
 def aborted(word):
@@ -118,7 +135,13 @@ def expected_record(word):
     value |= word.result.list_size << 80
     value |= word.result.passes << 84
     value |= word.k << 88
+    if status == OK and word.ext_en:
+        value |= 1 << 71
     return value
+
+
+def ext_chunks(count):
+    return (count + EXT_CHUNK_SYMS - 1) // EXT_CHUNK_SYMS
 
 
 def record_status(word):
@@ -133,7 +156,23 @@ def random_k(rng):
     return rng.randint(1, MAX_K)
 
 
-def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None):
+def random_symbols(rng, n):
+    return [rng.getrandbits(64) for _ in range(n)]
+
+
+def add_extrinsic(rng, word, n=None):
+    """Extrinsic for every path that writes it: the hard path whenever it writes data, an engine only
+    for a word it releases OK."""
+    word.ext_en = True
+    word.n = n if n is not None else min(N_MAX, word.k + rng.choice([1, 2, 2, 4, 8, 16, 32]))
+    if word.hard_data is not None:
+        word.hard_ext = random_symbols(rng, word.n)
+    if word.soft_data is not None and word.result.status == OK:
+        word.soft_ext = random_symbols(rng, word.n)
+    return word
+
+
+def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None, ext_rate=0.0):
     """A word with random fields, data and outcome."""
     k = k if k is not None else random_k(rng)
     entry_flags = 0
@@ -167,6 +206,8 @@ def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None):
                              flags=(FLAG_SCREENED if (not ok and rng.random() < 0.5) else 0),
                              corrected=rng.randint(0, 16))
         word.result_port = "hard"
+    if rng.random() < ext_rate:
+        add_extrinsic(rng, word)
     return word
 
 
@@ -203,6 +244,8 @@ class Env:
         # Knobs
         self.alloc_rate = 0.5
         self.src_rate = [0.9, 0.7, 0.7]
+        self.ext_src_rate = [0.9, 0.7, 0.7]
+        self.ext_rate = 0.4
         self.result_delay = (1, 30)
         self.soft_delay = (1, 200)
         self.hard_delay = (0, 40)
@@ -242,6 +285,13 @@ class Env:
         self.src_last = Port(dut.src_dma_last)
         self.src_seq = Port(dut.src_dma_seq)
         self.src_rob_idx = Port(dut.src_dma_rob_idx)
+        self.ext_valid = Port(dut.src_ext_valid)
+        self.ext_data = Port(dut.src_ext_data)
+        self.ext_last = Port(dut.src_ext_last)
+        self.ext_seq = Port(dut.src_ext_seq)
+        self.ext_rob_idx = Port(dut.src_ext_rob_idx)
+        self.entry_ext_en = Port(dut.entry_rob_ext_en)
+        self.ext_base = Port(dut.ext_base, EXT_BASE)
         self.slot_base = Port(dut.slot_base, SLOT_BASE)
         self.ring_base = Port(dut.ring_base, RING_BASE)
         self.ring_log2_port = Port(dut.ring_log2, ring_log2)
@@ -263,6 +313,22 @@ class Env:
         self.src_pos = [0] * NUM_SRC
         self.src_driving = [False] * NUM_SRC
         self.src_value = [0, 0, 0, 0, 0]
+        self.ext_queue = [[] for _ in range(NUM_SRC)]
+        self.ext_item = [None] * NUM_SRC
+        self.ext_pos = [0] * NUM_SRC
+        self.ext_driving = [False] * NUM_SRC
+        self.ext_stalls = [0] * NUM_SRC
+        self.ext_taken = [0] * NUM_SRC
+        self.src_stalls = [0] * NUM_SRC
+
+        # Production order of data words and extrinsic chunks, as the bursts must follow it
+        self.data_order = []
+        self.data_issued = 0
+        self.chunk_order = []
+        self.chunks_issued = 0
+        self.ext_beat_cycles = []
+        self.aw_log = []
+        self.data_wait = []
 
         # Results waiting, per port: heap of (cycle, order, word)
         self.result_heap = {"hard": [], "soft": []}
@@ -273,6 +339,7 @@ class Env:
         self.aw_queue = []
         self.w_bursts = []
         self.w_current = []
+        self.w_current_cycles = []
         self.b_queue = []
         self.b_driving = None
         self.outstanding = 0
@@ -320,6 +387,7 @@ class Env:
         await FallingEdge(dut.clk)
 
     def add_words(self, count, **kwargs):
+        kwargs.setdefault("ext_rate", self.ext_rate)
         for _ in range(count):
             word = make_word(self.rng, len(self.words), **kwargs)
             self.words.append(word)
@@ -393,6 +461,7 @@ class Env:
             self.alloc_k.set(word.k)
             self.alloc_flags.set(word.entry_flags)
             self.alloc_copies.set(word.copies)
+            self.entry_ext_en.set(int(word.ext_en))
         else:
             self.alloc_valid.set(0)
 
@@ -421,6 +490,30 @@ class Env:
             self.src_last.set(last)
             self.src_seq.set(seq)
             self.src_rob_idx.set(idx)
+
+        # Extrinsic sources, as the data sources
+        for s in range(NUM_SRC):
+            if self.ext_item[s] is None and self.ext_queue[s]:
+                self.ext_item[s] = self.ext_queue[s].pop(0)
+                self.ext_pos[s] = 0
+            self.ext_driving[s] = self.ext_item[s] is not None and (
+                self.ext_driving[s] or rng.random() < self.ext_src_rate[s])
+        valid = data = last = seq = idx = 0
+        for s in range(NUM_SRC):
+            if self.ext_driving[s]:
+                word, symbols, _, _ = self.ext_item[s]
+                pos = self.ext_pos[s]
+                valid |= 1 << s
+                data |= symbols[pos] << (64 * s)
+                last |= (1 if pos == len(symbols) - 1 else 0) << s
+                seq |= word.seq << (32 * s)
+                idx |= (word.seq % ROB_DEPTH) << (6 * s)
+        self.ext_valid.set(valid)
+        if valid:
+            self.ext_data.set(data)
+            self.ext_last.set(last)
+            self.ext_seq.set(seq)
+            self.ext_rob_idx.set(idx)
 
         # Results, one-cycle pulses
         for name, heap in self.result_heap.items():
@@ -486,6 +579,8 @@ class Env:
         # Sources
         ready = int(dut.src_dma_ready.value)
         for s in range(NUM_SRC):
+            if self.src_driving[s] and not (ready >> s) & 1:
+                self.src_stalls[s] += 1
             if self.src_driving[s] and (ready >> s) & 1:
                 word, data, kind = self.src_item[s]
                 self.src_pos[s] += 1
@@ -494,7 +589,23 @@ class Env:
                     self.src_item[s] = None
                     word.writes.append(data)
                     word.write_cycles.append(self.cycle)
-                    self.data_done(word, kind)
+                    self.data_order.append((word, len(word.writes) - 1))
+                    self.part_done(word, kind)
+        ready = int(dut.src_ext_ready.value)
+        for s in range(NUM_SRC):
+            if self.ext_driving[s] and not (ready >> s) & 1:
+                self.ext_stalls[s] += 1
+            if self.ext_driving[s] and (ready >> s) & 1:
+                word, symbols, kind, write = self.ext_item[s]
+                pos = self.ext_pos[s]
+                self.ext_pos[s] += 1
+                self.ext_taken[s] += 1
+                self.ext_driving[s] = False
+                if pos % EXT_CHUNK_SYMS == EXT_CHUNK_SYMS - 1 or pos == len(symbols) - 1:
+                    self.chunk_order.append((word, write, pos // EXT_CHUNK_SYMS))
+                if pos == len(symbols) - 1:
+                    self.ext_item[s] = None
+                    self.part_done(word, kind)
 
         # Event pulses
         for name in self.counts:
@@ -516,20 +627,36 @@ class Env:
     # ------------------------------------------------------------------
     # Life of a word
 
+    def start_stage(self, word, kind):
+        """A source sends the word's data and, for an extrinsic word, its extrinsic beside it."""
+        source = 0 if kind == "hard" else word.soft_source
+        data = word.hard_data if kind == "hard" else word.soft_data
+        symbols = word.hard_ext if kind == "hard" else word.soft_ext
+        word.parts_left = 1
+        self.src_queue[source].append((word, data, kind))
+        if symbols is not None:
+            word.parts_left += 1
+            word.ext_writes.append(symbols)
+            self.ext_queue[source].append((word, symbols, kind, len(word.ext_writes) - 1))
+
     def start_word(self, word):
         if word.hard_data is not None:
-            self.schedule(self.rng.randint(*self.hard_delay),
-                          lambda: self.src_queue[0].append((word, word.hard_data, "hard")))
+            self.schedule(self.rng.randint(*self.hard_delay), lambda: self.start_stage(word, "hard"))
         elif word.soft_data is not None:
-            self.schedule(self.rng.randint(*self.soft_delay),
-                          lambda: self.src_queue[word.soft_source].append((word, word.soft_data, "soft")))
+            self.schedule(self.rng.randint(*self.soft_delay), lambda: self.start_stage(word, "soft"))
         else:
             self.schedule(self.rng.randint(*self.result_delay), lambda: self.send_result(word))
 
+    def part_done(self, word, kind):
+        word.parts_left -= 1
+        if word.parts_left == 0:
+            self.data_done(word, kind)
+
     def data_done(self, word, kind):
         if kind == "hard" and word.soft_data is not None:
-            self.schedule(self.rng.randint(*self.soft_delay),
-                          lambda: self.src_queue[word.soft_source].append((word, word.soft_data, "soft")))
+            self.schedule(self.rng.randint(*self.soft_delay), lambda: self.start_stage(word, "soft"))
+        elif word.hold_result:
+            pass
         else:
             self.schedule(self.rng.randint(*self.result_delay), lambda: self.send_result(word))
 
@@ -549,13 +676,15 @@ class Env:
             strb = int(dut.m_axi_wstrb.value)
             last = int(dut.m_axi_wlast.value)
             self.w_current.append((data, strb))
+            self.w_current_cycles.append(self.cycle)
             if last:
-                self.w_bursts.append(self.w_current)
+                self.w_bursts.append((self.w_current, self.w_current_cycles))
                 self.w_current = []
+                self.w_current_cycles = []
             check(len(self.w_current) <= 16, "W burst longer than 16 beats without wlast")
         while self.aw_queue and self.w_bursts and self.aw_queue[0].get("beats") is None:
             burst = self.aw_queue.pop(0)
-            burst["beats"] = self.w_bursts.pop(0)
+            burst["beats"], burst["beat_cycles"] = self.w_bursts.pop(0)
             self.complete_burst(burst)
         if self.b_driving is not None and int(dut.m_axi_bready.value):
             burst = self.b_driving[2]
@@ -591,9 +720,34 @@ class Env:
             check(word.bursts_issued < len(word.writes),
                   f"data burst {word.bursts_issued + 1} for seq {seq}, which produced {len(word.writes)}")
             burst.update(kind="data", seq=seq, word=word, write=word.bursts_issued)
+            check(self.data_issued < len(self.data_order) and self.data_order[self.data_issued] ==
+                  (word, word.bursts_issued), f"data burst for seq {seq} out of production order")
+            self.data_issued += 1
             word.bursts_issued += 1
             check(length == (word.k - 1) // BEAT_BYTES, f"awlen {length} for k {word.k}")
             self.latencies.append(self.cycle - word.write_cycles[burst["write"]])
+        elif EXT_BASE <= addr < EXT_BASE + n * EXT_SLOT_BYTES:
+            offset = addr - EXT_BASE
+            check(offset % EXT_CHUNK_BYTES == 0, f"extrinsic burst at {addr:#x} is not at a chunk start")
+            slot = offset // EXT_SLOT_BYTES
+            chunk = (offset % EXT_SLOT_BYTES) // EXT_CHUNK_BYTES
+            seq = (self.cons + ((slot - self.cons) % n)) & SEQ_MASK
+            word = self.by_seq.get(seq)
+            check(word is not None, f"extrinsic burst for slot {slot} matches no word in flight (seq {seq})")
+            check(word.ext_en, f"extrinsic burst for seq {seq}, whose profile has no extrinsic")
+            check(not word.record_issued, f"extrinsic burst for seq {seq} after its record")
+            check(self.chunks_issued < len(self.chunk_order),
+                  f"extrinsic burst for seq {seq} chunk {chunk} before any chunk was queued")
+            expect_word, write, expect_chunk = self.chunk_order[self.chunks_issued]
+            check(expect_word is word and expect_chunk == chunk,
+                  f"extrinsic burst seq {seq} chunk {chunk}, expected seq {expect_word.seq} chunk "
+                  f"{expect_chunk} (production order)")
+            self.chunks_issued += 1
+            symbols = word.ext_writes[write]
+            count = min(EXT_CHUNK_SYMS, len(symbols) - EXT_CHUNK_SYMS * chunk)
+            check(length == (count + 1) // 2 - 1, f"extrinsic awlen {length} for {count} symbols")
+            burst.update(kind="ext", seq=seq, word=word, write=write, chunk=chunk, count=count)
+            word.ext_bursts_issued += 1
         elif RING_BASE <= addr < RING_BASE + n * RECORD_BYTES:
             offset = addr - RING_BASE
             check(offset % RECORD_BYTES == 0, f"record at {addr:#x} is not aligned")
@@ -607,17 +761,29 @@ class Env:
             check(word.bursts_issued == len(word.writes) and word.bursts_answered == word.bursts_issued,
                   f"record of seq {seq} issued with {word.bursts_issued} of {len(word.writes)} data writes "
                   f"issued and {word.bursts_answered} answered")
+            chunks = sum(ext_chunks(len(symbols)) for symbols in word.ext_writes)
+            check(word.ext_bursts_issued == chunks and word.ext_bursts_answered == chunks,
+                  f"record of seq {seq} issued with {word.ext_bursts_issued} of {chunks} extrinsic chunks "
+                  f"issued and {word.ext_bursts_answered} answered")
             word.record_issued = True
             self.next_record_aw_seq = (seq + 1) & SEQ_MASK
             burst.update(kind="record", entry=offset // RECORD_BYTES, seq=seq, word=word)
         else:
             raise CheckError(f"write to {addr:#x} outside the slots and the ring")
         self.aw_queue.append(burst)
+        self.aw_log.append(burst)
 
     def complete_burst(self, burst):
         beats = burst["beats"]
         check(len(beats) == burst["len"] + 1, f"{len(beats)} W beats for awlen {burst['len']}")
         resp = RESP_OKAY
+        # Extrinsic beats on the bus between a data burst's AW handshake and its first W beat
+        if burst["kind"] == "ext":
+            self.ext_beat_cycles.extend(burst["beat_cycles"])
+        elif burst["kind"] == "data":
+            first = burst["beat_cycles"][0]
+            self.data_wait.append(bisect.bisect_left(self.ext_beat_cycles, first)
+                                  - bisect.bisect_left(self.ext_beat_cycles, burst["cycle"]))
         if burst["kind"] == "data":
             word = burst["word"]
             data = word.writes[burst["write"]]
@@ -631,6 +797,20 @@ class Env:
                         got = (value >> (8 * lane)) & 0xFF
                         check(got == data[pos],
                               f"seq {word.seq} write {burst['write']} byte {pos}: {got:#x}, expected {data[pos]:#x}")
+        elif burst["kind"] == "ext":
+            word = burst["word"]
+            symbols = word.ext_writes[burst["write"]]
+            first = EXT_CHUNK_SYMS * burst["chunk"]
+            count = burst["count"]
+            for i, (value, strb) in enumerate(beats):
+                half = 2 * i + 1 == count
+                check(strb == (0x00FF if half else 0xFFFF),
+                      f"seq {word.seq} chunk {burst['chunk']} beat {i} strobes {strb:#06x}")
+                for lane in range(1 if half else 2):
+                    got = (value >> (64 * lane)) & ((1 << 64) - 1)
+                    want = symbols[first + 2 * i + lane]
+                    check(got == want, f"seq {word.seq} extrinsic write {burst['write']} symbol "
+                          f"{first + 2 * i + lane}: {got:#018x}, expected {want:#018x}")
         else:
             value, strb = beats[0]
             check(strb == 0xFFFF, "record strobes are not all ones")
@@ -660,6 +840,11 @@ class Env:
             word.bursts_answered += 1
             if burst["resp"] != RESP_OKAY:
                 word.bus_error = True
+        elif burst["kind"] == "ext":
+            word = burst["word"]
+            word.ext_bursts_answered += 1
+            if burst["resp"] != RESP_OKAY:
+                word.bus_error = True
         else:
             word = burst["word"]
             if burst["resp"] == RESP_OKAY:
@@ -683,6 +868,11 @@ class Env:
         if word.writes and not word.bus_error and not word.poisoned:
             slot = self.read_memory(SLOT_BASE + SLOT_BYTES * entry, word.k)
             check(slot == word.writes[-1], f"slot {entry} of seq {seq} does not hold the last data written")
+        if (record >> 71) & 1:
+            symbols = word.ext_writes[-1]
+            slot = self.read_memory(EXT_BASE + EXT_SLOT_BYTES * entry, EXT_SYM_BYTES * len(symbols))
+            want = b"".join(value.to_bytes(EXT_SYM_BYTES, "little") for value in symbols)
+            check(slot == want, f"extrinsic slot {entry} of seq {seq} does not hold the last extrinsic written")
         word.consumed = True
 
     def final_checks(self):
@@ -700,3 +890,10 @@ class Env:
         check(int(self.dut.prod_idx.value) == self.next_seq, "PROD_IDX is not the number of words")
         check(self.outstanding == 0, "bursts left unanswered")
         check(all(w.bursts_issued == len(w.writes) for w in words), "a data write was lost")
+        check(all(w.ext_bursts_issued == sum(ext_chunks(len(x)) for x in w.ext_writes) for w in words),
+              "an extrinsic chunk was lost")
+        check(self.chunks_issued == len(self.chunk_order), "extrinsic chunks left unissued")
+        # A data burst waits for at most the rest of one extrinsic burst and the W buffer
+        limit = 8 + W_BUFFER_BEATS
+        check(not self.data_wait or max(self.data_wait) <= limit,
+              f"a data burst waited behind {max(self.data_wait)} extrinsic beats")

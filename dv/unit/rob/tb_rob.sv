@@ -17,6 +17,7 @@ module tb_rob
     input  logic [            SYM_W-1:0] entry_rob_k,
     input  logic [                  6:0] entry_rob_flags,
     input  logic [                  2:0] entry_rob_copies,
+    input  logic                         entry_rob_ext_en,
     // Flush
     input  logic                         flush_mark,
     input  logic                         flush_active,
@@ -54,9 +55,17 @@ module tb_rob
     input  logic [          NUM_SRC-1:0] src_dma_last,
     input  logic [    NUM_SRC*SEQ_W-1:0] src_dma_seq,
     input  logic [NUM_SRC*ROB_IDX_W-1:0] src_dma_rob_idx,
+    // Extrinsic sources, laid out as the data sources
+    input  logic [          NUM_SRC-1:0] src_ext_valid,
+    output logic [          NUM_SRC-1:0] src_ext_ready,
+    input  logic [NUM_SRC*EXT_SYM_W-1:0] src_ext_data,
+    input  logic [          NUM_SRC-1:0] src_ext_last,
+    input  logic [    NUM_SRC*SEQ_W-1:0] src_ext_seq,
+    input  logic [NUM_SRC*ROB_IDX_W-1:0] src_ext_rob_idx,
     // Registers
     input  logic [       AXI_ADDR_W-1:0] slot_base,
     input  logic [       AXI_ADDR_W-1:0] ring_base,
+    input  logic [       AXI_ADDR_W-1:0] ext_base,
     input  logic [                  4:0] ring_log2,
     input  logic [            SEQ_W-1:0] cons_idx,
     output logic [            SEQ_W-1:0] prod_idx,
@@ -91,10 +100,15 @@ module tb_rob
   logic         [  NUM_SRC-1:0][    SYM_W-1:0] src_byte;
   logic         [  NUM_SRC-1:0][    SEQ_W-1:0] src_seq;
   logic         [  NUM_SRC-1:0][ROB_IDX_W-1:0] src_rob_idx;
+  ext_sym_t     [  NUM_SRC-1:0]                ext_data;
+  logic         [  NUM_SRC-1:0][    SEQ_W-1:0] ext_seq;
+  logic         [  NUM_SRC-1:0][ROB_IDX_W-1:0] ext_rob_idx;
 
   // Reorder buffer and DMA link
   logic         [  NUM_SRC-1:0]                dma_rob_enq_valid;
   logic         [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx;
+  logic         [  NUM_SRC-1:0]                dma_rob_ext_enq_valid;
+  logic         [  NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx;
   logic                                        dma_rob_resp_valid;
   logic         [ROB_IDX_W-1:0]                dma_rob_resp_idx;
   logic                                        dma_rob_resp_bus_error;
@@ -130,6 +144,9 @@ module tb_rob
   assign src_byte = src_dma_byte;
   assign src_seq = src_dma_seq;
   assign src_rob_idx = src_dma_rob_idx;
+  assign ext_data = src_ext_data;
+  assign ext_seq = src_ext_seq;
+  assign ext_rob_idx = src_ext_rob_idx;
 
   cbt_rob #(
       .NUM_SRC(NUM_SRC)
@@ -146,6 +163,7 @@ module tb_rob
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
       .entry_rob_copies      (entry_rob_copies),
+      .entry_rob_ext_en      (entry_rob_ext_en),
       .flush_mark            (flush_mark),
       .flush_active          (flush_active),
       .hard_rob_valid        (hard_rob_valid),
@@ -160,6 +178,8 @@ module tb_rob
       .irq_failed            (irq_failed),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
+      .dma_rob_ext_enq_idx   (dma_rob_ext_enq_idx),
       .dma_rob_resp_valid    (dma_rob_resp_valid),
       .dma_rob_resp_idx      (dma_rob_resp_idx),
       .dma_rob_resp_bus_error(dma_rob_resp_bus_error),
@@ -182,8 +202,15 @@ module tb_rob
       .src_dma_last          (src_dma_last),
       .src_dma_seq           (src_seq),
       .src_dma_rob_idx       (src_rob_idx),
+      .src_ext_valid         (src_ext_valid),
+      .src_ext_ready         (src_ext_ready),
+      .src_ext_data          (ext_data),
+      .src_ext_last          (src_ext_last),
+      .src_ext_seq           (ext_seq),
+      .src_ext_rob_idx       (ext_rob_idx),
       .slot_base             (slot_base),
       .ring_base             (ring_base),
+      .ext_base              (ext_base),
       .ring_log2             (ring_log2),
       .cons_idx              (cons_idx),
       .prod_idx              (prod_idx),
@@ -194,6 +221,8 @@ module tb_rob
       .flush_restart         (flush_restart),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
+      .dma_rob_ext_enq_idx   (dma_rob_ext_enq_idx),
       .dma_rob_resp_valid    (dma_rob_resp_valid),
       .dma_rob_resp_idx      (dma_rob_resp_idx),
       .dma_rob_resp_bus_error(dma_rob_resp_bus_error),

@@ -6,8 +6,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import rob_env
-from rob_env import (ABORTED, FAILED, OK, PATH_HARD, PATH_SOFT,
-                     RESP_DECERR, RESP_OKAY, RESP_SLVERR, ROB_DEPTH, Env, Result, check,
+from rob_env import (ABORTED, EXT_BASE, EXT_SLOT_BYTES, FAILED, OK, PATH_HARD, PATH_SOFT,
+                     RESP_DECERR, RESP_OKAY, RESP_SLVERR, ROB_DEPTH, Env, Result, add_extrinsic, check,
                      make_word, record_status)
 
 
@@ -21,16 +21,21 @@ async def started(dut, ring_log2=6):
     return env
 
 
-def hard_word(env, k, status=OK):
+def hard_word(env, k, status=OK, n=None):
+    """A hard-path word, with extrinsic of n symbols when n is given."""
     word = make_word(env.rng, 0, soft_rate=0.0, aborted_rate=0.0, k=k)
     word.result = Result(status, PATH_HARD, corrected=3 if status == OK else 0)
+    if n is not None:
+        add_extrinsic(env.rng, word, n)
     return word
 
 
-def soft_word(env, k, status=OK):
+def soft_word(env, k, status=OK, n=None):
     word = make_word(env.rng, 0, soft_rate=1.0, aborted_rate=0.0, k=k)
     word.soft_source = 1
     word.result = Result(status, PATH_SOFT, corrected=5, list_size=2, passes=3)
+    if n is not None:
+        add_extrinsic(env.rng, word, n)
     return word
 
 
@@ -379,3 +384,264 @@ async def test_flush_halted_output(dut):
     aborted = sum(1 for w in env.words if record_status(w) == ABORTED)
     check(aborted > 0, "the flush aborted nothing")
     check(env.by_seq[bad_seq].record_written, "the failed record was not written again")
+
+
+# ----------------------------------------------------------------------
+# Extrinsic output
+
+
+def ext_summary(env):
+    words = [w for w in env.words if w.seq is not None]
+    ext_words = sum(1 for w in words if w.ext_en)
+    chunks = sum(w.ext_bursts_issued for w in words)
+    valid = sum(1 for w in words if w.ext_en and record_status(w) == OK)
+    wait = max(env.data_wait) if env.data_wait else 0
+    return (f"{ext_words} extrinsic words, {chunks} chunks, {valid} records with EXT_VALID, "
+            f"longest data wait {wait} extrinsic beats")
+
+
+@cocotb.test()
+async def test_ext_random(dut):
+    """Mostly extrinsic words with random n, both engines, random bus: every chunk's address, length,
+    strobes and symbols, production order per class, records after every response, EXT_VALID."""
+    env = await started(dut)
+    env.ext_rate = 0.8
+    env.add_words(300, soft_rate=0.35)
+    await env.run_to_end()
+    dut._log.info(ext_summary(env))
+    twice = sum(1 for w in env.words if len(w.ext_writes) == 2)
+    check(twice > 30, f"only {twice} words with a second extrinsic write")
+    check(any(w.ext_en and w.n % 2 for w in env.words), "no word with odd n")
+
+
+@cocotb.test()
+async def test_ext_address_carry(dut):
+    """An extrinsic base just under a 4 GiB line, so slot addresses carry into the upper word."""
+    saved = rob_env.EXT_BASE
+    rob_env.EXT_BASE = 0x0000_0056_FFFF_F000
+    try:
+        env = await started(dut)
+        env.ext_rate = 1.0
+        env.add_words(150, soft_rate=0.1)
+        await env.run_to_end()
+        check(env.next_seq > 64, "the ring did not wrap")
+    finally:
+        rob_env.EXT_BASE = saved
+
+
+@cocotb.test()
+async def test_ext_class_order(dut):
+    """With the AW channel stalled, a record, data and extrinsic chunks wait together, and they
+    leave in that order: the record, then data in production order, then the chunks."""
+    env = await started(dut)
+    env.aw_ready_rate = env.w_ready_rate = 1.0
+    env.alloc_rate = 1.0
+    env.src_rate = [1.0, 1.0, 1.0]
+    env.ext_src_rate = [1.0, 1.0, 1.0]
+    env.hard_delay = (0, 0)
+    first = env.add_word(hard_word(env, 16))
+    first.hold_result = True
+    await env.run(until=lambda: first.bursts_answered == 1, limit=2000)
+    env.aw_stall_until = env.cycle + 100000
+    stall = len(env.aw_log)
+    ext_word = env.add_word(hard_word(env, 40, n=64))
+    data_word = env.add_word(hard_word(env, 32))
+    await env.run(until=lambda: len(data_word.writes) == 1 and len(env.chunk_order) == 4, limit=2000)
+    env.send_result(first)
+    await env.run(cycles=40)
+    env.aw_stall_until = env.cycle
+    await env.run(until=lambda: len(env.aw_log) >= stall + 7, limit=2000)
+    got = [(b["kind"], b["seq"], b.get("chunk")) for b in env.aw_log[stall:stall + 7]]
+    # The AW register slice holds two bursts, the first two chunks, issued before anything else waited
+    want = [("ext", ext_word.seq, 0), ("ext", ext_word.seq, 1), ("record", first.seq, None),
+            ("data", ext_word.seq, None), ("data", data_word.seq, None), ("ext", ext_word.seq, 2),
+            ("ext", ext_word.seq, 3)]
+    dut._log.info(f"AW order after the stall: {got}")
+    check(got == want, f"AW order {got}, expected {want}")
+    await env.run_to_end()
+
+
+@cocotb.test()
+async def test_ext_slverr(dut):
+    """SLVERR and DECERR on extrinsic bursts: those words FAILED with bus error and EXT_VALID 0."""
+    env = await started(dut)
+    env.ext_rate = 0.7
+    env.add_words(300)
+    hit = set()
+
+    def rule(burst):
+        if burst["kind"] == "ext" and burst["seq"] % 17 == 3 and burst["chunk"] == burst["seq"] % 3:
+            hit.add(burst["seq"])
+            return RESP_SLVERR if burst["seq"] % 2 else RESP_DECERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    await env.run_to_end()
+    check(len(hit) >= 5, f"only {len(hit)} extrinsic errors injected")
+    for word in env.words:
+        check(word.bus_error == (word.seq in hit), f"seq {word.seq} bus error {word.bus_error}")
+        if word.seq in hit:
+            check(record_status(word) == FAILED, "bus error word not FAILED")
+    dut._log.info(f"{len(hit)} words with extrinsic errors; {ext_summary(env)}")
+
+
+@cocotb.test()
+async def test_ext_record_slverr_restart(dut):
+    """SLVERR on a record that follows extrinsic bursts halts the output, and the flush restart
+    writes it again first, then carries on."""
+    env = await started(dut)
+    env.ext_rate = 1.0
+    env.add_words(150)
+    bad_seq = 33
+    failures = []
+
+    def rule(burst):
+        if burst["kind"] == "record" and burst["seq"] == bad_seq and not failures:
+            failures.append(env.cycle)
+            return RESP_SLVERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    await env.run(until=lambda: int(dut.dma_halted.value) == 1, limit=200000)
+    bad = env.by_seq[bad_seq]
+    check(bad.ext_bursts_answered > 0 or not bad.ext_writes, "failed record had no extrinsic before it")
+    await env.run(cycles=500)
+    check(int(dut.prod_idx.value) == bad_seq, "PROD_IDX not at the failed record")
+    check(env.counts["irq_dma_error"] == 1, "irq_dma_error count")
+    env.restart_records(bad_seq)
+    env.flush_restart.set(1)
+    await env.step()
+    env.flush_restart.set(0)
+    await env.run_to_end()
+    check(int(dut.dma_halted.value) == 0, "still halted after the restart")
+    check(bad.record_written, "the failed record was not written again")
+
+
+@cocotb.test()
+async def test_ext_window(dut):
+    """Extrinsic writes wait for the consumer window like data, and a soft rewrite of a held slot
+    lands after the hard one."""
+    env = await started(dut)
+    env.consumer_enabled = False
+    for _ in range(ROB_DEPTH):
+        env.add_word(hard_word(env, env.rng.randint(1, 253)))
+    await env.run(until=lambda: int(dut.prod_idx.value) == ROB_DEPTH, limit=100000)
+    targets = []
+    for i in range(4):
+        # Few enough chunks that source 0's queue holds them all while the window is closed
+        word = soft_word(env, 20 + i, n=33 + 2 * i) if i % 2 else hard_word(env, 10 + i, n=20 + i)
+        env.add_word(word)
+        targets.append(word)
+    env.soft_delay = (100, 200)
+    await env.run(until=lambda: all(len(w.ext_writes) == (2 if w.soft_data else 1) and w.parts_left == 0
+                                    for w in targets), limit=100000)
+    await env.run(cycles=200)
+    check(all(w.ext_bursts_issued == 0 and w.bursts_issued == 0 for w in targets),
+          "extrinsic or data written outside the window")
+    env.consumer_enabled = True
+    await env.run_to_end()
+    for word in targets:
+        symbols = word.ext_writes[-1]
+        slot = env.read_memory(rob_env.EXT_BASE + EXT_SLOT_BYTES * (word.seq % 64), 8 * len(symbols))
+        check(slot == b"".join(v.to_bytes(8, "little") for v in symbols),
+              f"extrinsic slot of seq {word.seq} does not hold the last write")
+
+
+@cocotb.test()
+async def test_ext_backpressure(dut):
+    """wready mostly low and responses 100 to 300 cycles late, with extrinsic words from all sources."""
+    env = await started(dut)
+    env.ext_rate = 0.8
+    env.w_ready_rate = 0.3
+    env.b_delay = (100, 300)
+    env.add_words(200, soft_rate=0.3)
+    await env.run_to_end(limit=800000)
+    dut._log.info(f"{ext_summary(env)}, at most {env.max_outstanding} bursts outstanding")
+    check(env.max_outstanding == 8, f"at most {env.max_outstanding} bursts outstanding, expected 8")
+
+
+@cocotb.test()
+async def test_ext_parity_error(dut):
+    """A flipped bit in an extrinsic queue poisons the word: FAILED, poisoned, EXT_VALID 0."""
+    env = await started(dut)
+    env.consumer_enabled = False
+    for _ in range(ROB_DEPTH):
+        env.add_word(hard_word(env, env.rng.randint(1, 253)))
+    await env.run(until=lambda: int(dut.prod_idx.value) == ROB_DEPTH, limit=100000)
+    target = env.add_word(hard_word(env, 30, n=37))
+    await env.run(until=lambda: target.parts_left == 0 and len(target.ext_writes) == 1, limit=10000)
+    await env.run(cycles=10)
+    # Only the target's chunks sit in source 0's queue; flip bit 9 of every entry, so byte 1 of
+    # every even symbol goes out with bit 1 flipped
+    memory = dut.u_dma.u_ext_queue.g_src[0].u_pack.u_queue_ram.mem
+    for address in range(128):
+        memory[address].value = int(memory[address].value) ^ (1 << 9)
+    target.poisoned = True
+    target.ext_writes[0] = [v ^ (1 << 9) if j % 2 == 0 else v for j, v in enumerate(target.ext_writes[0])]
+    env.consumer_enabled = True
+    env.ext_rate = 0.0
+    env.add_words(30)
+    await env.run_to_end()
+    check(env.counts["parity_error"] == 19, f"{env.counts['parity_error']} parity errors for 19 beats")
+    check(record_status(target) == FAILED, "poisoned word not FAILED")
+
+
+@cocotb.test()
+async def test_ext_line_rate(dut):
+    """RS(255,223) at line rate with extrinsic on every word: source 0 sends one symbol and 223/255
+    of a data byte per cycle, and one word in 16 is released again by an engine at the same rate,
+    with responses 20 cycles late. Source 0 must never be stalled."""
+    env = await started(dut, ring_log2=9)
+    env.aw_ready_rate = env.w_ready_rate = env.b_valid_rate = 1.0
+    env.b_delay = (20, 20)
+    env.alloc_rate = 1.0
+    env.consumer_rate = 1.0
+    env.hard_delay = (0, 0)
+    env.soft_delay = (50, 150)
+    env.src_rate = [223 / 255, 223 / 255, 1.0]
+    env.ext_src_rate = [1.0, 1.0, 1.0]
+    count = 160
+    for number in range(count):
+        if number % 16 == 5:
+            word = soft_word(env, 223, n=255)
+        else:
+            word = hard_word(env, 223, n=255)
+        env.add_word(word)
+    # Steady state: from the first symbol taken until source 0 has sent its last word
+    await env.run(until=lambda: env.ext_taken[0] > 0, limit=1000)
+    start = env.cycle
+    taken = env.ext_taken[0]
+    await env.run(until=lambda: env.ext_taken[0] == count * 255, limit=200000)
+    cycles = env.cycle - start
+    symbols = env.ext_taken[0] - taken
+    await env.run_to_end()
+    rate = symbols / cycles
+    dut._log.info(f"line rate: source 0 took {symbols} extrinsic symbols in {cycles} cycles ({100 * rate:.2f}%), "
+                  f"stalls: extrinsic {env.ext_stalls}, data {env.src_stalls}; "
+                  f"at most {env.max_outstanding} bursts outstanding; {ext_summary(env)}")
+    check(env.ext_stalls[0] == 0 and env.src_stalls[0] == 0,
+          f"source 0 stalled: extrinsic {env.ext_stalls[0]}, data {env.src_stalls[0]} cycles")
+    check(rate >= 0.98, f"source 0 took a symbol in {100 * rate:.2f}% of cycles")
+
+
+@cocotb.test()
+async def test_ext_passes_held_data(dut):
+    """In a ring of 128 with the consumer stopped at 0, the engine's extrinsic of seq 120 goes out
+    while the data of seq 128 on waits for the window."""
+    env = await started(dut, ring_log2=7)
+    env.consumer_enabled = False
+    for _ in range(100):
+        env.add_word(hard_word(env, env.rng.randint(1, 253)))
+    await env.run(until=lambda: int(dut.prod_idx.value) == 100, limit=100000)
+    for _ in range(20):
+        env.add_word(hard_word(env, env.rng.randint(1, 64)))
+    env.soft_delay = (1500, 1500)
+    target = env.add_word(soft_word(env, 30, n=60))
+    held = [env.add_word(hard_word(env, env.rng.randint(1, 64))) for _ in range(10)]
+    await env.run(until=lambda: len(target.ext_writes) == 2 and target.parts_left == 0, limit=20000)
+    await env.run(cycles=300)
+    check(all(w.bursts_issued == 0 for w in held[7:]), "data written outside the window")
+    check(target.ext_bursts_issued == 8,
+          f"seq {target.seq} issued {target.ext_bursts_issued} of 8 extrinsic chunks while data waited")
+    env.consumer_enabled = True
+    await env.run_to_end()
