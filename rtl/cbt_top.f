@@ -46,9 +46,12 @@ rtl/cbt_soft_table.sv
 rtl/cbt_soft_rows.sv
 rtl/cbt_soft_feed.sv
 rtl/cbt_soft_chunks.sv
+rtl/cbt_soft_release.sv
 rtl/cbt_soft_engine.sv
 rtl/cbt_esc_sched.sv
 rtl/cbt_dma_pack.sv
+rtl/cbt_ext_pack.sv
+rtl/cbt_ext_queue.sv
 rtl/cbt_rob.sv
 rtl/cbt_out_dma.sv
 rtl/cbt_flush.sv

@@ -80,6 +80,7 @@ module cbt_top
   logic [REL_W-1:0] regs_screen_thr;
   logic [AXI_ADDR_W-1:0] regs_slot_base;
   logic [AXI_ADDR_W-1:0] regs_ring_base;
+  logic [AXI_ADDR_W-1:0] regs_ext_base;
   logic [4:0] regs_ring_log2;
   logic [SEQ_W-1:0] regs_cons_idx;
   prof_snap_t [PROFILES-1:0] prof_table;
@@ -208,6 +209,12 @@ module cbt_top
   logic correct_dma_last;
   logic [SEQ_W-1:0] correct_dma_seq;
   logic [ROB_IDX_W-1:0] correct_dma_rob_idx;
+  logic correct_ext_valid;
+  logic correct_ext_ready;
+  ext_sym_t correct_ext_data;
+  logic correct_ext_last;
+  logic [SEQ_W-1:0] correct_ext_seq;
+  logic [ROB_IDX_W-1:0] correct_ext_rob_idx;
   logic correct_rob_valid;
   word_result_t correct_rob_result;
   logic correct_esc_ready;
@@ -234,12 +241,14 @@ module cbt_top
   logic combine_idle;
   logic [SOFT_ENGINES-1:0] engine_dma_valid;
   logic [SOFT_ENGINES-1:0] engine_dma_ready;
-  logic [SOFT_ENGINES-1:0] engine_dma_fire;
+  logic [SOFT_ENGINES-1:0] engine_ext_valid;
+  logic [SOFT_ENGINES-1:0] engine_ext_ready;
+  logic [SOFT_ENGINES-1:0] engine_release_fire;
+  logic [SOFT_ENGINES-1:0] engine_release_last;
 
   // The combining store reads these, and this build has none.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [23:0] regs_comb_timeout;
-  logic [AXI_ADDR_W-1:0] regs_ext_base;
   logic correct_word_escalated;
   logic sched_word_timeout;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -274,10 +283,18 @@ module cbt_top
   logic [DMA_SOURCES-1:0] src_dma_last;
   logic [DMA_SOURCES-1:0][SEQ_W-1:0] src_dma_seq;
   logic [DMA_SOURCES-1:0][ROB_IDX_W-1:0] src_dma_rob_idx;
+  logic [DMA_SOURCES-1:0] src_ext_valid;
+  logic [DMA_SOURCES-1:0] src_ext_ready;
+  ext_sym_t [DMA_SOURCES-1:0] src_ext_data;
+  logic [DMA_SOURCES-1:0] src_ext_last;
+  logic [DMA_SOURCES-1:0][SEQ_W-1:0] src_ext_seq;
+  logic [DMA_SOURCES-1:0][ROB_IDX_W-1:0] src_ext_rob_idx;
 
   // reorder buffer and DMA
   logic [DMA_SOURCES-1:0] dma_rob_enq_valid;
   logic [DMA_SOURCES-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx;
+  logic [DMA_SOURCES-1:0] dma_rob_ext_enq_valid;
+  logic [DMA_SOURCES-1:0][ROB_IDX_W-1:0] dma_rob_ext_enq_idx;
   logic dma_rob_resp_valid;
   logic [ROB_IDX_W-1:0] dma_rob_resp_idx;
   logic dma_rob_resp_bus_error;
@@ -609,13 +626,18 @@ module cbt_top
       .ret_correct_rd_data        (ret_reader_rd_data[0]),
       .ret_correct_rd_parity_error(ret_reader_rd_parity_error[0]),
       .screen_thr                 (regs_screen_thr),
-      .esc_enable                 (1'b1),
       .correct_dma_valid          (correct_dma_valid),
       .correct_dma_ready          (correct_dma_ready),
       .correct_dma_byte           (correct_dma_byte),
       .correct_dma_last           (correct_dma_last),
       .correct_dma_seq            (correct_dma_seq),
       .correct_dma_rob_idx        (correct_dma_rob_idx),
+      .correct_ext_valid          (correct_ext_valid),
+      .correct_ext_ready          (correct_ext_ready),
+      .correct_ext_data           (correct_ext_data),
+      .correct_ext_last           (correct_ext_last),
+      .correct_ext_seq            (correct_ext_seq),
+      .correct_ext_rob_idx        (correct_ext_rob_idx),
       .correct_rob_valid          (correct_rob_valid),
       .correct_rob_result         (correct_rob_result),
       .correct_esc_valid          (correct_esc_valid),
@@ -650,8 +672,8 @@ module cbt_top
       .sched_engine_start_req  (sched_engine_start_req),
       .sched_engine_abort      (sched_engine_abort),
       .engine_sched_pass_start (engine_sched_pass_start),
-      .engine_sched_dma_fire   (engine_dma_fire),
-      .engine_sched_dma_last   (src_dma_last[SOFT_ENGINES:1]),
+      .engine_sched_dma_fire   (engine_release_fire),
+      .engine_sched_dma_last   (engine_release_last),
       .engine_sched_done_valid (engine_sched_done_valid),
       .engine_sched_done_ready (engine_sched_done_ready),
       .engine_sched_done_result(engine_sched_done_result),
@@ -686,6 +708,14 @@ module cbt_top
         .engine_dma_last           (src_dma_last[1+engine]),
         .engine_dma_seq            (src_dma_seq[1+engine]),
         .engine_dma_rob_idx        (src_dma_rob_idx[1+engine]),
+        .engine_ext_valid          (engine_ext_valid[engine]),
+        .engine_ext_ready          (engine_ext_ready[engine]),
+        .engine_ext_data           (src_ext_data[1+engine]),
+        .engine_ext_last           (src_ext_last[1+engine]),
+        .engine_ext_seq            (src_ext_seq[1+engine]),
+        .engine_ext_rob_idx        (src_ext_rob_idx[1+engine]),
+        .engine_sched_release_fire (engine_release_fire[engine]),
+        .engine_sched_release_last (engine_release_last[engine]),
         .engine_sched_done_valid   (engine_sched_done_valid[engine]),
         .engine_sched_done_ready   (engine_sched_done_ready[engine]),
         .engine_sched_done_result  (engine_sched_done_result[engine]),
@@ -693,11 +723,12 @@ module cbt_top
     );
   end
 
-  // An aborted engine's byte is never taken, so an abort leaves no partial
-  // word in the output DMA
+  // An aborted engine's byte or extrinsic symbol is never taken, so an abort
+  // leaves no partial word in the output DMA
   assign src_dma_valid[SOFT_ENGINES:1] = engine_dma_valid & ~sched_engine_abort;
   assign engine_dma_ready = src_dma_ready[SOFT_ENGINES:1] & ~sched_engine_abort;
-  assign engine_dma_fire = src_dma_valid[SOFT_ENGINES:1] & src_dma_ready[SOFT_ENGINES:1];
+  assign src_ext_valid[SOFT_ENGINES:1] = engine_ext_valid & ~sched_engine_abort;
+  assign engine_ext_ready = src_ext_ready[SOFT_ENGINES:1] & ~sched_engine_abort;
 
   // output source 0, the correction stream
   assign src_dma_valid[0] = correct_dma_valid;
@@ -706,6 +737,12 @@ module cbt_top
   assign src_dma_last[0] = correct_dma_last;
   assign src_dma_seq[0] = correct_dma_seq;
   assign src_dma_rob_idx[0] = correct_dma_rob_idx;
+  assign src_ext_valid[0] = correct_ext_valid;
+  assign correct_ext_ready = src_ext_ready[0];
+  assign src_ext_data[0] = correct_ext_data;
+  assign src_ext_last[0] = correct_ext_last;
+  assign src_ext_seq[0] = correct_ext_seq;
+  assign src_ext_rob_idx[0] = correct_ext_rob_idx;
 
   // reorder buffer and output DMA
   cbt_rob #(
@@ -723,6 +760,7 @@ module cbt_top
       .entry_rob_k           (entry_rob_k),
       .entry_rob_flags       (entry_rob_flags),
       .entry_rob_copies      (entry_rob_copies),
+      .entry_rob_ext_en      (comb_entry_hdr.prof.user.ext_en),
       .flush_mark            (flush_mark),
       .flush_active          (flush_abort),
       .hard_rob_valid        (correct_rob_valid),
@@ -737,6 +775,8 @@ module cbt_top
       .irq_failed            (rob_irq_failed),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
+      .dma_rob_ext_enq_idx   (dma_rob_ext_enq_idx),
       .dma_rob_resp_valid    (dma_rob_resp_valid),
       .dma_rob_resp_idx      (dma_rob_resp_idx),
       .dma_rob_resp_bus_error(dma_rob_resp_bus_error),
@@ -759,8 +799,15 @@ module cbt_top
       .src_dma_last          (src_dma_last),
       .src_dma_seq           (src_dma_seq),
       .src_dma_rob_idx       (src_dma_rob_idx),
+      .src_ext_valid         (src_ext_valid),
+      .src_ext_ready         (src_ext_ready),
+      .src_ext_data          (src_ext_data),
+      .src_ext_last          (src_ext_last),
+      .src_ext_seq           (src_ext_seq),
+      .src_ext_rob_idx       (src_ext_rob_idx),
       .slot_base             (regs_slot_base),
       .ring_base             (regs_ring_base),
+      .ext_base              (regs_ext_base),
       .ring_log2             (regs_ring_log2),
       .cons_idx              (regs_cons_idx),
       .prod_idx              (dma_prod_idx),
@@ -771,6 +818,8 @@ module cbt_top
       .flush_restart         (flush_restart),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
+      .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
+      .dma_rob_ext_enq_idx   (dma_rob_ext_enq_idx),
       .dma_rob_resp_valid    (dma_rob_resp_valid),
       .dma_rob_resp_idx      (dma_rob_resp_idx),
       .dma_rob_resp_bus_error(dma_rob_resp_bus_error),

@@ -4,6 +4,7 @@ rtl/sva/cbt_correct_sva.sv
 rtl/sva/cbt_deinterleave_sva.sv
 rtl/sva/cbt_dma_pack_sva.sv
 rtl/sva/cbt_encoder_sva.sv
+rtl/sva/cbt_ext_pack_sva.sv
 rtl/sva/cbt_esc_sched_sva.sv
 rtl/sva/cbt_factor_sva.sv
 rtl/sva/cbt_fifo_sva.sv
@@ -30,6 +31,7 @@ rtl/sva/cbt_soft_table_sva.sv
 rtl/sva/cbt_soft_rows_sva.sv
 rtl/sva/cbt_soft_feed_sva.sv
 rtl/sva/cbt_soft_chunks_sva.sv
+rtl/sva/cbt_soft_release_sva.sv
 rtl/sva/cbt_soft_engine_sva.sv
 rtl/sva/cbt_syndrome_sva.sv
 rtl/sva/cbt_word_entry_sva.sv
