@@ -47,9 +47,10 @@ Units
      - ``cbt_retention``
      - every word's LLR sums until the word is final
    * - 11 reorder buffer and output DMA
-     - ``cbt_rob``, ``cbt_out_dma``, ``cbt_dma_pack``
-     - 64 words in flight, data slot writes in production order, completion
-       records in sequence order, ring flow control
+     - ``cbt_rob``, ``cbt_out_dma``, ``cbt_dma_pack``, ``cbt_ext_queue``,
+       ``cbt_ext_pack``
+     - 64 words in flight, data slot and extrinsic chunk writes in production
+       order, completion records in sequence order, ring flow control
    * - flush
      - ``cbt_flush``
      - flush sequencer: input hold, frame close, drain, abort and output
@@ -63,7 +64,8 @@ Units
 Units 5 to 9 form ``cbt_soft_engine``, which ``cbt_top`` instantiates twice
 behind the escalation scheduler ``cbt_esc_sched`` (unit 10). The engine is
 described in ``soft_engine.rst``. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
-``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
+``cbt_extrinsic`` (the extrinsic datapath, placed in the correction stream
+and in each engine), ``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
 reduction constants as an input, because the field polynomial is chosen per
 profile), ``cbt_gf_inv`` (an 11-stage pipelined inverter), the RAM wrappers
 ``cbt_ram_sp`` and ``cbt_ram_1r1w``, ``cbt_fifo``, ``cbt_reg_slice`` and
@@ -111,7 +113,9 @@ Life of a word
 5. The correction stream reads the hard word buffer at one symbol per cycle,
    applies the error values, recomputes the syndromes of every output symbol,
    and sends the k message bytes to the output DMA before the word is known
-   to be final. Only the completion record releases a word.
+   to be final, with the word's n extrinsic symbols beside them when its
+   profile has the extrinsic output on. Only the completion record releases
+   a word.
 6. At the end of the stream the word is final as OK, or it escalates, or it
    completes FAILED. An escalating word goes into the scheduler's queue of
    eight and to the first free engine, which reads the word's LLR sums from
@@ -120,7 +124,8 @@ Life of a word
    and reports its result to the reorder buffer. The retention slot is freed
    when the word is final.
 7. The reorder buffer issues records strictly in sequence order, each after
-   every write response of its word's data has come back.
+   every write response of its word's data and extrinsic chunks has come
+   back.
 
 Memories
 --------
@@ -320,6 +325,222 @@ taking symbols, the deinterleaver stops, and ingest finally drops
 ``s_axis_soft_tready`` when both frame banks are in use. The ring window is a
 second brake: the DMA never writes a slot or record more than N sequence
 numbers ahead of the consumer index that software writes.
+
+Extrinsic output
+----------------
+
+A profile with EXT_EN set gets, for every word, an extrinsic slot of eight
+signed bytes per symbol next to its data slot (``interface.rst``, Extrinsic
+output). Three sources produce it: the correction stream for every word of
+such a profile, and each engine for a word it releases OK. Each source holds
+one ``cbt_extrinsic`` datapath, because the correction stream needs one
+every cycle at line rate and an engine release would otherwise stall it. The
+output DMA queues the symbols in chunks of 16 and writes each chunk as one
+burst of at most 8 beats, after records and data. The register block adds
+the region's base and the per-profile fields.
+
+Extrinsic datapath
+~~~~~~~~~~~~~~~~~~
+
+``cbt_extrinsic`` turns one symbol position of a word into its eight
+extrinsic bytes per cycle. It is placed three times: behind the correction
+stream, where the candidate set is the word the stream sends, and in each
+soft engine, with the released word and up to four kept candidates. For
+position j it takes the eight LLR sums, symbol j of each of five candidate
+slots with a valid bit and the slot's metric M, the index of the released
+word d and the profile's BETA. A tag of ``TAG_BITS`` bits travels with the
+symbol and comes back beside its bytes, so the placing unit can carry the
+last flag, the sequence number and the reorder index along.
+
+The pipeline has two stages and a latency of two cycles (``LATENCY``). The
+first stage selects d's symbol and metric, subtracts M(d) from every slot's
+metric with a sign bit, and compares every pair of metrics once. For every
+bit it then marks the cheapest valid slot whose bit differs from d's bit.
+Equal metrics go to the lower slot index, so the mark is one-hot or empty,
+and the slot that holds d never differs from itself, so it needs no special
+case. The second stage takes the marked slot's D, forms s D - lambda and
+saturates it to -127..127, or gives s BETA when no slot is marked.
+
+Only nine bits of each difference and a flag for a value outside -256..255
+go from the first stage to the second, where such a value is clamped to
+that range. Because ``|lambda|`` is at most 128, a larger D saturates the byte
+exactly as the clamped one does, so the output equals the full-width formula
+for every input, even a negative D from a candidate that breaks the metric
+order. Against a first version that kept the full 19-bit D of every bit, this
+saves 70 flops and 23% of the area per instance.
+
+Each stage advances when the next one is free, so bubbles close up and the
+input is ready whenever the output is free. ``in_ready`` depends on
+``out_ready`` through two gates. A ``clear`` empties both stages in one cycle
+and drops an input offered in the same cycle. Only the two valid flops are
+reset.
+
+.. list-table:: Ports of ``cbt_extrinsic``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``in_valid``, ``in_ready``
+     - in, out
+     - handshake of one symbol position
+   * - ``in_llr``
+     - in
+     - LLR sums lambda(j, b), ``sym_llr_t``
+   * - ``in_cand_sym``, ``in_cand_valid``, ``in_cand_metric``
+     - in
+     - symbol j, membership in C and M of each of the 5 slots
+   * - ``in_best``
+     - in
+     - slot of d, always a valid slot
+   * - ``in_beta``
+     - in
+     - BETA of the word's profile
+   * - ``in_tag``, ``out_tag``
+     - in, out
+     - side data, ``TAG_BITS`` wide
+   * - ``out_valid``, ``out_ready``, ``out_ext``
+     - out, in, out
+     - the eight bytes e(j, b), ``ext_sym_t``
+   * - ``clear``
+     - in
+     - synchronous clear of both stages
+
+The bound checker ``cbt_extrinsic_sva`` asserts that every valid slot's
+metric is at least M(d), that ``in_best`` names a valid slot, that at most
+one slot wins each bit, that no output byte is -128, that a stalled output
+holds, that no more than ``LATENCY`` items are in flight and that an
+accepted symbol reaches the output after exactly ``LATENCY`` cycles when
+the output is free.
+
+Correction stream
+~~~~~~~~~~~~~~~~~
+
+For a word whose profile snapshot has EXT_EN set, the correction stream reads
+the word's LLR sums from its retention slot in the same cycle as it reads the
+hard word buffer. Both answers reach the memory stage together, and the LLR
+sums travel with the symbol through the item queue. When the corrected symbol
+d(j) leaves the correction stage, it goes to the data output (for j < k) and,
+in the same cycle, into one ``cbt_extrinsic`` with C = {d}: candidate 0 is
+d(j), the only valid one, with metric 0, best 0 and the profile's BETA. No
+word of C competes on the hard path, so every byte comes out as s BETA. We
+still feed the real LLR sums, because the datapath is the engines' one and
+the read is needed for the parity rules anyway.
+
+A symbol leaves the item queue only when every output that takes it has room,
+and each push is qualified by the other output's ready. The data bytes
+therefore never wait for the two cycles of the extrinsic pipeline. A register
+slice after the pipeline keeps the DMA's ready out of the correction stage.
+At RS(255,223) both outputs run at one symbol per cycle with no gap between
+words (``test_ext_throughput`` of the ``correct`` suite).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``correct_ext_valid``, ``correct_ext_ready``
+     - out, in
+     - handshake of one extrinsic symbol
+   * - ``correct_ext_data``
+     - out
+     - ``ext_sym_t``, byte b is e(j, b)
+   * - ``correct_ext_last``
+     - out
+     - symbol n-1 of the word
+   * - ``correct_ext_seq``, ``correct_ext_rob_idx``
+     - out
+     - the word's sequence number and reorder index
+
+The first parity error of a word, in the hard word buffer or in the
+retention store read beside it, sends the read stage back to symbol 0, and
+the second run reads the retention store alone. Two counters, data bytes sent
+and extrinsic symbols sent, survive the restart, so the second run pushes only
+what the first run had not sent. An error in the second run poisons the word,
+which streams on. When both memories fail on the same read, ``parity_error``
+pulses once in each of two cycles, so that ``PARITY_ERRORS`` counts one per
+memory.
+
+The reorder buffer counts a word's writes from the DMA's take, so a record
+must never overtake them. The decision stage computes the outcome as before,
+but it raises ``correct_rob_valid`` or ``correct_esc_valid`` only in the cycle
+after the word's last data byte and, for an EXT_EN word, its last extrinsic
+symbol have been taken. While it holds, the next word's last symbol waits.
+Only the deciding word can have a last still in flight when its last symbol
+passes, so one flag per output is enough. A word whose lasts are already taken
+sees no delay. At full load the hold ends a few cycles after the last symbol.
+
+The ``esc_enable`` input is gone. A word that is not final escalates when its
+profile's MAX_LIST is not 0.
+
+Output queues and issue order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every output source has an extrinsic queue beside its data queue
+(``cbt_ext_pack``). It pairs the source's symbols into 16-byte beats, symbol
+2i in the low half, and writes them into 16 chunk slots of 8 beats each. A
+chunk ends after its sixteenth symbol or at the word's last symbol, and then
+takes a ticket. Tickets are handed out across the three sources in the order
+the chunks finish, the same way data words get theirs, and ``cbt_ext_queue``
+holds the chunk with the next ticket as the extrinsic head. Each chunk goes
+out as one INCR burst at ``EXT_BASE + 2048 (s mod N) + 128 c``, through the
+same two-stage window test and address adder as data.
+
+The DMA issues at most one burst per cycle, and a record wins over data,
+which wins over extrinsic. Extrinsic also waits while a data word is moving
+into the data head or settling there, so a data word that is about to be
+ready is never passed. A data head that the consumer window holds does not
+block extrinsic. An extrinsic burst is issued only once the previous one has
+had its last beat read into the 4-beat W buffer (the stage register counts
+as part of that buffer). A data burst that is ready therefore waits for at
+most the rest of one extrinsic burst, the W buffer and one record, 13 beats,
+and back-to-back chunks still leave without a gap. Extrinsic bursts use at
+most six of the eight outstanding bursts, so a data burst and a record can
+always be issued.
+
+Sizing. At RS(255,223) with extrinsic on every word, the correction stream
+produces 128 extrinsic beats, 14 data beats and a record every 255 cycles. An
+engine releasing a word at the same time adds 142 beats, about 111% of the
+W channel for that time. The 16 chunks per source hold that backlog, and
+``make test SUITE=rob TESTS=test_ext_line_rate`` measured no stall of source
+0 in 40,799 cycles, with at most 6 bursts outstanding at a response latency
+of 20 cycles.
+
+Each queue is 128 x 129 bits with parity, which maps to three 128 x 64
+register files under ``CBT_SRAM_MACROS``. A parity error in it poisons the
+burst, and the word completes FAILED with the poisoned flag. A non-OKAY
+response to an extrinsic burst sets the bus error, as for data.
+
+The reorder buffer counts a word's outstanding writes in one 6-bit counter
+per entry. The counter covers both data words and extrinsic chunks, at most
+2 + 2 x 16 = 34. ``dma_rob_ext_enq_valid`` pulses in the cycle a chunk's last
+symbol is taken, so a result that arrives in that cycle still waits for the
+chunk. The entry keeps the profile's ``ext_en`` from allocation, and the
+record's EXT_VALID is set when the record status is OK and ``ext_en`` is set.
+
+Registers
+~~~~~~~~~
+
+The register block holds two registers and one field per profile for the
+extrinsic output. ``EXT_BASE_LO`` and ``EXT_BASE_HI`` form the 4 KB aligned
+base of the extrinsic region. We keep only bits [63:12], so the low twelve
+bits of ``ext_base`` are tied to 0 and a write to them is dropped without an
+error. ``PEXT`` p is a third staging word beside ``PCODE`` and ``PSOFT``. Its
+EXT_EN and BETA land in the profile's staging fields, and a commit copies them
+into the compiled entry with the rest of the fields, so a frame snapshots them
+at SOF like the code parameters. The compiler adds no rule for them, and its
+cycle count is unchanged (258 + (n - k)).
+
+The decode stays in the setup phase. The profile window now also hits on
+word 3 of each 32-byte profile block, and the read multiplexer takes PEXT
+from staging like PSOFT. The unit grows by 316 flops: 128 in staging, 128 in
+the compiled table, 8 in the compiler's snapshot and 52 for the base
+(``make pnr-synth UNIT=cbt_regs``, 12,958 to 13,274 flops, no endpoint below
+the 312 ps margin).
+
+The soft engine's release of the extrinsic output is described in
+``soft_engine.rst`` (Selection and release).
 
 Error handling
 --------------

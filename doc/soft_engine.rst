@@ -985,25 +985,115 @@ keeps the previous winner, so under rule B it stops whenever that winner
 exists. The word is released when the rule stops or the pass ran at the
 profile's maximum list size.
 
-The released word is read twice. The first read is a check: right after the
-pass result that releases the word, the selector reads the k message symbols
-of the best slot (status OK), or the LLR sums whose signs give the hard
-decisions (FAILED), one per cycle, and drops the data. Only the parity flags
-matter here. The word RAM reports on ``parity_errors`` and the retention store
-flags the engine's read while the engine still waits for the word result, so
-the engine can restart the word. The word result is valid k + 2 cycles after
-the pass result's handshake, which is k reads and one cycle for the parity
-of the last one. That is 34 cycles at RS(40,32), 225 at RS(255,223) and never
-more than 255 (``make test SUITE=factor`` checks it on every word). The
-release then reads the same k symbols again and sends them through a
-four-entry FIFO, one per cycle, with ``last`` on symbol k - 1. The parity
-symbols are never read, because the output DMA takes only the message.
+The released word is read twice, by the release unit (``cbt_soft_release``).
+The selector keeps what the release needs: for each word RAM slot a flag that
+a kept candidate of the last computed pass is there, and that candidate's M.
+A reused pass keeps both, as it keeps the winner. The candidate set C of the
+extrinsic output is then the flagged slots together with the running best's
+slot. A candidate that equals d sits in a slot of its own but never differs
+from d, so it can never be a competitor and counts once, as the
+specification asks.
+
+The first read is a check. With the pass result that releases the word, the
+release unit reads one position per cycle and drops the data, so only the
+parity flags matter. What it reads depends on the word.
+
+.. list-table:: Reads of the check and of the release, per position
+   :header-rows: 1
+
+   * - word
+     - positions
+     - word RAM
+     - retention store
+   * - OK, profile with ``EXT_EN``
+     - 0 to n - 1
+     - every slot of C, in parallel
+     - LLR sums
+   * - OK, profile without ``EXT_EN``
+     - 0 to k - 1
+     - best slot
+     - none
+   * - FAILED
+     - 0 to k - 1
+     - none
+     - LLR sums (their signs are the hard decisions)
+
+The word RAM reports on the selector's ``parity_errors`` and the retention
+store flags the release's read while the engine still waits for the word
+result, so the engine can restart the word. The check is done one cycle after
+the parity of its last read shows, so the engine always sees an error before
+it takes the word result. The word result is valid k + 2 cycles after the
+pass result's handshake, or n + 2 for a word with extrinsic output. That is
+34 cycles at RS(40,32) without extrinsic, 225 at RS(255,223) without and 257
+with it (``make test SUITE=factor`` checks it on every word).
+
+The release then issues the same reads again, one position per cycle. The
+message byte of positions j < k (the best slot's symbol, or the hard
+decision of a FAILED word) goes into a four-entry byte FIFO and leaves as
+``engine_dma_byte`` with ``last`` on k - 1. For a word with extrinsic output
+every position also goes into a four-entry position FIFO with its LLR sums
+and the symbols of all five slots. The FIFO feeds one ``cbt_extrinsic``,
+which gets the membership of C as its valid mask, the slot metrics, the best
+slot and the profile's BETA, all held by the selector for the whole release.
+Its output is ``engine_ext_data`` with ``last`` on n - 1. A read is issued
+only while both FIFOs have room, so the two streams share one read sequence.
+The release is done, and ``engine_sched_release_last`` pulses, in the cycle
+that the last remaining byte or extrinsic symbol is taken. The done beat
+follows in the next cycle.
+
+Note that the byte and the extrinsic streams are coupled through the shared
+reads. A consumer that stops taking one stream stops the other within a few
+positions, so the output DMA must take each stream without waiting for the
+end of the other.
 
 We read the word twice instead of copying it into a buffer, because a buffer
-would be one more 256 x 8 RAM with parity, which could flip between the copy
-and the release in the same way. Note that the check only catches what is
-already flipped when it reads. A flip between the check and the release is
-met by the release itself (see Parity, restart and abort).
+would be one more RAM with parity, which could flip between the copy and the
+release in the same way. Note that the check only catches what is already
+flipped when it reads. A flip between the check and the release is met by
+the release itself (see Parity, restart and abort).
+
+.. list-table:: ``cbt_soft_release``
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ctrl_release_check``, ``ctrl_release_stream``
+     - in
+     - one-cycle commands, the check with the releasing pass result and the
+       stream with the word result's handshake
+   * - ``ctrl_release_ext_en``, ``ctrl_release_beta``, ``n``, ``k``
+     - in
+     - profile fields of the word
+   * - ``select_release_best_valid``, ``select_release_best_slot``
+     - in
+     - the running best exists (status OK), and its slot
+   * - ``select_release_member``, ``select_release_metric``
+     - in
+     - slots of C, and M of each slot (18 bits)
+   * - ``release_ctrl_check_done``, ``release_ctrl_stream_done``
+     - out
+     - check done (held), stream done (in the cycle of the last item)
+   * - ``release_word_rd_en``, ``release_word_rd_addr``, ``word_release_rd_data``
+     - out, in
+     - word RAM reads, one enable per slot, data one cycle later
+   * - ``release_llr_rd_en``, ``release_llr_rd_addr``, ``llr_release_rd_data``
+     - out, in
+     - retention reads, data one cycle later
+   * - ``release_dma_valid``, ``release_dma_ready``, ``release_dma_byte``,
+       ``release_dma_last``
+     - out
+     - message bytes
+   * - ``release_ext_valid``, ``release_ext_ready``, ``release_ext_data``,
+       ``release_ext_last``
+     - out
+     - ``ext_sym_t`` extrinsic symbols
+   * - ``release_sched_fire``, ``release_sched_last``
+     - out
+     - a byte or symbol was taken, and it was the last of the release
+   * - ``clear``
+     - in
+     - synchronous clear, active high
 
 Factorizer and selector interfaces
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1071,14 +1161,15 @@ Factorizer and selector interfaces
      - out
      - ``select_word_result_t``: status, list size, passes and corrected
        count, after the check and before the released word
-   * - ``select_dma_valid``, ``select_dma_ready``, ``select_dma_symbol``
-     - out
-     - ``select_symbol_t``: stream index, symbol and last, for stream
-       indices 0 to k - 1
+   * - ``select_release_*``, ``release_word_rd_*``, ``word_release_rd_data``
+     - out, in
+     - what the release unit needs: whether a running best exists and its
+       slot, the slots of C with their M, and a read port of the five word
+       RAM slots
    * - ``parity_errors``
      - out
      - 3 bits, the number of word RAM slots with a bad read in the cycle, in
-       the check or the release
+       a rebuild, the check or the release
    * - ``clear``
      - in
      - synchronous clear, active high
@@ -1224,11 +1315,13 @@ A word goes through these steps:
    (``cbt_select``), which receives the word command once per word and one
    pass command per pass. Its candidate beats are taken and not used.
 7. The selector's pass result says whether to release. If not, L rises and
-   step 3 repeats. On release the selector first checks the parity of the
-   k message symbols it will send (see Selection and release), and the
-   engine waits for the word result meanwhile. The word result is kept, and
-   the selector's k symbols then pass through as ``engine_dma_byte`` (last
-   at k - 1). The done beat follows the last symbol.
+   step 3 repeats. On release the release unit first checks the parity of
+   every read that the release will make (see Selection and release), and
+   the engine waits for the word result meanwhile. The word result is kept,
+   and the release unit then sends the k message bytes as ``engine_dma_byte``
+   and, for a profile with ``EXT_EN``, the n extrinsic symbols as
+   ``engine_ext_data``. The done beat follows the last byte and the last
+   symbol.
 
 A pass is reused when the assigner took as many greedy steps, at the same
 cost, as in the previous pass and the instantiated set is the same. The
@@ -1277,6 +1370,14 @@ they take the controller's ``clear`` like the units do.
      - chunk buffer and the factorizer's read adapter (step 6)
      - chunks 0 to 7 in order before the result is taken, no factorizer
        read during the copy, zero outside the basis
+   * - ``cbt_soft_release``
+     - release check and release stream, byte and position FIFOs, the
+       extrinsic datapath
+     - ``cbt_soft_release_sva``: byte and symbol handshakes, the check and
+       the stream read exactly the slots and positions of the table in
+       Selection and release, in order, no extrinsic symbol for a FAILED
+       word or a profile without ``EXT_EN``, stream done only after k bytes
+       and n symbols
 
 The split left the logic as it was, so every count below holds for the new
 structure cycle for cycle (see Cycles).
@@ -1300,8 +1401,9 @@ parity flag goes only to that reader.
    * - result RAM (re-encoder)
      - by-stream copy, feeder
    * - retention store
-     - front end, selector (rebuild LLRs and a FAILED word's hard
-       decisions), the poisoned release
+     - front end, selector (rebuild LLRs) and release unit (LLR sums of a
+       word with extrinsic output, or a FAILED word's hard decisions) on one
+       owner, then the poisoned release
 
 Parity, restart and abort
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1369,8 +1471,8 @@ adds up to 21 and sets the 5-bit width of the engine's ``parity_errors``.
      - 2
 
 The sort, assigner and re-encoder share the position RAM and the sorted list
-through owner flags, so only one of them counts a given read. The selector
-reads one slot at a time, so its count is 0 or 1 in practice. The restart and
+through owner flags, so only one of them counts a given read. The release of a word with extrinsic output reads every slot of C at once,
+so the selector's count can reach 5 in practice. The restart and
 poison rule still acts on any nonzero count. The engine registers the masked
 per-source counts, adds them in the next cycle and registers the sum, so an
 error reaches ``PARITY_ERRORS`` and ``IRQ_STATUS.PARITY`` two cycles after
@@ -1384,14 +1486,17 @@ dropped series and discards the result, which takes at most nk + 1 cycles.
 The rebuild does not take a new series until then, and a restarted word
 reaches the rebuild hundreds of cycles later, so no pass waits for it.
 
-The selector's check of the released word runs while the controller waits
-in its word result state, which still counts as a busy word. A parity error
-in the check (word RAM, or the retention store for a FAILED word) therefore
-restarts the word or, on a retried word, poisons it, exactly as in a pass,
-and no byte has gone out yet. Once the bytes go out the word can no longer
-be restarted. A parity event in the release can only come from a flip after
-the check, and it marks the result FAILED and ``poisoned`` (not retried)
-after all k bytes as read have been sent.
+The release unit's check runs while the controller waits in its word result
+state, which still counts as a busy word. A parity error in the check (any
+slot of C, or the retention store for a FAILED word or a word with extrinsic
+output) therefore restarts the word or, on a retried word, poisons it,
+exactly as in a pass, and no byte or symbol has gone out yet. Once the
+release goes out the word can no longer be restarted. A parity event in the
+release can only come from a flip after the check, and it marks the result
+FAILED and ``poisoned`` (not retried). The release still sends all k bytes
+and, for a word with extrinsic output, all n symbols as read. An engine
+never sends extrinsic symbols for a word that the selector completes
+FAILED, nor for a word poisoned before its release.
 
 ``engine_sched_pass_start`` pulses once when the word starts (or restarts),
 which is the start of the pass at L = 1 with the front end, sort and
@@ -1429,6 +1534,18 @@ ranges below. The check adds k + 2 cycles to every word, and the release no
 longer spends n - k cycles on the parity symbols, so the engine's time per
 word at RS(255,223), L = 1 and B = 256 rose by 192 cycles to 2,806 to 3,837
 at seed 1 (test ``test_rs255_list1_occupancy``).
+
+With the extrinsic output on, the check and the release read n positions
+instead of k, and the last symbol leaves the two-stage extrinsic datapath two
+cycles after its read, so a word released OK at RS(255,223) takes 2 (n - k) +
+2 = 66 cycles more. At seed 1 on both simulators, L = 1 and B = 256, the
+engine's time per word was 2,806 to 3,837 cycles without and 2,806 to 3,903
+with the extrinsic output (test ``test_rs255_list1_occupancy``, which runs
+every word both ways; FAILED words send no extrinsic and keep their time).
+The release comes after the last selection result, so the pass figures
+above do not change: with the extrinsic output on, ``test_rs255_cycles``
+gave 2,355 to 3,402 cycles at max L 1 and 6,970 to 8,045 at max L 4 at seed
+1 on both simulators (limits 4,000 and 12,000).
 
 .. list-table:: Cycles per stage at RS(255,223)
    :header-rows: 1
@@ -1512,3 +1629,22 @@ Not built:
   this one) and of a pass's rows with the previous pass's factorization.
 * Synthesis of the controller. The factorizer's read adapter (a chunk select
   and a 32-lane byte rotation in one cycle) is the path to watch.
+
+Every word of the engine suite also collects the extrinsic stream under
+random backpressure and compares every symbol of an OK word of an extrinsic
+profile with ``soft_extrinsic`` of ``dv/model/extrinsic.py`` (d and the
+last pass's kept candidates of ``soft_decode``). It also checks that no
+symbol comes for any other word and that ``engine_sched_release_last`` comes
+once, on the last byte or symbol. ``test_ext_cases`` searches the model for
+words that show list sizes 1 to 4 under both rules, a reused last pass, a
+rule-B word released from an earlier pass than the last, and last passes
+with one and two competitors. The words are LLRs placed between two or
+three codewords at the minimum distance, at beta 0, 1, 64 and 127.
+``test_ext_mixed`` alternates profiles with and without the extrinsic
+output, including FAILED words, with the extrinsic stream mostly stalled.
+``test_ext_parity`` flips the parity bit of symbol n - 1 of a competitor's
+slot, which a word without extrinsic output never reads, once as the check
+starts (restart, retried, values as the model) and once after the release
+began (FAILED, poisoned, not retried, k bytes and n symbols as read). The
+factor suite's ``test_select_ext`` does the same value check for the
+selector and release unit alone, with a FAILED word and a reused last pass.
