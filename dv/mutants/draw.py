@@ -43,6 +43,7 @@ UNITS = {
              "cbt_factor_pkg.sv", "cbt_factor_roots.sv", "cbt_factor.sv", "cbt_rebuild.sv",
              "cbt_select.sv", "cbt_soft_engine_pkg.sv", "cbt_soft_engine.sv", "cbt_soft_table.sv",
              "cbt_soft_rows.sv", "cbt_soft_feed.sv", "cbt_soft_chunks.sv"],
+    "extrinsic": ["cbt_extrinsic.sv", "cbt_ext_pack.sv", "cbt_ext_queue.sv", "cbt_soft_release.sv"],
 }
 # The soft engine's own file was left out of the draws taken while it was
 # being split into smaller modules, and stays out so that a draw repeats.
@@ -96,6 +97,10 @@ DEFAULT_TEST = {
     "cbt_factor.sv": "factor::test_model_short_words",
     "cbt_rebuild.sv": "factor::test_select_random_short",
     "cbt_select.sv": "factor::test_select_random_short",
+    "cbt_extrinsic.sv": "ext::test_random",
+    "cbt_ext_pack.sv": "rob::test_ext_random",
+    "cbt_ext_queue.sv": "rob::test_ext_random",
+    "cbt_soft_release.sv": "engine::test_ext_cases",
 }
 
 # A line is control when it is a branch condition, drives a one-bit or

@@ -93,10 +93,17 @@ def plant(copy, row):
         used, note = number, ""
     else:
         matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
-        if len(matches) != 1:
-            found = "not found" if not matches else f"found on {len(matches)} lines"
-            return None, f"old text of line {number} {found}"
-        used, note = matches[0], f"moved from line {number} to {matches[0]}"
+        if not matches:
+            return None, f"old text of line {number} not found"
+        # A copy of the text added since the draw leaves the drawn line on the
+        # match nearest its old number. An equal distance is ambiguous.
+        distances = sorted(abs(match - number) for match in matches)
+        if len(distances) > 1 and distances[0] == distances[1]:
+            return None, f"old text of line {number} found on {len(matches)} lines, none nearest"
+        used = min(matches, key=lambda match: abs(match - number))
+        note = f"moved from line {number} to {used}"
+        if len(matches) > 1:
+            note += f", nearest of lines {', '.join(str(match) for match in matches)}"
     lines[used - 1] = row["new"]
     path.write_text("\n".join(lines))
     return used, note
