@@ -52,6 +52,8 @@ class ProfileFields:
     max_list: int = 0
     stop_rule: int = 0
     overload: int = 0
+    ext_en: int = 0
+    beta: int = 0
 
     # register images
     @property
@@ -63,11 +65,16 @@ class ProfileFields:
         return ((self.depth & 0xF) | (self.budget & 0x7FF) << 8 | (self.max_list & 0x7) << 20
                 | (self.stop_rule & 1) << 24 | (self.overload & 1) << 25)
 
+    @property
+    def pext(self):
+        return (self.ext_en & 1) | (self.beta & 0x7F) << 8
+
     @classmethod
-    def from_registers(cls, pcode, psoft):
+    def from_registers(cls, pcode, psoft, pext=0):
         return cls(poly=pcode & 0xFF, fcr=pcode >> 8 & 0xFF, n=pcode >> 16 & 0xFF, k=pcode >> 24 & 0xFF,
                    depth=psoft & 0xF, budget=psoft >> 8 & 0x7FF, max_list=psoft >> 20 & 0x7,
-                   stop_rule=psoft >> 24 & 1, overload=psoft >> 25 & 1)
+                   stop_rule=psoft >> 24 & 1, overload=psoft >> 25 & 1,
+                   ext_en=pext & 1, beta=pext >> 8 & 0x7F)
 
     def with_(self, **changes):
         return replace(self, **changes)
@@ -109,6 +116,8 @@ class CompiledProfile:
         self.t = self.nk // 2
         self.depth = fields.depth
         self.max_list = fields.max_list
+        self.ext_en = fields.ext_en & 1
+        self.beta = fields.beta & 0x7F
         self.gf = field(fields.poly)
         self.roots = [int(self.gf.alpha_pow(fields.fcr + i)) for i in range(self.nk)]
         self.alpha_fcr = int(self.gf.alpha_pow(fields.fcr))

@@ -24,6 +24,7 @@ FIELDS = (
     ("path", 58, 2),
     ("copies", 60, 3),
     ("flags", 64, 7),
+    ("ext_valid", 71, 1),
     ("corrected", 72, 8),
     ("list_size", 80, 3),
     ("passes", 84, 4),
@@ -42,6 +43,7 @@ class Record:
     path: int = 0
     copies: int = 0
     flags: int = 0
+    ext_valid: int = 0
     corrected: int = 0
     list_size: int = 0
     passes: int = 0

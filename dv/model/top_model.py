@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import extrinsic
 from . import hard as hard_decoder
 from .combining import CombiningStore
 from .channel import pack_beat, unpack_beat
@@ -252,8 +253,44 @@ class TopModel:
                     self.stats["WORDS_SCREENED"] += 1
                 if result.status != STATUS_OK and profile.max_list >= 1:
                     self._escalate(word)
+        self.sync_ext_valid(word)
         self.words.append(word)
         return word
+
+    # Extrinsic output
+    @staticmethod
+    def sync_ext_valid(word):
+        """EXT_VALID follows STATUS: set exactly for an OK word of a profile with EXT_EN."""
+        record = word.record
+        record.ext_valid = int(record.status == STATUS_OK and bool(word.profile.ext_en))
+
+    @staticmethod
+    def hard_sent_word(word):
+        """The n symbols the correction stream sends: corrected, else the hard decisions (0 where missing)."""
+        if word.result is not None:
+            return list(word.result.word)
+        return list(word.hard)
+
+    @classmethod
+    def hard_extrinsic(cls, word):
+        """The hard path's extrinsic write of any word of an EXT_EN profile, C = {d}."""
+        return extrinsic.hard_extrinsic(word.llrs, cls.hard_sent_word(word), word.profile.beta)
+
+    @staticmethod
+    def extrinsic(word, record=None):
+        """Expected (n, 8) extrinsic slot of a word whose record is ``record`` (the model's by default).
+
+        None when EXT_VALID is 0, where the slot is undefined.
+        """
+        record = word.record if record is None else record
+        if record.status != STATUS_OK or not word.profile.ext_en:
+            return None
+        beta = word.profile.beta
+        if record.path == PATH_SOFT:
+            if word.soft is None or word.soft.status != "OK":
+                raise ValueError(f"word {word.seq}: soft OK record without an OK soft result")
+            return extrinsic.soft_extrinsic(word.llrs, word.soft, beta)
+        return extrinsic.hard_extrinsic(word.llrs, word.result.word, beta)
 
     # Soft path
     def soft_profile(self, profile):
@@ -293,6 +330,7 @@ class TopModel:
             word.slot = list(word.hard[:profile.k])
         # the engine writes the slot a second time, after the hard write
         word.writes = [word.writes[0], list(word.slot)]
+        self.sync_ext_valid(word)
 
     def _handed(self, word, handed):
         """WORDS_ESCALATED counts words handed to a soft engine."""
@@ -318,6 +356,7 @@ class TopModel:
         record.flags &= ~FLAG_TIMEOUT
         record.list_size = 0
         record.passes = 0
+        self.sync_ext_valid(word)
 
     def mark_timeout(self, word, list_size=None, passes=None):
         """A pass longer than WATCHDOG: FAILED, path soft, timeout flag, slot as the hard path wrote.
@@ -336,6 +375,7 @@ class TopModel:
         record.passes = 0 if passes is None else passes
         word.loose_fields = tuple(name for name, value in (("list_size", list_size), ("passes", passes))
                                   if value is None)
+        self.sync_ext_valid(word)
 
     def bus_error_before_soft(self, word):
         """A bus error on the hard write ended the word before the soft path (path as reached: hard)."""
@@ -345,12 +385,14 @@ class TopModel:
         word.record.path = PATH_HARD
         word.record.list_size = 0
         word.record.passes = 0
+        self.sync_ext_valid(word)
 
     # Outcomes that depend on the bus or on memory faults
     def mark_bus_error(self, word):
         word.record.status = STATUS_FAILED
         word.record.flags |= FLAG_BUS_ERROR
         word.record.corrected = 0
+        word.record.ext_valid = 0
 
     def mark_poisoned(self, word, retried=False, in_soft_pass=False):
         if word.escalated and not in_soft_pass:
@@ -367,6 +409,7 @@ class TopModel:
         word.record.status = STATUS_FAILED
         word.record.flags |= FLAG_POISONED | (FLAG_RETRIED if retried else 0)
         word.record.corrected = 0
+        word.record.ext_valid = 0
         self.irq_status |= IRQ_PARITY
 
     def mark_retried(self, word):

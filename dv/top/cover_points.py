@@ -47,6 +47,33 @@ def sample_stall(kind):
     pass
 
 
+def _ext_kind(word, record, values):
+    beta = word.profile.beta
+    competed = (abs(values) != beta).any() if beta else (values != 0).any()
+    return ("soft" if record.path == 1 else "hard") + ("_competed" if competed else "_beta")
+
+
+def _ext_extreme(word, record, values):
+    if (values == 127).any() and (values == -127).any():
+        return "both"
+    if (values == 127).any() or (values == -127).any():
+        return "one"
+    return "none"
+
+
+def _beta_bin(word, record, values):
+    beta = word.profile.beta
+    return beta if beta in (0, 1, 64, 127) else "other"
+
+
+@CoverPoint("top.ext.kind", xf=_ext_kind, bins=["hard_beta", "hard_competed", "soft_beta", "soft_competed"])
+@CoverPoint("top.ext.saturated", xf=_ext_extreme, bins=["none", "one", "both"])
+@CoverPoint("top.ext.beta", xf=_beta_bin, bins=[0, 1, 64, 127, "other"])
+@CoverPoint("top.ext.n_odd", xf=lambda word, record, values: word.profile.n % 2 == 1, bins=[True, False])
+def sample_ext(word, record, values):
+    pass
+
+
 def export():
     coverage_db.export_to_yaml(filename="coverage_top.yml")
 

@@ -1,18 +1,19 @@
 """Top-level testbench of cbt_top: bus models, port monitor, model checker and register access."""
 
 import random
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import Event, FallingEdge, Lock, ReadOnly, RisingEdge, Timer
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from model import channel, top_model
-from model.hard import PATH_BYPASS, PATH_HARD, STATUS_FAILED, STATUS_OK
+from model import channel, extrinsic, top_model
+from model.hard import PATH_BYPASS, PATH_HARD, PATH_SOFT, STATUS_ABORTED, STATUS_FAILED, STATUS_OK
 from model.profiles import STATE_COMPILING, ProfileFields
 from model.flush import FlushModel
-from model.records import Record, reserved_bits
+from model.records import FLAG_BUS_ERROR, FLAG_POISONED, Record, reserved_bits
 from model.top_model import IRQ_COMPILE_DONE, STATISTICS, TopModel, slot_beats
 
 import cover_points as coverage
@@ -37,6 +38,8 @@ RING_LOG2 = 0x040
 PROD_IDX = 0x044
 CONS_IDX = 0x048
 DMA_ERR_SEQ = 0x04C
+EXT_BASE_LO = 0x050
+EXT_BASE_HI = 0x054
 STAT_CLEAR = 0x07C
 
 CTRL_IN_EN = 1 << 0
@@ -47,6 +50,10 @@ STATUS_INPUT_IDLE = 1 << 3
 
 SLOT_BASE = 0x0000_0012_3400_0000
 RING_BASE = 0x0000_0056_7800_0000
+EXT_BASE = 0x0000_009A_BC00_0000
+
+# never written by the block, so a byte left at it was missed
+EXT_FILL = 0x80
 
 AXI_OKAY = 0
 AXI_SLVERR = 2
@@ -62,6 +69,10 @@ def psoft(index):
 
 def pstate(index):
     return 0x408 + 0x20 * index
+
+
+def pext(index):
+    return 0x40C + 0x20 * index
 
 
 class CheckError(AssertionError):
@@ -273,6 +284,15 @@ class Bench:
         self.bypassed = []
         self.timed_out = []
         self.record_cycles = {}
+        # extrinsic output: register images, memory of the region by slot index, bursts by word
+        self.ext_base = 0
+        self.pext_written = {}
+        self.ext_memory = {}
+        self.ext_bursts = []
+        self.ext_writes = {}
+        self.ext_checked = 0
+        # check the hard path's speculative extrinsic write of a word the engine rewrites
+        self.check_speculative_ext = True
 
     # Start and reset
     async def start(self):
@@ -352,6 +372,10 @@ class Bench:
         self.bypassed = []
         self.timed_out = []
         self.record_cycles = {}
+        self.ext_base = 0
+        self.pext_written = {}
+        self.ext_bursts = []
+        self.ext_writes = {}
         if before_release is not None:
             before_release()
         dut.rst_n.value = 1
@@ -422,12 +446,20 @@ class Bench:
             self.ring_log2 = data & 0x1F
         if address == WATCHDOG and not error:
             self.watchdog = data & 0xFFFFFF
+        if address == EXT_BASE_LO and not error:
+            self.ext_base = (self.ext_base & ~0xFFFFFFFF) | (data & 0xFFFFF000)
+        if address == EXT_BASE_HI and not error:
+            self.ext_base = (self.ext_base & 0xFFFFFFFF) | (data & 0xFFFFFFFF) << 32
         return error
 
     # Set-up
     async def program_profile(self, index, fields, wait=True):
         await self.write(pcode(index), fields.pcode)
         await self.write(psoft(index), fields.psoft)
+        # PEXT only when it changes, so a bench without extrinsic profiles never touches it
+        if fields.pext != self.pext_written.get(index, 0):
+            await self.write(pext(index), fields.pext)
+            self.pext_written[index] = fields.pext
         self.model.table.write(index, fields)
         await self.write(PROFILE_COMMIT, index)
         if wait:
@@ -447,7 +479,13 @@ class Bench:
         coverage.sample_compile(reason)
         return value
 
-    async def setup_output(self, ring_log2=6, screen=None):
+    async def setup_ext(self, base=EXT_BASE):
+        await self.write(EXT_BASE_LO, base & 0xFFFFFFFF)
+        await self.write(EXT_BASE_HI, base >> 32)
+
+    async def setup_output(self, ring_log2=6, screen=None, ext_base=None):
+        if ext_base is not None:
+            await self.setup_ext(ext_base)
         await self.write(SLOT_BASE_LO, SLOT_BASE & 0xFFFFFFFF)
         await self.write(SLOT_BASE_HI, SLOT_BASE >> 32)
         await self.write(RING_BASE_LO, RING_BASE & 0xFFFFFFFF)
@@ -489,12 +527,26 @@ class Bench:
                 fixup(word)
 
     def _response_for(self, burst):
+        if self.in_ext_region(burst.address):
+            offset = burst.address - self.ext_base
+            index = offset // extrinsic.SLOT_BYTES
+            chunk = offset % extrinsic.SLOT_BYTES // extrinsic.CHUNK_BYTES
+            if ("ext", index, chunk) in self.injected:
+                return self.injected.pop(("ext", index, chunk))
+            return self.injected.pop(("ext", index), AXI_OKAY)
         region = "record" if RING_BASE <= burst.address < RING_BASE + (16 << 16) else "data"
         index = (burst.address - (RING_BASE if region == "record" else SLOT_BASE)) // (16 if region == "record" else 256)
         return self.injected.pop((region, index), AXI_OKAY)
 
-    def inject_slverr(self, region, seq):
-        self.injected[(region, seq % (1 << self.ring_log2))] = AXI_SLVERR
+    def inject_slverr(self, region, seq, chunk=None, response=AXI_SLVERR):
+        """The next burst of the region to the slot of ``seq`` gets ``response``; for "ext" optionally one chunk."""
+        key = (region, seq % (1 << self.ring_log2))
+        if chunk is not None:
+            key += (chunk,)
+        self.injected[key] = response
+
+    def in_ext_region(self, address):
+        return self.ext_base <= address < self.ext_base + extrinsic.SLOT_BYTES * (1 << self.ring_log2)
 
     def _burst_done(self, burst):
         attributes = burst.attributes
@@ -508,8 +560,10 @@ class Bench:
             self._record_burst(burst, size)
         elif SLOT_BASE <= burst.address < SLOT_BASE + 256 * size:
             self._data_burst(burst, size)
+        elif self.in_ext_region(burst.address):
+            self._ext_burst(burst, size)
         else:
-            self.check(False, f"write outside the slots and the ring at {burst.address:#x}")
+            self.check(False, f"write outside the slots, the ring and the extrinsic region at {burst.address:#x}")
 
     # Admissible data writes
     @staticmethod
@@ -575,6 +629,112 @@ class Bench:
             self.check(content in allowed, f"word {seq}: data write {position + 1} holds {bytes(content).hex()}, "
                        f"allowed {[bytes(a).hex() for a in allowed]}")
 
+    def _ext_burst(self, burst, size):
+        offset = burst.address - self.ext_base
+        index = offset // extrinsic.SLOT_BYTES
+        within = offset % extrinsic.SLOT_BYTES
+        chunk = within // extrinsic.CHUNK_BYTES
+        self.ext_bursts.append(burst)
+        self.check(within % extrinsic.CHUNK_BYTES == 0,
+                   f"extrinsic burst at {burst.address:#x} not on a chunk of slot {index}")
+        seq = next((s for s in range(len(self.records), len(self.model.words)) if s % size == index), None)
+        if seq is None:
+            self.check(False, f"extrinsic write at {burst.address:#x} matches no word without a record")
+            return
+        word = self.model.words[seq]
+        burst.seq = seq
+        burst.chunk = chunk
+        self.check(bool(word.profile.ext_en),
+                   f"word {seq}: extrinsic write at {burst.address:#x} for profile {word.profile.index} without EXT_EN")
+        self.check(((seq - burst.cons_at_issue) & 0xFFFFFFFF) < size,
+                   f"word {seq}: extrinsic write issued with CONS_IDX {burst.cons_at_issue}, outside the window")
+        expected = extrinsic.bursts(self.ext_base, seq, size, word.profile.n)
+        if chunk >= len(expected) or within % extrinsic.CHUNK_BYTES:
+            self.check(False, f"word {seq} (n {word.profile.n}): extrinsic burst at {burst.address:#x} "
+                       f"outside its {len(expected)} chunks")
+            return
+        self.ext_writes.setdefault(seq, []).append(burst)
+        _, awlen, strobes = expected[chunk]
+        self.check(burst.length == awlen + 1,
+                   f"word {seq} chunk {chunk}: extrinsic burst of {burst.length} beats, expected {awlen + 1}")
+        self.check(burst.length <= extrinsic.CHUNK_BEATS,
+                   f"word {seq} chunk {chunk}: awlen {burst.length - 1} over {extrinsic.CHUNK_BEATS - 1}")
+        got = [strobe for _, strobe, _ in burst.beats]
+        self.check(got == strobes[:len(got)] and len(got) == len(strobes),
+                   f"word {seq} chunk {chunk}: wstrb {[hex(v) for v in got]}, expected {[hex(v) for v in strobes]}")
+
+        # into memory, by strobe and only within the beats a chunk may have
+        memory = self.ext_memory.setdefault(index, bytearray([EXT_FILL]) * extrinsic.SLOT_BYTES)
+        for beat, (data, strobe, _) in enumerate(burst.beats[:len(strobes)]):
+            base = within + extrinsic.BEAT_BYTES * beat
+            for lane in range(extrinsic.BEAT_BYTES):
+                if strobe >> lane & 1:
+                    memory[base + lane] = data >> (8 * lane) & 0xFF
+
+    def ext_write_groups(self, seq):
+        """The word's extrinsic bursts split into whole writes (chunks 0 to C - 1 in order), or None."""
+        word = self.model.words[seq]
+        chunks = len(extrinsic.bursts(0, seq, 1, word.profile.n))
+        bursts = self.ext_writes.get(seq, [])
+        if len(bursts) % chunks or [b.chunk for b in bursts] != list(range(chunks)) * (len(bursts) // chunks):
+            return None
+        return [bursts[i:i + chunks] for i in range(0, len(bursts), chunks)]
+
+    @staticmethod
+    def ext_write_values(bursts, n):
+        data = bytearray()
+        for burst in bursts:
+            for value, strobe, _ in burst.beats:
+                data += value.to_bytes(16, "little")
+        return extrinsic.slot_values(bytes(data[:8 * n]))
+
+    def _check_ext(self, word, record, issued, size):
+        """At the record: the word's extrinsic writes against its outcome, and for EXT_VALID its slot."""
+        seq = word.seq
+        bursts = self.ext_writes.get(seq, [])
+        for burst in bursts:
+            self.check(0 <= burst.b_cycle < issued,
+                       f"record {seq} issued at cycle {issued} before its extrinsic response ({burst.b_cycle})")
+        if not word.profile.ext_en:
+            self.check(not bursts, f"word {seq}: {len(bursts)} extrinsic bursts for a profile without EXT_EN")
+            return
+        n = word.profile.n
+        expected = self.model.extrinsic(word, record)
+        # ABORTED, poisoned and bus-error words may stop anywhere in their writes
+        settled = (record.status != STATUS_ABORTED and not record.flags & (FLAG_POISONED | FLAG_BUS_ERROR)
+                   and not getattr(word, "slot_undefined", False) and not getattr(word, "slot_unchecked", False))
+        if settled or expected is not None:
+            groups = self.ext_write_groups(seq)
+            # the hard path writes every word once, an engine again only when it releases OK
+            writes = 2 if record.status == STATUS_OK and record.path == PATH_SOFT else 1
+            if groups is None or len(groups) != writes:
+                self.check(False, f"word {seq} (status {record.status}, path {record.path}): extrinsic chunks "
+                           f"{[b.chunk for b in bursts]}, expected {writes} whole writes")
+                groups = None
+            if groups and writes == 2:
+                self.check(max(b.aw_cycle for b in groups[0]) < min(b.aw_cycle for b in groups[1]),
+                           f"word {seq}: an engine extrinsic chunk issued before a hard-path chunk")
+            if groups and self.check_speculative_ext and settled:
+                hard = self.model.hard_extrinsic(word)
+                first = self.ext_write_values(groups[0], n)
+                self.check(np.array_equal(first, hard), f"word {seq}: hard-path extrinsic write "
+                           f"{_ext_mismatch(first, hard)}")
+            if groups and expected is not None:
+                final = self.ext_write_values(groups[-1], n)
+                self.check(np.array_equal(final, expected),
+                           f"word {seq}: last extrinsic write {_ext_mismatch(final, expected)}")
+        if expected is None:
+            return
+
+        # the slot as software reads it
+        index = seq % size
+        memory = self.ext_memory.get(index, bytearray([EXT_FILL]) * extrinsic.SLOT_BYTES)
+        slot = extrinsic.slot_values(bytes(memory[:8 * n]))
+        self.check(bytes(memory[:8 * n]) == extrinsic.slot_bytes(expected),
+                   f"word {seq}: extrinsic slot {index} {_ext_mismatch(slot, expected)}")
+        self.ext_checked += 1
+        coverage.sample_ext(word, record, expected)
+
     def _check_writes(self, word):
         """At the word's record: its data writes match its outcome, in order, and leave the final slot."""
         if getattr(word, "slot_undefined", False):
@@ -636,6 +796,10 @@ class Bench:
             expected = word.record
         if getattr(word, "flush", None):
             expected = FlushModel.expected(word, record)
+        ext_valid = int(expected.status == STATUS_OK and bool(word.profile.ext_en))
+        if expected.ext_valid != ext_valid:
+            self.check(False, f"model record {seq}: ext_valid {expected.ext_valid}, the rule gives {ext_valid}")
+            expected = replace(expected, ext_valid=ext_valid)
         word.seen = record
         self.check(record == expected, f"record {seq}: got {record}, expected {expected}")
 
@@ -645,6 +809,7 @@ class Bench:
             self.check(0 <= data.b_cycle < issued,
                        f"record {seq} issued at cycle {issued} before its data response ({data.b_cycle})")
         self._check_writes(word)
+        self._check_ext(word, expected, issued, size)
         coverage.sample_record(word, record)
 
     def _response(self, burst):
@@ -725,6 +890,9 @@ class Bench:
             allowed = {len(s) for s in self.admissible(word)}
             self.check(count in allowed, f"word {word.seq} ({word.outcome}): {count} data writes, "
                        f"allowed {sorted(allowed)}")
+        ext_records = sum(1 for record in self.records if record.ext_valid)
+        self.check(self.ext_checked >= ext_records,
+                   f"{ext_records} records with EXT_VALID, {self.ext_checked} extrinsic slots checked")
         okay = sum(1 for b in self.record_bursts if b.response == AXI_OKAY)
         produced = await self.read(PROD_IDX)
         self.check(produced == okay, f"PROD_IDX {produced}, expected {okay}")
@@ -749,14 +917,28 @@ async def start_bench(dut, **options):
     return bench
 
 
-async def standard_setup(bench, profiles, ring_log2=6, screen=None, consumer=True, enc=False):
-    """Profiles as {index: ProfileFields}, output ring, input enabled, consumer running."""
-    await bench.setup_output(ring_log2, screen)
+async def standard_setup(bench, profiles, ring_log2=6, screen=None, consumer=True, enc=False, ext_base=None):
+    """Profiles as {index: ProfileFields}, output ring, input enabled, consumer running.
+
+    EXT_BASE is written when ``ext_base`` is given or some profile has EXT_EN.
+    """
+    if ext_base is None and any(fields.ext_en for fields in profiles.values()):
+        ext_base = EXT_BASE
+    await bench.setup_output(ring_log2, screen, ext_base)
     for index, fields in profiles.items():
         await bench.program_profile(index, fields)
     if consumer:
         bench.consumer = cocotb.start_soon(bench.run_consumer())
     await bench.enable(soft=True, enc=enc)
+
+
+def _ext_mismatch(got, expected):
+    """First differing (j, b) of two extrinsic arrays, for a message."""
+    diff = np.argwhere(np.asarray(got) != np.asarray(expected))
+    if not len(diff):
+        return "matches"
+    j, b = (int(v) for v in diff[0])
+    return f"differs in {len(diff)} values, first e({j}, {b}) = {int(got[j][b])}, expected {int(expected[j][b])}"
 
 
 def random_message(rng, k):
