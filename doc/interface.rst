@@ -457,7 +457,11 @@ Flow control. Software owns the consumer index ``CONS_IDX``, a free-running
 32-bit count of the records it has read. The block never issues a data,
 extrinsic or record write for sequence number s unless s - ``CONS_IDX`` < N in
 32-bit unsigned arithmetic, so it never overwrites a slot or record that
-software has not consumed. A slow consumer backs up the block, which then stops the input,
+software has not consumed. A codeword also gets its sequence number s, and
+enters decoding, only when s - ``CONS_IDX`` < N, so every write the block
+queues is inside the window. A write outside it would hold up the later
+writes of its class, an escalated word's second write among them, while that
+word's record held ``CONS_IDX`` back. A slow consumer backs up the block, which then stops the input,
 and nothing is dropped. ``PROD_IDX`` is the free-running count of records
 answered OKAY, and it advances after each record's response.
 

@@ -48,6 +48,10 @@ module cbt_out_dma
     output logic                                    irq_dma_error,
     output logic                                    parity_error,
     input  logic                                    flush_restart,
+    // Word entry: the next sequence number, its allocation and the window
+    input  logic    [     SEQ_W-1:0]                entry_seq,
+    input  logic                                    entry_alloc,
+    output logic                                    entry_window_open,
     // Reorder buffer
     output logic    [   NUM_SRC-1:0]                dma_rob_enq_valid,
     output logic    [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx,
@@ -207,6 +211,9 @@ module cbt_out_dma
 
   // Window and addresses
   logic    [      SEQ_W-1:0]                 outside_mask_q;
+  logic    [      SEQ_W-1:0]                 entry_distance_q;
+  logic                                      entry_in_window_q;
+  logic    [            1:0]                 entry_settle_q;
   logic    [      SEQ_W-1:0]                 data_distance_q;
   logic    [      SEQ_W-1:0]                 rec_distance_q;
   logic                                      data_in_window_q;
@@ -458,9 +465,31 @@ module cbt_out_dma
   assign rec_index  = rob_dma_rec.seq[INDEX_W-1:0] & ~outside_mask_q[INDEX_W-1:0];
 
   always_ff @(posedge clk) begin
-    data_distance_q <= data_head_seq_q - cons_idx;
-    rec_distance_q  <= rob_dma_rec.seq - cons_idx;
+    data_distance_q  <= data_head_seq_q - cons_idx;
+    rec_distance_q   <= rob_dma_rec.seq - cons_idx;
+    entry_distance_q <= entry_seq - cons_idx;
   end
+
+  // Entry window
+  // A word takes its sequence number only inside the consumer window. A word
+  // outside it would queue writes that wait on the window, and every later
+  // write of its class, an escalated word's rewrite among them, would wait
+  // behind it while that word's record holds CONS_IDX back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_in_window_q <= 1'b0;
+      entry_settle_q    <= '0;
+    end else begin
+      entry_in_window_q <= !(|(entry_distance_q & outside_mask_q));
+      if (entry_alloc) begin
+        entry_settle_q <= '0;
+      end else if (entry_settle_q != 2'(SETTLE_CYCLES)) begin
+        entry_settle_q <= entry_settle_q + 1'b1;
+      end
+    end
+  end
+
+  assign entry_window_open = entry_in_window_q && (entry_settle_q == 2'(SETTLE_CYCLES));
 
   // The index reaches only the INDEX_W bits above the slot or record offset,
   // so the base is added there and the carry goes into the upper bits one

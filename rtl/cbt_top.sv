@@ -152,6 +152,8 @@ module cbt_top
 
   // word entry allocations
   logic rob_entry_alloc_ready;
+  logic dma_entry_window_open;
+  logic entry_alloc_ready;
   logic entry_rob_alloc_valid;
   logic [SEQ_W-1:0] rob_entry_seq;
   logic [ROB_IDX_W-1:0] rob_entry_idx;
@@ -498,7 +500,7 @@ module cbt_top
       .comb_entry_last           (comb_entry_last),
       .comb_entry_poison         (comb_entry_poison),
       .comb_entry_hdr            (comb_entry_hdr),
-      .rob_entry_alloc_ready     (rob_entry_alloc_ready),
+      .rob_entry_alloc_ready     (entry_alloc_ready),
       .entry_rob_alloc_valid     (entry_rob_alloc_valid),
       .rob_entry_seq             (rob_entry_seq),
       .rob_entry_idx             (rob_entry_idx),
@@ -744,6 +746,9 @@ module cbt_top
   assign src_ext_seq[0] = correct_ext_seq;
   assign src_ext_rob_idx[0] = correct_ext_rob_idx;
 
+  // A word enters only inside the consumer window
+  assign entry_alloc_ready = rob_entry_alloc_ready && dma_entry_window_open;
+
   // reorder buffer and output DMA
   cbt_rob #(
       .NUM_SRC(DMA_SOURCES)
@@ -816,6 +821,9 @@ module cbt_top
       .irq_dma_error         (dma_irq_error),
       .parity_error          (dma_parity_error),
       .flush_restart         (flush_restart),
+      .entry_seq             (rob_entry_seq),
+      .entry_alloc           (entry_rob_alloc_valid),
+      .entry_window_open     (dma_entry_window_open),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
       .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
