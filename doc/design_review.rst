@@ -221,3 +221,136 @@ Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
      - ``top::test_encoder_recommit_during_message``,
        ``top::test_encoder_invalid_and_compiling_profile`` and the encoder unit
        suite.
+
+Extrinsic output
+----------------
+
+The extrinsic output changed the architecture, so its plan went through the
+same review before its RTL was written. The cases below are marked E. A
+later reading of the specification section found the faults listed after
+them, which were fixed in ``interface.rst`` before the tests were written.
+The extrinsic suites run with ``make test SUITE=top_ext`` and
+``top_ext_faults``, and the datapath's own suite with ``SUITE=ext``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E-1
+     - A hard-final word with BETA 16 and a bit with lambda +31 decided 0 got
+       -15, telling the inner decoder 1 about a bit of a confirmed codeword.
+       BETA 0 returned the channel negated, and a competitor 300 away with
+       lambda +100 gave 27 where 127 was due.
+     - serious
+     - With no competitor in the list the value is s BETA with lambda not
+       subtracted. With one, the metric difference is kept at full width,
+       lambda subtracted, and only the result saturated.
+     - ``model::test_extrinsic`` works the specification's examples, ties,
+       saturation both ways and BETA 0 and 127 by hand. ``ext::test_directed``
+       and ``ext::test_random`` check the datapath against that reference,
+       and ``top_ext::test_ext_hard_beta_and_shapes``,
+       ``test_ext_hard_copies_extreme_lambda`` and
+       ``test_ext_soft_ties_and_far_competitors`` check every byte of the
+       block's output against the model.
+   * - E-2
+     - A stored flip in a retention slot under a hard-final word was read
+       again at the same address, failed again, and the word completed OK
+       with its extrinsic merely marked invalid, against the rule that a
+       parity error retries once and then poisons.
+     - serious
+     - Extrinsic reads follow the word's parity rules. The correction stream
+       runs the word again from the retention store once, the engine's check
+       covers every read of its release stream and restarts the word once,
+       and a second error completes it FAILED and poisoned.
+     - ``top_ext_faults::test_ext_parity_hard_retention_once``,
+       ``test_ext_parity_hard_retention_twice``,
+       ``test_ext_parity_soft_retention_in_check``,
+       ``test_ext_parity_soft_competitor_in_check`` and
+       ``test_ext_parity_soft_released_parity_positions``, with
+       ``correct::test_ext_parity`` and ``engine::test_ext_parity`` at unit
+       level.
+   * - E-3
+     - While an engine streamed its release, the correction stream kept
+       producing, the write channel was asked for 111% for about 255 cycles,
+       and a 16-beat engine burst ahead of codeword 0's data pushed the frame
+       latency from 589 to 605 cycles or more.
+     - serious
+     - Records and data bursts go first at every burst issue, extrinsic
+       bursts are at most 8 beats with one not yet buffered at a time, and
+       the latency target is measured with escalation traffic.
+     - ``top_ext_faults::test_ext_line_rate_255_223_depth8`` (acceptance,
+       worst frame latency and input stalls with one word in 16 escalating),
+       ``rob::test_ext_line_rate`` and ``rob::test_ext_class_order`` at unit
+       level, and the DMA checker's ``a_data_behind_one_ext``.
+   * - E-4
+     - The candidate set was defined both as the last pass's candidates and
+       as the selector's slots, which differ when the running best came from
+       an earlier pass.
+     - minor
+     - C is d, the running best, together with the last pass's kept
+       candidates, a duplicate counting once.
+     - ``engine::test_ext_cases`` and
+       ``top_ext::test_ext_soft_list_sizes_and_rules`` include rule-B words
+       whose released word came from an earlier pass than the last.
+   * - E-5
+     - The inner decoder resent an iterated frame under its old tag, which,
+       as copy 0 of a recently released tag, was dropped as late with no
+       completion.
+     - minor
+     - The specification requires a new tag for each iteration and says
+       which resends under an old tag are dropped.
+     - ``top_ext::test_ext_iteration_resent`` sends the iteration under its
+       old tag (dropped and counted in ``COPIES_LATE``) and under a new tag
+       (decoded).
+   * - E-6
+     - One shared extrinsic datapath would stall the correction stream
+       during every engine release.
+     - minor
+     - One ``cbt_extrinsic`` in the correction stream and one in each engine.
+     - ``top_ext_faults::test_ext_line_rate_255_223_depth8`` and
+       ``correct::test_ext_throughput``.
+   * - E-7
+     - An engine that completes a word FAILED was said to write no
+       extrinsic, while a word poisoned in its release stream still sends
+       all n symbols.
+     - minor
+     - The engine starts an extrinsic write only for a word it releases OK,
+       and a parity error in that release completes it FAILED after the
+       whole write.
+     - ``engine::test_ext_parity`` (poisoned in the stream, k bytes and n
+       symbols sent) and ``engine::test_ext_mixed`` (no symbol for a FAILED
+       word).
+   * - E-8
+     - The hard path's d was undefined for a word whose locator was
+       rejected, and the specification did not say which words the hard path
+       writes, which a testbench counting bursts needs.
+     - minor
+     - The hard path writes the extrinsic of exactly the words whose data it
+       writes, with d the word it sends.
+     - The bench's burst monitor checks one whole hard write for every word
+       not aborted, poisoned or in bus error, in every ``top_ext`` test.
+   * - E-9
+     - A data burst behind an unbuffered extrinsic burst could also wait for
+       a record that won the issue first, 13 beats rather than the 12 the
+       specification gave.
+     - minor
+     - The specification gives 13 beats.
+     - ``rob::test_ext_backpressure`` measures the extrinsic beats ahead of
+       a data burst (at most 12, the record excluded).
+   * - E-10
+     - With the consumer 40 records behind on a ring of 64, words past the
+       consumer window took sequence numbers and queued their hard-path
+       writes, which waited on the window at the head of the DMA's queues.
+       An escalated word's engine writes waited behind them, and its record,
+       which software needed before it could move ``CONS_IDX``, never came.
+       Release 1.0 had the same hang for data writes alone. The top-level
+       test of the extrinsic ring found it.
+     - critical
+     - A codeword gets its sequence number only when it lies inside the
+       consumer window, so every queued write can issue.
+     - ``top_ext::test_ext_ring_wrap_lagging_consumer``.

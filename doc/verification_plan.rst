@@ -93,7 +93,7 @@ Tests
      - covers
    * - ``test_top_regs``
      - ``test_register_reset_values``
-     - every register and all 48 profile registers after reset
+     - every register and all 64 profile registers after reset
    * -
      - ``test_register_access``
      - writable bits and reserved bits of every RW register, read-only
@@ -909,6 +909,144 @@ branch points of the old suite are there, the same 3,360 of them are hit,
 and every one of the 85 cover point bins has the same hit count. Hit counts
 differ on 1,372 points, which we did not examine further.
 
+Parallel builds
+^^^^^^^^^^^^^^^
+
+The runner hands a Verilator build the threads of the suites that wait on it,
+8 for ``cbt_top`` in the coverage run and 2 for a unit suite. It passes them
+as ``--build-jobs``, because Verilator otherwise calls make with ``-j 1``,
+which overrides ``MAKEFLAGS``, and every build so far ran on one core. It also
+passes ``--output-groups 0``. With a job count Verilator would otherwise merge
+the C++ files into one per job, and those few large files built more slowly
+here than the files one by one. The job count is not part of the build's
+stamp, so a build made with another count is reused.
+
+.. list-table:: The ``cbt_top`` build with coverage, Verilator's walltime
+   :header-rows: 1
+
+   * - build
+     - walltime
+     - compile part
+     - load average
+   * - one job (before)
+     - 381 s
+     - 357 s
+     - 1 to 7
+   * - 8 jobs, files merged into 8
+     - 479 s
+     - 451 s
+     - 16 to 20
+   * - 8 jobs, one file per job
+     - 156 s
+     - 132 s
+     - 9 to 12
+
+These builds were made with
+``make test SIM=verilator COVERAGE=1 SUITE=top_soft_corners JOBS=1``
+on the shared machine, whose load differed between them.
+
+Shortened tests
+^^^^^^^^^^^^^^^
+
+We shortened three top-level tests and kept every check they make. Each was
+run on both simulators before and after the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - before
+     - after
+     - time
+   * - ``top_soft_wrong_word::test_never_pass_wrong_word``
+     - 48 words, 16 of each kind, with random error counts
+     - 24 words, 8 of each kind. The reliable words take every split of
+       t + 1 to 2t errors with one or two on reliable positions, and the
+       weak words take each count twice. The same checks, profile and pacing
+       apply, and 24 words escalate where 16 are required
+     - 660 µs to 332 µs simulated. 178 s to 104 s on the simulator, 207 s to
+       82 s under Verilator with coverage
+   * - ``top::test_parity_node_rows_same_cycle``
+     - the flipper read every word of the chosen node RAM rows each cycle
+     - one full read at the start, then only the word written at the last
+       rising edge, from the RAM's write port. The flips, interrupt cycles
+       and counts are unchanged
+     - 48 s to 11 s on the simulator, 46 s to 18 s under Verilator with
+       coverage
+   * - ``top::test_parity_engine0_node_ram_once``
+     - the flipper read all five node RAM rows each cycle until a write
+     - the same flipper, fed the written words by the write ports. Its flips
+       fall at the same cycles and addresses
+     - 26 s to 7 s on the simulator, 32 s to 11 s under Verilator with
+       coverage
+
+After the change the whole ``top`` suite simulates as before. On the
+simulator every test has the same simulated time and the bench logs the same
+lines, and under Verilator the suite hits the same 3,682 points and 82 cover
+bins. With 24 words the wrong-word suite no longer wraps the pointers of the
+combining order FIFO (``cbt_fifo`` lines 57 and 60 in
+``u_combine.u_order_fifo``). ``top_soft::test_line_rate_with_escalations``
+still hits both arms.
+
+Two more cuts did not hold. With 16 words instead of 32, the stall phase of
+``test_soft_engine_faults`` never backed up the input, so it keeps 32. Its
+bypass phase takes as long as the ten words that the engines run, whatever
+the word count. ``OPT_FAST=-O2`` gave no faster Verilator runs.
+
+Estimate
+^^^^^^^^
+
+We list-scheduled the suite times of ``dv/suite_times.txt`` as ``.ci/run``
+runs them: ``make test`` on four slots and then ``make mutants``, and coverage
+beside them on four slots and then on eight, with the first top-level suite
+holding its slot for the ``cbt_top`` build. The old table with a 547 s build
+gives 25.5 minutes (the measured run took 26.0). With the measured savings
+and a build of 156 s to 350 s the model gives 23.0 to 23.4 minutes. The
+longest chain, the build followed by ``test_random_bus_errors``, is now 1,000
+to 1,150 s, so the run is bound by the total Verilator suite time on four slots.
+
+Second pass
+^^^^^^^^^^^
+
+We shortened two more tests without changing what they assert.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - before
+     - after
+     - time
+   * - ``top_random_bus::test_random_bus_errors``
+     - 20,000 beats of random frames with data errors, drained and settled
+       after 8,000, then one record error near the end (632 words, 52 data
+       errors with seed 1)
+     - 10,000 beats, settled after 4,000, with the same profiles, fault rate,
+       bus and consumer settings and checks (350 words, 26 data errors)
+     - 486,480 to 214,793 cycles on both simulators. 426 s to 210 s under
+       Verilator with coverage, 316 s to 144 s on the simulator
+   * - ``model`` (``test_model_codec.py``)
+     - the galois references ran in galois's JIT mode, which compiles every
+       field's arithmetic first, about ten seconds for each field the file uses
+     - the same references in galois's Python mode. A module fixture puts
+       each field back into its previous mode afterwards, because galois
+       keeps one class per field and the later test files would otherwise
+       inherit the slow arithmetic
+     - 195 s to 42 s for the file, 260 s to 126 s for the suite
+
+The bus suite alone no longer reaches two branch arms (``cbt_chien`` line
+203 and ``cbt_factor_roots`` line 163). The first is still hit by
+``top_random`` and ``top_random_frames``, and the second by the ``factor``
+unit suite, so the merged report keeps both.
+
+Halving the traffic of ``test_random_mixed_profiles`` and
+``test_random_frame_errors`` was tried and reverted. The first lost the ROB
+full cover and saved little, because the trickle consumer sets its pace. The
+second lost the broken-profile recommit and eleven points in all.
+
+With the schedule model of the first pass this saves 1.5 to 2.0 minutes,
+and the coverage run remains the longest part of CI.
+
 Where the time went
 ^^^^^^^^^^^^^^^^^^^
 
@@ -1331,3 +1469,211 @@ The model's own deadline is not compared with the block's, since the tests
 keep every timeout far from other events. A model deadline moved by 400
 cycles still passes ``test_residency_timeout``, and only the two bounds
 above check the block's release time.
+
+Extrinsic output
+----------------
+
+The extrinsic output is checked at three levels. The datapath has a unit
+suite of its own, ``ext``, which compares every output byte with the
+model's reference (see ``design.rst``, Extrinsic datapath). The unit suites
+of the units that place it were extended: ``correct`` (``test_ext_values``,
+``test_ext_backpressure``, ``test_ext_parity``, ``test_ext_throughput``),
+``engine`` (``test_ext_cases``, ``test_ext_mixed``, ``test_ext_parity``, with
+``test_rs255_cycles`` run with the extrinsic output on), ``factor``
+(``test_select_ext``), ``rob`` (ten ``test_ext_*`` tests of the queues, the
+issue order, the window, bus errors, parity and a line-rate mix) and
+``regs`` (``test_extrinsic_registers``, ``test_pext_commit``,
+``test_pext_staging_during_compile``). Each of them takes its expected
+values from ``dv/model/extrinsic.py``. The top level has the functional
+suites ``top_ext`` and ``top_ext_random`` and the fault suite
+``top_ext_faults``.
+
+Model and bench
+~~~~~~~~~~~~~~~
+
+The model computes every extrinsic value from the specification alone, in
+``dv/model/extrinsic.py``. ``extrinsic_symbol`` takes one position as the
+datapath sees it (the eight LLR sums, the candidates' symbols, valid bits
+and metrics, the index of d and BETA), and ``extrinsic_word`` takes a whole
+word, the released word d and the other words of C, and works out M itself.
+The two are written independently (a loop per bit and an array form), and
+the model's tests check that they agree on random words. The same file gives
+the slot layout (``slot_bytes``, ``slot_values``) and the bursts a word must
+write (``bursts``: address, ``awlen`` and the strobes of every chunk).
+
+``TopModel`` takes EXT_EN and BETA from PEXT with the other profile fields,
+so a frame snapshots them at SOF and a change of either alone is another
+snapshot for combining. EXT_VALID (record bit 71) follows STATUS through
+every outcome the model knows. ``TopModel.extrinsic(word, record)`` gives the
+expected slot of a word with EXT_VALID 1. On the hard path C is {d} with d
+the corrected word. On the soft path d is ``SoftResult.word`` and the other
+members of C are the kept candidates of the last pass
+(``SoftResult.trace[-1].candidates``), whether that pass was computed or
+reused. ``TopModel.hard_extrinsic(word)`` gives the hard path's speculative
+write of any word, from the word the correction stream sends.
+
+The bench programs PEXT only when a profile's value differs from what it
+last wrote, and writes ``EXT_BASE`` when a profile has EXT_EN, so the
+release 1.0 tests run unchanged with EXT_EN 0. The memory model keeps the
+extrinsic region by slot index, filled with 0x80 at the start, because the
+block never writes -128 and a byte left at 0x80 was therefore missed. Each
+burst in the region is matched to the oldest word without a record whose
+slot it addresses, and we check:
+
+* the word's profile has EXT_EN, and the burst lies in the CONS_IDX window,
+* the address is chunk c of the slot with c below ceil(ceil(n/2)/8), the
+  beat count is that chunk's (8 at most), and every ``wstrb`` is 16'hFFFF
+  except 16'h00FF on the last beat of an odd n,
+* at the record, every extrinsic write of the word was answered before the
+  record was issued,
+* a word that is not ABORTED, poisoned or failed by a bus error has exactly
+  one whole write from the hard path, equal to the model's hard values, and
+  an OK soft word has a second whole write from the engine whose chunks are
+  all issued after the hard path's,
+* for EXT_VALID 1, the last write and the slot as software reads it equal
+  the model, byte for byte.
+
+``finish`` fails when fewer slots were checked than records arrived with
+EXT_VALID set, so a path that skips the comparison cannot pass.
+
+The suites ``top_ext`` and ``top_ext_random`` (``make test SUITE=top_ext``)
+drive the extrinsic cases, the three random tests in the second. Its soft-path words are chosen before the run by the models alone:
+``dv/top_ext/ext_stimulus.py`` draws words between two codewords at
+distance n - k + 1 and faded words from fixed seeds, runs the hard decoder
+and the soft pass on them, and keeps those that reach each list size under
+each stopping rule, a reused pass, a rule-B word released from an earlier
+pass, a competitor more than 127 above d, sums of -128 and +124 on
+competing bits (four copies), and a tie, which it makes by moving LLR
+magnitudes until the nearest competitor's metric equals d's. Each test then
+checks that its stimulus really reached those cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - cases
+   * - ``test_ext_hard_beta_and_shapes``
+     - hard-final words at BETA 0, 1, 37, 64 and 127, n = 7, 24, 33, 41, 64
+       and 255, words past t (FAILED), two profiles without EXT_EN in the
+       stream
+   * - ``test_ext_hard_copies_extreme_lambda``
+     - two and four copies, sums of -128 and +124 on hard-final words,
+       screened words that fail with max list 0
+   * - ``test_ext_soft_list_sizes_and_rules``
+     - list sizes 1 to 4 under rule A and rule B, reused passes, rule-B
+       words released from an earlier pass, C of one and two words, soft
+       failures, a soft profile without EXT_EN
+   * - ``test_ext_soft_ties_and_far_competitors``
+     - D = 0, D above 127, four-copy words with extreme sums on competing
+       bits
+   * - ``test_ext_speculative_slot_rewritten``
+     - screened escalations and hard failures rescued by an engine (two
+       writes, the first checked against the hard values), soft failures
+       (one write), n = 41
+   * - ``test_ext_ring_wrap_lagging_consumer``
+     - N = 64, more than two wraps, a consumer 40 records behind, an
+       extrinsic write in the last 8 places of the window
+   * - ``test_ext_flush_aborted``
+     - a flush inside a frame with hard and soft extrinsic words in flight
+   * - ``test_ext_iteration_resent``
+     - a combined frame iterated with its own extrinsic: late as copies
+       under the old tag, decoded under a new tag and as a single copy, and
+       a single-copy frame iterated as copies under its tag
+   * - ``test_ext_random_seed_11``, ``_23``, ``_37``
+     - random profiles (n mostly 24 to 64, one full length), EXT_EN on about
+       two in three, random BETA, single frames and copy sequences
+
+Faults and stress
+~~~~~~~~~~~~~~~~~
+
+``dv/top_ext_faults`` runs the extrinsic output through memory faults, bus
+errors, a flush, a reset and full-rate input on the ``dv/top`` bench. Every
+test ends with the bench's record check, so every record, and every
+extrinsic byte of every record with EXT_VALID set, is compared with the
+model, and the statistics and ``IRQ_STATUS`` with the model's. The suite's
+helper ``ext_faults_bench.py`` keeps its own list of extrinsic bursts by
+word. With it a test can answer SLVERR to one chunk of the hard path's
+write or of the engine's write, and can count how often each data and
+extrinsic byte of a word was written.
+
+The parity tests flip the parity bit of a memory word that only an
+extrinsic-enabled word reads, or reads again for its extrinsic:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - flip
+     - expected
+   * - ``test_ext_parity_hard_retention_once``
+     - retention store, last symbol of a hard-final word, put back once the
+       parity interrupt rises
+     - OK, retried, PARITY_ERRORS 1, no data or extrinsic byte written twice
+   * - ``test_ext_parity_hard_retention_twice``
+     - the same word, left flipped
+     - FAILED, path hard, poisoned and retried, PARITY_ERRORS 2 or 3
+   * - ``test_ext_parity_hard_buffer_mid_word``
+     - hard word buffer, symbol k/2, left flipped
+     - OK, retried, PARITY_ERRORS 1, no byte written twice
+   * - ``test_ext_parity_soft_retention_in_check``
+     - retention store, last symbol, flipped once the word RAM holds the
+       released word
+     - OK on the soft path, retried, PARITY_ERRORS 1
+   * - ``test_ext_parity_soft_competitor_in_check``
+     - word RAM, last symbol of every slot that holds a competitor of the
+       released word
+     - OK on the soft path, retried, PARITY_ERRORS 1
+   * - ``test_ext_parity_soft_released_parity_positions``
+     - word RAM, symbols k to n - 1 of the released word
+     - OK on the soft path, retried, PARITY_ERRORS 1
+
+The soft tests wait until the word RAMs of both engines hold every word of
+the model's candidate set at once, which is after the last rebuild and
+before the check, and then flip. The flip is put back when the parity
+interrupt rises, a few cycles after the read that met it, so that the
+restarted word reads clean memory. A word with a competitor comes from a
+search of faded RS(24,12) words at list size 2 under rule B, about one in
+sixteen of which keeps a second candidate in its last pass. The second
+hard test accepts two or three errors because the specification leaves
+open whether the second run reads the last symbol once or twice.
+
+The other tests are:
+
+* ``test_ext_flush_under_traffic`` and ``test_ext_reset_under_traffic``:
+  a flush in the middle of a frame and a reset mid-cycle, both with hard,
+  escalating, odd-n and extrinsic-off profiles in flight. After the reset an
+  APB read is set up in the first cycle, EXT_BASE and every PEXT read 0,
+  and clean traffic follows both.
+* ``test_ext_wready_backpressure`` (wready low at random, 40%, and in eight
+  holds of 300 cycles) and ``test_ext_long_write_response`` (every response
+  400 cycles late).
+* ``test_ext_slverr_ext_burst``: SLVERR on the first and the last chunk of
+  hard words, on the engine's second chunk of a rescued word, and on the
+  hard path's first chunk of a word that escalates. Each word completes
+  FAILED with the bus-error flag and EXT_VALID 0.
+* ``test_ext_slverr_then_record_slverr``: SLVERR on an extrinsic chunk of
+  word 2 and then on record 5, which halts the output until a flush restarts
+  it with record 5.
+* ``test_ext_line_rate_255_223_depth8``: eight frames of RS(255,223) at
+  depth 8 with EXT_EN set, one word in 16 escalating at list size 1 and
+  budget 256. The test asserts an accept fraction of at least 0.98, no cycle
+  without a beat after the first frame, and a frame latency (last beat
+  accepted to the first W beat of codeword 0) of at most 600 cycles, and
+  logs all three on lines that start with ``LINE_RATE_EXT``. It measured an
+  accept fraction of 1.0, no cycle without a beat after the first frame and a
+  worst frame latency of 589 cycles
+  (``make test SUITE=top_ext_faults TESTS=test_ext_line_rate``).
+
+The suite takes about 75 s on one core with the simulator.
+
+The lagging consumer
+~~~~~~~~~~~~~~~~~~~~
+
+``top_ext::test_ext_ring_wrap_lagging_consumer`` found a hang when it first
+ran. With the consumer 40 records behind on a ring of 64, words past the
+consumer window took sequence numbers, their hard-path writes waited on the
+window at the head of the DMA's queues, an escalated word's engine writes
+waited behind them, and that word's record held ``CONS_IDX`` back. Release
+1.0 had the same hang for data alone. Word entry now gives a sequence number
+only inside the window (``interface.rst``, Flow control), and the test
+passes.
