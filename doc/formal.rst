@@ -43,6 +43,20 @@ allowed while the output runs, provided no record is in flight, because
 
 The design starts in reset for the first cycle and never resets again.
 
+Extrinsic writes
+~~~~~~~~~~~~~~~~
+
+The harness drives ``dma_rob_ext_enq_valid`` and ``dma_rob_ext_enq_idx``
+under the same rule as data writes (``a_ext_enq_live``), and the scoreboard
+counts both kinds in one row counter. ``a_enq_capacity`` now allows 34
+outstanding writes per entry (two data words and 2 x 16 extrinsic chunks),
+which is what the 6-bit counter must hold. The scoreboard keeps ``ext_en``
+from allocation, and ``p_rec_fields`` also checks that EXT_VALID equals
+(expected status OK) and ``ext_en``. ``c_ext_valid_record`` shows a record
+with EXT_VALID set, and ``c_pending_full`` now reaches 34. With these inputs,
+``make formal`` proved depth 2 in 2 s and depth 4 in 13 s on a shared
+machine.
+
 Assumptions
 -----------
 
