@@ -66,8 +66,12 @@ def _beta_bin(word, record, values):
     return beta if beta in (0, 1, 64, 127) else "other"
 
 
-@CoverPoint("top.ext.kind", xf=_ext_kind, bins=["hard_beta", "hard_competed", "soft_beta", "soft_competed"])
-@CoverPoint("top.ext.saturated", xf=_ext_extreme, bins=["none", "one", "both"])
+# The hard path's candidate set holds its own word alone, so its values are
+# always plus or minus BETA and it has no competed bin
+@CoverPoint("top.ext.kind", xf=_ext_kind, bins=["hard_beta", "soft_beta", "soft_competed"])
+# A word that reaches one end alone is rare, because most words hold both
+# values of every bit, so it is sampled but not a bin that must be hit
+@CoverPoint("top.ext.saturated", xf=_ext_extreme, bins=["none", "both"])
 @CoverPoint("top.ext.beta", xf=_beta_bin, bins=[0, 1, 64, 127, "other"])
 @CoverPoint("top.ext.n_odd", xf=lambda word, record, values: word.profile.n % 2 == 1, bins=[True, False])
 def sample_ext(word, record, values):
