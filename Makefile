@@ -50,7 +50,7 @@ help:
 	@echo "make pnr UNIT=name  synthesis, layout through the GDS merge, report check and equivalence of one unit"
 	@echo "make equivalence UNIT=name  the unit's final netlist proven equal to its RTL"
 	@echo "make venv    Python environment in $(VENV)"
-	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_TIMEOUT=s)"
+	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_BETA=, RESCUE_TIMEOUT=s)"
 	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
 
 venv: $(VENV)/.installed
@@ -170,15 +170,17 @@ placement: venv
 
 # Use case 1 on the block at full size, every record and slot against the
 # model, outside CI. RESCUE_TESTS=test_rescue_rs40_32_list_size_1 runs list
-# size 1, and an empty RESCUE_TESTS runs both.
+# size 1, and an empty RESCUE_TESTS runs both. RESCUE_BETA=64 runs the rescue
+# profile with the extrinsic output on at that BETA, every slot against the model.
 RESCUE_TESTS   ?= test_rescue_rs40_32$$
+RESCUE_BETA    ?=
 RESCUE_TIMEOUT ?= 43200
 RESCUE_THREADS ?= 1
 
 .PHONY: rescue-block
 
 rescue-block: venv
-	CBT_RESCUE_WORDS=4000 $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) \
+	CBT_RESCUE_WORDS=4000 CBT_RESCUE_BETA=$(RESCUE_BETA) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) \
 	  --suite top_soft --tests '$(if $(RESCUE_TESTS),$(RESCUE_TESTS),test_rescue_rs40_32)' --timeout $(RESCUE_TIMEOUT)
 
 # Coverage

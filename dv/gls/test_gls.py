@@ -142,3 +142,37 @@ async def test_rs40_32_depth2_decoded(dut):
         bench.check(word.record.status == STATUS_OK and word.slot == message and word.record.corrected == errors,
                     f"model: word {word.seq} with {errors} errors is {word.record}")
     await bench.finish()
+
+
+# The same frame with the extrinsic output on
+@cocotb.test()
+async def test_rs40_32_depth2_extrinsic(dut):
+    bench = await start_bench(dut)
+
+    fields = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2, ext_en=1, beta=64)
+    await standard_setup(bench, {3: fields})
+    rng = bench.rng
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    messages, llrs = [], []
+    for errors in (3, 0):
+        message = random_message(rng, fields.k)
+        codeword = encode(fields, message)
+        positions = generator.choice(fields.n, errors, replace=False) if errors else []
+        llrs.append(channel.plant_errors(channel.clean_llrs(codeword, 20), codeword, positions, generator,
+                                         magnitude=2))
+        messages.append((message, errors))
+    bench.send_beats(frame_beats(llrs, tag=0x41, profile=3))
+    await bench.drain()
+
+    bench.check(len(bench.model.words) == 2, f"{len(bench.model.words)} words entered, expected 2")
+    for word, (message, errors) in zip(bench.model.words, messages):
+        bench.check(word.record.status == STATUS_OK and word.slot == message and word.record.corrected == errors,
+                    f"model: word {word.seq} with {errors} errors is {word.record}")
+
+    # Both records carry EXT_VALID, so both slots must have been compared byte for byte
+    ext_records = sum(1 for record in bench.records if record.ext_valid)
+    dut._log.info("%d records with EXT_VALID, %d extrinsic slots checked, %d extrinsic bursts",
+                  ext_records, bench.ext_checked, len(bench.ext_bursts))
+    bench.check(ext_records == 2 and bench.ext_checked == 2,
+                f"{ext_records} records with EXT_VALID and {bench.ext_checked} slots checked, expected 2 of each")
+    await bench.finish()

@@ -29,6 +29,8 @@ RESCUE_WORDS = int(os.environ.get("CBT_RESCUE_WORDS", "480"))    # 4000 for the 
 RESCUE_EBN0_DB = rescue_run.EBN0_DB                                # model hard failures about 2%
 RESCUE_SEED = rescue_run.SEED
 RS40 = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=8, budget=640, max_list=4, stop_rule=0, overload=0)
+# CBT_RESCUE_BETA turns the extrinsic output on for the rescue profile at that BETA
+RESCUE_BETA = os.environ.get("CBT_RESCUE_BETA", "")
 RS255 = ProfileFields(poly=0x1D, fcr=0, n=255, k=223, depth=8, budget=256, max_list=1, stop_rule=0, overload=0)
 
 # Escalation resources of the design (dv/unit/sched): 2 engines, a queue of 8,
@@ -75,6 +77,8 @@ async def configure(bench, profiles, ring_log2=6, screen=None, watchdog=None):
 
 
 async def run_rescue(dut, fields, third_required):
+    if RESCUE_BETA:
+        fields = fields.with_(ext_en=1, beta=int(RESCUE_BETA, 0))
     bench = await start_soft_bench(dut)
     await standard_setup(bench, {1: fields})
     words = math.ceil(RESCUE_WORDS / fields.depth) * fields.depth
@@ -92,6 +96,9 @@ async def run_rescue(dut, fields, third_required):
                   "released wrong %d, list sizes %s", fields.max_list, words, len(failures),
                   100.0 * len(failures) / words, len(rescued), 100.0 * share, len(wrong),
                   sorted({w.record.list_size for w in failures}))
+    if fields.ext_en:
+        dut._log.info("RESCUE extrinsic at BETA %d: %d records with EXT_VALID, %d extrinsic slots checked",
+                      fields.beta, sum(1 for record in bench.records if record.ext_valid), bench.ext_checked)
     seen = [w for w in failures if getattr(w, "seen", None) is not None]
     bench.check(len(seen) == len(failures), "an escalated word has no record")
     bench.check(all(w.seen.path == w.record.path and w.seen.list_size == w.record.list_size for w in seen),
