@@ -43,7 +43,7 @@ help:
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1,"
 	@echo "             JOBS_FILE=path whose number, once written, replaces JOBS)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
-	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler and assigner"
+	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler, assigner and output DMA order"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%, and the cover points"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make gls     the synthesized netlist in the simulator from unknown state (TESTS=regex)"
@@ -204,8 +204,9 @@ coverage: venv
 
 # Formal proofs
 # SymbiYosys on the reorder buffer at small depths, the escalation scheduler
-# with two engines and a queue of eight, and the multiplicity assigner with
-# constrained commands, with the harnesses in dv/formal. Until cbt_rob takes
+# with two engines and a queue of eight, the multiplicity assigner with
+# constrained commands, and the output DMA's write order at small sizes, with
+# the harnesses in dv/formal. Until cbt_rob takes
 # its depth as a parameter, its proofs run on a copy patched by
 # dv/formal/cbt_rob_depth.patch. A task is UNIT:TASK, or a cbt_rob task
 # alone. Every task must end PASS, so a failed, undecided or missing proof,
@@ -213,11 +214,14 @@ coverage: venv
 # dv/formal/faults.csv and fails unless each is caught.
 FORMAL_DIR   ?= build/formal
 FORMAL_TASKS ?= cbt_rob:prove_depth2 cbt_rob:prove_depth4 cbt_rob:cover_depth4 \
-  cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_capacity
+  cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_capacity cbt_out_dma:prove_order
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_pkg.sv \
   rtl/cbt_mult_queue.sv rtl/cbt_mult_limit.sv rtl/cbt_mult_assign.sv \
-  dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv
+  rtl/cbt_fifo.sv rtl/cbt_reg_slice.sv rtl/cbt_ram_1r1w.sv rtl/cbt_dma_pack.sv \
+  rtl/cbt_ext_pack.sv rtl/cbt_ext_queue.sv rtl/cbt_out_dma.sv \
+  dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv \
+  dv/formal/cbt_out_dma_formal.sv
 
 .PHONY: formal formal-faults formal-src
 

@@ -19,6 +19,8 @@ UNIT_TASKS = {
     "cbt_esc_sched": ("cbt_esc_sched.sby", "faults"),
     "cbt_mult_assign": ("cbt_mult_assign.sby", "faults_budget"),
     "cbt_mult_limit": ("cbt_mult_assign.sby", "faults_capacity"),
+    "cbt_out_dma": ("cbt_out_dma.sby", "faults"),
+    "cbt_ext_queue": ("cbt_out_dma.sby", "faults"),
 }
 
 
@@ -33,7 +35,7 @@ def main():
     with open(HERE / "faults.csv", newline="") as table:
         rows = list(csv.DictReader(table))
     if args.unit:
-        rows = [row for row in rows if row["unit"] in args.unit]
+        rows = [row for row in rows if row["unit"].split(":")[0] in args.unit]
     if not rows:
         print("faults: no rows to run")
         return 1
@@ -41,12 +43,14 @@ def main():
     missed = []
     for row in rows:
         name = row["name"]
-        unit = row["unit"]
+        # A unit may name its own task, as in cbt_out_dma:faults_buffer
+        unit, _, own_task = row["unit"].partition(":")
         if unit not in UNIT_TASKS:
             print(f"faults: {name}: unit {unit} has no proof")
             missed.append(name)
             continue
         sby_file, task = UNIT_TASKS[unit]
+        task = own_task or task
         source = (args.work / "src" / f"{unit}.sv").read_text()
         if source.count(row["original"]) != 1:
             print(f"faults: {name}: the original line is not found exactly once")
