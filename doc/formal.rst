@@ -1,11 +1,11 @@
 Formal proofs
 =============
 
-Three units are proved with SymbiYosys by ``make formal``: the reorder
+Four units are proved with SymbiYosys by ``make formal``: the reorder
 buffer at depths of 2 and 4 entries, the escalation scheduler with two
-engines and the product's queue of eight, and the multiplicity assigner's
+engines and the product's queue of eight, the multiplicity assigner's
 pass budget and interpolation capacity at its real size with constrained
-commands. The scheduler and assigner proofs are described in their own
+commands, and the output DMA's write order at small sizes. The scheduler and assigner proofs are described in their own
 sections below.
 
 The reorder buffer harness ``dv/formal/cbt_rob_formal.sv`` instantiates
@@ -631,6 +631,137 @@ and between 50 and 57 s in earlier runs.
 ``prove_capacity_whole`` runs the same proof on the whole assigner and
 passed as well. No helper constrains the design, because each is an
 assertion proved in the same run.
+
+Output DMA write order
+----------------------
+
+The harness ``dv/formal/cbt_out_dma_formal.sv`` instantiates ``cbt_out_dma``
+with two sources, two word slots and two extrinsic chunk slots per source,
+and at most four bursts outstanding. Every input is free under the
+assumptions below, including the bytes, symbols, sequence numbers, the
+offered records and the AXI ready and response signals. The design starts
+in reset for the first cycle and never resets again.
+
+The harness keeps three logs of its own. The data log takes a word when the
+source handshake of its last byte fires, and the extrinsic log takes a chunk
+when its sixteenth symbol or the word's last symbol is taken, in source
+order within a cycle. The issue log takes every burst the DMA issues, with
+its class, its length and the address it must carry, which the harness
+works out from the sequence number and chunk index in its own log and the
+ring set-up. For a record it also keeps the record taken.
+
+Assumptions
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - rule
+   * - ``a_setup_stable``
+     - ``SLOT_BASE``, ``RING_BASE``, ``EXT_BASE`` and ``RING_LOG2`` do not
+       change after reset
+   * - ``a_setup_legal``
+     - the bases have their low bits zero as the register map defines, and
+       ``RING_LOG2`` is 6 to 16
+   * - ``a_quiet_start``
+     - no byte, symbol or record is offered in the first three cycles after
+       reset
+   * - ``a_rec_stable``
+     - an offered record stays the same until the DMA takes it or the offer
+       is withdrawn
+   * - ``a_resp_owed``
+     - a write response comes only for a burst whose last W beat has been
+       sent
+
+``a_quiet_start`` is needed because the ring mask register follows
+``RING_LOG2`` one cycle after reset. A head that settled over that cycle
+would go out with the address carry of the reset mask. In the chip no word
+or record reaches the DMA that early.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - property
+   * - ``p_data_order``
+     - a data burst is issued for the oldest word of the data log not yet
+       issued, from its source and with its sequence number
+   * - ``p_ext_order``
+     - an extrinsic burst is issued for the oldest chunk of the extrinsic
+       log not yet issued, with its source, sequence number and chunk index
+   * - ``p_aw_order``
+     - every AW handshake carries the next burst of the issue log, at the
+       address and with the length that its word, chunk or record needs
+   * - ``p_rec_order``
+     - a W beat of a record burst is a last beat and carries the record
+       taken for that burst, so records leave in the order they were taken
+   * - ``p_ext_unbuffered``
+     - at most one extrinsic burst has beats that have not yet been read
+       into the W buffer
+   * - ``p_data_first``
+     - no extrinsic burst is issued while the data head is settled and
+       inside the window
+
+A beat counts as in the W buffer once it has been read from its queue under
+a W buffer credit, so the stage register counts as part of the 4-beat
+buffer. With ``p_data_first``, ``p_ext_unbuffered`` says that a ready data
+burst waits behind at most one extrinsic burst that is not yet fully in the
+W buffer, as ``doc/interface.rst`` requires. For example, if chunk 3 has
+issued and two of its eight beats are read when data word 12 settles, word
+12 is issued before chunk 4, and chunk 4 could not have issued before chunk
+3 was fully read.
+
+The induction closes with helper assertions that tie the DMA's burst queue,
+W queue, stage register, record queue, AW slice, packer queues, tickets,
+heads and address stages to the logs. They are proved in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - what it proves
+     - engine
+   * - ``cbt_out_dma:prove``
+     - all six properties, unbounded
+     - smtbmc bitwuzla, k-induction depth 4
+   * - ``cbt_out_dma:prove_order``
+     - all but ``p_rec_order``, unbounded
+     - smtbmc bitwuzla, k-induction depth 4
+   * - ``cbt_out_dma:prove_buffer``
+     - ``p_ext_unbuffered`` and ``p_data_first``, unbounded
+     - smtbmc bitwuzla, k-induction depth 4
+   * - ``cbt_out_dma:bmc``
+     - ``p_rec_order``, ``p_ext_unbuffered`` and ``p_data_first`` without
+       helpers
+     - smtbmc bitwuzla, 16 steps
+   * - ``cbt_out_dma:cover``
+     - the four covers below
+     - smtbmc bitwuzla, 18 steps
+
+The covers show an extrinsic burst issued in the cycle the previous one is
+fully read (reached in step 16), a data burst issued behind one unbuffered
+extrinsic burst, a record issued right behind a data burst, and chunks of
+both sources finishing in the same cycle.
+
+The planted faults of the DMA run a bounded check of 16 steps without the
+helpers (task ``faults``), except ``ext_behind_open_ext``, which needs a
+first chunk of at least five beats held by a stalled W channel and is only
+reached at step 19. It runs 20 steps with the two buffer properties alone
+(task ``faults_buffer``, named in its row as ``cbt_out_dma:faults_buffer``).
+Both tasks write no VCD trace, because dumping the queue RAMs took minutes
+per fault. The Yosys witness of each failure is still written.
+
+Only ``cbt_out_dma:prove_order`` is in the default list of ``make formal``.
+It took 107 s in ``make formal FORMAL_TASKS=cbt_out_dma:prove_order`` on the
+shared machine at a load average of about 25, and 22 s in an earlier run of
+the same proof by sby at a lighter load. ``cbt_out_dma:prove`` adds
+``p_rec_order`` and its helpers. It passed in 142 s, run by sby beside
+one other proof, but had no result after six minutes at a load average of
+27, so it runs only when ``FORMAL_TASKS`` names it.
 
 Bound checkers
 --------------
