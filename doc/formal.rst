@@ -763,6 +763,13 @@ the same proof by sby at a lighter load. ``cbt_out_dma:prove`` adds
 one other proof, but had no result after six minutes at a load average of
 27, so it runs only when ``FORMAL_TASKS`` names it.
 
+In simulation, ``p_ext_order``, ``p_data_first`` and ``p_ext_unbuffered``
+run as the concurrent assertions ``a_ext_order``, ``a_data_before_ext``,
+``a_ext_unbuffered`` and ``a_data_behind_one_ext`` of
+``rtl/sva/cbt_out_dma_sva.sv``. ``p_data_order``, ``p_aw_order`` and
+``p_rec_order`` have no concurrent form yet. The ``rob`` unit bench checks
+data order, every address and every record beat in simulation instead.
+
 Bound checkers
 --------------
 
