@@ -397,7 +397,7 @@ written returns the old word.
 
 Gate-level names differ from the RTL, so only tests that work at the ports
 can run there. Tests that deposit parity flips into a memory cannot. The
-suite holds two:
+suite holds three:
 
 ==================================  ==============================================
 Test                                Checks
@@ -418,6 +418,12 @@ Test                                Checks
                                     every record and slot write checked against
                                     the model, then ``PROD_IDX``, the counters
                                     and ``IRQ_STATUS`` read back
+``test_rs40_32_depth2_extrinsic``   the same frame on a profile with ``EXT_EN``
+                                    set and ``BETA`` 64, with both extrinsic
+                                    slots (three bursts a word) compared with
+                                    the model, failing unless exactly two
+                                    records carry ``EXT_VALID`` and two slots
+                                    were compared
 ==================================  ==============================================
 
 These are the results of ``make gls`` on the netlist of the release RTL
@@ -440,6 +446,13 @@ Test                                Result  Notes
 
 The target took 582 s of wall time, most of it in the decode test. The
 netlist took about 8 minutes of ``make synth`` with ``SYNTH_THREADS=4``.
+
+The netlist of the RTL with the extrinsic output (1,067,730 cells, from
+``make synth`` with ``SYNTH_THREADS=3``) passed all three tests with
+``GLS_THREADS=2`` in 1,138 s on a machine at a load of 19 to 26: 82 s for
+the reset test, 564 s for the decode test and 419 s for the extrinsic test.
+Both words of the extrinsic frame are corrected by the hard path, so the
+engines' extrinsic release does not run on the netlist.
 
 An earlier netlist stopped the decode test right after the ``CTRL`` write
 that sets ``IN_EN``, because ``s_axis_soft_tready`` was X. The stream
