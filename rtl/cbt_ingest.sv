@@ -76,9 +76,7 @@ module cbt_ingest
   // Beat on offer
   logic                           beat_sof;
   logic          [PROF_IDX_W-1:0] beat_profile;
-  prof_state_e                    beat_profile_state;
   prof_snap_t                     beat_snap;
-  logic                           profile_compiling;
   logic                           profile_valid;
   logic                           frame_full;
   logic                           write_free;
@@ -86,6 +84,10 @@ module cbt_ingest
   logic                           open_free;
   logic                           beat_ok;
   logic                           idle_ok;
+  logic          [  PROFILES-1:0] table_valid;
+  logic          [  PROFILES-1:0] table_sof_ok;
+  logic          [  PROFILES-1:0] table_row_end;
+  logic                           sof_ok;
   logic                           take;
 
   // Actions of a taken beat
@@ -110,10 +112,23 @@ module cbt_ingest
   // Beat fields
   assign beat_sof           = s_axis_soft_tuser[TUSER_SOF];
   assign beat_profile       = s_axis_soft_tuser[TUSER_PROFILE_LSB+:PROF_IDX_W];
-  assign beat_profile_state = prof_state[beat_profile];
   assign beat_snap          = prof_table[beat_profile];
-  assign profile_compiling  = (beat_profile_state == PROF_COMPILING);
-  assign profile_valid      = (beat_profile_state == PROF_VALID);
+
+  // Per-profile decisions of an opening beat
+  // Every profile's state and depth are decoded ahead of the lookup, so tuser
+  // only picks single bits. Selecting the state and depth first and decoding
+  // after left the opening beat's row end and take below the slack margin.
+  always_comb begin
+    for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+      table_valid[profile]   = (prof_state[profile] == PROF_VALID);
+      table_sof_ok[profile]  = (prof_state[profile] != PROF_COMPILING)
+          && ((prof_state[profile] != PROF_VALID) || open_free);
+      table_row_end[profile] = ((prof_table[profile].user.depth - 1'b1) == '0);
+    end
+  end
+
+  assign profile_valid      = table_valid[beat_profile];
+  assign sof_ok             = table_sof_ok[beat_profile];
 
   // Room in the frame buffer
   assign frame_full         = (row_q == last_row_q) && (column_q == last_column_q);
@@ -127,9 +142,7 @@ module cbt_ingest
     if (close_due_q) begin
       beat_ok = 1'b0;
     end else if (beat_sof) begin
-      beat_ok = !profile_compiling
-          && ((state_q != INGEST_OPEN) || close_free)
-          && (!profile_valid || open_free);
+      beat_ok = sof_ok && ((state_q != INGEST_OPEN) || close_free);
     end else if (state_q == INGEST_OPEN) begin
       beat_ok = write_free && (!(s_axis_soft_tlast || frame_full) || close_free);
     end
@@ -143,7 +156,7 @@ module cbt_ingest
 
   assign s_axis_soft_tready = enable_q && in_en && !flush_hold
       && (s_axis_soft_tvalid ? beat_ok : idle_ok);
-  assign take = s_axis_soft_tvalid && s_axis_soft_tready;
+  assign take = s_axis_soft_tvalid && enable_q && in_en && !flush_hold && beat_ok;
 
   // Beat actions
   always_comb begin
@@ -210,7 +223,7 @@ module cbt_ingest
 
   // Row ends, for a beat that opens a frame and for one that continues it
   assign open_last_column = beat_snap.user.depth - 1'b1;
-  assign open_row_end = (open_last_column == '0);
+  assign open_row_end = table_row_end[beat_profile];
   assign row_end = (column_q == last_column_q);
 
   // Control state

@@ -133,7 +133,7 @@ bind cbt_ingest cbt_ingest_sva #(
     .in_en                      (in_en),
     .flush_hold                 (flush_hold),
     .beat_sof                   (beat_sof),
-    .beat_profile_state         (beat_profile_state),
+    .beat_profile_state         (prof_state[beat_profile]),
     .open_q                     (state_q == INGEST_OPEN),
     .row_q                      (row_q),
     .column_q                   (column_q),
