@@ -123,6 +123,9 @@ module cbt_factor
   z_coeffs_t                                                     ram_write_data;
   logic          [   COMPONENTS-1:0]                             ram_read_enable;
   logic          [   COMPONENTS-1:0][NODE_ADDR_W-1:0]            ram_read_address;
+  logic          [   COMPONENTS-1:0][NODE_ADDR_W-1:0]            read_address_q;
+  logic          [   COMPONENTS-1:0][NODE_ADDR_W-1:0]            read_start;
+  logic          [   COMPONENTS-1:0][NODE_ADDR_W-1:0]            root_read_start_q;
   z_coeffs_t                                                     ram_read_data;
   logic          [   COMPONENTS-1:0]                             ram_parity_error;
   logic          [        BANKS-1:0][NODE_ADDR_W-1:0]            bank_base;
@@ -493,12 +496,41 @@ module cbt_factor
   // the root bank. Places below zero are the zero fill of the u^j factor.
   always_comb begin
     for (int unsigned row = 0; row < COMPONENTS; row++) begin
-      logic [NODE_ADDR_W-1:0] place;
-      place = NODE_ADDR_W'(shift_column_q) + NODE_ADDR_W'(strip_q) - NODE_ADDR_W'(row);
       read_zero[row] = (ADDR_SUM_W'(shift_column_q) + ADDR_SUM_W'(strip_q)) < ADDR_SUM_W'(row)
           || row > 32'(cmd_q.top_component);
       ram_read_enable[row] = shift_issue_q && !read_zero[row];
-      ram_read_address[row] = bank_base[(level_q==LEVEL_W'(1))?ROOT_BANK : 32'(level_q[0])] + place;
+      ram_read_address[row] = read_address_q[row];
+    end
+  end
+
+  // Read addresses
+  // Each row counts its own address from the pass start, because adding the
+  // bank, strip and column ahead of the RAM decode missed the slack margin.
+  // A backtrack replay sets depth one in its start cycle, so its start comes
+  // from the root strip copied at the root, which the walk never changes.
+  always_comb begin
+    for (int unsigned row = 0; row < COMPONENTS; row++) begin
+      read_start[row] = bank_base[(level_q == LEVEL_W'(1)) ? ROOT_BANK : 32'(level_q[0])]
+          + NODE_ADDR_W'(strip_q) - NODE_ADDR_W'(row);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == FACTOR_ROOT) begin
+      for (int unsigned row = 0; row < COMPONENTS; row++) begin
+        root_read_start_q[row] <= bank_base[ROOT_BANK] + NODE_ADDR_W'(STRIP_W'(root_strip))
+            - NODE_ADDR_W'(row);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (shift_start) begin
+      read_address_q <= (state_q == FACTOR_BACK) ? root_read_start_q : read_start;
+    end else if (shift_issue_q) begin
+      for (int unsigned row = 0; row < COMPONENTS; row++) begin
+        read_address_q[row] <= read_address_q[row] + 1'b1;
+      end
     end
   end
 

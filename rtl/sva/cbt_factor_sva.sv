@@ -16,6 +16,8 @@ module cbt_factor_sva
     input logic           [       NK_W-1:0]                  cmd_nk,
     input logic           [     LIST_W-1:0]                  cmd_top_component,
     input logic           [    LEVEL_W-1:0]                  level_q,
+    input logic           [    STRIP_W-1:0]                  strip_q,
+    input logic           [   COLUMN_W-1:0]                  shift_column_q,
     input logic           [   COLUMN_W-1:0]                  window_q,
     input logic           [   COLUMN_W-1:0]                  strip_run_q,
     input logic                                              pass_end,
@@ -109,6 +111,13 @@ module cbt_factor_sva
     a_read_in_window :
     assert property (ram_read_enable[row] |-> ram_read_address[row] < NODE_ADDR_W'(NODE_DEPTH));
 
+    // Row j of column c lies at c + strip - j of the parent bank, which is
+    // the root bank at depth one
+    a_read_address :
+    assert property (ram_read_enable[row] |-> ram_read_address[row]
+        == NODE_ADDR_W'(((level_q == LEVEL_W'(1)) ? 2 : 32'(level_q[0])) * WINDOW_MAX)
+        + NODE_ADDR_W'(shift_column_q) + NODE_ADDR_W'(strip_q) - NODE_ADDR_W'(row));
+
     a_no_collision :
     assert property (ram_read_enable[row] && ram_write_enable[row] |->
                      ram_read_address[row] != ram_write_address[row]);
@@ -137,6 +146,8 @@ bind cbt_factor cbt_factor_sva u_cbt_factor_sva (
     .cmd_nk              (cmd_q.nk),
     .cmd_top_component   (cmd_q.top_component),
     .level_q             (level_q),
+    .strip_q             (strip_q),
+    .shift_column_q      (shift_column_q),
     .window_q            (window_q),
     .strip_run_q         (strip_run_q),
     .pass_end            (pass_end),
