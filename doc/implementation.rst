@@ -375,6 +375,26 @@ a chain of eight compares that fed the parity bit of the hard word buffer
 macros. Word entry now registers the bit magnitudes and takes their minimum
 in a tree of three compare levels one stage later.
 
+With the extrinsic output the block grew by about 29,000 cells and the
+profile snapshot by 8 bits, and the first ``make synth`` met the clock with
++132.6 ps but left 104 endpoints in 10 groups below the 312 ps aim. The
+worst were ingest's paths from ``s_axis_soft_tuser`` (132.6 ps to
+``column_q``, 290.9 ps to ``s_axis_soft_tready``) and the factorizer's read
+of its node RAMs from ``level_q`` (223.5 ps), units the change did not
+touch. Ingest now decodes every profile's opening-beat decisions before the
+lookup (valid, may open now, one-column rows), so tuser selects single bits
+on its way to ``s_axis_soft_tready`` and the beat counters, and the wide
+snapshot goes only into the frame descriptor. Each node RAM row of the
+factorizer has its own read address register, loaded at the start of a
+shift with the parent bank's base plus the strip minus the row and counted
+up with the column, and the checker ``a_read_address`` compares every
+enabled read with the old formula. The next run (``make synth
+SYNTH_THREADS=3``) gave +332.4 ps with no endpoint below the aim: 398.9 ps
+from tuser to ``s_axis_soft_tready``, 576.2 ps to ``column_q``, and no node
+RAM read among the 1,000 worst endpoints. The worst path is now word entry's
+LLR register into the hard word buffer macro's write data, 20 ps above the
+aim, and it was 272.3 ps in another run on nearly the same RTL.
+
 Gate-level simulation
 ---------------------
 
