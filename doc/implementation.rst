@@ -1001,6 +1001,133 @@ to time again in a layout of the block. A flop in front of the macro would
 fix it in the RTL at the cost of a cycle of the hard buffer write, and we
 have not made that change.
 
+Layout after the extrinsic output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The extrinsic output changed five units and added two, so we laid these out
+again on the integrated RTL (before the ingest and factorizer timing fixes) with ``make pnr UNIT=name SYNTH_THREADS=3
+PNR_CORES=3``, one run at a time:
+``cbt_correct``, ``cbt_out_dma``, ``cbt_rob``, ``cbt_regs``, ``cbt_select``
+and the new ``cbt_soft_release`` and ``cbt_extrinsic``. No setting or
+constraint changed apart from the macro list of ``cbt_out_dma``. Its
+extrinsic chunk stores are ``fakeregfile_128x64`` register files, three
+width slices for each of the three sources, so ``syn/pnr/macros.mk`` now
+names both register files for that unit. ``cbt_soft_release`` is laid out
+as a unit of its own, with ``cbt_extrinsic`` inside it. It holds no macro,
+because the word and LLR memories it reads stay in ``cbt_select`` and the
+engine.
+
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+``cbt_correct``       4       18,848           23,467          4,407.0              22,897       0          100 s
+``cbt_select``        0       105,358          115,835         14,933.9             113,047      0          597 s
+``cbt_soft_release``  0       3,949            4,751           605.9                4,819        0          99 s
+``cbt_extrinsic``     0       2,119            2,617           304.5                2,809        0          38 s
+``cbt_rob``           0       21,598           24,313          3,395.8              23,897       0          198 s
+``cbt_out_dma``       18      24,531           33,197          8,774.5              30,992       0          377 s
+``cbt_regs``          0       49,809           77,119          8,936.1              66,966       0          453 s
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+``cbt_correct``       +676.8 ps      0.0 ps         +18.8 ps      0.0 ps        +21.0 ps     0    0        proven       pass
+``cbt_select``        +1,078.6 ps    0.0 ps         +18.0 ps      0.0 ps        +25.7 ps     0    0        proven       pass
+``cbt_soft_release``  +858.2 ps      0.0 ps         +20.9 ps      0.0 ps        +23.7 ps     0    0        proven       pass
+``cbt_extrinsic``     +820.8 ps      0.0 ps         +20.7 ps      0.0 ps        +24.4 ps     0    0        proven       pass
+``cbt_rob``           +800.3 ps      0.0 ps         +20.6 ps      0.0 ps        +44.4 ps     0    0        proven       pass
+``cbt_out_dma``       +401.4 ps      0.0 ps         +16.0 ps      0.0 ps        +16.0 ps     0    0        proven       pass
+``cbt_regs``          +902.8 ps      0.0 ps         +19.4 ps      0.0 ps        +119.6 ps    0    0        proven       pass
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+
+====================  =================  =================  =================  =================
+Unit                  Clock latency, BC  Clock latency, WC  Hold buffers, CTS  Hold buffers, GRT
+====================  =================  =================  =================  =================
+``cbt_correct``       57.0 to 173.4 ps   109.4 to 327.0 ps  52                 29
+``cbt_select``        147.7 to 166.7 ps  269.1 to 293.9 ps  1205               157
+``cbt_soft_release``  61.3 to 70.5 ps    118.1 to 133.5 ps  58                 0
+``cbt_extrinsic``     45.9 to 52.8 ps    88.8 to 100.0 ps   1                  0
+``cbt_rob``           95.9 to 110.8 ps   183.1 to 207.0 ps  4                  0
+``cbt_out_dma``       94.3 to 226.7 ps   172.4 to 420.5 ps  648                117
+``cbt_regs``          209.5 to 250.0 ps  375.2 to 424.2 ps  4                  17
+====================  =================  =================  =================  =================
+
+The die rule still gives ``cbt_regs`` a larger die. It now has 11,055 ports
+and 7,352.0 um\ :sup:`2` of cells, and the hook chose a 327.6 um core
+(6.85%), where the pin placer counted 13,760 places.
+
+The worst setup slack of these units is +401.4 ps in ``cbt_out_dma``, and
+``cbt_correct`` went from +215.5 ps to +676.8 ps. In ``cbt_out_dma`` the hold slack
+is +16.0 ps, at both a data and a removal check. It is positive, but the
+routed wires took 4 ps off the 20 ps that the repair aims at. Note that ``cbt_out_dma`` more than
+doubled in area (4,104.3 to 8,774.5 um\ :sup:`2`) with its nine new register
+files, and its flow time went from 90 s to 377 s.
+
+The extrinsic enable and beta widen ``prof_user_t`` by 8 bits, and with it
+``prof_snap_t``, ``frame_desc_t``, ``word_hdr_t``, ``word_ctx_t`` and
+``esc_req_t``. Every unit that carries a profile snapshot or a word context
+on its ports therefore changed as well, even where its own file did not.
+We laid out nine units of that kind again with the same command, and all
+of them pass. The soft engine's smaller units and ``cbt_flush`` were not
+run again.
+
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+``cbt_ingest``        0       4,676            17,154          1,394.3              19,089       0          66 s
+``cbt_deinterleave``  56      5,505            11,928          10,983.0             8,602        0          46 s
+``cbt_combine``       64      36,458           50,249          30,256.6             45,334       0          150 s
+``cbt_word_entry``    0       14,047           16,721          2,289.1              16,509       0          50 s
+``cbt_syndrome``      0       11,243           13,563          1,626.2              13,414       0          42 s
+``cbt_kes``           0       25,800           30,047          3,501.4              29,687       0          80 s
+``cbt_chien``         0       44,503           51,850          6,290.9              51,171       0          90 s
+``cbt_encoder``       0       11,485           27,982          2,322.4              23,932       0          95 s
+``cbt_esc_sched``     0       22,670           26,486          3,604.7              26,204       0          150 s
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+``cbt_ingest``        +418.1 ps      0.0 ps         +22.0 ps      0.0 ps        +42.4 ps     0    0        proven       pass
+``cbt_deinterleave``  +1,348.0 ps    0.0 ps         +19.1 ps      0.0 ps        +24.9 ps     0    0        proven       pass
+``cbt_combine``       +812.5 ps      0.0 ps         +13.1 ps      0.0 ps        +41.7 ps     0    0        proven       pass
+``cbt_word_entry``    +885.4 ps      0.0 ps         +20.5 ps      0.0 ps        +36.6 ps     0    0        proven       pass
+``cbt_syndrome``      +1,084.8 ps    0.0 ps         +21.0 ps      0.0 ps        +23.1 ps     0    0        proven       pass
+``cbt_kes``           +1,634.9 ps    0.0 ps         +21.1 ps      0.0 ps        +26.9 ps     0    0        proven       pass
+``cbt_chien``         +1,749.7 ps    0.0 ps         +18.2 ps      0.0 ps        +30.1 ps     0    0        proven       pass
+``cbt_encoder``       +655.7 ps      0.0 ps         +19.7 ps      0.0 ps        +89.8 ps     0    0        proven       pass
+``cbt_esc_sched``     +640.6 ps      0.0 ps         +19.4 ps      0.0 ps        +27.7 ps     0    0        proven       pass
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+
+====================  =================  =================  =================  =================
+Unit                  Clock latency, BC  Clock latency, WC  Hold buffers, CTS  Hold buffers, GRT
+====================  =================  =================  =================  =================
+``cbt_ingest``        137.3 to 154.4 ps  249.8 to 275.8 ps  7                  45
+``cbt_deinterleave``  107.6 to 271.9 ps  190.6 to 514.8 ps  251                55
+``cbt_combine``       150.3 to 188.2 ps  259.3 to 316.4 ps  681                264
+``cbt_word_entry``    84.5 to 97.4 ps    164.1 to 185.0 ps  16                 2
+``cbt_syndrome``      74.1 to 85.6 ps    142.0 to 160.5 ps  1                  0
+``cbt_kes``           98.6 to 110.4 ps   178.8 to 198.0 ps  1                  4
+``cbt_chien``         115.7 to 129.3 ps  210.3 to 235.6 ps  430                37
+``cbt_encoder``       97.5 to 111.7 ps   177.4 to 196.1 ps  5                  0
+``cbt_esc_sched``     116.0 to 133.8 ps  211.6 to 233.9 ps  17                 0
+====================  =================  =================  =================  =================
+
+``cbt_ingest`` and ``cbt_encoder`` carry 8 more bits per profile and now
+have 7,087 and 10,607 ports. The die rule gave them 208.6 um and 314.2 um
+cores (1.55% and 1.53%).
+
+The worst hold slack of all the units laid out again is +13.1 ps in
+``cbt_combine``, which is 7 ps under the 20 ps that the repair aims at.
+
+The timing fixes of ``cbt_ingest`` and ``cbt_factor`` came after these runs,
+so the layout of ``cbt_ingest`` above is of its earlier RTL and
+``cbt_factor`` has not been laid out since release 1.0. Each extrinsic chunk
+store of 128 data bits and a parity bit takes three 64-bit register files,
+the third for the parity bit alone, which is much of the output DMA's growth
+in area.
+
 Not run
 -------
 
