@@ -1201,6 +1201,16 @@ minutes after 1,186 s of its own, formal at 6.4 minutes after 328 s,
 ``make mutants`` at about 24 minutes after 225 s, and ``make coverage``
 (317 tests passed, 0 failed) at about 26 minutes, which ends the run.
 
+With the extrinsic output, and the changes above, ``.ci/run`` in a fresh
+clone with an empty HOME on 8 cores took 1,283 s (21.4 minutes) and every
+target passed. A layout run on 3 cores shared the machine for its first
+minutes. ``make test`` passed 592 tests in 882 s of its own, ``make
+mutants`` ran 46 rows in 174 s (43 killed, three resolved as before), the
+seven formal tasks took 206 s of task time, and ``make coverage`` passed
+368 tests under Verilator with 99.7% of lines, 99.5% of branches and all 97
+cover point bins. ``dv/suite_times.txt`` still holds estimates for the
+extrinsic suites.
+
 Random top-level tests
 ----------------------
 
