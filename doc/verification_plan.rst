@@ -1208,8 +1208,7 @@ minutes. ``make test`` passed 592 tests in 882 s of its own, ``make
 mutants`` ran 46 rows in 174 s (43 killed, three resolved as before), the
 seven formal tasks took 206 s of task time, and ``make coverage`` passed
 368 tests under Verilator with 99.7% of lines, 99.5% of branches and all 97
-cover point bins. ``dv/suite_times.txt`` still holds estimates for the
-extrinsic suites.
+cover point bins. ``dv/suite_times.txt`` now holds the times of that run.
 
 Random top-level tests
 ----------------------
