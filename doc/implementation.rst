@@ -1121,9 +1121,14 @@ cores (1.55% and 1.53%).
 The worst hold slack of all the units laid out again is +13.1 ps in
 ``cbt_combine``, which is 7 ps under the 20 ps that the repair aims at.
 
-The timing fixes of ``cbt_ingest`` and ``cbt_factor`` came after these runs,
-so the layout of ``cbt_ingest`` above is of its earlier RTL and
-``cbt_factor`` has not been laid out since release 1.0. Each extrinsic chunk
+The timing fixes of ``cbt_ingest`` and ``cbt_factor`` came after these
+runs, so both were laid out again on the final RTL with ``make pnr
+UNIT=name SYNTH_THREADS=4 PNR_CORES=4``, two runs side by side. Both pass
+with every net routed, no router DRC violation and the final netlist
+proven equal to the RTL: ``cbt_ingest`` 17,042 cells, 1,386.1
+um\ :sup:`2`, setup +554.8 ps at the slow corner and hold +21.4 ps at the
+fast corner, 67 s of flow; ``cbt_factor`` 92,801 cells, 12,581.2
+um\ :sup:`2`, setup +1,263.7 ps and hold +19.3 ps, 112 s of flow. Each extrinsic chunk
 store of 128 data bits and a parity bit takes three 64-bit register files,
 the third for the parity bit alone, which is much of the output DMA's growth
 in area.
