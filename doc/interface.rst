@@ -73,8 +73,8 @@ Ports
        tdata[6b+5:6b]
    * - ``s_axis_soft_tuser``
      - in
-     - 24
-     - frame fields, see below
+     - 25
+     - frame fields and the erasure flag, see below
    * - ``s_axis_soft_tlast``
      - in
      - 1
@@ -159,7 +159,7 @@ hard decision of a bit is 1 when its LLR is negative and 0 otherwise. Bit b of
 the symbol value is bit b of the hard symbol (bit 0 is the least significant).
 
 The fields of ``s_axis_soft_tuser`` are sampled on the start-of-frame beat and
-ignored on every other beat, except bit 23:
+ignored on every other beat, except bits 23 and 24:
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +182,9 @@ ignored on every other beat, except bit 23:
    * - [23]
      - SOF
      - start of frame
+   * - [24]
+     - ERASE
+     - this symbol was sent out of lock, sampled on every beat (see Erasures)
 
 A frame of a profile with depth D holds D codewords of n symbols, interleaved,
 so beat i of the frame is symbol i div D of codeword i mod D, and the frame is
@@ -295,8 +298,10 @@ produces exactly one completion record, in sequence order. While the output
 is stalled or halted, a released frame can wait in the frame buffer, and its
 codewords have no sequence numbers yet. The hard decoder computes the syndromes of the hard decisions, the
 error locator and evaluator, the error positions and values, applies them,
-and recomputes the syndromes of the corrected word. A hard result is final as
-OK when all of the following hold:
+and recomputes the syndromes of the corrected word. On a profile with
+``PERASE.ERASE_EN`` set it also corrects erased symbols, and the conditions
+below take the general form given under Erasures. Without erasures a hard
+result is final as OK when all of the following hold:
 
 * the linear complexity L of the syndrome sequence (the length that
   Berlekamp-Massey finds) is at most t, and the locator has degree L,
@@ -311,10 +316,162 @@ syndromes are zero has no corrections and is never screened.
 
 A word that is not final as OK escalates to a soft-decision engine when its
 profile's maximum list size is at least 1. A word whose profile has maximum
-list size 0 completes FAILED with path hard.
+list size 0 completes FAILED with path hard. A word with more erased
+positions than its profile's ERASE_MAX never escalates (see Erasures).
 
 A word that was poisoned by a memory parity error, or is incomplete, completes
 FAILED and is not escalated.
+
+Erasures
+--------
+
+The demodulator knows when it has lost lock, and the symbols it sends then
+carry no information. It marks each such beat with ``s_axis_soft_tuser[24]``
+(ERASE). On a profile with ``PERASE.ERASE_EN`` set, the block decodes those
+symbols as erasures, which cost half the redundancy of an unknown error, so a
+word hit by a short lock loss still decodes on the hard path.
+
+Marking
+~~~~~~~
+
+ERASE is sampled on every beat of a frame, the SOF beat and the ``tlast``
+beat included. On a profile whose snapshot has ERASE_EN set, ingest stores a
+flagged beat with all eight LLRs replaced by 0. On any other profile ERASE is
+ignored and the beat is decoded as received. ERASE on a beat that is dropped
+has no effect.
+
+At word entry, a symbol of a word whose profile snapshot has ERASE_EN set is
+erased when all eight of its LLR sums are 0. The word's erasure count f is
+the number of its erased positions (0 to n). The frame buffer, the combining
+slots and the retention store carry no flag, so the mark follows from the
+sums:
+
+* With copies, a symbol is erased only when every copy added was flagged
+  there, because a copy received in lock adds its own LLRs. A beat flagged
+  in one copy only adds zeros and is not an erasure.
+* A symbol received in lock with eight zero LLRs carries no information
+  either and is erased the same way. So is a position that a short frame
+  did not supply.
+* On a profile without ERASE_EN nothing is erased and f is 0.
+
+An erased symbol has the hard decision 0 (a zero LLR decides 0) and
+reliability 0.
+
+Errors-and-erasures decoding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Let E be the stream indices of the erased symbols, X_s = alpha^(n-1-s) the
+point of stream index s, and Gamma(x) = prod over s in E of (1 - X_s x) the
+erasure locator. The syndromes are those of the hard decisions, S_i =
+r(alpha^(FCR+i)) for i < n - k, as before. The decoder runs
+Berlekamp-Massey with Gamma as its initial state:
+
+.. code-block:: text
+
+   Psi = Gamma, B = Gamma, L = f
+   for r = f + 1 to n - k:
+       Delta = sum over j = 0..L of Psi_j S_(r-1-j)      (S_i = 0 for i < 0)
+       if Delta = 0:
+           B = x B
+       else if 2 L <= r - 1 + f:
+           Psi, B, L = Psi - Delta x B,  Psi / Delta,  r - L + f
+       else:
+           Psi, B = Psi - Delta x B,  x B
+
+Psi(x) is the errata locator (Lambda(x) Gamma(x) when the word is within
+reach) and L its length. The errata evaluator is Omega(x) = S(x) Psi(x) mod
+x^(n-k), with S(x) = sum of S_i x^i. Every algebraically equal way of
+computing them, such as an inversionless solver whose Psi and Omega carry the
+same nonzero factor, gives the same roots, values and decisions. With f = 0
+this is the errors-only decoder of the previous section, and L is the linear
+complexity.
+
+The locator is accepted when all of the following hold:
+
+* f <= ERASE_MAX (always true without ERASE_EN),
+* deg Psi = L,
+* 2 L - f <= n - k, that is 2e + f <= n - k for e = L - f errors.
+
+The roots are the stream indices s < n with Psi(X_s^-1) = 0, and the value
+at a root is
+
+.. code-block:: text
+
+   Y_s = X_s^(1-FCR) Omega(X_s^-1) / Psi'(X_s^-1)
+
+which is added to the hard decision. A correction is a root whose value is
+not 0. Every erased position is a root of an accepted locator, and an erased
+position whose transmitted symbol was 0 needs no correction. A hard result is
+final as OK when the locator is accepted, the number of distinct roots below
+n equals L, the recomputed syndromes of the corrected word are all zero, and
+the screen does not fire. Up to 32 roots and their values can occur per
+word.
+
+The screen looks only at corrections outside erased positions. It fires when
+at least one such correction exists and every one of them has a reliability
+at or above ``SCREEN_THR``. Corrections at erased positions are expected and
+never count toward it.
+
+For example, an RS(255,223) word with ERASE_MAX 30, 20 erasures and 6 errors
+(2 x 6 + 20 = 32) is corrected on the hard path with L = 26, while 20
+erasures and 7 errors (34) are out of reach of the hard decoder.
+
+Erasure limit
+~~~~~~~~~~~~~
+
+A word with f > ERASE_MAX is not decoded. Its locator is rejected, so its
+data slot holds the hard decisions (0 at erased positions) and no symbol is
+corrected, and it completes FAILED with path hard and the ERASE_LIMIT flag.
+It never escalates, whatever the profile's MAX_LIST and OVERLOAD. A word with
+f <= ERASE_MAX that is not final as OK escalates like any other word.
+
+ERASE_MAX is at most n - k - 2 (checked at commit). At f = n - k the
+erasures alone use up every redundant symbol, erasure decoding always returns
+a codeword, and a wrong symbol that was not flagged (a lock detector one beat
+late) can no longer be seen, by the hard decoder or by an engine, whose
+re-encoded word then agrees with every informative hard decision. Keeping f
+two below n - k leaves a distance of at least 3 over the informative
+positions, which the screen watches. A lock loss also hits all D words of a
+frame at once, so escalating words over the limit would flood the engines.
+
+Soft path
+~~~~~~~~~
+
+The escalation request carries f, and the engine decodes from the LLR sums
+as before. An erased position has all-zero sums, so by the rules of
+``soft_pass.rst`` its four candidates are the symbols 0 to 3, its normalizer
+is 8 x 22 = 176, and the sort places it behind every position that carries
+information (any nonzero sum gives a smaller normalizer). Because f <=
+ERASE_MAX <= n - k - 2, the re-encoding set never holds an erased position.
+
+Stopping rule A changes on a profile with ERASE_EN set. It counts the
+winner's disagreements with the hard decisions over the positions that are
+not erased, and compares the count with n' - tau', where n' = n - f and tau'
+is the smallest integer with tau'^2 > (k - 1) n' (tau' = 1 when k = 1).
+Counting the erased positions, whose hard decision means nothing, would
+raise L on nearly every word with more than n - tau erasures. With f = 0 the
+rule is the one of ``soft_pass.rst``. For example, at RS(40,32) with f = 5,
+n' = 35 and tau' = 33 (33^2 = 1,089 > 31 x 35 = 1,085 >= 32^2), so a winner
+that differs from the hard decisions in at most two positions that are not
+erased stops the passes. Rule B is unchanged.
+
+The extrinsic values follow their rules unchanged, with lambda = 0 at an
+erased position.
+
+Record and statistics
+~~~~~~~~~~~~~~~~~~~~~
+
+Every record with STATUS OK or FAILED carries ERASED = f (0 without
+ERASE_EN) and the ERASE_LIMIT flag, which is 1 exactly when the profile
+snapshot has ERASE_EN and f > ERASE_MAX. An incomplete codeword carries
+them as well (its missing positions count as erased) and keeps its outcome
+for the length error. An ABORTED record, and a record that a bus error made
+FAILED after a flush had aborted its word, carry ERASED 0 and ERASE_LIMIT 0.
+
+Every word that gets a sequence number passes word entry, and its erased
+symbols are counted there: ``ERASED_SYMBOLS`` counts each of them,
+``WORDS_ERASED`` counts words with f >= 1, and ``WORDS_ERASE_LIMIT`` counts
+words with ERASE_EN and f > ERASE_MAX.
 
 Record fields
 -------------
@@ -363,6 +520,12 @@ Record fields
    * - [95:88]
      - K
      - message bytes in the data slot (the profile's k)
+   * - [103:96]
+     - ERASED
+     - erased positions f of the word (see Erasures)
+   * - [104]
+     - ERASE_LIMIT
+     - f was over the profile's ERASE_MAX, so the word was not decoded
 
 Every other bit is 0. The record is written as one 16-byte beat, with byte 0
 of the record (SEQ[7:0]) on ``wdata[7:0]``.
@@ -402,6 +565,10 @@ of the record (SEQ[7:0]) on ``wdata[7:0]``.
      - FAILED
      - none
      - length error
+   * - more erased positions than ERASE_MAX
+     - FAILED
+     - hard
+     - ERASE_LIMIT (record bit 104)
    * - memory word poisoned (see memory parity errors)
      - FAILED
      - hard (none if incomplete), or soft when poisoned in a soft pass
@@ -434,8 +601,8 @@ is always issued after the first. The slot's final content is:
 * OK on the hard path: the corrected message,
 * OK on the soft path: the released candidate's message,
 * FAILED on the hard path: the hard decisions if the locator was rejected
-  (L over t, a degree or root count that differs from L), else the
-  corrected message,
+  (f over ERASE_MAX, 2L - f over n - k, or a degree that differs from L) or
+  its root count differs from L, else the corrected message,
 * FAILED on the soft path after the passes: the hard decisions, which the
   engine writes,
 * FAILED with path bypass or the timeout flag: what the hard path wrote,
@@ -559,10 +726,10 @@ for that slot. An engine starts an extrinsic write only for a word that it
 releases OK. A parity error in that release still completes the word FAILED
 after the whole write (see Memory parity errors).
 
-On the hard path C holds d alone, so the values do not depend on lambda.
-The correction stream still reads the LLR sums beside the hard word buffer,
-through the same datapath as the engines, and a parity error in that read
-follows the word's parity rules like any other read of the word.
+On the hard path C holds d alone, so every value is s BETA and depends on
+the corrected symbol only. The correction stream reads no LLR sums for it,
+so a parity error in the retention store cannot fail a hard word that would
+otherwise complete OK.
 
 Record bit 71, EXT_VALID, is 1 exactly when STATUS is OK and the word's
 profile snapshot has EXT_EN set. The slot then holds the values above for
@@ -727,11 +894,16 @@ invalid until a later commit succeeds. A compile takes at most 300 cycles.
      - x^8 + POLY is primitive (POLY bit 0 set, and x has order 255)
    * - 7
      - MAX_LIST <= 4
+   * - 8
+     - ERASE_MAX <= N - K - 2
 
 Reason 0 means the last commit succeeded. N is an 8-bit field, so N <= 255
 always holds. ``PEXT`` adds no rule: every value of EXT_EN and BETA is legal,
 and a commit copies them into the compiled profile with the other fields, so
-a frame snapshots them at SOF like the code parameters.
+a frame snapshots them at SOF like the code parameters. ``PERASE`` adds rule
+8, which is checked whatever ERASE_EN is, and a commit copies ERASE_EN and
+ERASE_MAX in the same way. A frame of a profile recommitted with another
+ERASE_MAX keeps the limit of its own snapshot.
 
 Register map
 ------------
@@ -867,7 +1039,7 @@ returns the register's value in the cycle of its access phase.
      - WO
      - 
      - write 1 to bit 0 clears every statistics counter
-   * - 0x080 to 0x0D0
+   * - 0x080 to 0x0DC
      - statistics
      - RO
      - 0
@@ -894,6 +1066,11 @@ returns the register's value in the cycle of its access phase.
      - RW
      - 0
      - [0] EXT_EN (extrinsic output), [14:8] BETA
+   * - 0x410 + 0x20 p
+     - PERASE p
+     - RW
+     - 0
+     - [0] ERASE_EN (erasure flags), [13:8] ERASE_MAX (0 to N - K - 2)
 
 Statistics counters are 32 bits and wrap. Each counts one event per cycle at
 most.
@@ -967,6 +1144,15 @@ most.
    * - 0x0D0
      - ENC_INVALID
      - encoder messages dropped for an invalid profile
+   * - 0x0D4
+     - ERASED_SYMBOLS
+     - erased symbols at word entry
+   * - 0x0D8
+     - WORDS_ERASED
+     - words entered with at least one erased symbol
+   * - 0x0DC
+     - WORDS_ERASE_LIMIT
+     - words entered with more erased symbols than ERASE_MAX
 
 Interrupts
 ----------
@@ -1044,10 +1230,12 @@ depends on the memory.
      - the address is read again once
      - the word is poisoned: FAILED, path hard (none if incomplete), flag
        poisoned, never escalated
-   * - hard word buffer, or the retention store read by the correction
-       stream beside it for an extrinsic-enabled word
-     - the correction stream runs the word again from the retention store
-       alone, and the word carries the retried flag and is decoded as usual
+   * - hard word buffer, or the retention store in the correction
+       stream's second run of a word
+     - the correction stream runs the word again from the retention store,
+       rebuilding each symbol's hard decision, reliability and erasure mark
+       from its LLR sums, and the word carries the retried flag and is
+       decoded as usual
      - an error in that second run poisons the word: FAILED, path hard,
        flags poisoned and retried
    * - retention store or engine memory during a soft pass, or in the
@@ -1075,8 +1263,8 @@ PASSES and CORRECTED 0 and the k bytes that the engine sent, as read, in the
 data slot.
 
 For an extrinsic-enabled word every read that its extrinsic needs is under
-these rules. In the correction stream the first parity error, in the hard
-word buffer or in the retention store, runs the word again from the
+these rules. In the correction stream the extrinsic needs no read beyond the
+hard word buffer. The first parity error there runs the word again from the
 retention store, and the second run sends only the data bytes and extrinsic
 symbols that the first run had not sent, so no byte is written twice. On
 the soft path the engine's check of a word it will release OK reads, for
@@ -1103,8 +1291,8 @@ Requests that meet
        and messages wait at their first beat until the compile ends
    * - recommit with other values between two copies of one tag
      - the later copy has another snapshot and is dropped as a mismatch,
-       and the slot goes on with copy 0's snapshot. A change of EXT_EN or
-       BETA alone counts as another snapshot too
+       and the slot goes on with copy 0's snapshot. A change of EXT_EN,
+       BETA, ERASE_EN or ERASE_MAX alone counts as another snapshot too
    * - commit while a compile runs
      - ``pslverr``, nothing changes
    * - APB access during a compile

@@ -46,6 +46,9 @@ retention store.
        size (1 to 4), stopping rule A or B
    * - hard syndromes
      - S_i = r(alpha^(fcr+i)) for i < n - k, where r is the hard-decision word
+   * - erasures
+     - ERASE_EN of the profile and the word's erasure count f (0 to
+       ERASE_MAX), see Erasures in ``interface.rst``
 
 It returns the following per word.
 
@@ -539,7 +542,10 @@ the pass at L + 1. With tau the smallest integer with tau^2 > (k - 1) n
      - decision after the pass at L
    * - A
      - Raise L when the list is empty or the winner differs from the hard
-       decisions in more than n - tau positions. Stop otherwise.
+       decisions in more than n - tau positions. Stop otherwise. On a
+       profile with ERASE_EN, only positions whose LLR sums are not all zero
+       are counted, and the bound is n' - tau' for n' = n - f, with tau' the
+       smallest integer with tau'^2 > (k - 1) n'.
    * - B
      - Stop when this pass and the previous pass both have a winner and the two
        winners are the same word. Raise L otherwise, so the pass at L = 1 never

@@ -48,7 +48,10 @@
 #define CBT_REG_FLUSH_WORDS        0x0C8u
 #define CBT_REG_ENC_LENGTH_ERRORS  0x0CCu
 #define CBT_REG_ENC_INVALID        0x0D0u
-#define CBT_STAT_COUNT             21u
+#define CBT_REG_ERASED_SYMBOLS     0x0D4u
+#define CBT_REG_WORDS_ERASED       0x0D8u
+#define CBT_REG_WORDS_ERASE_LIMIT  0x0DCu
+#define CBT_STAT_COUNT             24u
 
 /* Profile p, 0 to 15 */
 #define CBT_PROFILES               16u
@@ -56,6 +59,7 @@
 #define CBT_REG_PSOFT(p)           (0x404u + 0x20u * (unsigned)(p))
 #define CBT_REG_PSTATE(p)          (0x408u + 0x20u * (unsigned)(p))
 #define CBT_REG_PEXT(p)            (0x40Cu + 0x20u * (unsigned)(p))
+#define CBT_REG_PERASE(p)          (0x410u + 0x20u * (unsigned)(p))
 
 /* Reset values */
 #define CBT_RESET_ID               0x43520100u
@@ -151,6 +155,15 @@
   ((((unsigned)(ext_en) & CBT_PEXT_EXT_EN_MASK) << CBT_PEXT_EXT_EN_SHIFT) | \
    (((unsigned)(beta) & CBT_PEXT_BETA_MASK) << CBT_PEXT_BETA_SHIFT))
 
+/* PERASE */
+#define CBT_PERASE_ERASE_EN_SHIFT  0
+#define CBT_PERASE_ERASE_EN_MASK   0x1u
+#define CBT_PERASE_ERASE_MAX_SHIFT 8
+#define CBT_PERASE_ERASE_MAX_MASK  0x3Fu
+#define CBT_PERASE(erase_en, erase_max) \
+  ((((unsigned)(erase_en) & CBT_PERASE_ERASE_EN_MASK) << CBT_PERASE_ERASE_EN_SHIFT) | \
+   (((unsigned)(erase_max) & CBT_PERASE_ERASE_MAX_MASK) << CBT_PERASE_ERASE_MAX_SHIFT))
+
 /* PSTATE */
 #define CBT_PSTATE_STATE_SHIFT     0
 #define CBT_PSTATE_STATE_MASK      0x3u
@@ -171,6 +184,7 @@
 #define CBT_REJECT_DEPTH           5u
 #define CBT_REJECT_POLY            6u
 #define CBT_REJECT_LIST            7u
+#define CBT_REJECT_ERASE_MAX       8u
 
 /*
  * Completion record, 16 bytes in the ring, read as two little-endian 64-bit
@@ -220,6 +234,12 @@
 #define CBT_REC_K_WORD             1
 #define CBT_REC_K_SHIFT            24
 #define CBT_REC_K_MASK             0xFFull
+#define CBT_REC_ERASED_WORD        1
+#define CBT_REC_ERASED_SHIFT       32
+#define CBT_REC_ERASED_MASK        0xFFull
+#define CBT_REC_ERASE_LIMIT_WORD   1
+#define CBT_REC_ERASE_LIMIT_SHIFT  40
+#define CBT_REC_ERASE_LIMIT_MASK   0x1ull
 
 /* Field of a record word, w being the word the field names */
 #define CBT_REC_FIELD(w, shift, mask) (((unsigned long long)(w) >> (shift)) & (mask))
@@ -234,6 +254,8 @@
 #define CBT_REC_LIST(w1)           CBT_REC_FIELD(w1, CBT_REC_LIST_SHIFT, CBT_REC_LIST_MASK)
 #define CBT_REC_PASSES(w1)         CBT_REC_FIELD(w1, CBT_REC_PASSES_SHIFT, CBT_REC_PASSES_MASK)
 #define CBT_REC_K(w1)              CBT_REC_FIELD(w1, CBT_REC_K_SHIFT, CBT_REC_K_MASK)
+#define CBT_REC_ERASED(w1)         CBT_REC_FIELD(w1, CBT_REC_ERASED_SHIFT, CBT_REC_ERASED_MASK)
+#define CBT_REC_ERASE_LIMIT(w1)    CBT_REC_FIELD(w1, CBT_REC_ERASE_LIMIT_SHIFT, CBT_REC_ERASE_LIMIT_MASK)
 
 /* STATUS field of a record */
 #define CBT_STATUS_OK              0u

@@ -20,7 +20,7 @@ package cbt_pkg;
   localparam int unsigned LLR_W        = 8;
   localparam int unsigned REL_W        = 8;
   localparam int unsigned SOFT_TDATA_W = BITS_PER_SYM * LLR_IN_W;
-  localparam int unsigned SOFT_TUSER_W = 24;
+  localparam int unsigned SOFT_TUSER_W = 25;
   localparam int unsigned ENC_TUSER_W  = 4;
   localparam int unsigned RET_SYM_W    = BITS_PER_SYM * LLR_W;
 
@@ -47,7 +47,7 @@ package cbt_pkg;
   localparam int unsigned RET_SLOT_W   = 4;
   localparam int unsigned HARD_SLOTS   = 4;
   localparam int unsigned HARD_SLOT_W  = 2;
-  localparam int unsigned HARD_BUF_W   = SYM_W + REL_W;
+  localparam int unsigned HARD_BUF_W   = SYM_W + REL_W + 1;
 
   // Buses
   localparam int unsigned AXI_ADDR_W   = 64;
@@ -75,12 +75,19 @@ package cbt_pkg;
   localparam int unsigned EXT_CAND_W      = 3;
   localparam int unsigned EXT_METRIC_W    = 18;
 
+  // Erasures: a count of up to n per word, the limit is at most n - k - 2,
+  // and the solver takes the points of the first NK_MAX erased symbols
+  localparam int unsigned ERASE_CNT_W     = 8;
+  localparam int unsigned ERASE_MAX_W     = 6;
+  localparam int unsigned ERASE_POINTS    = NK_MAX;
+
   // Soft input tuser fields
   localparam int unsigned TUSER_TAG_LSB     = 0;
   localparam int unsigned TUSER_COPY_LSB    = 16;
   localparam int unsigned TUSER_LAST_COPY   = 18;
   localparam int unsigned TUSER_PROFILE_LSB = 19;
   localparam int unsigned TUSER_SOF         = 23;
+  localparam int unsigned TUSER_ERASE       = 24;
 
   typedef logic [SYM_W-1:0] gf_t;
   typedef logic [RED_CONSTS-1:0][SYM_W-1:0] gf_red_t;
@@ -109,7 +116,8 @@ package cbt_pkg;
     REJECT_K_ZERO     = 4'd4,
     REJECT_DEPTH      = 4'd5,
     REJECT_POLY       = 4'd6,
-    REJECT_LIST       = 4'd7
+    REJECT_LIST       = 4'd7,
+    REJECT_ERASE_MAX  = 4'd8
   } reject_e;
 
   typedef enum logic [1:0] {
@@ -137,6 +145,8 @@ package cbt_pkg;
     logic                overload;
     logic                ext_en;
     logic [BETA_W-1:0]   beta;
+    logic                erase_en;
+    logic [ERASE_MAX_W-1:0] erase_max;
   } prof_user_t;
 
   // Compiled profile, snapshotted per frame
@@ -146,6 +156,7 @@ package cbt_pkg;
     gf_red_t                       red;
     gf_t                           alpha_fcr;
     gf_t                           alpha_1mfcr;
+    gf_t                           alpha_top;
     logic [NK_W-1:0]               nk;
     logic [T_W-1:0]                t;
     logic [NK_MAX-1:0][SYM_W-1:0]  roots;
@@ -201,13 +212,25 @@ package cbt_pkg;
   } err_list_t;
 
   typedef struct packed {
+    logic             erased;
     logic [SYM_W-1:0] hard;
     logic [REL_W-1:0] rel;
   } hard_sym_t;
 
+  // Erased symbols of a word: the count f over all n positions, and the
+  // points alpha^(n-1-s) of the first ERASE_POINTS of them in stream order
+  typedef struct packed {
+    logic [ERASE_CNT_W-1:0]                count;
+    logic [ERASE_POINTS-1:0][SYM_W-1:0]    point;
+  } erasures_t;
+
   typedef logic [NK_MAX-1:0][SYM_W-1:0] syndromes_t;
   typedef logic [T_MAX:0][SYM_W-1:0]    locator_t;
   typedef logic [T_MAX-1:0][SYM_W-1:0]  evaluator_t;
+
+  // Errata locator Psi = Lambda Gamma and its evaluator S Psi mod x^(n-k)
+  typedef logic [NK_MAX:0][SYM_W-1:0]   errata_t;
+  typedef logic [NK_MAX-1:0][SYM_W-1:0] errata_eval_t;
 
   // Final or escalating outcome of a word
   typedef struct packed {
@@ -219,6 +242,8 @@ package cbt_pkg;
     logic [SYM_W-1:0]      corrected;
     logic [LIST_W-1:0]     list_size;
     logic [PASS_W-1:0]     passes;
+    logic [ERASE_CNT_W-1:0] erasures;
+    logic                  erase_limit;
   } word_result_t;
 
   typedef struct packed {
@@ -227,11 +252,14 @@ package cbt_pkg;
     esc_reason_e  reason;
     rec_flags_t   flags;
     logic [SYM_W-1:0] corrected;
+    logic [ERASE_CNT_W-1:0] erasures;
   } esc_req_t;
 
   // Completion record, one 128-bit beat
   typedef struct packed {
-    logic [31:0]           reserved3;
+    logic [22:0]           reserved4;
+    logic                  erase_limit;
+    logic [ERASE_CNT_W-1:0] erasures;
     logic [SYM_W-1:0]      k;
     logic [PASS_W-1:0]     passes;
     logic                  reserved1;
@@ -292,6 +320,9 @@ package cbt_pkg;
     logic flush_dropped_word;
     logic enc_length_error;
     logic enc_invalid_profile;
+    logic erased_symbol;
+    logic word_erased;
+    logic word_erase_limit;
   } stat_events_t;
 
   localparam int unsigned STAT_EVENTS = $bits(stat_events_t) - PARITY_COUNT_W + 1;
