@@ -1069,8 +1069,9 @@ The extrinsic enable and beta widen ``prof_user_t`` by 8 bits, and with it
 ``esc_req_t``. Every unit that carries a profile snapshot or a word context
 on its ports therefore changed as well, even where its own file did not.
 We laid out nine units of that kind again with the same command, and all
-of them pass. The soft engine's smaller units and ``cbt_flush`` were not
-run again.
+of them pass. The soft engine's smaller units, ``cbt_retention`` and
+``cbt_flush`` were laid out again later, on the final RTL, and are given at
+the end of this section.
 
 ====================  ======  ===============  ==============  ===================  ===========  =========  ======
 Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
@@ -1132,6 +1133,68 @@ um\ :sup:`2`, setup +1,263.7 ps and hold +19.3 ps, 112 s of flow. Each extrinsic
 store of 128 data bits and a parity bit takes three 64-bit register files,
 the third for the parity bit alone, which is much of the output DMA's growth
 in area.
+
+The soft engine's smaller units, ``cbt_retention`` and ``cbt_flush`` name
+none of the wider types. Their own files and submodules are as in release 1.0,
+and only the shared package changed. We laid them out again on the final
+RTL all the same, with ``make pnr UNIT=name SYNTH_THREADS=3 PNR_CORES=3``,
+one run at a time, and all eleven pass. Every figure except the flow time
+equals that of the release 1.0 run in the tables under Results. The times
+are longer because other work shared the machine's 8 cores during these
+runs, at a load average of up to 24.
+
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+``cbt_retention``     32      3,003            7,428           12,629.3             5,292        0          242 s
+``cbt_rel_frontend``  3       4,173            5,293           1,776.8              4,679        0          150 s
+``cbt_rel_sort``      2       10,454           12,161          2,180.2              11,273       0          176 s
+``cbt_mult_assign``   0       30,398           33,940          4,641.8              32,874       0          300 s
+``cbt_reencode``      2       25,165           29,099          4,515.9              28,364       0          303 s
+``cbt_interp``        0       107,595          127,796         16,593.5             124,206      0          345 s
+``cbt_soft_rows``     2       1,428            2,440           786.2                2,155        0          102 s
+``cbt_soft_table``    1       113              657             411.7                306          0          67 s
+``cbt_soft_feed``     0       569              829             89.6                 856          0          67 s
+``cbt_soft_chunks``   0       10,627           12,517          1,649.2              12,241       0          220 s
+``cbt_flush``         0       66               171             15.3                 212          0          54 s
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+``cbt_retention``     +885.0 ps      0.0 ps         +22.6 ps      0.0 ps        +27.6 ps     0    0        proven       pass
+``cbt_rel_frontend``  +1,530.7 ps    0.0 ps         +18.6 ps      0.0 ps        +23.7 ps     0    0        proven       pass
+``cbt_rel_sort``      +1,349.9 ps    0.0 ps         +19.9 ps      0.0 ps        +44.5 ps     0    0        proven       pass
+``cbt_mult_assign``   +1,164.9 ps    0.0 ps         +19.1 ps      0.0 ps        +32.8 ps     0    0        proven       pass
+``cbt_reencode``      +1,202.8 ps    0.0 ps         +18.0 ps      0.0 ps        +27.7 ps     0    0        proven       pass
+``cbt_interp``        +669.8 ps      0.0 ps         +18.4 ps      0.0 ps        +26.6 ps     0    0        proven       pass
+``cbt_soft_rows``     +714.9 ps      0.0 ps         +20.1 ps      0.0 ps        +21.3 ps     0    0        proven       pass
+``cbt_soft_table``    +1,533.4 ps    0.0 ps         +18.8 ps      0.0 ps        +22.5 ps     0    0        proven       pass
+``cbt_soft_feed``     +167.8 ps      0.0 ps         +20.6 ps      0.0 ps        +21.0 ps     0    0        proven       pass
+``cbt_soft_chunks``   +984.8 ps      0.0 ps         +21.3 ps      0.0 ps        +24.5 ps     0    0        proven       pass
+``cbt_flush``         +913.4 ps      0.0 ps         +25.4 ps      0.0 ps        +25.4 ps     0    0        proven       pass
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+
+====================  =================  =================  =================  =================
+Unit                  Clock latency, BC  Clock latency, WC  Hold buffers, CTS  Hold buffers, GRT
+====================  =================  =================  =================  =================
+``cbt_retention``     113.1 to 236.2 ps  198.8 to 433.6 ps  2                  0
+``cbt_rel_frontend``  47.9 to 114.8 ps   90.9 to 228.6 ps   23                 6
+``cbt_rel_sort``      66.9 to 154.4 ps   119.8 to 284.5 ps  141                1
+``cbt_mult_assign``   114.7 to 129.2 ps  212.2 to 234.2 ps  809                5
+``cbt_reencode``      65.9 to 132.1 ps   119.8 to 241.0 ps  972                66
+``cbt_interp``        165.7 to 189.1 ps  300.6 to 327.7 ps  5444               32
+``cbt_soft_rows``     50.7 to 103.5 ps   100.5 to 204.5 ps  4                  0
+``cbt_soft_table``    27.7 to 42.3 ps    53.9 to 84.9 ps    18                 1
+``cbt_soft_feed``     32.3 to 38.3 ps    64.8 to 75.5 ps    1                  0
+``cbt_soft_chunks``   81.8 to 92.9 ps    158.3 to 178.3 ps  1                  0
+``cbt_flush``         2.4 to 3.0 ps      4.5 to 6.0 ps      1                  0
+====================  =================  =================  =================  =================
+
+With these eleven units every unit that is laid out alone has been laid out
+on the RTL with the extrinsic output. The worst setup slack of all of them is
++167.8 ps in ``cbt_soft_feed``, as in release 1.0, and the worst hold
+slack is still +13.1 ps in ``cbt_combine``.
 
 Not run
 -------
