@@ -763,12 +763,51 @@ the same proof by sby at a lighter load. ``cbt_out_dma:prove`` adds
 one other proof, but had no result after six minutes at a load average of
 27, so it runs only when ``FORMAL_TASKS`` names it.
 
-In simulation, ``p_ext_order``, ``p_data_first`` and ``p_ext_unbuffered``
-run as the concurrent assertions ``a_ext_order``, ``a_data_before_ext``,
-``a_ext_unbuffered`` and ``a_data_behind_one_ext`` of
-``rtl/sva/cbt_out_dma_sva.sv``. ``p_data_order``, ``p_aw_order`` and
-``p_rec_order`` have no concurrent form yet. The ``rob`` unit bench checks
-data order, every address and every record beat in simulation instead.
+In simulation, every one of the six properties runs as a concurrent
+assertion of ``rtl/sva/cbt_out_dma_sva.sv``. ``p_ext_order``,
+``p_data_first`` and ``p_ext_unbuffered`` are ``a_ext_order``,
+``a_data_before_ext``, ``a_ext_unbuffered`` and ``a_data_behind_one_ext``.
+``p_data_order``, ``p_aw_order`` and ``p_rec_order`` are ``a_data_order``,
+``a_aw_order`` and ``a_rec_order``. The checker keeps its own logs for them,
+like the harness. Data words enter a log when the source handshake of their
+last byte fires (``a_word_done`` ties this to the DMA's own word count),
+and every issued burst records the address and length that its word, chunk
+or record needs, computed from the ring set-up at issue, with the record
+itself for a record burst. The assertions use only implications, because
+Verilator does not check the sequence operators ``or``, ``within`` and
+``[->N]``. The ``rob`` unit bench still checks data order, every address
+and every record beat on its own.
+
+Each of the three was seen to fire on a copy of ``cbt_out_dma.sv`` with the
+planted fault of its row in ``dv/formal/faults.csv``, in one ``rob`` test on
+the simulator. These are deliberate test bugs in a copy, never in the
+product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - test
+     - what fired
+   * - ``data_ticket_ignored``
+     - ``test_ext_backpressure``, seed 1
+     - ``a_one_head``, then ``a_data_order`` and ``a_aw_order``, before the
+       bench's own check
+   * - ``record_carry_dropped``
+     - ``test_address_carry``, seed 4
+     - ``a_aw_order``, two cycles before the bench's own check
+   * - ``record_popped_by_data``
+     - ``test_ext_backpressure``, seed 1
+     - ``a_rec_order``, before the bench's own check
+
+The ``rob`` bench checks every AW address and record beat itself and stops
+the test at the first wrong one. With ``record_carry_dropped`` at seeds 1 to
+3 on the simulator, and at seed 1 under Verilator, it stopped the test before
+the simulator printed any assertion failure. At seed 4 ``a_aw_order`` failed
+in two cycles before the bench's check, which fits an AW that waited on
+``awready``. ``test_random_out_of_order`` passed with
+``data_ticket_ignored`` and fired nothing, so its traffic does not expose
+that fault.
 
 Bound checkers
 --------------

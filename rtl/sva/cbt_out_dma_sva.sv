@@ -10,11 +10,15 @@ module cbt_out_dma_sva
     parameter  int unsigned TICKET_W    = 4,
     parameter  int unsigned BEAT_W      = 4,
     parameter  int unsigned CHUNK_W     = 4,
-    localparam int unsigned BURST_CNT_W = $clog2(MAX_BURSTS + 1)
+    localparam int unsigned BURST_CNT_W = $clog2(MAX_BURSTS + 1),
+    localparam int unsigned SRC_W       = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
     input logic                   clk,
     input logic                   rst_n,
     // Ring
+    input logic [ AXI_ADDR_W-1:0] slot_base,
+    input logic [ AXI_ADDR_W-1:0] ring_base,
+    input logic [ AXI_ADDR_W-1:0] ext_base,
     input logic [            4:0] ring_log2,
     input logic [      SEQ_W-1:0] cons_idx,
     input logic [      SEQ_W-1:0] prod_idx,
@@ -40,17 +44,24 @@ module cbt_out_dma_sva
     input logic                   m_axi_wready,
     input logic                   m_axi_bvalid,
     input logic                   m_axi_bready,
+    // Data sources
+    input logic [    NUM_SRC-1:0] src_dma_valid,
+    input logic [    NUM_SRC-1:0] src_dma_ready,
+    input logic [    NUM_SRC-1:0] src_dma_last,
+    input logic [    NUM_SRC-1:0][SEQ_W-1:0] src_dma_seq,
     // Internal
     input logic [    NUM_SRC-1:0] word_done,
     input logic [    NUM_SRC-1:0] head_match,
     input logic [   TICKET_W-1:0] tail_ticket_q,
     input logic [   TICKET_W-1:0] head_ticket_q,
     input logic                   data_head_valid_q,
+    input logic [      SRC_W-1:0] data_head_src_q,
     input logic [      SEQ_W-1:0] data_head_seq_q,
     input logic [            1:0] data_settle_q,
     input logic                   data_in_window_q,
     input logic                   rob_dma_rec_valid,
     input logic [      SEQ_W-1:0] rob_dma_rec_seq,
+    input record_t                rob_dma_rec,
     input logic                   rec_issue,
     input logic                   data_issue,
     input logic                   halted_q,
@@ -104,10 +115,34 @@ module cbt_out_dma_sva
   logic [    SEQ_W-1:0] ext_distance;
   logic [          1:0] ext_unbuffered_q;
 
+  localparam int unsigned INDEX_W = RING_LOG2_MAX;
+  localparam int unsigned LANE_W = $clog2(AXI_STRB_W);
+  localparam int unsigned CHUNK_SHIFT = $clog2(EXT_CHUNK_BEATS * AXI_STRB_W);
+
+  // Address and length each burst must carry, and the record of a record
+  // burst, in issue order
+  logic [AXI_ADDR_W-1:0] expect_addr_q[LOG_DEPTH];
+  logic [    BEAT_W-1:0] expect_len_q [LOG_DEPTH];
+  record_t               burst_rec_q  [LOG_DEPTH];
+  logic [AXI_ADDR_W-1:0] issue_addr;
+  logic [    BEAT_W-1:0] issue_len;
+
+  // Data words in the order their last byte was taken, source order within
+  // a cycle
+  localparam int unsigned WORD_LOG_W = 5;
+  logic [      SRC_W-1:0] word_src_q       [1 << WORD_LOG_W];
+  logic [      SEQ_W-1:0] word_seq_q       [1 << WORD_LOG_W];
+  logic [     BEAT_W-1:0] word_len_q       [1 << WORD_LOG_W];
+  logic [ WORD_LOG_W-1:0] word_done_ptr_q;
+  logic [ WORD_LOG_W-1:0] word_issue_ptr_q;
+  logic [    NUM_SRC-1:0][SYM_W-1:0] data_byte_index;
+  logic [    NUM_SRC-1:0] word_end;
+
   // Extrinsic chunks in production order, source order within a cycle
   localparam int unsigned CHUNK_LOG_W = 7;
   logic [      SEQ_W-1:0] chunk_seq_q      [1 << CHUNK_LOG_W];
   logic [    CHUNK_W-1:0] chunk_index_q    [1 << CHUNK_LOG_W];
+  logic [     BEAT_W-1:0] chunk_len_q      [1 << CHUNK_LOG_W];
   logic [CHUNK_LOG_W-1:0] chunk_done_ptr_q;
   logic [CHUNK_LOG_W-1:0] chunk_issue_ptr_q;
   logic [    NUM_SRC-1:0][SYM_W-1:0] ext_symbol_index;
@@ -137,6 +172,49 @@ module cbt_out_dma_sva
   a_ext_chunk_done :
   assert property (@(posedge clk) disable iff (!rst_n) ext_chunk_done == chunk_end);
 
+  // Byte position of every data source's stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_byte_index <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (src_dma_valid[s] && src_dma_ready[s]) begin
+          data_byte_index[s] <= src_dma_last[s] ? '0 : data_byte_index[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SRC; s++) begin
+      word_end[s] = src_dma_valid[s] && src_dma_ready[s] && src_dma_last[s];
+    end
+  end
+
+  a_word_done :
+  assert property (@(posedge clk) disable iff (!rst_n) word_done == word_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_done_ptr_q  <= '0;
+      word_issue_ptr_q <= '0;
+    end else begin
+      automatic logic [WORD_LOG_W-1:0] ptr = word_done_ptr_q;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (word_end[s]) begin
+          word_src_q[ptr] <= SRC_W'(s);
+          word_seq_q[ptr] <= src_dma_seq[s];
+          word_len_q[ptr] <= data_byte_index[s][SYM_W-1:LANE_W];
+          ptr = ptr + 1'b1;
+        end
+      end
+      word_done_ptr_q <= ptr;
+      if (data_issue) begin
+        word_issue_ptr_q <= word_issue_ptr_q + 1'b1;
+      end
+    end
+  end
+
   assign burst_issue   = rec_issue || data_issue || ext_issue;
   assign aw_fire       = m_axi_awvalid && m_axi_awready;
   assign w_fire        = m_axi_wvalid && m_axi_wready;
@@ -156,6 +234,7 @@ module cbt_out_dma_sva
         if (ext_chunk_done[s]) begin
           chunk_seq_q[ptr]   <= src_ext_seq[s];
           chunk_index_q[ptr] <= ext_symbol_index[s][SYM_W-1:SYM_W-CHUNK_W];
+          chunk_len_q[ptr]   <= BEAT_W'(ext_symbol_index[s][$clog2(EXT_CHUNK_SYMS)-1:1]);
           ptr = ptr + 1'b1;
         end
       end
@@ -174,12 +253,37 @@ module cbt_out_dma_sva
     end
   end
 
+  // Expected addresses, with the ring index taken from the sequence number
+  // as the consumer sees it
+  function automatic logic [AXI_ADDR_W-1:0] ring_offset(logic [INDEX_W-1:0] seq_low, int unsigned shift);
+    logic [INDEX_W-1:0] index;
+    index = seq_low & INDEX_W'((32'd1 << ring_log2) - 1);
+    return AXI_ADDR_W'(index) << shift;
+  endfunction
+
+  always_comb begin
+    if (rec_issue) begin
+      issue_addr = ring_base + ring_offset(rob_dma_rec.seq[INDEX_W-1:0], $clog2(RECORD_BYTES));
+      issue_len  = '0;
+    end else if (data_issue) begin
+      issue_addr = slot_base + ring_offset(word_seq_q[word_issue_ptr_q][INDEX_W-1:0], $clog2(SLOT_BYTES));
+      issue_len  = word_len_q[word_issue_ptr_q];
+    end else begin
+      issue_addr = ext_base + ring_offset(chunk_seq_q[chunk_issue_ptr_q][INDEX_W-1:0], EXT_SLOT_SHIFT) +
+          (AXI_ADDR_W'(chunk_index_q[chunk_issue_ptr_q]) << CHUNK_SHIFT);
+      issue_len = chunk_len_q[chunk_issue_ptr_q];
+    end
+  end
+
   // Burst lengths in issue order, for the AW and W sides
   always_ff @(posedge clk) begin
     if (burst_issue) begin
       burst_len_q[issue_ptr_q]    <= aw_in_len;
       burst_record_q[issue_ptr_q] <= rec_issue;
       burst_ext_q[issue_ptr_q]    <= ext_issue;
+      expect_addr_q[issue_ptr_q]  <= issue_addr;
+      expect_len_q[issue_ptr_q]   <= issue_len;
+      burst_rec_q[issue_ptr_q]    <= rob_dma_rec;
     end
   end
 
@@ -352,6 +456,27 @@ module cbt_out_dma_sva
     ext_issue |-> (ext_head_seq == chunk_seq_q[chunk_issue_ptr_q]) &&
       (ext_head_index == chunk_index_q[chunk_issue_ptr_q]) && (chunk_issue_ptr_q != chunk_done_ptr_q));
 
+  // Data words issue in the order their last byte was taken (p_data_order)
+  a_data_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_issue |-> (word_issue_ptr_q != word_done_ptr_q) &&
+      (data_head_src_q == word_src_q[word_issue_ptr_q]) &&
+      (data_head_seq_q == word_seq_q[word_issue_ptr_q]));
+
+  // Every AW carries the next burst issued, at the address and length of its
+  // word, chunk or record (p_aw_order)
+  a_aw_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> (aw_ptr_q != issue_ptr_q) && (m_axi_awaddr == expect_addr_q[aw_ptr_q]) &&
+      (m_axi_awlen == 8'(expect_len_q[aw_ptr_q])));
+
+  // A record burst is one beat holding the record taken for it, so records
+  // leave in the order they were taken (p_rec_order)
+  a_rec_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && burst_record_q[w_ptr_q] |->
+      m_axi_wlast && (m_axi_wdata == AXI_DATA_W'(burst_rec_q[w_ptr_q])));
+
   // A data burst never sits behind more than one extrinsic burst that still
   // has beats outside the W buffer. Single-expression form for the formal
   // tools: !rst_n || (ext_unbuffered_q <= 1).
@@ -430,6 +555,9 @@ bind cbt_out_dma cbt_out_dma_sva #(
 ) u_cbt_out_dma_sva (
     .clk               (clk),
     .rst_n             (rst_n),
+    .slot_base         (slot_base),
+    .ring_base         (ring_base),
+    .ext_base          (ext_base),
     .ring_log2         (ring_log2),
     .cons_idx          (cons_idx),
     .prod_idx          (prod_idx),
@@ -454,16 +582,22 @@ bind cbt_out_dma cbt_out_dma_sva #(
     .m_axi_wready      (m_axi_wready),
     .m_axi_bvalid      (m_axi_bvalid),
     .m_axi_bready      (m_axi_bready),
+    .src_dma_valid     (src_dma_valid),
+    .src_dma_ready     (src_dma_ready),
+    .src_dma_last      (src_dma_last),
+    .src_dma_seq       (src_dma_seq),
     .word_done         (word_done),
     .head_match        (head_match),
     .tail_ticket_q     (tail_ticket_q),
     .head_ticket_q     (head_ticket_q),
     .data_head_valid_q (data_head_valid_q),
+    .data_head_src_q   (data_head_src_q),
     .data_head_seq_q   (data_head_seq_q),
     .data_settle_q     (data_settle_q),
     .data_in_window_q  (data_in_window_q),
     .rob_dma_rec_valid (rob_dma_rec_valid),
     .rob_dma_rec_seq   (rob_dma_rec.seq),
+    .rob_dma_rec       (rob_dma_rec),
     .rec_issue         (rec_issue),
     .data_issue        (data_issue),
     .halted_q          (halted_q),
