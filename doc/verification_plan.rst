@@ -830,6 +830,67 @@ flush in the middle of a frame of an n = 100 profile (ABORTED in the
    * - ``top.word.status``
      - 3/3
 
+The extrinsic output adds seven cover points. Six are sampled at every
+record with EXT_VALID set, once its slot has been compared with the model,
+and the seventh at the block's AXI ports. The candidate-set points take
+their counts from the model (``competition`` in ``dv/model/extrinsic.py``,
+over the same candidate set as the expected values), never from the design.
+A competitor is a word of C other than d, counted once however often it was
+found, so the hard path always gives 0. A tie is a word with at least one
+bit whose value came from D = 0. ``top.ext.meet`` is taken from the AW and
+W handshakes that the bench records at ``cbt_top``'s ports, and reads no
+signal inside the DMA. It is a data burst whose AW handshake came while the
+burst before it on AW was an extrinsic burst with W beats still to send, so
+the data burst waits behind that extrinsic burst on the W channel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+     - tests that hit the bins
+   * - ``top.ext.kind``
+     - ``hard_beta``, ``soft_beta``, ``soft_competed``
+     - ``top_ext``, ``top_ext_faults``
+   * - ``top.ext.saturated``
+     - ``none``, ``both`` (a word at one end alone is sampled but not
+       required)
+     - ``top_ext``, ``top_ext_faults``
+   * - ``top.ext.beta``
+     - 0, 1, 64, 127, other
+     - ``top_ext``
+   * - ``top.ext.n_odd``
+     - true, false
+     - ``top_ext``, ``top_ext_faults``
+   * - ``top.ext.competitors``
+     - 0, 1, 2, 3, 4
+     - 0 and 1 in ``top_ext`` and ``top_ext_faults``, 2 to 4 only in
+       ``test_ext_soft_competitor_counts``
+   * - ``top.ext.tie``
+     - true, false
+     - true in ``test_ext_soft_ties_and_far_competitors``, which checks that
+       a released word has a tie (three words in the ``top_ext`` run)
+   * - ``top.ext.meet``
+     - ``data_behind_ext``
+     - 62 hits in ``top_ext`` (4 of them in
+       ``test_ext_soft_competitor_counts``) and 38 in ``top_ext_faults``
+
+Four competitors need rule B to release the winner of an earlier pass beside
+a last pass that kept four other words. No word of the other ``top_ext``
+and ``top_ext_faults`` tests had more than one competitor, so
+``test_ext_soft_competitor_counts`` uses RS(16,2) words whose hard
+decisions come position by position from five random codewords at LLR
+magnitudes 1 to 3 (``mixed`` in ``ext_stimulus.py``). From seed 11 the first
+78 such words give two words of each count from 0 to 3 and one of 4, and the
+test checks that the block released all five counts with every slot equal to
+the model.
+
+The hits above are from ``top_ext`` and ``top_ext_faults`` under Verilator
+with coverage at seed 1, as ``make coverage`` runs them (9 and 13 tests
+passed). Both suites also passed on the simulator. A whole ``make
+coverage`` with the new points, which must hit 105 bins, has not been run
+yet.
+
 Time in CI
 ~~~~~~~~~~
 
@@ -1506,9 +1567,12 @@ datapath sees it (the eight LLR sums, the candidates' symbols, valid bits
 and metrics, the index of d and BETA), and ``extrinsic_word`` takes a whole
 word, the released word d and the other words of C, and works out M itself.
 The two are written independently (a loop per bit and an array form), and
-the model's tests check that they agree on random words. The same file gives
-the slot layout (``slot_bytes``, ``slot_values``) and the bursts a word must
-write (``bursts``: address, ``awlen`` and the strobes of every chunk).
+the model's tests check that they agree on random words. ``competition``
+counts, over the candidate set of ``extrinsic_word``, the words other than
+d and the bits whose value came from D = 0, for the cover points. The same
+file gives the slot layout (``slot_bytes``, ``slot_values``) and the bursts
+a word must write (``bursts``: address, ``awlen`` and the strobes of every
+chunk).
 
 ``TopModel`` takes EXT_EN and BETA from PEXT with the other profile fields,
 so a frame snapshots them at SOF and a change of either alone is another
@@ -1575,6 +1639,8 @@ checks that its stimulus really reached those cases.
    * - ``test_ext_soft_ties_and_far_competitors``
      - D = 0, D above 127, four-copy words with extreme sums on competing
        bits
+   * - ``test_ext_soft_competitor_counts``
+     - soft words with zero to four competitors in C, RS(16,2) under rule B
    * - ``test_ext_speculative_slot_rewritten``
      - screened escalations and hard failures rescued by an engine (two
        writes, the first checked against the hard values), soft failures

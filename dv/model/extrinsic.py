@@ -82,11 +82,10 @@ def extrinsic_symbol(llr8, cand_syms, cand_valid, cand_metrics, best, beta):
     return values
 
 
-def extrinsic_word(llr, d, candidates, beta):
-    """(n, 8) extrinsic values of the released word d against C = {d} and candidates."""
-    llr = _check_llr(llr)
+def _nearest(llr, d, candidates):
+    """C without repeats (d first), their metrics, and for every (j, b) the smallest metric of a word
+    of C that differs from d there (-1 where none does)."""
     n = llr.shape[0]
-    beta = _check_beta(beta)
     d = np.asarray(d, dtype=np.int64)
     if d.shape != (n,):
         raise ValueError("d length differs from llr")
@@ -104,16 +103,38 @@ def extrinsic_word(llr, d, candidates, beta):
         raise ValueError("d is not the best word of C")
 
     d_bits = (d[:, None] >> np.arange(8)) & 1
-    sign = 1 - 2 * d_bits
     nearest = np.full((n, 8), -1, dtype=np.int64)
     for word, word_metric in zip(words[1:], metrics[1:]):
         differs = ((word[:, None] >> np.arange(8)) & 1) != d_bits
         closer = differs & ((nearest < 0) | (word_metric < nearest))
         nearest[closer] = word_metric
 
+    return words, metrics, nearest
+
+
+def extrinsic_word(llr, d, candidates, beta):
+    """(n, 8) extrinsic values of the released word d against C = {d} and candidates."""
+    llr = _check_llr(llr)
+    beta = _check_beta(beta)
+    words, metrics, nearest = _nearest(llr, d, candidates)
+    d_bits = (words[0][:, None] >> np.arange(8)) & 1
+    sign = 1 - 2 * d_bits
     competed = sign * (nearest - metrics[0]) - llr
     values = np.where(nearest >= 0, np.clip(competed, -EXT_LIMIT, EXT_LIMIT), sign * beta)
     return values.astype(np.int64)
+
+
+def competition(llr, d, candidates):
+    """(competitors, ties): the words of C other than d, and the bits whose value has D = 0."""
+    words, metrics, nearest = _nearest(_check_llr(llr), d, candidates)
+    return len(words) - 1, int(((nearest >= 0) & (nearest == metrics[0])).sum())
+
+
+def soft_competition(llr, result):
+    """competition() of an OK SoftResult, with the candidate set of soft_extrinsic."""
+    if result.status != "OK":
+        raise ValueError("extrinsic is defined for OK words only")
+    return competition(llr, result.word, result.trace[-1].candidates)
 
 
 def hard_extrinsic(llr, d, beta):

@@ -292,6 +292,16 @@ class TopModel:
             return extrinsic.soft_extrinsic(word.llrs, word.soft, beta)
         return extrinsic.hard_extrinsic(word.llrs, word.result.word, beta)
 
+    @staticmethod
+    def extrinsic_competition(word, record=None):
+        """(competitors, ties) of the candidate set behind extrinsic(), None when EXT_VALID is 0."""
+        record = word.record if record is None else record
+        if record.status != STATUS_OK or not word.profile.ext_en:
+            return None
+        if record.path == PATH_SOFT:
+            return extrinsic.soft_competition(word.llrs, word.soft)
+        return extrinsic.competition(word.llrs, word.result.word, [])
+
     # Soft path
     def soft_profile(self, profile):
         """Profile of soft_pass.soft_decode from a compiled profile snapshot."""

@@ -78,6 +78,21 @@ def sample_ext(word, record, values):
     pass
 
 
+# Candidate sets from the model's extrinsic computation. The hard path's set
+# is d alone, so its words land in bin 0.
+@CoverPoint("top.ext.competitors", xf=lambda competitors, ties: competitors, bins=[0, 1, 2, 3, 4])
+@CoverPoint("top.ext.tie", xf=lambda competitors, ties: ties > 0, bins=[True, False])
+def sample_competition(competitors, ties):
+    pass
+
+
+# A data burst whose AW handshake came while the burst before it on AW was an
+# extrinsic burst with W beats still to send, seen at the block's AXI ports
+@CoverPoint("top.ext.meet", xf=lambda kind: kind, bins=["data_behind_ext"])
+def sample_meet(kind):
+    pass
+
+
 def export():
     coverage_db.export_to_yaml(filename="coverage_top.yml")
 

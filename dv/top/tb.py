@@ -103,6 +103,8 @@ class Burst:
     b_cycle: int = -1
     response: int = AXI_OKAY
     cons_at_issue: int = 0
+    # address of the burst before it on AW when that one still had W beats to send
+    behind: int = None
 
 
 class StallPlan:
@@ -194,6 +196,8 @@ class PortMonitor:
             burst = Burst(address=int(dut.m_axi_awaddr.value), length=int(dut.m_axi_awlen.value) + 1,
                           size=int(dut.m_axi_awsize.value), attributes=attributes, aw_cycle=cycle,
                           cons_at_issue=self.bench.cons_idx)
+            if self.aw_queue:
+                burst.behind = self.aw_queue[-1].address
             self.aw_queue.append(burst)
             self.bursts.append(burst)
         if w_valid and self.w_ready:
@@ -548,6 +552,13 @@ class Bench:
     def in_ext_region(self, address):
         return self.ext_base <= address < self.ext_base + extrinsic.SLOT_BYTES * (1 << self.ring_log2)
 
+    def region(self, address, size):
+        if RING_BASE <= address < RING_BASE + 16 * size:
+            return "ring"
+        if SLOT_BASE <= address < SLOT_BASE + 256 * size:
+            return "data"
+        return "ext" if self.in_ext_region(address) else None
+
     def _burst_done(self, burst):
         attributes = burst.attributes
         self.check(attributes == {"id": 0, "burst": 1, "lock": 0, "cache": 3, "prot": 0, "qos": 0},
@@ -559,6 +570,8 @@ class Bench:
         if RING_BASE <= burst.address < RING_BASE + 16 * size:
             self._record_burst(burst, size)
         elif SLOT_BASE <= burst.address < SLOT_BASE + 256 * size:
+            if burst.behind is not None and self.region(burst.behind, size) == "ext":
+                coverage.sample_meet("data_behind_ext")
             self._data_burst(burst, size)
         elif self.in_ext_region(burst.address):
             self._ext_burst(burst, size)
@@ -734,6 +747,7 @@ class Bench:
                    f"word {seq}: extrinsic slot {index} {_ext_mismatch(slot, expected)}")
         self.ext_checked += 1
         coverage.sample_ext(word, record, expected)
+        coverage.sample_competition(*self.model.extrinsic_competition(word, record))
 
     def _check_writes(self, word):
         """At the word's record: its data writes match its outcome, in order, and leave the final slot."""

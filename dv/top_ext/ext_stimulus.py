@@ -84,6 +84,15 @@ def faded(fields, rng, errors, top=6):
     return llrs
 
 
+def mixed(fields, rng, words=5, top=3):
+    """Hard decisions taken position by position from ``words`` random codewords, every LLR of
+    magnitude 1 to ``top``. At a small k the soft pass then often keeps several of them."""
+    sources = [codeword(fields, rng) for _ in range(words)]
+    pick = rng.integers(0, words, fields.n)
+    hard = np.array([sources[pick[j]][j] for j in range(fields.n)])
+    return signed(hard, rng.integers(1, top + 1, (fields.n, 8)))
+
+
 def planted(fields, rng, errors, strong=20, magnitude=2):
     sent = codeword(fields, rng)
     llrs = channel.clean_llrs(sent, strong)

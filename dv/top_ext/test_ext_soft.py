@@ -151,6 +151,44 @@ async def test_ext_soft_ties_and_far_competitors(dut):
 
 
 @cocotb.test()
+async def test_ext_soft_competitor_counts(dut):
+    """Soft words whose candidate set holds zero to four words besides the released one. Four
+    needs rule B to release the winner of an earlier pass beside a last pass of four kept words.
+    RS(16,2) words whose hard decisions come from five codewords give every count from seed 11."""
+    fields = ProfileFields(poly=0x1D, fcr=1, n=16, k=2, depth=1, budget=640, max_list=4, stop_rule=1,
+                           ext_en=1, beta=33)
+    bench = await start_bench(dut, soft_pause=0.05, stall=0.05)
+    await standard_setup(bench, {9: fields})
+    rng = np.random.default_rng(11)
+    wanted = {0: 2, 1: 2, 2: 2, 3: 2, 4: 1}
+    chosen = {count: [] for count in wanted}
+    for _ in range(400):
+        llrs = stim.mixed(fields, rng)
+        outcome = stim.classify(fields, llrs)
+        if not (outcome.escalates and outcome.status == "OK"):
+            continue
+        count = len({tuple(int(v) for v in other) for other in outcome.others})
+        if len(chosen[count]) < wanted[count]:
+            chosen[count].append(llrs)
+        if all(len(chosen[c]) == wanted[c] for c in wanted):
+            break
+    words = [llrs for count in sorted(chosen) for llrs in chosen[count]]
+    stim.send_words(bench, 9, fields, words, 0x680)
+    await bench.drain(bound=40000)
+
+    bench.check(all(len(chosen[c]) == wanted[c] for c in wanted),
+                f"stimulus: words per competitor count {({c: len(v) for c, v in chosen.items()})}")
+    seen = {}
+    for word in bench.model.words:
+        if soft_ok(word):
+            competitors, _ = bench.model.extrinsic_competition(word)
+            seen[competitors] = seen.get(competitors, 0) + 1
+    dut._log.info("soft OK words by competitor count %s", dict(sorted(seen.items())))
+    bench.check(set(wanted) <= set(seen), f"model: competitor counts {sorted(seen)} of soft OK words released")
+    await bench.finish()
+
+
+@cocotb.test()
 async def test_ext_speculative_slot_rewritten(dut):
     """Screened escalations and hard failures that the engine rescues: the hard path writes the slot
     from the corrected word first, the engine writes it again after every hard chunk, and the last

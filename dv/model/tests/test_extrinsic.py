@@ -144,6 +144,20 @@ def test_word_by_hand_d_off_hard():
                                [-16, -10, 16, 16, 16, 16, 16, 16]]
 
 
+def test_competition_by_hand():
+    assert ext.competition(LLR2, [2, 1], [[3, 1], [2, 3], [6, 0]]) == (3, 0)
+    assert ext.competition(LLR2, [3, 1], [[2, 3], [3, 1], [2, 3]]) == (1, 0)
+    assert ext.competition(LLR2, [2, 1], []) == (0, 0)
+
+
+def test_competition_tie():
+    # hard symbol 2, d and c each flip one bit of magnitude 10, and differ in bits 0 and 1
+    llr = [[10, -10, 5, 5, 5, 5, 5, 5]]
+    assert ext.competition(llr, [3], [[0]]) == (1, 2)
+    values = ext.extrinsic_word(llr, [3], [[0]], 16)
+    assert values[0, :2].tolist() == [-10, 10]
+
+
 def test_hard_word_is_beta_only():
     rng = np.random.default_rng(1)
     llr = rng.integers(-128, 128, (24, 8))
