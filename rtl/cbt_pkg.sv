@@ -203,14 +203,6 @@ package cbt_pkg;
     logic [HARD_SLOT_W-1:0]  hard_slot;
   } word_ctx_t;
 
-  // Error positions (stream index, ascending) and values
-  typedef struct packed {
-    logic                          accepted;
-    logic [T_W-1:0]                count;
-    logic [T_MAX-1:0][POS_W-1:0]   index;
-    logic [T_MAX-1:0][SYM_W-1:0]   value;
-  } err_list_t;
-
   typedef struct packed {
     logic             erased;
     logic [SYM_W-1:0] hard;
