@@ -87,7 +87,10 @@ module cbt_ingest
   logic          [  PROFILES-1:0] table_valid;
   logic          [  PROFILES-1:0] table_sof_ok;
   logic          [  PROFILES-1:0] table_row_end;
-  logic                           sof_ok;
+  logic          [  PROFILES-1:0] table_erase_en;
+  logic                           beat_erase;
+  logic          [  PROFILES-1:0] table_sof_take;
+  logic                           continue_ok;
   logic                           take;
 
   // Actions of a taken beat
@@ -124,11 +127,11 @@ module cbt_ingest
       table_sof_ok[profile]  = (prof_state[profile] != PROF_COMPILING)
           && ((prof_state[profile] != PROF_VALID) || open_free);
       table_row_end[profile] = ((prof_table[profile].user.depth - 1'b1) == '0);
+      table_erase_en[profile] = prof_table[profile].user.erase_en;
     end
   end
 
   assign profile_valid      = table_valid[beat_profile];
-  assign sof_ok             = table_sof_ok[beat_profile];
 
   // Room in the frame buffer
   assign frame_full         = (row_q == last_row_q) && (column_q == last_column_q);
@@ -136,17 +139,25 @@ module cbt_ingest
   assign close_free         = buffer_ingest_bank_free[bank_q] && buffer_ingest_close_ready;
   assign open_free          = buffer_ingest_subbank_free[next_bank_q][0];
 
+  // Erased beat
+  // An opening beat takes ERASE_EN from the profile it names, picked as a
+  // single bit like the decisions above, and a later beat from the open
+  // frame's descriptor. The zeroing sits in front of the data register so the
+  // frame buffer's write data still comes straight from a flop.
+  assign beat_erase = s_axis_soft_tuser[TUSER_ERASE]
+      && (beat_sof ? table_erase_en[beat_profile] : desc_q.prof.user.erase_en);
+
   // Acceptance
   always_comb begin
-    beat_ok = 1'b1;
-    if (close_due_q) begin
-      beat_ok = 1'b0;
-    end else if (beat_sof) begin
-      beat_ok = sof_ok && ((state_q != INGEST_OPEN) || close_free);
-    end else if (state_q == INGEST_OPEN) begin
-      beat_ok = write_free && (!(s_axis_soft_tlast || frame_full) || close_free);
+    for (int unsigned profile = 0; profile < PROFILES; profile++) begin
+      table_sof_take[profile] = !close_due_q && table_sof_ok[profile]
+          && ((state_q != INGEST_OPEN) || close_free);
     end
   end
+
+  assign continue_ok = !close_due_q && ((state_q != INGEST_OPEN)
+      || (write_free && (!(s_axis_soft_tlast || frame_full) || close_free)));
+  assign beat_ok = beat_sof ? table_sof_take[beat_profile] : continue_ok;
 
   // With no beat on offer, ready tells whether a continuing beat of the open
   // frame, or else an opening beat, could be taken. tvalid only selects, so
@@ -309,7 +320,7 @@ module cbt_ingest
     if (do_write) begin
       ingest_buffer_write_bank    <= write_bank;
       ingest_buffer_write_address <= write_address;
-      ingest_buffer_write_data    <= s_axis_soft_tdata;
+      ingest_buffer_write_data    <= beat_erase ? '0 : s_axis_soft_tdata;
     end
   end
 

@@ -13,6 +13,9 @@ module cbt_ingest_sva
     input logic                                       s_axis_soft_tvalid,
     input logic                                       s_axis_soft_tready,
     input logic                                       s_axis_soft_tlast,
+    input logic        [SOFT_TDATA_W-1:0]             s_axis_soft_tdata,
+    input logic                                       beat_erase_flag,
+    input logic                                       beat_snap_erase_en,
     input logic                                       in_en,
     input logic                                       flush_hold,
     input logic                                       beat_sof,
@@ -22,11 +25,13 @@ module cbt_ingest_sva
     input logic        [   DEPTH_W-1:0]               column_q,
     input logic        [     POS_W-1:0]               last_row_q,
     input logic        [   DEPTH_W-1:0]               last_column_q,
+    input logic                                       do_open,
     input logic                                       do_write,
     input logic                                       write_bank,
     input logic        [ SUBBANK_W-1:0]               write_subbank,
     input logic                                       ingest_buffer_write_valid,
     input logic        [BEAT_IDX_W-1:0]               ingest_buffer_write_address,
+    input logic        [SOFT_TDATA_W-1:0]             ingest_buffer_write_data,
     input logic                                       ingest_buffer_close_valid,
     input logic                                       buffer_ingest_close_ready,
     input logic        [BEAT_CNT_W-1:0]               close_beats,
@@ -45,8 +50,19 @@ module cbt_ingest_sva
 );
 
   logic [BEAT_CNT_W-1:0] frame_beats;
+  logic                  frame_erase_en_q;
+  logic                  write_erase;
 
   assign frame_beats = BEAT_CNT_W'(close_depth) * BEAT_CNT_W'(close_n);
+
+  // ERASE_EN of the frame a written beat belongs to, from the whole snapshot
+  always_ff @(posedge clk) begin
+    if (do_open) begin
+      frame_erase_en_q <= beat_snap_erase_en;
+    end
+  end
+
+  assign write_erase = beat_erase_flag && (do_open ? beat_snap_erase_en : frame_erase_en_q);
 
   // Known control
   a_control_known :
@@ -72,6 +88,18 @@ module cbt_ingest_sva
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     do_write |-> buffer_ingest_subbank_free[write_bank][write_subbank]);
+
+  // A flagged beat of an ERASE_EN frame is stored as eight zero LLRs
+  a_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_write |=> ingest_buffer_write_data == ($past(write_erase) ? '0 : $past(s_axis_soft_tdata)));
+
+  c_erased_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    do_write && write_erase && (s_axis_soft_tdata != '0));
+
+  c_erased_open :
+  cover property (@(posedge clk) disable iff (!rst_n) do_open && write_erase);
 
   a_write_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +158,9 @@ bind cbt_ingest cbt_ingest_sva #(
     .s_axis_soft_tvalid         (s_axis_soft_tvalid),
     .s_axis_soft_tready         (s_axis_soft_tready),
     .s_axis_soft_tlast          (s_axis_soft_tlast),
+    .s_axis_soft_tdata          (s_axis_soft_tdata),
+    .beat_erase_flag            (s_axis_soft_tuser[TUSER_ERASE]),
+    .beat_snap_erase_en         (beat_snap.user.erase_en),
     .in_en                      (in_en),
     .flush_hold                 (flush_hold),
     .beat_sof                   (beat_sof),
@@ -139,11 +170,13 @@ bind cbt_ingest cbt_ingest_sva #(
     .column_q                   (column_q),
     .last_row_q                 (last_row_q),
     .last_column_q              (last_column_q),
+    .do_open                    (do_open),
     .do_write                   (do_write),
     .write_bank                 (write_bank),
     .write_subbank              (write_address[SUBBANK_LSB+:SUBBANK_W]),
     .ingest_buffer_write_valid  (ingest_buffer_write_valid),
     .ingest_buffer_write_address(ingest_buffer_write_address),
+    .ingest_buffer_write_data   (ingest_buffer_write_data),
     .ingest_buffer_close_valid  (ingest_buffer_close_valid),
     .buffer_ingest_close_ready  (buffer_ingest_close_ready),
     .close_beats                (ingest_buffer_close_desc.beats),

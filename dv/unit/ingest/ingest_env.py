@@ -21,10 +21,13 @@ PROF_COMPILING = 2
 
 # prof_snap_t fields, most significant first
 USER_FIELDS = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
-               ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7)]
-SNAP_FIELDS = [("user", sum(width for _, width in USER_FIELDS)), ("index", 4), ("red", 56),
-               ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
+               ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
+               ("erase_en", 1), ("erase_max", 6)]
+USER_W = sum(width for _, width in USER_FIELDS)
+SNAP_FIELDS = [("user", USER_W), ("index", 4), ("red", 56), ("alpha_fcr", 8), ("alpha_1mfcr", 8),
+               ("alpha_top", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 SNAP_W = sum(width for _, width in SNAP_FIELDS)
+SNAP_ERASE_EN_BIT = SNAP_W - USER_W + 6
 # tag, cw_index, copies, length_error, incomplete, poisoned
 HDR_LOW_W = 16 + 3 + 2 + 3
 HDR_TAG_LSB = 8
@@ -43,10 +46,12 @@ def pack(fields, values):
     return word
 
 
-def make_snap(rng, index, n, k, depth):
+def make_snap(rng, index, n, k, depth, erase_en=None):
     """A compiled profile with the given code and random content elsewhere."""
     user = {name: rng.getrandbits(width) for name, width in USER_FIELDS}
     user.update(n=n, k=k, depth=depth)
+    if erase_en is not None:
+        user.update(erase_en=erase_en)
     values = {name: rng.getrandbits(width) for name, width in SNAP_FIELDS}
     values.update(user=pack(USER_FIELDS, user), index=index)
     return pack(SNAP_FIELDS, values)
@@ -60,6 +65,10 @@ class Profile:
     snap: int
     state: int = PROF_VALID
 
+    @property
+    def erase_en(self):
+        return (self.snap >> SNAP_ERASE_EN_BIT) & 1
+
 
 @dataclass
 class Beat:
@@ -70,13 +79,18 @@ class Beat:
     profile: int = 0
     sof: int = 0
     tlast: int = 0
+    erase: int = 0
 
     def tdata(self):
         return sum((llr & 0x3F) << (LLR_IN_W * b) for b, llr in enumerate(self.llrs))
 
     def tuser(self):
         return (self.tag | (self.copy << 16) | (self.last_copy << 18) | (self.profile << 19)
-                | (self.sof << 23))
+                | (self.sof << 23) | (self.erase << 24))
+
+    def stored(self, profile):
+        """LLRs as the frame buffer holds them under the frame's profile snapshot."""
+        return [0] * BITS_PER_SYM if self.erase and profile.erase_en else self.llrs
 
 
 @dataclass
@@ -235,8 +249,8 @@ def reference(accepted, combiner=None):
                 close("short")
             if profile.state == PROF_VALID:
                 stats["accepted"] += 1
-                frame = (profile, [beat.llrs], beat.tag, beat.copy, beat.last_copy,
-                         beat.profile)
+                frame = (profile, [beat.stored(profile)], beat.tag, beat.copy,
+                         beat.last_copy, beat.profile)
                 state = "open"
                 if beat.tlast:
                     close("short")
@@ -245,7 +259,7 @@ def reference(accepted, combiner=None):
                 stats["invalid"] += 1
                 state = "idle" if beat.tlast else "discard"
         elif state == "open":
-            frame[1].append(beat.llrs)
+            frame[1].append(beat.stored(frame[0]))
             full = len(frame[1]) == frame[0].depth * frame[0].n
             if beat.tlast:
                 close("normal" if full else "short")
@@ -328,8 +342,8 @@ class Env:
         self.table[index] = profile
         self.table_dirty = True
 
-    def add_profile(self, index, n, k, depth, state=PROF_VALID):
-        profile = Profile(n, k, depth, make_snap(self.rng, index, n, k, depth), state)
+    def add_profile(self, index, n, k, depth, state=PROF_VALID, erase_en=None):
+        profile = Profile(n, k, depth, make_snap(self.rng, index, n, k, depth, erase_en), state)
         self.set_profile(index, profile)
         return profile
 

@@ -250,12 +250,13 @@ def idle_values(env):
     values = []
     for profile in range(16):
         for sof in (0, 1):
-            tuser = (env.rng.getrandbits(19) | (profile << 19) | (sof << 23))
+            tuser = (env.rng.getrandbits(19) | (profile << 19) | (sof << 23)
+                     | (env.rng.getrandbits(1) << 24))
             values.append((tuser, env.rng.getrandbits(48), profile & 1))
     values.append((0, 0, 0))
-    values.append(((1 << 24) - 1, (1 << 48) - 1, 1))
-    values.append((LogicArray("X" * 24), LogicArray("X" * 48), LogicArray("X")))
-    values.append((LogicArray("1" + "X" * 23), LogicArray("Z" * 48), LogicArray("X")))
+    values.append(((1 << 25) - 1, (1 << 48) - 1, 1))
+    values.append((LogicArray("X" * 25), LogicArray("X" * 48), LogicArray("X")))
+    values.append((LogicArray("1" + "X" * 24), LogicArray("Z" * 48), LogicArray("X")))
     return values
 
 
@@ -408,7 +409,8 @@ async def test_in_en_pauses(dut):
 
 @cocotb.test()
 async def test_random_mix(dut):
-    """Random stream of every frame kind, stray beats, copies and backpressure."""
+    """Random stream of every frame kind, stray beats, copies and backpressure, with
+    the erasure flag on a fifth of the beats and ERASE_EN drawn per profile."""
     env = Env(dut, 25)
     await env.start()
     codes = [(255, 223, 8), (31, 25, 3), (3, 1, 1), (12, 4, 7), (255, 251, 1), (40, 20, 6)]
@@ -434,6 +436,8 @@ async def test_random_mix(dut):
                                 tlast=False)
         else:
             beats = stray_beats(env, rng.randint(1, 4))
+        for beat in beats:
+            beat.erase = int(rng.random() < 0.2)
         env.send(beats)
     env.send(frame_beats(rng, profiles[0], 8 * 255, 99, 0, 1, 0))
     env.valid_prob = 0.8
@@ -497,3 +501,86 @@ async def test_flush_closes_frames(dut):
     await env.finish()
     assert env.flushes >= 3, f"only {env.flushes} flushes"
     assert idle_seen == env.flushes, f"idle reported in {idle_seen} of {env.flushes} flushes"
+
+
+def flag(beats, indices):
+    for index in indices:
+        beats[index].erase = 1
+    return beats
+
+
+@cocotb.test()
+async def test_erase_flag(dut):
+    """ERASE zeroes the stored LLRs only on an ERASE_EN snapshot, on SOF and tlast
+    beats too, and has no effect on dropped beats or frames."""
+    env = Env(dut, 31)
+    await env.start()
+    rng = env.rng
+    on = env.add_profile(0, 30, 24, 3, erase_en=1)
+    off = env.add_profile(1, 30, 24, 3, erase_en=0)
+    one = env.add_profile(2, 5, 3, 1, erase_en=1)
+    env.add_profile(3, 30, 24, 3, state=PROF_INVALID, erase_en=1)
+    full = 90
+
+    # SOF, tlast and a run inside the frame, on both profiles
+    for tag, (profile, index) in enumerate(((on, 0), (off, 1))):
+        beats = frame_beats(rng, profile, full, tag=tag, profile_index=index)
+        env.send(flag(beats, [0, 1, 2, 40, 41, 42, 43, full - 1]))
+    # Every beat flagged, and a frame closed short on a flagged beat
+    env.send(flag(frame_beats(rng, on, full, tag=2, profile_index=0), range(full)))
+    env.send(flag(frame_beats(rng, on, 50, tag=3, profile_index=0), [49]))
+    # One-beat and one-column frames
+    env.send(flag(frame_beats(rng, one, 1, tag=4, profile_index=2), [0]))
+    env.send(flag(frame_beats(rng, one, 5, tag=5, profile_index=2), [0, 4]))
+    # Flagged beats that are dropped: stray, after a long frame, in an invalid frame
+    env.send(flag(stray_beats(env, 3, tlast_at=2, profile_index=0), range(3)))
+    env.send(flag(frame_beats(rng, on, full, tag=6, profile_index=0, tlast=False), [full - 1]))
+    env.send(flag(stray_beats(env, 2, tlast_at=1, profile_index=0), range(2)))
+    env.send(flag(frame_beats(rng, on, 10, tag=7, profile_index=3), range(10)))
+    # An SOF inside an open frame takes the new frame's profile
+    env.send(flag(frame_beats(rng, off, 20, tag=8, profile_index=1, tlast=False), [19]))
+    env.send(flag(frame_beats(rng, on, full, tag=9, profile_index=0), [0, 1]))
+    env.send(flag(frame_beats(rng, on, 20, tag=10, profile_index=0, tlast=False), [19]))
+    env.send(flag(frame_beats(rng, off, full, tag=11, profile_index=1), [0, 1]))
+    env.valid_prob = 0.8
+    words = await env.finish()
+
+    zero = [0] * 8
+    first = words[0:3]
+    assert [w.llrs[0] for w in first] == [zero] * 3, "flagged SOF beat and its neighbours"
+    assert words[3].llrs[0] != zero, "ERASE acted on a profile without ERASE_EN"
+    assert all(symbol == zero for w in words[6:9] for symbol in w.llrs)
+
+
+@cocotb.test()
+async def test_erase_snapshot_and_copies(dut):
+    """A frame keeps the ERASE_EN it took at SOF when the profile changes under it,
+    and a position flagged in one copy only sums to that copy's partner."""
+    env = Env(dut, 32)
+    await env.start()
+    rng = env.rng
+    profile = env.add_profile(4, 40, 32, 2, erase_en=1)
+    beats = flag(frame_beats(rng, profile, 80, tag=1, profile_index=4), range(0, 80, 3))
+    env.send(beats[:10])
+    for _ in range(2000):
+        await FallingEdge(dut.clk)
+        if len(env.accepted) >= 10:
+            break
+    env.add_profile(4, 40, 32, 2, erase_en=0)
+    env.send(beats[10:])
+    await env.wait_cycles(200)
+
+    # Copies 0 and 1 of a tag, flagged at different positions
+    copy_profile = env.add_profile(5, 40, 32, 2, erase_en=1)
+    copy0 = flag(frame_beats(rng, copy_profile, 80, tag=2, copy=0, last_copy=0, profile_index=5),
+                 range(0, 40))
+    copy1 = flag(frame_beats(rng, copy_profile, 80, tag=2, copy=1, last_copy=1, profile_index=5),
+                 range(20, 60))
+    env.send(copy0 + copy1)
+    words = await env.finish()
+    zero = [0] * 8
+    assert words[0].llrs[0] == zero and words[1].llrs[1] == zero
+    assert words[0].llrs[15] == zero, "a beat after the profile change lost the frame's ERASE_EN"
+    combined = words[2:4]
+    erased = [i for w in combined for i, symbol in enumerate(w.llrs) if symbol == zero]
+    assert erased, "no position flagged in both copies came out zero"
