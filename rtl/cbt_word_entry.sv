@@ -51,12 +51,16 @@ module cbt_word_entry
     output logic                  entry_syn_valid,
     input  logic                  entry_syn_ready,
     output logic      [SYM_W-1:0] entry_syn_sym,
+    output logic                  entry_syn_erased,
     output logic                  entry_syn_first,
     output logic                  entry_syn_last,
     output logic                  entry_syn_poison,
     output word_ctx_t             entry_syn_ctx,
 
-    output logic word_entered
+    output logic word_entered,
+    output logic erased_symbol,
+    output logic word_erased,
+    output logic word_erase_limit
 );
 
   // Two symbols can be in flight behind an accept, so acceptance keeps three
@@ -67,6 +71,7 @@ module cbt_word_entry
 
   typedef struct packed {
     logic [SYM_W-1:0] sym;
+    logic             erased;
     logic             first;
     logic             last;
     logic             poison;
@@ -99,11 +104,13 @@ module cbt_word_entry
 
   logic      [       SYM_W-1:0]            stage_hard;
   logic      [BITS_PER_SYM-1:0][REL_W-1:0] stage_magnitude;
+  logic                                    stage_erased;
 
   logic                                    write_valid_q;
   sym_llr_t                                write_llr_q;
   logic      [       SYM_W-1:0]            write_hard_q;
   logic      [BITS_PER_SYM-1:0][REL_W-1:0] write_magnitude_q;
+  logic                                    write_erased_q;
   logic                                    write_first_q;
   logic                                    write_last_q;
   logic                                    write_poison_q;
@@ -113,6 +120,10 @@ module cbt_word_entry
   logic      [             3:0][REL_W-1:0] rel_level1;
   logic      [             1:0][REL_W-1:0] rel_level2;
   logic      [       REL_W-1:0]            write_rel;
+
+  logic      [ ERASE_CNT_W-1:0]            erase_count_q;
+  logic      [ ERASE_CNT_W-1:0]            erase_count_next;
+  logic                                    erase_over_limit;
 
   syn_item_t                               syn_fifo_in;
   syn_item_t                               syn_fifo_out;
@@ -222,6 +233,9 @@ module cbt_word_entry
     end
   end
 
+  // Erased symbol, all eight sums zero on an ERASE_EN profile
+  assign stage_erased = stage_ctx_q.hdr.prof.user.erase_en && (stage_llr_q == '0);
+
   // write stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,6 +250,7 @@ module cbt_word_entry
       write_llr_q       <= stage_llr_q;
       write_hard_q      <= stage_hard;
       write_magnitude_q <= stage_magnitude;
+      write_erased_q    <= stage_erased;
       write_first_q     <= stage_first_q;
       write_last_q      <= stage_last_q;
       write_poison_q    <= stage_poison_q;
@@ -266,10 +281,38 @@ module cbt_word_entry
   assign entry_hbuf_wr_en   = write_valid_q;
   assign entry_hbuf_wr_slot = write_ctx_q.hard_slot;
   assign entry_hbuf_wr_addr = write_index_q;
-  assign entry_hbuf_wr_data = '{hard: write_hard_q, rel: write_rel};
+  assign entry_hbuf_wr_data = '{erased: write_erased_q, hard: write_hard_q, rel: write_rel};
+
+  // Erasure count f of the word at the write stage
+  assign erase_count_next = (write_first_q ? '0 : erase_count_q)
+      + ERASE_CNT_W'(write_erased_q);
+  assign erase_over_limit = write_ctx_q.hdr.prof.user.erase_en
+      && (erase_count_next > ERASE_CNT_W'(write_ctx_q.hdr.prof.user.erase_max));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erase_count_q <= '0;
+    end else if (write_valid_q) begin
+      erase_count_q <= erase_count_next;
+    end
+  end
+
+  // Erasure events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_symbol    <= 1'b0;
+      word_erased      <= 1'b0;
+      word_erase_limit <= 1'b0;
+    end else begin
+      erased_symbol    <= write_valid_q && write_erased_q;
+      word_erased      <= write_valid_q && write_last_q && (erase_count_next != '0);
+      word_erase_limit <= write_valid_q && write_last_q && erase_over_limit;
+    end
+  end
 
   always_comb begin
     syn_fifo_in.sym    = write_hard_q;
+    syn_fifo_in.erased = write_erased_q;
     syn_fifo_in.first  = write_first_q;
     syn_fifo_in.last   = write_last_q;
     syn_fifo_in.poison = write_poison_q;
@@ -293,6 +336,7 @@ module cbt_word_entry
   );
 
   assign entry_syn_sym    = syn_fifo_out.sym;
+  assign entry_syn_erased = syn_fifo_out.erased;
   assign entry_syn_first  = syn_fifo_out.first;
   assign entry_syn_last   = syn_fifo_out.last;
   assign entry_syn_poison = syn_fifo_out.poison;

@@ -21,6 +21,8 @@ module tb_entry
     output logic [     POS_W-1:0]  in_hdr_k,
     output logic [    COPY_W-1:0]  in_hdr_copies,
     output logic                   in_hdr_length_error,
+    output logic                   in_hdr_erase_en,
+    output logic [ ERASE_MAX_W-1:0] in_hdr_erase_max,
 
     // reorder buffer
     input  logic                   rob_ready,
@@ -51,11 +53,13 @@ module tb_entry
     output logic [     POS_W-1:0]  hbuf_wr_addr,
     output logic [     SYM_W-1:0]  hbuf_wr_hard,
     output logic [     REL_W-1:0]  hbuf_wr_rel,
+    output logic                   hbuf_wr_erased,
 
     // syndrome unit
     output logic                   syn_valid,
     input  logic                   syn_ready,
     output logic [     SYM_W-1:0]  syn_sym,
+    output logic                   syn_erased,
     output logic                   syn_first,
     output logic                   syn_last,
     output logic                   syn_poison,
@@ -65,7 +69,10 @@ module tb_entry
     output logic [RET_SLOT_W-1:0]  syn_ret_slot,
     output logic [HARD_SLOT_W-1:0] syn_hard_slot,
 
-    output logic                   word_entered
+    output logic                   word_entered,
+    output logic                   erased_symbol,
+    output logic                   word_erased,
+    output logic                   word_erase_limit
 );
 
   word_hdr_t  hdr;
@@ -83,12 +90,15 @@ module tb_entry
   assign in_hdr_k            = hdr.prof.user.k;
   assign in_hdr_copies       = hdr.copies;
   assign in_hdr_length_error = hdr.length_error;
+  assign in_hdr_erase_en     = hdr.prof.user.erase_en;
+  assign in_hdr_erase_max    = hdr.prof.user.erase_max;
 
   assign llr          = sym_llr_t'(in_llr);
   assign ret_wr_data  = RET_SYM_W'(ret_data);
   assign rob_flags    = flags;
   assign hbuf_wr_hard = hbuf_data.hard;
   assign hbuf_wr_rel  = hbuf_data.rel;
+  assign hbuf_wr_erased = hbuf_data.erased;
 
   assign syn_hdr       = HDR_W'(syn_ctx.hdr);
   assign syn_seq       = syn_ctx.seq;
@@ -132,11 +142,15 @@ module tb_entry
       .entry_syn_valid           (syn_valid),
       .entry_syn_ready           (syn_ready),
       .entry_syn_sym             (syn_sym),
+      .entry_syn_erased          (syn_erased),
       .entry_syn_first           (syn_first),
       .entry_syn_last            (syn_last),
       .entry_syn_poison          (syn_poison),
       .entry_syn_ctx             (syn_ctx),
-      .word_entered              (word_entered)
+      .word_entered              (word_entered),
+      .erased_symbol             (erased_symbol),
+      .word_erased               (word_erased),
+      .word_erase_limit          (word_erase_limit)
   );
 
 endmodule

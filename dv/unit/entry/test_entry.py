@@ -1,4 +1,5 @@
-"""Word entry against a cycle reference: resources, word context, fan-out and credits."""
+"""Word entry against a cycle reference: resources, word context, fan-out,
+credits, and the erased mark, erasure count and erasure events."""
 
 import random
 from collections import deque
@@ -20,6 +21,12 @@ MAX_LENGTH = 255
 FLAG_LENGTH_ERROR = 1 << 4
 FLAG_COMBINED = 1 << 6
 
+# ERASE_EN and ERASE_MAX in word_hdr_t: above the 24 low header bits and the
+# snapshot's roots, t, nk, alpha_top, alpha_1mfcr, alpha_fcr, red and index
+ERASE_MAX_LSB = 24 + 256 + 5 + 6 + 8 + 8 + 8 + 56 + 4
+ERASE_MAX_MASK = 0x3F
+ERASE_EN_BIT = ERASE_MAX_LSB + 6
+
 
 @dataclass
 class Word:
@@ -36,6 +43,8 @@ class Context:
     ret_slot: int
     hard_slot: int = None
     busy_at_take: frozenset = frozenset()
+    erase_en: int = 0
+    erase_max: int = 0
 
     def fields(self):
         return (self.hdr, self.seq, self.rob_idx, self.ret_slot, self.hard_slot)
@@ -53,9 +62,26 @@ def reliability(values):
     return min(abs(value) for value in values)
 
 
-def random_word(rng, hdr_width, length, pick_llr=None, poison_rate=0.1):
+def erase_fields(hdr):
+    return (hdr >> ERASE_EN_BIT) & 1, (hdr >> ERASE_MAX_LSB) & ERASE_MAX_MASK
+
+
+def with_erase(hdr, erase_en, erase_max):
+    hdr &= ~((1 << ERASE_EN_BIT) | (ERASE_MAX_MASK << ERASE_MAX_LSB))
+    return hdr | (erase_en << ERASE_EN_BIT) | (erase_max << ERASE_MAX_LSB)
+
+
+def is_erased(erase_en, values):
+    return int(bool(erase_en) and all(value == 0 for value in values))
+
+
+def random_word(rng, hdr_width, length, pick_llr=None, poison_rate=0.1, zero_rate=None):
+    """zero_rate is the share of symbols with eight zero LLRs, drawn when None."""
     pick = pick_llr or (lambda: rng.randint(-128, 127))
-    llrs = [[pick() for _ in range(BITS_PER_SYM)] for _ in range(length)]
+    if zero_rate is None:
+        zero_rate = rng.choice([0.0, 0.05, 0.5])
+    llrs = [[0] * BITS_PER_SYM if rng.random() < zero_rate
+            else [pick() for _ in range(BITS_PER_SYM)] for _ in range(length)]
     poison = [int(rng.random() < poison_rate) for _ in range(length)]
     return Word(llrs, poison, rng.getrandbits(hdr_width))
 
@@ -117,10 +143,17 @@ class Bench:
         self.symbols_out = 0
         self.stall_cycles = 0
 
+        # erasures: the count of the word being taken, the events due per
+        # cycle, and the totals seen
+        self.erased_count = 0
+        self.events_due = {}
+        self.event_totals = {"erased_symbol": 0, "word_erased": 0, "word_erase_limit": 0}
+        self.word_counts = []
+
     @property
     def idle(self):
         return (self.word is None and not self.words and not self.ret_expected
-                and not self.hbuf_expected and not self.syn_expected)
+                and not self.hbuf_expected and not self.syn_expected and not self.events_due)
 
     @property
     def credit_free(self):
@@ -216,8 +249,13 @@ class Bench:
             record_copies = int(dut.rob_copies.value)
             assert record_copies == copies + 1, \
                 f"cycle {self.cycle}: record copies {record_copies}, header copies field {copies}"
+            erase_en, erase_max = erase_fields(self.word.hdr)
+            got = (int(dut.in_hdr_erase_en.value), int(dut.in_hdr_erase_max.value))
+            assert got == (erase_en, erase_max), \
+                f"bench header layout: ERASE_EN and ERASE_MAX {got}, want {(erase_en, erase_max)}"
             self.context = Context(self.word.hdr, self.seq, self.rob_idx, self.ret_slot,
-                                   busy_at_take=frozenset(self.held))
+                                   busy_at_take=frozenset(self.held), erase_en=erase_en,
+                                   erase_max=erase_max)
             self.pending.append(self.context)
             self.entered.append(self.context)
             self.seq = (self.seq + 1) & SEQ_MASK
@@ -232,10 +270,13 @@ class Bench:
             word, index, context = self.word, self.index, self.context
             values = word.llrs[index]
             last = index == len(word.llrs) - 1
+            erased = is_erased(context.erase_en, values)
+            self.erased_count = (0 if index == 0 else self.erased_count) + erased
             self.ret_expected.append((context.ret_slot, index, pack_llr(values)))
-            self.hbuf_expected.append((context, index, hard_symbol(values), reliability(values)))
-            self.syn_expected.append((hard_symbol(values), int(index == 0), int(last), word.poison[index],
-                                      context))
+            self.hbuf_expected.append((context, index, hard_symbol(values), reliability(values), erased,
+                                       last, self.erased_count))
+            self.syn_expected.append((hard_symbol(values), erased, int(index == 0), int(last),
+                                      word.poison[index], context))
             self.symbols_in += 1
             self.holding = False
             self.index += 1
@@ -252,27 +293,42 @@ class Bench:
             assert got == want, f"cycle {self.cycle}: retention write (slot, address, LLRs) {got}, want {want}"
         if int(dut.hbuf_wr_en.value):
             got = (int(dut.hbuf_wr_slot.value), int(dut.hbuf_wr_addr.value), int(dut.hbuf_wr_hard.value),
-                   int(dut.hbuf_wr_rel.value))
+                   int(dut.hbuf_wr_rel.value), int(dut.hbuf_wr_erased.value))
             assert self.hbuf_expected, f"cycle {self.cycle}: hard buffer write {got} without a symbol"
-            context, index, hard, rel = self.hbuf_expected.popleft()
+            context, index, hard, rel, erased, last, count = self.hbuf_expected.popleft()
             if context.hard_slot is None:
                 self.resolve(context, got[0])
-            want = (context.hard_slot, index, hard, rel)
+            want = (context.hard_slot, index, hard, rel, erased)
             assert got == want, \
-                f"cycle {self.cycle}: hard buffer write (slot, address, hard, reliability) {got}, want {want}"
+                (f"cycle {self.cycle}: hard buffer write (slot, address, hard, reliability, erased) "
+                 f"{got}, want {want}")
+            word_erased = int(last and count >= 1)
+            limit = int(last and context.erase_en and count > context.erase_max)
+            self.events_due[self.cycle + 1] = (erased, word_erased, limit)
+            if last:
+                self.word_counts.append((context.erase_en, context.erase_max, count))
+
+        # erasure events, one cycle after the hard buffer write
+        want = self.events_due.pop(self.cycle, (0, 0, 0))
+        got = (int(dut.erased_symbol.value), int(dut.word_erased.value), int(dut.word_erase_limit.value))
+        assert got == want, \
+            f"cycle {self.cycle}: events (erased symbol, word erased, erase limit) {got}, want {want}"
+        for name, pulse in zip(("erased_symbol", "word_erased", "word_erase_limit"), got):
+            self.event_totals[name] += pulse
 
         # syndrome stream
         if int(dut.syn_valid.value) and int(dut.syn_ready.value):
             context = Context(int(dut.syn_hdr.value), int(dut.syn_seq.value), int(dut.syn_rob_idx.value),
                               int(dut.syn_ret_slot.value), int(dut.syn_hard_slot.value))
-            got = (int(dut.syn_sym.value), int(dut.syn_first.value), int(dut.syn_last.value),
-                   int(dut.syn_poison.value), context)
-            assert self.syn_expected, f"cycle {self.cycle}: syndrome symbol {got[:4]} without a symbol"
+            got = (int(dut.syn_sym.value), int(dut.syn_erased.value), int(dut.syn_first.value),
+                   int(dut.syn_last.value), int(dut.syn_poison.value), context)
+            assert self.syn_expected, f"cycle {self.cycle}: syndrome symbol {got[:5]} without a symbol"
             want = self.syn_expected.popleft()
-            assert got[:4] == want[:4], \
-                f"cycle {self.cycle}: syndrome symbol (hard, first, last, poison) {got[:4]}, want {want[:4]}"
-            assert got[4].fields() == want[4].fields(), \
-                f"cycle {self.cycle}: syndrome context {got[4].fields()}, want {want[4].fields()}"
+            assert got[:5] == want[:5], \
+                (f"cycle {self.cycle}: syndrome symbol (hard, erased, first, last, poison) {got[:5]}, "
+                 f"want {want[:5]}")
+            assert got[5].fields() == want[5].fields(), \
+                f"cycle {self.cycle}: syndrome context {got[5].fields()}, want {want[5].fields()}"
             self.symbols_out += 1
 
     def resolve(self, context, slot):
@@ -399,3 +455,68 @@ async def test_credit_return(dut):
     bench.returns = [(0, context) for context in bench.held.values()]
     await bench.run()
     assert len(bench.entered) == 8
+
+
+@cocotb.test()
+async def test_erasure_marks(dut):
+    """Zero-LLR symbols are erased only on ERASE_EN words, f and the limit
+    events follow ERASE_MAX, and the marks reach the hard buffer and syndromes."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    width = len(dut.in_hdr)
+    words = []
+    for _ in range(60):
+        word = random_word(rng, width, rng.choice([1, 2, rng.randint(3, 40), MAX_LENGTH]))
+        word.hdr = with_erase(word.hdr, int(rng.random() < 0.7), rng.randrange(ERASE_MAX_MASK + 1))
+        words.append(word)
+
+    # Words around the limit: f equal to ERASE_MAX, one above, all erased, and
+    # a zero symbol on a word without ERASE_EN
+    for erase_max, zeros, length in ((5, 5, 20), (5, 6, 20), (0, 1, 3), (0, 0, 3), (63, 64, 70),
+                                     (30, MAX_LENGTH, MAX_LENGTH)):
+        word = random_word(rng, width, length, pick_llr=lambda: rng.choice([-3, -1, 1, 2]),
+                           zero_rate=0.0)
+        for index in rng.sample(range(length), zeros):
+            word.llrs[index] = [0] * BITS_PER_SYM
+        word.hdr = with_erase(word.hdr, 1, erase_max)
+        words.append(word)
+    off = random_word(rng, width, 10, zero_rate=1.0)
+    off.hdr = with_erase(off.hdr, 0, 0)
+    words.append(off)
+
+    # A symbol with a single nonzero LLR is not erased
+    near = random_word(rng, width, 8, zero_rate=1.0)
+    for index in range(8):
+        near.llrs[index][index] = rng.choice([-1, 1])
+    near.hdr = with_erase(near.hdr, 1, 0)
+    words.append(near)
+
+    bench = Bench(dut, rng, words, in_rate=0.8, syn_rate=0.7, credit_delay=(0, 8))
+    await bench.run()
+    counts = bench.word_counts
+    assert len(counts) == len(words)
+    totals = bench.event_totals
+    assert totals["erased_symbol"] == sum(count for _, _, count in counts)
+    assert totals["word_erased"] == sum(1 for _, _, count in counts if count)
+    assert totals["word_erase_limit"] == sum(1 for en, most, count in counts if en and count > most)
+    assert counts[-2] == (0, 0, 0) and counts[-1] == (1, 0, 0), f"{counts[-2:]}"
+    assert [count for _, _, count in counts[-8:-2]] == [5, 6, 1, 0, 64, MAX_LENGTH]
+    assert totals["word_erase_limit"] >= 3 and totals["word_erased"] > totals["word_erase_limit"]
+    dut._log.info(f"erasure events {totals} over {len(words)} words")
+
+
+@cocotb.test()
+async def test_erasures_back_to_back(dut):
+    """Short erased words at full rate: no bubble while the resources are there
+    (checked every cycle), and one word event per word."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    width = len(dut.in_hdr)
+    words = []
+    for _ in range(40):
+        word = random_word(rng, width, rng.choice([1, 1, 2]), zero_rate=0.6)
+        word.hdr = with_erase(word.hdr, 1, rng.choice([0, 1]))
+        words.append(word)
+    bench = Bench(dut, rng, words, credit_delay=(0, 1))
+    await bench.run()
+    assert bench.event_totals["word_erased"] == sum(1 for _, _, count in bench.word_counts if count)
