@@ -1,9 +1,11 @@
 // Syndrome unit. Every lane i runs Horner's rule S_i <- S_i * alpha^(fcr+i) + r
 // on the word as it streams in, highest position first, so one symbol is taken
-// per cycle and the virtual zeros of a shortened code cost nothing. The last
-// symbol moves the finished syndromes into an output register, where they wait
-// for the solver while the next word accumulates. Only a last symbol can stall,
-// so entry_syn_ready depends on entry_syn_last, and on syn_kes_ready.
+// per cycle and the virtual zeros of a shortened code cost nothing. Beside the
+// lanes we count the word's erased symbols and keep the points of the first 32
+// of them. The last symbol moves the finished syndromes and erasures into an
+// output register, where they wait for the solver while the next word
+// accumulates. Only a last symbol can stall, so entry_syn_ready depends on
+// entry_syn_last, and on syn_kes_ready.
 module cbt_syndrome
   import cbt_pkg::*;
 (
@@ -12,6 +14,7 @@ module cbt_syndrome
     input  logic                   entry_syn_valid,
     output logic                   entry_syn_ready,
     input  logic       [SYM_W-1:0] entry_syn_sym,
+    input  logic                   entry_syn_erased,
     input  logic                   entry_syn_first,
     input  logic                   entry_syn_last,
     input  logic                   entry_syn_poison,
@@ -19,6 +22,7 @@ module cbt_syndrome
     output logic                   syn_kes_valid,
     input  logic                   syn_kes_ready,
     output syndromes_t             syn_kes_syndromes,
+    output erasures_t              syn_kes_erasures,
     output word_ctx_t              syn_kes_ctx
 );
 
@@ -35,9 +39,22 @@ module cbt_syndrome
   syndromes_t              acc_product;
   syndromes_t              acc_next;
 
+  gf_t                     point_q;
+  gf_t                     point_now;
+  gf_t                     point_fold;
+  erasures_t               erase_q;
+  erasures_t               erase_base;
+  erasures_t               erase_next;
+
   logic                    out_valid_q;
   syndromes_t              out_syndromes_q;
+  erasures_t               out_erasures_q;
   word_ctx_t               out_ctx_q;
+
+  // Multiply by alpha^-1: a right shift, folding in p(x) when bit 0 is set
+  function automatic gf_t times_alpha_inv(input gf_t value, input gf_t fold);
+    return {1'b0, value[SYM_W-1:1]} ^ (value[0] ? fold : '0);
+  endfunction
 
   // Handshakes
   assign out_free        = !out_valid_q || syn_kes_ready;
@@ -74,11 +91,30 @@ module cbt_syndrome
         ((entry_syn_first ? '0 : acc_product[lane]) ^ entry_syn_sym) : '0;
   end
 
+  // Erasure points
+  // The point of stream index s is alpha^(n-1-s), so it starts at alpha_top
+  // and steps down by alpha^-1 in the word's own field.
+  assign point_now  = entry_syn_first ? entry_syn_ctx.hdr.prof.alpha_top : point_q;
+  assign point_fold = {1'b1, word_ctx_next.hdr.prof.user.poly[SYM_W-1:1]};
+  assign erase_base = entry_syn_first ? '0 : erase_q;
+
+  always_comb begin
+    erase_next = erase_base;
+    for (int unsigned slot = 0; slot < ERASE_POINTS; slot++) begin
+      if (entry_syn_erased && (erase_base.count == ERASE_CNT_W'(slot))) begin
+        erase_next.point[slot] = point_now;
+      end
+    end
+    erase_next.count = erase_base.count + ERASE_CNT_W'(entry_syn_erased);
+  end
+
   // Accumulators
   always_ff @(posedge clk) begin
     if (entry_fire) begin
       acc_q      <= acc_next;
       word_ctx_q <= word_ctx_next;
+      point_q    <= times_alpha_inv(point_now, point_fold);
+      erase_q    <= erase_next;
     end
   end
 
@@ -94,12 +130,14 @@ module cbt_syndrome
   always_ff @(posedge clk) begin
     if (out_load) begin
       out_syndromes_q <= acc_next;
+      out_erasures_q  <= erase_next;
       out_ctx_q       <= word_ctx_next;
     end
   end
 
   assign syn_kes_valid     = out_valid_q;
   assign syn_kes_syndromes = out_syndromes_q;
+  assign syn_kes_erasures  = out_erasures_q;
   assign syn_kes_ctx       = out_ctx_q;
 
 endmodule

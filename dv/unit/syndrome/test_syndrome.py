@@ -1,4 +1,5 @@
-"""Syndrome unit against galois: codewords with errors, random words, mixed profiles."""
+"""Syndrome unit against galois: codewords with errors, random words, mixed
+profiles, and the erasure count and points of flagged symbols."""
 
 import random
 import sys
@@ -14,6 +15,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "kes"))
 import kes_ref as ref  # noqa: E402
 
 CLOCK_NS = 10
+ERASE_POINTS = 32
 
 
 @dataclass
@@ -24,14 +26,33 @@ class Word:
     symbols: list
     poison: list
     poisoned: int
+    erased: list = None
     ctx_fill: int = None
     ctx_other: int = None
     last_cycle: int = None
     valid_cycle: int = None
 
+    def __post_init__(self):
+        if self.erased is None:
+            self.erased = [0] * len(self.symbols)
+
     @property
     def expected(self):
         return ref.syndromes(self.poly, self.symbols, self.fcr, self.nk)
+
+    @property
+    def expected_erasures(self):
+        """f and the points alpha^(n-1-s) of the first 32 erased indices s, from galois."""
+        gf = ref.field(self.poly)
+        n = len(self.symbols)
+        indices = [s for s, flag in enumerate(self.erased) if flag]
+        points = [int(gf.primitive_element ** (n - 1 - s)) for s in indices[:ERASE_POINTS]]
+        return len(indices), points + [0] * (ERASE_POINTS - len(points))
+
+    @property
+    def alpha_top(self):
+        gf = ref.field(self.poly)
+        return int(gf.primitive_element ** (len(self.symbols) - 1))
 
 
 def roots(poly, fcr, nk):
@@ -51,18 +72,34 @@ def random_word(rng, profile, poison_rate=0.0):
     return make_word(rng, profile, [rng.randrange(256) for _ in range(profile[3])], poison_rate)
 
 
-def make_word(rng, profile, symbols, poison_rate):
+def make_word(rng, profile, symbols, poison_rate, erase_rate=None):
+    """erase_rate None draws one: no erasures, a few, or many."""
     poly, fcr, nk, _ = profile
     poison = [int(rng.random() < poison_rate) for _ in symbols]
     poisoned = int(poison_rate > 0 and rng.random() < 0.1)
-    return Word(poly, fcr, nk, symbols, poison, poisoned)
+    if erase_rate is None:
+        erase_rate = rng.choice([0.0, 0.0, 0.02, 0.1, 0.5])
+    erased = [int(rng.random() < erase_rate) for _ in symbols]
+    # An erased symbol has zero LLRs, so its hard decision is 0
+    symbols = [0 if flag else value for value, flag in zip(symbols, erased)]
+    return Word(poly, fcr, nk, symbols, poison, poisoned, erased)
+
+
+def marked_word(rng, profile, indices):
+    """A random word with exactly the given stream indices erased."""
+    word = make_word(rng, profile, [rng.randrange(256) for _ in range(profile[3])], 0.0, 0.0)
+    for index in indices:
+        word.erased[index] = 1
+        word.symbols[index] = 0
+    return word
 
 
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
     dut.rst_n.value = 0
-    for name in ("in_valid", "in_sym", "in_first", "in_last", "in_poison", "in_nk", "in_red",
-                 "in_roots", "in_poisoned", "in_ctx_fill", "out_ready"):
+    for name in ("in_valid", "in_sym", "in_erased", "in_first", "in_last", "in_poison", "in_nk",
+                 "in_red", "in_poly", "in_alpha_top", "in_roots", "in_poisoned", "in_ctx_fill",
+                 "out_ready"):
         getattr(dut, name).value = 0
     await Timer(3 * CLOCK_NS, unit="ns")
     dut.rst_n.value = 1
@@ -74,11 +111,14 @@ def drive_symbol(dut, word, index, ctx_width):
         word.ctx_fill = random.getrandbits(ctx_width)
     dut.in_valid.value = 1
     dut.in_sym.value = word.symbols[index]
+    dut.in_erased.value = word.erased[index]
     dut.in_first.value = int(index == 0)
     dut.in_last.value = int(index == len(word.symbols) - 1)
     dut.in_poison.value = word.poison[index]
     dut.in_nk.value = word.nk
     dut.in_red.value = ref.pack(ref.red_constants(word.poly))
+    dut.in_poly.value = word.poly & 0xFF
+    dut.in_alpha_top.value = word.alpha_top
     dut.in_roots.value = ref.pack(roots(word.poly, word.fcr, word.nk))
     dut.in_poisoned.value = word.poisoned
     dut.in_ctx_fill.value = word.ctx_fill
@@ -87,6 +127,7 @@ def drive_symbol(dut, word, index, ctx_width):
 def drive_idle(dut, ctx_width):
     dut.in_valid.value = 0
     dut.in_sym.value = random.getrandbits(8)
+    dut.in_erased.value = random.getrandbits(1)
     dut.in_first.value = random.getrandbits(1)
     dut.in_last.value = random.getrandbits(1)
     dut.in_poison.value = random.getrandbits(1)
@@ -136,6 +177,8 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
                 int(dut.out_syndromes.value),
                 int(dut.out_poisoned.value),
                 int(dut.out_ctx_other.value),
+                int(dut.out_erase_count.value),
+                int(dut.out_erase_points.value),
             )
             assert in_flight, f"cycle {cycle}: result with no word in flight"
             word = in_flight[0]
@@ -148,7 +191,7 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
             if ready:
                 in_flight.pop(0)
                 seen_valid = False
-                syndromes, poisoned, ctx_other = payload
+                syndromes, poisoned, ctx_other, erase_count, erase_points = payload
                 label = f"poly {word.poly:#x} fcr {word.fcr} nk {word.nk} n {len(word.symbols)}"
                 got = ref.unpack(syndromes, ref.NK_MAX)
                 if got != word.expected:
@@ -156,6 +199,11 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
                 want_poisoned = int(word.poisoned or any(word.poison))
                 if poisoned != want_poisoned:
                     problems.append(f"{label}: poisoned {poisoned}, want {want_poisoned}")
+                want_count, want_points = word.expected_erasures
+                got_points = ref.unpack(erase_points, ERASE_POINTS)
+                if (erase_count, got_points) != (want_count, want_points):
+                    problems.append(f"{label}: erasures {erase_count} {got_points}, "
+                                    f"galois {want_count} {want_points}")
                 if ctx_other != word.ctx_other:
                     problems.append(f"{label}: context not passed on")
                 if word.valid_cycle - word.last_cycle != 1:
@@ -300,3 +348,40 @@ async def test_reset_mid_word(dut):
         await FallingEdge(dut.clk)
     words = [random_word(rng, ref.random_profile(rng, n=rng.randint(3, 60))) for _ in range(10)]
     await run_words(dut, words, out_ready_rate=0.7)
+
+
+@cocotb.test()
+async def test_erasure_points(dut):
+    """f and the points at the edges: none, the first and last index, exactly 32,
+    33 and every symbol erased, in every field, full and shortened lengths."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    for poly in ref.PRIMITIVE_POLYS:
+        for n in (255, rng.randint(40, 254), 33):
+            profile = (poly, rng.choice([0, 1, 120]), 2 * rng.randint(1, 16), n)
+            sets = [[], [0], [n - 1], [0, n - 1], list(range(n)),
+                    sorted(rng.sample(range(n), 32)), sorted(rng.sample(range(n), 33)),
+                    sorted(rng.sample(range(n), rng.randint(1, n)))]
+            words += [marked_word(rng, profile, indices) for indices in sets]
+    rng.shuffle(words)
+    counts = {word.expected_erasures[0] for word in words}
+    assert {0, 1, 2, 32, 33, 255} <= counts
+    await run_words(dut, words, out_ready_rate=0.7, stall_burst=5)
+
+
+@cocotb.test()
+async def test_erasures_back_to_back(dut):
+    """Short words with erasures at full rate: a word's points never leak into the
+    next one, and the held result keeps its erasures while the next word fills."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    profiles = profile_set(rng, 8, short_only=True)
+    words = [make_word(rng, profile, [rng.randrange(256) for _ in range(profile[3])], 0.0,
+                       rng.choice([0.0, 0.3, 1.0]))
+             for profile in (rng.choice(profiles) for _ in range(150))]
+    await run_words(dut, words)
+    words = [make_word(rng, profile, [rng.randrange(256) for _ in range(profile[3])], 0.0,
+                       rng.choice([0.0, 0.3, 1.0]))
+             for profile in (rng.choice(profiles) for _ in range(150))]
+    await run_words(dut, words, out_ready_rate=0.2, stall_burst=10)
