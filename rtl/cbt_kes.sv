@@ -1,31 +1,38 @@
-// Key-equation solver, an inversionless Berlekamp-Massey in the reformulated
-// systolic form (RiBM). The main array starts as S(x) + x^(nk+16) and, after
-// nk steps, holds the locator in cells 16..32 whatever t is. The RiBM array
-// shifts out the low coefficients of S(x)Lambda(x), so a second short array
-// keeps them in place and gives the classic evaluator S(x)Lambda(x) mod x^nk.
-// The result is valid nk + 1 cycles after the syndromes are taken.
+// Key-equation solver for errors and erasures, an inversionless
+// Berlekamp-Massey in systolic form. The first min(f, nk) steps multiply the
+// state by (1 - X x) for one erasure point each, and the remaining steps are
+// Berlekamp-Massey steps, so every word takes nk steps whatever f is. A
+// discrepancy array shifts S(x)Psi(x) down to cell 0, while the locator and
+// the evaluator S(x)Psi(x) mod x^nk are updated in place in arrays of their
+// own. The result is valid nk + 1 cycles after the syndromes are taken.
 module cbt_kes
   import cbt_pkg::*;
-(
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  syn_kes_valid,
-    output logic                  syn_kes_ready,
-    input  syndromes_t            syn_kes_syndromes,
-    input  word_ctx_t             syn_kes_ctx,
-    output logic                  kes_chien_valid,
-    input  logic                  kes_chien_ready,
-    output locator_t              kes_chien_locator,
-    output evaluator_t            kes_chien_evaluator,
-    output logic       [NK_W-1:0] kes_chien_length,
-    output syndromes_t            kes_chien_syndromes,
-    output word_ctx_t             kes_chien_ctx
+#(
+    // 0 gives the errors-only solver of the candidate rebuild, with a locator
+    // of degree T_MAX and no erasure input
+    parameter bit ERASURES = 1'b1
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         syn_kes_valid,
+    output logic                         syn_kes_ready,
+    input  syndromes_t                   syn_kes_syndromes,
+    input  erasures_t                    syn_kes_erasures,
+    input  word_ctx_t                    syn_kes_ctx,
+    output logic                         kes_chien_valid,
+    input  logic                         kes_chien_ready,
+    output errata_t                      kes_chien_locator,
+    output errata_eval_t                 kes_chien_evaluator,
+    output logic       [       NK_W-1:0] kes_chien_length,
+    output logic       [ERASE_CNT_W-1:0] kes_chien_erasures,
+    output syndromes_t                   kes_chien_syndromes,
+    output word_ctx_t                    kes_chien_ctx
 );
 
-  localparam int unsigned MAIN_CELLS = 3 * T_MAX + 1;
-  localparam int unsigned LOW_CELLS = T_MAX;
-  localparam int unsigned LOCATOR_BASE = T_MAX;
-  localparam int unsigned INDEX_W = NK_W + 1;
+  localparam int unsigned DISC_CELLS = NK_MAX;
+  localparam int unsigned PSI_CELLS = ERASURES ? NK_MAX + 1 : T_MAX + 1;
+  localparam int unsigned OMEGA_CELLS = ERASURES ? NK_MAX : T_MAX;
+  localparam int unsigned SUM_W = NK_W + 1;
   localparam gf_t GF_ONE = SYM_W'(1);
 
   typedef enum logic [1:0] {
@@ -34,33 +41,44 @@ module cbt_kes
     KES_DONE = 2'd2
   } kes_state_e;
 
-  kes_state_e                  state_q;
-  logic                        accept;
-  logic                        run_step;
-  logic                        run_last;
-  logic                        swap;
+  kes_state_e                         state_q;
+  logic                               accept;
+  logic                               run_step;
+  logic                               run_last;
+  logic                               erase_step;
+  logic                               swap;
+  gf_t                                coef;
 
-  logic       [      NK_W-1:0] in_nk;
-  logic       [   INDEX_W-1:0] marker_index;
+  logic       [             NK_W-1:0] in_nk;
 
-  logic       [      NK_W-1:0] step_q;
-  logic       [      NK_W-1:0] length_q;
-  gf_t                         gamma_q;
-  syndromes_t                  syndromes_q;
-  word_ctx_t                   ctx_q;
-  logic       [      NK_W-1:0] word_nk;
-  gf_red_t                     word_red;
+  logic       [             NK_W-1:0] step_q;
+  logic       [             NK_W-1:0] length_q;
+  logic       [             NK_W-1:0] erase_steps_q;
+  logic       [      ERASE_CNT_W-1:0] erasure_count_q;
+  gf_t                                gamma_q;
+  gf_t                                point_head;
+  syndromes_t                         syndromes_q;
+  word_ctx_t                          ctx_q;
+  logic       [             NK_W-1:0] word_nk;
+  gf_red_t                            word_red;
 
-  gf_t        [MAIN_CELLS-1:0] main_init;
-  gf_t        [MAIN_CELLS-1:0] main_delta;
-  gf_t        [MAIN_CELLS-1:0] main_theta;
-  gf_t        [ LOW_CELLS-1:0] low_init;
-  gf_t        [ LOW_CELLS-1:0] low_delta;
-  // The top low cell's theta has no reader, and synthesis drops its flops
+  logic       [            SUM_W-1:0] swap_bound;
+  logic       [             NK_W-1:0] swap_length;
+
+  gf_t        [       DISC_CELLS-1:0] disc_init;
+  gf_t        [       DISC_CELLS-1:0] disc_delta;
+  gf_t        [       DISC_CELLS-1:0] disc_theta;
+  gf_t        [        PSI_CELLS-1:0] psi_init;
+  gf_t        [        PSI_CELLS-1:0] psi_delta;
+  gf_t        [      OMEGA_CELLS-1:0] omega_init;
+  gf_t        [      OMEGA_CELLS-1:0] omega_delta;
+  // The top cell's theta of each in-place array has no reader, and synthesis
+  // drops its flops
   /* verilator lint_off UNUSEDSIGNAL */
-  gf_t        [ LOW_CELLS-1:0] low_theta;
+  gf_t        [        PSI_CELLS-1:0] psi_theta;
+  gf_t        [      OMEGA_CELLS-1:0] omega_theta;
   /* verilator lint_on UNUSEDSIGNAL */
-  gf_t                         delta0;
+  gf_t                                delta0;
 
   // Control
   assign syn_kes_ready = (state_q == KES_IDLE);
@@ -98,10 +116,50 @@ module cbt_kes
     end
   end
 
-  // Discrepancy and length. A step swaps when its discrepancy is nonzero and
-  // 2L <= r, the steps where L grows to r + 1 - L.
-  assign delta0 = main_delta[0];
-  assign swap   = (delta0 != '0) && ({length_q, 1'b0} <= {1'b0, step_q});
+  // Erasure points
+  if (ERASURES) begin : g_erasures
+    logic [        NK_W-1:0] in_erase_steps;
+    gf_t  [ERASE_POINTS-1:0] point_q;
+
+    // Steps past nk have no cycle to run in, so f > nk folds in only the
+    // first nk points. Such a word is over ERASE_MAX and is rejected anyway.
+    assign in_erase_steps = ({1'b0, syn_kes_erasures.count} < (ERASE_CNT_W + 1)'(in_nk)) ?
+        NK_W'(syn_kes_erasures.count) : in_nk;
+
+    always_ff @(posedge clk) begin
+      if (accept) begin
+        erase_steps_q   <= in_erase_steps;
+        erasure_count_q <= syn_kes_erasures.count;
+        point_q         <= syn_kes_erasures.point;
+      end else if (erase_step) begin
+        point_q <= {SYM_W'(0), point_q[ERASE_POINTS-1:1]};
+      end
+    end
+
+    assign point_head = point_q[0];
+    assign erase_step = run_step && (step_q < erase_steps_q);
+  end else begin : g_no_erasures
+    logic unused_erasures;
+
+    assign unused_erasures = ^syn_kes_erasures;
+    assign erase_steps_q   = '0;
+    assign erasure_count_q = '0;
+    assign point_head      = '0;
+    assign erase_step      = 1'b0;
+  end
+
+  // Second multiplier operand. Gamma needs no override in the erasure steps,
+  // because no swap can happen before the first Berlekamp-Massey step.
+  assign delta0 = disc_delta[0];
+  assign coef   = erase_step ? point_head : delta0;
+
+  // Discrepancy and length. With L = f after the erasure steps, a step r
+  // swaps when its discrepancy is nonzero and 2L <= r + f, the steps where L
+  // grows to r + 1 + f - L.
+  assign swap_bound  = SUM_W'(step_q) + SUM_W'(erase_steps_q);
+  assign swap_length = NK_W'(swap_bound + 1'b1 - SUM_W'(length_q));
+  assign swap        = run_step && !erase_step && (delta0 != '0) &&
+      ({length_q, 1'b0} <= swap_bound);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,8 +170,10 @@ module cbt_kes
       length_q <= '0;
     end else if (run_step) begin
       step_q <= step_q + 1'b1;
-      if (swap) begin
-        length_q <= step_q + 1'b1 - length_q;
+      if (erase_step) begin
+        length_q <= length_q + 1'b1;
+      end else if (swap) begin
+        length_q <= swap_length;
       end
     end
   end
@@ -123,79 +183,102 @@ module cbt_kes
       gamma_q     <= GF_ONE;
       syndromes_q <= syn_kes_syndromes;
       ctx_q       <= syn_kes_ctx;
-    end else if (run_step && swap) begin
+    end else if (swap) begin
       gamma_q <= delta0;
     end
   end
 
-  // Initial arrays. The marker 1 sits nk + 16 cells up so the locator lands
-  // at a fixed place, and syndromes at or above nk are taken as zero.
-  assign marker_index = INDEX_W'(in_nk) + INDEX_W'(LOCATOR_BASE);
-
+  // Initial arrays, with syndromes at or above nk taken as zero
   always_comb begin
-    for (int unsigned index = 0; index < MAIN_CELLS; index++) begin
-      main_init[index] = '0;
-      if (index < NK_MAX && (NK_W + 1)'(index) < {1'b0, in_nk}) begin
-        main_init[index] = syn_kes_syndromes[index];
-      end
-      if (INDEX_W'(index) == marker_index) begin
-        main_init[index] = main_init[index] ^ GF_ONE;
-      end
+    for (int unsigned index = 0; index < DISC_CELLS; index++) begin
+      disc_init[index] = ((NK_W + 1)'(index) < {1'b0, in_nk}) ? syn_kes_syndromes[index] : '0;
     end
-    for (int unsigned index = 0; index < LOW_CELLS; index++) begin
-      low_init[index] = main_init[index];
+    for (int unsigned index = 0; index < PSI_CELLS; index++) begin
+      psi_init[index] = (index == 0) ? GF_ONE : '0;
+    end
+    for (int unsigned index = 0; index < OMEGA_CELLS; index++) begin
+      omega_init[index] = disc_init[index];
     end
   end
 
-  // Main array, shifting down by one cell per step
-  for (genvar index = 0; index < MAIN_CELLS; index++) begin : g_main
+  // Discrepancy array, shifting down by one cell per step
+  for (genvar index = 0; index < DISC_CELLS; index++) begin : g_disc
     gf_t upper_delta;
 
-    if (index == MAIN_CELLS - 1) begin : g_top
+    if (index == DISC_CELLS - 1) begin : g_top
       assign upper_delta = '0;
     end else begin : g_inner
-      assign upper_delta = main_delta[index+1];
+      assign upper_delta = disc_delta[index+1];
     end
 
     cbt_kes_pe u_pe (
         .clk       (clk),
         .load_en   (accept),
         .step_en   (run_step),
-        .init_value(main_init[index]),
+        .init_value(disc_init[index]),
         .red       (word_red),
         .gamma     (gamma_q),
-        .delta0    (delta0),
+        .coef      (coef),
         .swap      (swap),
+        .erase     (erase_step),
         .a_in      (upper_delta),
-        .b_in      (main_theta[index]),
-        .delta_q   (main_delta[index]),
-        .theta_q   (main_theta[index])
+        .b_in      (disc_theta[index]),
+        .delta_q   (disc_delta[index]),
+        .theta_q   (disc_theta[index])
     );
   end
 
-  // Low coefficients of S(x)Lambda(x), kept in place
-  for (genvar index = 0; index < LOW_CELLS; index++) begin : g_low
+  // Locator in place
+  for (genvar index = 0; index < PSI_CELLS; index++) begin : g_psi
     gf_t lower_theta;
 
     if (index == 0) begin : g_bottom
       assign lower_theta = '0;
     end else begin : g_inner
-      assign lower_theta = low_theta[index-1];
+      assign lower_theta = psi_theta[index-1];
     end
 
     cbt_kes_pe u_pe (
         .clk       (clk),
         .load_en   (accept),
         .step_en   (run_step),
-        .init_value(low_init[index]),
+        .init_value(psi_init[index]),
         .red       (word_red),
         .gamma     (gamma_q),
-        .delta0    (delta0),
+        .coef      (coef),
         .swap      (swap),
-        .a_in      (low_delta[index]),
+        .erase     (erase_step),
+        .a_in      (psi_delta[index]),
         .b_in      (lower_theta),
-        .delta_q   (low_delta[index]),
-        .theta_q   (low_theta[index])
+        .delta_q   (psi_delta[index]),
+        .theta_q   (psi_theta[index])
+    );
+  end
+
+  // Evaluator in place, S(x)Psi(x) mod x^OMEGA_CELLS
+  for (genvar index = 0; index < OMEGA_CELLS; index++) begin : g_omega
+    gf_t lower_theta;
+
+    if (index == 0) begin : g_bottom
+      assign lower_theta = '0;
+    end else begin : g_inner
+      assign lower_theta = omega_theta[index-1];
+    end
+
+    cbt_kes_pe u_pe (
+        .clk       (clk),
+        .load_en   (accept),
+        .step_en   (run_step),
+        .init_value(omega_init[index]),
+        .red       (word_red),
+        .gamma     (gamma_q),
+        .coef      (coef),
+        .swap      (swap),
+        .erase     (erase_step),
+        .a_in      (omega_delta[index]),
+        .b_in      (lower_theta),
+        .delta_q   (omega_delta[index]),
+        .theta_q   (omega_theta[index])
     );
   end
 
@@ -203,15 +286,20 @@ module cbt_kes
   assign kes_chien_valid = (state_q == KES_DONE);
 
   always_comb begin
-    for (int unsigned coef = 0; coef <= T_MAX; coef++) begin
-      kes_chien_locator[coef] = main_delta[LOCATOR_BASE+coef];
+    kes_chien_locator   = '0;
+    kes_chien_evaluator = '0;
+    for (int unsigned coef_index = 0; coef_index < PSI_CELLS; coef_index++) begin
+      kes_chien_locator[coef_index] = psi_delta[coef_index];
     end
-    for (int unsigned coef = 0; coef < T_MAX; coef++) begin
-      kes_chien_evaluator[coef] = ((NK_W + 1)'(coef) < {1'b0, word_nk}) ? low_delta[coef] : '0;
+    for (int unsigned coef_index = 0; coef_index < OMEGA_CELLS; coef_index++) begin
+      if ((NK_W + 1)'(coef_index) < {1'b0, word_nk}) begin
+        kes_chien_evaluator[coef_index] = omega_delta[coef_index];
+      end
     end
   end
 
   assign kes_chien_length    = length_q;
+  assign kes_chien_erasures  = erasure_count_q;
   assign kes_chien_syndromes = syndromes_q;
   assign kes_chien_ctx       = ctx_q;
 

@@ -237,3 +237,129 @@ def random_profile(rng, polys=EXHAUSTIVE_POLYS, nk=None, n=None):
 
 def seeded_rng(seed_text):
     return random.Random(f"{random.getrandbits(32)}-{seed_text}")
+
+
+# Errors and erasures
+
+reedsolo = import_without_rewriting("reedsolo")
+
+ERASE_POINTS = 32
+ERASE_CNT_W = 8
+
+
+def erasure_points(poly, n, positions):
+    """X_s = alpha^(n-1-s) of the erased stream indices, in the order given."""
+    tab = tables(poly)
+    return [tab.pow_alpha(n - 1 - pos) for pos in positions]
+
+
+def pack_erasures(count, points):
+    """erasures_t: the count above the first 32 points, zeros past them."""
+    shown = list(points[:ERASE_POINTS]) + [0] * (ERASE_POINTS - min(len(points), ERASE_POINTS))
+    return (count << (SYM_W * ERASE_POINTS)) | pack(shown)
+
+
+def errata_solver(poly, synd, nk, points):
+    """Berlekamp-Massey started from the erasure locator, as the interface
+    specification writes it, with true inverses. Returns Psi (ascending,
+    trailing zeros dropped) and L."""
+    tab = tables(poly)
+    f = len(points)
+    gamma = [1]
+    for x in points:
+        gamma = tab.poly_mul(gamma, [1, x])
+    psi = list(gamma)
+    prev = list(gamma)
+    length = f
+
+    def s(i):
+        return synd[i] if 0 <= i < nk else 0
+
+    for r in range(f + 1, nk + 1):
+        disc = 0
+        for j in range(min(length, len(psi) - 1) + 1):
+            disc ^= tab.mul(psi[j], s(r - 1 - j))
+        shifted = [0] + prev
+        if disc == 0:
+            prev = shifted
+            continue
+        new = [0] * max(len(psi), len(shifted))
+        for i, c in enumerate(psi):
+            new[i] ^= c
+        for i, c in enumerate(shifted):
+            new[i] ^= tab.mul(disc, c)
+        if 2 * length <= r - 1 + f:
+            scale = tab.inv(disc)
+            prev = [tab.mul(scale, c) for c in psi]
+            length = r - length + f
+        else:
+            prev = shifted
+        psi = new
+    while len(psi) > 1 and psi[-1] == 0:
+        psi.pop()
+    return psi, length
+
+
+def scale_by(poly, coefs, factor):
+    tab = tables(poly)
+    return [tab.mul(factor, c) for c in coefs]
+
+
+def chien_roots(poly, n, psi):
+    """Stream indices s < n with Psi(X_s^-1) = 0."""
+    tab = tables(poly)
+    return [pos for pos in range(n) if tab.poly_eval(psi, tab.inv(tab.pow_alpha(n - 1 - pos))) == 0]
+
+
+def errata_correct(poly, n, fcr, psi, omega, received):
+    """Corrected word from Psi and Omega by the specification's Forney
+    formula, or None when a root has no value."""
+    word = list(received)
+    for pos in chien_roots(poly, n, psi):
+        value = forney(poly, psi, omega, fcr, n, pos)
+        if value is None:
+            return None
+        word[pos] ^= value
+    return word
+
+
+def reedsolo_decode(poly, fcr, nk, received, erased):
+    """reedsolo's errors-and-erasures decoder on the same received word, or
+    None when it gives up."""
+    reedsolo.init_tables(prim=poly, generator=2, c_exp=SYM_W)
+    try:
+        message, parity, _ = reedsolo.rs_correct_msg(
+            bytearray(received), nk, fcr=fcr, generator=2, erase_pos=list(erased))
+    except reedsolo.ReedSolomonError:
+        return None
+    return list(message) + list(parity)
+
+
+@lru_cache(maxsize=None)
+def generator_poly(poly, nk, fcr):
+    """prod(x - alpha^(fcr+i)), i < nk, from galois, ascending coefficients."""
+    gf = field(poly)
+    roots = galois.Poly.Roots(gf(2) ** (fcr + np.arange(nk)))
+    return tuple(int(c) for c in reversed(roots.coeffs))
+
+
+def product_codeword(poly, n, nk, fcr, rng):
+    """m(x) g(x) for a random m of degree below n - nk, highest coefficient
+    first like codeword(). Much faster than galois's encoder, which would
+    dominate the erasure tests."""
+    message = [rng.randrange(256) for _ in range(n - nk)]
+    product = tables(poly).poly_mul(message, list(generator_poly(poly, nk, fcr)))
+    return list(reversed((product + [0] * n)[:n]))
+
+
+def table_syndromes(poly, word, fcr, nk):
+    """S_i = r(alpha^(fcr+i)) by Horner's rule over the log tables."""
+    tab = tables(poly)
+    out = [0] * NK_MAX
+    for i in range(nk):
+        point = tab.pow_alpha(fcr + i)
+        acc = 0
+        for symbol in word:
+            acc = tab.mul(acc, point) ^ symbol
+        out[i] = acc
+    return out

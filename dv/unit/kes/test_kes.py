@@ -2,7 +2,7 @@
 
 import random
 from collections import deque
-from dataclasses import dataclass
+from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.clock import Clock
@@ -22,14 +22,32 @@ class Word:
     n: int
     syndromes: list
     errors: dict = None
+    erased: list = field(default_factory=list)
+    erase_count: int = None
+    codeword: list = None
+    received: list = None
     ctx_fill: int = 0
     ctx: int = None
     accept_cycle: int = None
     valid_cycle: int = None
+    decoded_checked: bool = False
+
+    def __post_init__(self):
+        if self.erase_count is None:
+            self.erase_count = len(self.erased)
 
     @property
     def t(self):
         return self.nk // 2
+
+    @property
+    def points(self):
+        """Points of the first 32 erased symbols, which is all the solver gets."""
+        return ref.erasure_points(self.poly, self.n, self.erased[: ref.ERASE_POINTS])
+
+    @property
+    def latency(self):
+        return self.valid_cycle - self.accept_cycle
 
 
 def error_word(rng, errors, profile=None):
@@ -48,6 +66,38 @@ def codeword_word(rng, errors, profile):
     return Word(poly, fcr, nk, n, ref.syndromes(poly, received, fcr, nk), planted)
 
 
+def errata_word(rng, errors, erasures, profile):
+    """Syndromes of random errors plus erased positions whose error value may
+    be 0, a transmitted 0 that needs no correction."""
+    poly, fcr, nk, n = profile
+    positions = rng.sample(range(n), errors + erasures)
+    erased = sorted(positions[:erasures])
+    planted = {pos: rng.randrange(1, 256) for pos in positions[erasures:]}
+    for pos in erased:
+        planted[pos] = 0 if rng.random() < 0.25 else rng.randrange(1, 256)
+    synd = ref.error_syndromes(poly, n, fcr, nk, planted)
+    return Word(poly, fcr, nk, n, synd, planted, erased)
+
+
+def erased_codeword_word(rng, errors, erasures, profile):
+    """A codeword of galois's generator polynomial with its erased symbols
+    received as 0 and random errors elsewhere, syndromes by Horner's rule."""
+    poly, fcr, nk, n = profile
+    word = ref.product_codeword(poly, n, nk, fcr, rng)
+    positions = rng.sample(range(n), errors + erasures)
+    erased = sorted(positions[:erasures])
+    received = list(word)
+    planted = {}
+    for pos in erased:
+        received[pos] = 0
+        planted[pos] = word[pos]
+    for pos in positions[erasures:]:
+        planted[pos] = rng.randrange(1, 256)
+        received[pos] ^= planted[pos]
+    synd = ref.table_syndromes(poly, received, fcr, nk)
+    return Word(poly, fcr, nk, n, synd, planted, erased, codeword=word, received=received)
+
+
 def sequence_word(rng, syndromes, profile):
     poly, fcr, nk, n = profile
     return Word(poly, fcr, nk, n, list(syndromes[:nk]) + [0] * (ref.NK_MAX - nk))
@@ -58,6 +108,7 @@ async def start(dut):
     dut.rst_n.value = 0
     dut.in_valid.value = 0
     dut.in_syndromes.value = 0
+    dut.in_erasures.value = 0
     dut.in_nk.value = 0
     dut.in_red.value = 0
     dut.in_ctx_fill.value = 0
@@ -67,48 +118,84 @@ async def start(dut):
     await FallingEdge(dut.clk)
 
 
-def check_result(dut, word, locator, evaluator, length, syndromes, ctx):
+def expected_result(word):
+    """Psi (Psi_0 = 1) and L that the solver must give up to a scale."""
+    f = word.erase_count
+    points = word.points
+    if f <= word.nk:
+        return ref.errata_solver(word.poly, word.syndromes[: word.nk], word.nk, points)
+    # Over n - k erasures only the first n - k points have a step to run in
+    psi = [1]
+    for point in points[: word.nk]:
+        psi = ref.tables(word.poly).poly_mul(psi, [1, point])
+    return psi, word.nk
+
+
+def check_result(dut, word, locator, evaluator, length, erasures, syndromes, ctx):
     """Compare one result with the references; returns a list of problems."""
     problems = []
     t = word.t
-    ref_locator, ref_length = ref.berlekamp_massey(word.poly, word.syndromes[: word.nk])
-    errors = "none planted" if word.errors is None else len(word.errors)
-    label = f"poly {word.poly:#x} fcr {word.fcr} nk {word.nk} n {word.n} errors {errors}"
+    f = word.erase_count
+    errors = "none planted" if word.errors is None else len(word.errors) - len(word.erased)
+    label = f"poly {word.poly:#x} fcr {word.fcr} nk {word.nk} n {word.n} errors {errors} erasures {f}"
 
     if syndromes != word.syndromes:
         problems.append(f"{label}: syndromes not passed on")
     if ctx != word.ctx:
         problems.append(f"{label}: context not passed on")
-    if length != ref_length:
-        problems.append(f"{label}: L {length}, reference {ref_length}")
-    planted = word.errors is not None and len(word.errors) <= t
-    if planted and length != len(word.errors):
-        problems.append(f"{label}: L {length} for {len(word.errors)} errors")
+    if erasures != f:
+        problems.append(f"{label}: f {erasures}")
+    want_psi, want_length = expected_result(word)
+    if length != want_length:
+        problems.append(f"{label}: L {length}, reference {want_length}")
     if locator[0] == 0:
-        problems.append(f"{label}: Lambda_0 is zero")
-        return problems
-    if ref_length > t:
+        problems.append(f"{label}: Psi_0 is zero")
         return problems
 
-    # Locator, unique up to the scale when L <= t
-    got = ref.normalize(word.poly, locator)
-    if got != ref.normalize(word.poly, ref_locator):
-        problems.append(f"{label}: Lambda {got}, reference {ref_locator}")
-    if planted:
-        from_positions = ref.locator_from_positions(word.poly, word.n, list(word.errors))
-        if got != from_positions:
-            problems.append(f"{label}: Lambda {got}, from the error positions {from_positions}")
+    # Psi and Omega, both divided by Psi_0
+    tab = ref.tables(word.poly)
+    scale = tab.inv(locator[0])
+    got_psi = ref.scale_by(word.poly, locator, scale)
+    got_omega = ref.scale_by(word.poly, evaluator, scale)
+    if got_psi != (want_psi + [0] * (ref.NK_MAX + 1))[: ref.NK_MAX + 1]:
+        problems.append(f"{label}: Psi {ref.normalize(word.poly, locator)}, reference {want_psi}")
+    want_omega = ref.evaluator(word.poly, word.syndromes, want_psi, word.nk)
+    want_omega = (want_omega + [0] * ref.NK_MAX)[: ref.NK_MAX]
+    if got_omega != want_omega:
+        problems.append(f"{label}: Omega {got_omega}, S*Psi mod x^nk {want_omega}")
 
-    # Evaluator, with the same scale as the locator
-    want_omega = ref.evaluator(word.poly, word.syndromes, locator, word.nk)
-    want_omega = (want_omega + [0] * ref.T_MAX)[: ref.T_MAX]
-    if evaluator != want_omega:
-        problems.append(f"{label}: Omega {evaluator}, S*Lambda mod x^nk {want_omega}")
-    if planted:
+    # Without erasures, the textbook Berlekamp-Massey as a second reference
+    if f == 0:
+        bm_locator, bm_length = ref.berlekamp_massey(word.poly, word.syndromes[: word.nk])
+        if length != bm_length:
+            problems.append(f"{label}: L {length}, textbook Berlekamp-Massey {bm_length}")
+        elif bm_length <= t and ref.normalize(word.poly, locator) != ref.normalize(word.poly, bm_locator):
+            problems.append(f"{label}: Lambda {got_psi}, textbook Berlekamp-Massey {bm_locator}")
+
+    # Within reach, the roots are the planted positions and the values correct
+    if word.errors is None or f > word.nk:
+        return problems
+    error_count = len(word.errors) - f
+    if 2 * error_count + f > word.nk:
+        return problems
+    if length != error_count + f:
+        problems.append(f"{label}: L {length} for {error_count} errors and {f} erasures")
+    from_positions = ref.locator_from_positions(word.poly, word.n, list(word.errors))
+    if ref.normalize(word.poly, locator) != from_positions:
+        problems.append(f"{label}: Psi {got_psi}, from the errata positions {from_positions}")
+    if word.codeword is None:
         for pos, value in word.errors.items():
             found = ref.forney(word.poly, locator, evaluator, word.fcr, word.n, pos)
             if found != value:
                 problems.append(f"{label}: Forney value at index {pos} is {found}, planted {value}")
+    else:
+        corrected = ref.errata_correct(word.poly, word.n, word.fcr, locator, evaluator, word.received)
+        if corrected != word.codeword:
+            problems.append(f"{label}: Psi and Omega do not correct the word to its codeword")
+        decoded = ref.reedsolo_decode(word.poly, word.fcr, word.nk, word.received, word.erased)
+        if decoded != corrected:
+            problems.append(f"{label}: reedsolo decodes to another word")
+        word.decoded_checked = True
     return problems
 
 
@@ -133,12 +220,14 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
             current = queue.popleft()
             current.ctx_fill = random.getrandbits(ctx_width)
             dut.in_syndromes.value = ref.pack(current.syndromes)
+            dut.in_erasures.value = ref.pack_erasures(current.erase_count, current.points)
             dut.in_nk.value = current.nk
             dut.in_red.value = ref.pack(ref.red_constants(current.poly))
             dut.in_ctx_fill.value = current.ctx_fill
         dut.in_valid.value = int(current is not None)
         if current is None:
             dut.in_syndromes.value = random.getrandbits(256)
+            dut.in_erasures.value = random.getrandbits(len(dut.in_erasures))
             dut.in_ctx_fill.value = random.getrandbits(ctx_width)
 
         if stall_left > 0:
@@ -162,6 +251,7 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
                 int(dut.out_locator.value),
                 int(dut.out_evaluator.value),
                 int(dut.out_length.value),
+                int(dut.out_erasures.value),
                 int(dut.out_syndromes.value),
                 int(dut.out_ctx.value),
             )
@@ -176,13 +266,14 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
             if ready:
                 in_flight.popleft()
                 seen_valid = False
-                locator, evaluator, length, syndromes, ctx = payload
+                locator, evaluator, length, erasures, syndromes, ctx = payload
                 problems += check_result(
                     dut,
                     word,
-                    ref.unpack(locator, ref.T_MAX + 1),
-                    ref.unpack(evaluator, ref.T_MAX),
+                    ref.unpack(locator, ref.NK_MAX + 1),
+                    ref.unpack(evaluator, ref.NK_MAX),
                     length,
+                    erasures,
                     ref.unpack(syndromes, ref.NK_MAX),
                     ctx,
                 )
@@ -349,6 +440,7 @@ async def test_reset_mid_word(dut):
     word = error_word(rng, 3, ref.random_profile(rng, nk=32))
     word.ctx_fill = 0
     dut.in_syndromes.value = ref.pack(word.syndromes)
+    dut.in_erasures.value = 0
     dut.in_nk.value = word.nk
     dut.in_red.value = ref.pack(ref.red_constants(word.poly))
     dut.in_valid.value = 1
@@ -370,3 +462,151 @@ async def test_reset_mid_word(dut):
         await FallingEdge(dut.clk)
     words = [error_word(rng, rng.randint(0, 8)) for _ in range(20)]
     await run_words(dut, words)
+
+
+def latency_summary(words):
+    spread = {}
+    for word in words:
+        spread[word.latency - word.nk] = spread.get(word.latency - word.nk, 0) + 1
+    return ", ".join(f"nk + {extra}: {count}" for extra, count in sorted(spread.items()))
+
+
+def shortened_n(rng, least):
+    return 255 if rng.random() < 0.4 else rng.randint(least, 254)
+
+
+@cocotb.test()
+async def test_erasures_every_pair(dut):
+    """nk = 32: every e and f with 2e + f <= 32, and 2e + f of 33 and 34, each as
+    a codeword checked against reedsolo and as bare syndromes."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    nk = ref.NK_MAX
+    pairs = [(e, f) for f in range(nk + 1) for e in range((nk - f) // 2 + 1)]
+    pairs += [(e, f) for f in range(nk + 1) for e in range(nk) if 2 * e + f in (nk + 1, nk + 2)]
+    words = []
+    for errors, erasures in pairs:
+        poly = rng.choice(ref.EXHAUSTIVE_POLYS)
+        fcr = rng.choice([0, 1, 120, rng.randrange(256)])
+        profile = (poly, fcr, nk, shortened_n(rng, nk + 1))
+        words.append(erased_codeword_word(rng, errors, erasures, profile))
+        words.append(errata_word(rng, errors, erasures, profile))
+    done = await run_words(dut, words, in_gap=0.1, out_ready_rate=0.8)
+    assert len(done) == len(words)
+    within = sum(1 for e, f in pairs if 2 * e + f <= nk)
+    decoded = sum(w.decoded_checked for w in done)
+    dut._log.info(f"checked {len(done)} words over {len(pairs)} pairs, {within} of them within reach, "
+                  f"{decoded} codewords corrected and compared with reedsolo; "
+                  f"cycles from accept to valid: {latency_summary(done)}")
+    assert within == 289 and len(pairs) == within + 33 and decoded == within
+
+
+@cocotb.test()
+async def test_erasures_small_odd_n(dut):
+    """Small and odd n, odd and even nk, k = 1, errors and erasures within reach
+    and just past it."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    k_one = 0
+    for _ in range(400):
+        n = rng.choice([3, 5, 7, 9, 15, 17, 31, 33, 35, 41, 63, rng.randrange(3, 80, 2)])
+        nk = rng.randint(2, min(ref.NK_MAX, n - 1))
+        if rng.random() < 0.3:
+            nk = min(ref.NK_MAX, n - 1)
+        k_one += nk == n - 1
+        erasures = rng.randint(0, nk)
+        reach = (nk - erasures) // 2
+        errors = rng.choice([rng.randint(0, reach), reach, reach + 1])
+        errors = min(errors, n - erasures)
+        profile = (rng.choice(ref.EXHAUSTIVE_POLYS), rng.choice([0, 1, rng.randrange(256)]), nk, n)
+        words.append(erased_codeword_word(rng, errors, erasures, profile))
+    done = await run_words(dut, words, in_gap=0.1, out_ready_rate=0.7)
+    assert len(done) == len(words)
+    decoded = sum(w.decoded_checked for w in done)
+    dut._log.info(f"checked {len(done)} words, {k_one} with k = 1, {decoded} corrected and compared "
+                  f"with reedsolo; cycles from accept to valid: {latency_summary(done)}")
+    assert k_one >= 20 and decoded >= len(done) // 2
+
+
+@cocotb.test()
+async def test_erasures_fields(dut):
+    """Every primitive polynomial with first roots 0, 1, 120 and random,
+    codewords with errors and erasures within reach, against reedsolo."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    for poly in ref.PRIMITIVE_POLYS:
+        for fcr in (0, 1, 120, rng.randrange(256)):
+            nk = rng.randint(2, ref.NK_MAX)
+            n = shortened_n(rng, nk + 1)
+            erasures = rng.randint(1, nk)
+            errors = rng.randint(0, (nk - erasures) // 2)
+            words.append(erased_codeword_word(rng, errors, erasures, (poly, fcr, nk, n)))
+    done = await run_words(dut, words, out_ready_rate=0.6)
+    decoded = sum(w.decoded_checked for w in done)
+    dut._log.info(f"checked {len(done)} words over {len(ref.PRIMITIVE_POLYS)} polynomials, "
+                  f"{decoded} corrected and compared with reedsolo")
+    assert decoded == len(words)
+
+
+@cocotb.test()
+async def test_erasures_over_nk(dut):
+    """f above nk, up to n and past 32 points: L = nk, Psi from the first nk
+    points, f passed on whole."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    for _ in range(150):
+        nk = rng.randint(2, ref.NK_MAX)
+        n = rng.randint(nk + 1, 255)
+        erasures = rng.randint(nk + 1, min(n, nk + 40)) if rng.random() < 0.7 else rng.randint(nk + 1, n)
+        profile = (rng.choice(ref.EXHAUSTIVE_POLYS), rng.randrange(256), nk, n)
+        errors = rng.randint(0, min(4, n - erasures))
+        words.append(errata_word(rng, errors, erasures, profile))
+    done = await run_words(dut, words, in_gap=0.1, out_ready_rate=0.7)
+    over_points = sum(1 for w in done if w.erase_count > ref.ERASE_POINTS)
+    dut._log.info(f"checked {len(done)} words, {over_points} with f > 32")
+    assert over_points >= 10
+
+
+@cocotb.test()
+async def test_erasures_backpressure(dut):
+    """Mixed profiles with errors and erasures under long output stalls."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    for _ in range(300):
+        nk = rng.randint(2, ref.NK_MAX)
+        profile = (rng.choice(ref.EXHAUSTIVE_POLYS), rng.randrange(256), nk, shortened_n(rng, nk + 1))
+        erasures = rng.randint(0, nk)
+        errors = rng.randint(0, (nk - erasures) // 2 + 1)
+        words.append(errata_word(rng, errors, erasures, profile))
+    await run_words(dut, words, in_gap=0.3, out_ready_rate=0.3, stall_burst=40)
+
+
+@cocotb.test()
+async def test_erasures_cycles(dut):
+    """Back-to-back words at every nk from 2 to 32, f of 0, 1, nk / 2, nk and
+    over nk: cycles from accept to valid and the word period."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    for nk in range(2, ref.NK_MAX + 1):
+        for erasures in sorted({0, 1, nk // 2, nk, nk + 1}):
+            profile = (rng.choice(ref.EXHAUSTIVE_POLYS), rng.randrange(256), nk, 255)
+            errors = max(0, (nk - erasures) // 2) if erasures <= nk else 0
+            words.append(errata_word(rng, errors, erasures, profile))
+    done = await run_words(dut, words)
+    for word in done:
+        assert word.latency <= word.nk + LATENCY_EXTRA_MAX, f"nk {word.nk} f {word.erase_count}: {word.latency}"
+    by_f = {}
+    for word in done:
+        kind = "f = 0" if word.erase_count == 0 else ("f > nk" if word.erase_count > word.nk else "0 < f <= nk")
+        by_f.setdefault(kind, set()).add(word.latency - word.nk)
+    dut._log.info("cycles from accept to valid: " + "; ".join(
+        f"{kind}: nk + {'/'.join(map(str, sorted(extra)))}" for kind, extra in sorted(by_f.items())))
+    periods = [b.accept_cycle - a.accept_cycle for a, b in zip(done, done[1:])]
+    spare = sorted({period - word.nk for word, period in zip(done, periods)})
+    dut._log.info(f"word period at full rate: nk + {'/'.join(map(str, spare))} cycles")
+    assert max(spare) <= LATENCY_EXTRA_MAX
