@@ -1,137 +1,185 @@
-// Root search and Forney error values, one word at a time. A few setup cycles
-// derive the powers of alpha for the word's field, then eight lanes of
-// locator terms step through the positions lowest first, eight per cycle, so
-// the k-th root found goes to entry L-1-k of the ascending error list. Roots
-// leave the current block one per cycle into a Horner evaluator of Omega that
-// runs beside the one pipelined inverter.
+// Root search and Forney values of the errata locator, in stream order. The
+// eight lanes start on stream indices 0 to 7 after six set-up steps that
+// raise each lane's point X to the power of every term, then step eight
+// indices per cycle, so the root count and every root's index are known when
+// the scan ends and the word is offered to the correction stream. Roots leave
+// one per cycle into a Horner evaluator of Omega beside the one pipelined
+// inverter, and each value is written to the correction stream's root bank of
+// the word as it comes out.
 module cbt_chien
   import cbt_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  kes_chien_valid,
-    output logic                  kes_chien_ready,
-    input  locator_t              kes_chien_locator,
-    input  evaluator_t            kes_chien_evaluator,
-    input  logic       [NK_W-1:0] kes_chien_length,
-    input  syndromes_t            kes_chien_syndromes,
-    input  word_ctx_t             kes_chien_ctx,
-    output logic                  chien_correct_valid,
-    input  logic                  chien_correct_ready,
-    output err_list_t             chien_correct_errors,
-    output syndromes_t            chien_correct_syndromes,
-    output word_ctx_t             chien_correct_ctx
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 kes_chien_valid,
+    output logic                                 kes_chien_ready,
+    input  errata_t                              kes_chien_locator,
+    input  errata_eval_t                         kes_chien_evaluator,
+    input  logic         [             NK_W-1:0] kes_chien_length,
+    input  logic         [      ERASE_CNT_W-1:0] kes_chien_erasures,
+    input  syndromes_t                           kes_chien_syndromes,
+    input  word_ctx_t                            kes_chien_ctx,
+    output logic                                 chien_correct_valid,
+    input  logic                                 chien_correct_ready,
+    output logic                                 chien_correct_bank,
+    output logic                                 chien_correct_accepted,
+    output logic         [             NK_W-1:0] chien_correct_count,
+    output logic         [      ERASE_CNT_W-1:0] chien_correct_erasures,
+    output syndromes_t                           chien_correct_syndromes,
+    output word_ctx_t                            chien_correct_ctx,
+    output logic                                 chien_correct_clear,
+    output logic                                 chien_correct_root_valid,
+    output logic                                 chien_correct_root_bank,
+    output logic         [$clog2(NK_MAX)-1:0]    chien_correct_root_slot,
+    output logic         [            POS_W-1:0] chien_correct_root_index,
+    output logic                                 chien_correct_value_valid,
+    output logic                                 chien_correct_value_bank,
+    output logic         [$clog2(NK_MAX)-1:0]    chien_correct_value_slot,
+    output gf_t                                  chien_correct_value,
+    input  logic                                 correct_chien_release_valid,
+    input  logic                                 correct_chien_release_bank
 );
 
   localparam int unsigned LANES = 8;
   localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned TERMS = T_MAX + 1;
-  localparam int unsigned COL_Y = TERMS;
-  localparam int unsigned COL_W = TERMS + 1;
-  localparam int unsigned COLS = TERMS + 2;
-  localparam int unsigned FCR_POWER = TERMS;
-  localparam int unsigned POWERS = TERMS + 1;
-  localparam int unsigned CHAIN_HALF = T_MAX / 2;
-  localparam int unsigned HORNER_STAGES = T_MAX - 1;
+  localparam int unsigned TERMS = NK_MAX + 1;
+  localparam int unsigned COL_X = TERMS;
+  localparam int unsigned COLS = TERMS + 1;
+  localparam int unsigned INIT_STEPS = $clog2(TERMS);
+  localparam int unsigned CHAIN_THIRD = (NK_MAX + 2) / 3;
+  localparam int unsigned SLOT_W = $clog2(NK_MAX);
+  localparam int unsigned BLOCK_DEPTH = 4;
+  localparam int unsigned HORNER_STAGES = NK_MAX - 1;
+  localparam int unsigned EXP_STAGES = SYM_W;
+  localparam int unsigned DEN_STAGE = EXP_STAGES + 1;
   localparam int unsigned INV_LATENCY = cbt_gf_pkg::GF_INV_LATENCY;
   localparam int unsigned INV_FEED = HORNER_STAGES - INV_LATENCY;
-  localparam int unsigned SLOT_W = $clog2(T_MAX);
-  localparam int unsigned PREROLL_STEPS = LANE_W;
-  localparam logic [1:0] SETUP_LAST = 2'd1;
-  localparam logic [1:0] PREROLL_LAST = 2'(PREROLL_STEPS - 1);
+  localparam logic [2:0] INIT_LAST = 3'(INIT_STEPS - 1);
 
-  typedef enum logic [2:0] {
-    ST_IDLE    = 3'd0,
-    ST_SETUP   = 3'd1,
-    ST_PREROLL = 3'd2,
-    ST_SCAN    = 3'd3,
-    ST_DRAIN   = 3'd4,
-    ST_DONE    = 3'd5
+  typedef enum logic [1:0] {
+    ST_IDLE = 2'd0,
+    ST_INIT = 2'd1,
+    ST_SCAN = 2'd2,
+    ST_TAIL = 2'd3
   } state_e;
+
+  // One block of the scan with at least one root
+  typedef struct packed {
+    logic [LANES-1:0]            mask;
+    logic [POS_W-1:0]            index;
+    logic [LANES-1:0][SYM_W-1:0] point;
+    logic [LANES-1:0][SYM_W-1:0] odd;
+  } block_t;
 
   // Multiply by alpha^-1: a right shift, folding in p(x) when bit 0 is set
   function automatic gf_t times_alpha_inv(input gf_t value, input gf_t fold);
     return {1'b0, value[SYM_W-1:1]} ^ (value[0] ? fold : '0);
   endfunction
 
-  // Pre-roll step that writes a lane: lane m is written at step floor(log2 m)
-  function automatic int unsigned lane_step(input int unsigned lane);
-    return $clog2(lane + 1) - 1;
+  // alpha_top times alpha^-steps, the point of stream index steps
+  function automatic gf_t point_of(input gf_t top, input gf_t fold, input int unsigned steps);
+    gf_t point;
+    point = top;
+    for (int unsigned i = 0; i < LANES - 1; i++) begin
+      if (i < steps) begin
+        point = times_alpha_inv(point, fold);
+      end
+    end
+    return point;
   endfunction
 
   state_e                                    state_q;
-  logic       [              1:0]            step_q;
+  logic         [                   2:0]     step_q;
+  logic                                      load;
 
+  // Word
   word_ctx_t                                 ctx_q;
   syndromes_t                                syndromes_q;
-  evaluator_t                                omega_q;
-  logic       [         NK_W-1:0]            length_q;
-  logic                                      degree_ok_q;
+  errata_eval_t                              omega_q;
+  logic         [              NK_W-1:0]     length_q;
+  logic         [       ERASE_CNT_W-1:0]     erasures_q;
+  logic         [             SYM_W-1:0]     exponent_q;
+  logic                                      locator_ok_q;
+  logic                                      locator_ok_d;
   gf_red_t                                   red;
   gf_t                                       alpha_inv;
 
-  gf_t                                       power_q       [         POWERS];
-  gf_t                                       power_d       [         POWERS];
+  // Banks of the correction stream
+  logic         [                   1:0]     bank_busy_q;
+  logic                                      bank_next_q;
+  logic                                      bank_q;
+  logic                                      clear_q;
 
-  gf_t                                       lane_q        [          LANES] [COLS];
-  logic                                      lane_enable   [          LANES];
+  // Lanes
+  gf_t                                       power_q       [TERMS];
+  gf_t                                       power_d       [TERMS];
+  gf_t                                       base_q        [LANES];
+  gf_t                                       lane_q        [LANES] [COLS];
+  logic         [             LANES-1:0]     lane_hit;
+  gf_t                                       lane_odd      [LANES];
 
-  logic       [        POS_W-1:0]            scan_index_q;
+  // Scan
+  logic         [             POS_W-1:0]     scan_index_q;
+  logic         [             POS_W-1:0]     scan_left_q;
   logic                                      scan_last;
   logic                                      scan_advance;
+  logic         [              NK_W-1:0]     found_q;
+  logic         [              NK_W-1:0]     found_d;
+  logic                                      header_valid_q;
+  logic                                      accepted_q;
 
-  logic       [        LANES-1:0]            lane_hit;
-  gf_t                                       lane_odd      [          LANES];
-  logic       [        LANES-1:0]            block_mask_q;
-  logic       [        POS_W-1:0]            block_index_q;
-  gf_t                                       block_y_q     [          LANES];
-  gf_t                                       block_w_q     [          LANES];
-  gf_t                                       block_odd_q   [          LANES];
-
-  logic       [        LANES-1:0]            pending;
-  logic       [        LANES-1:0]            pending_rest;
-  logic       [       LANE_W-1:0]            serve_lane;
-  logic                                      serve_any;
+  // Blocks with roots and the serializer
+  block_t                                    block_in;
+  block_t                                    block;
+  logic                                      block_push;
+  logic                                      block_push_ready;
+  logic                                      block_valid;
+  logic                                      block_pop;
+  // Queue occupancy, read by the bound assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [$clog2(BLOCK_DEPTH+1)-1:0] block_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [             LANES-1:0]     served_mask_q;
+  logic         [             LANES-1:0]     pending;
+  logic         [             LANES-1:0]     pending_rest;
+  logic         [            LANE_W-1:0]     serve_lane;
   logic                                      serve_root;
-  logic                                      block_free;
-  logic       [          T_W-1:0]            served_q;
-  logic       [       SLOT_W-1:0]            serve_slot;
+  logic         [              NK_W-1:0]     served_q;
 
   logic                                      root_valid_q;
-  logic       [       SLOT_W-1:0]            root_slot_q;
-  gf_t                                       root_y_q;
-  gf_t                                       root_w_q;
+  logic         [            SLOT_W-1:0]     root_slot_q;
+  logic         [             POS_W-1:0]     root_index_q;
+  gf_t                                       root_point_q;
   gf_t                                       root_odd_q;
 
+  // Forney
   logic                                      horner_valid_q[1:HORNER_STAGES];
-  logic       [       SLOT_W-1:0]            horner_slot_q [1:HORNER_STAGES];
-  gf_t                                       horner_y_q    [1:HORNER_STAGES];
+  logic         [            SLOT_W-1:0]     horner_slot_q [1:HORNER_STAGES];
+  gf_t                                       horner_point_q[1:HORNER_STAGES];
   gf_t                                       horner_acc_q  [1:HORNER_STAGES];
-  gf_t                                       horner_acc_d  [1:HORNER_STAGES];
   gf_t                                       horner_product[1:HORNER_STAGES];
-  gf_t                                       horner_den_q  [     1:INV_FEED];
+  gf_t                                       exp_acc_q     [1:EXP_STAGES];
+  gf_t                                       exp_base_q    [1:EXP_STAGES];
+  gf_t                                       exp_odd_q     [1:EXP_STAGES];
+  gf_t                                       exp_product   [2:EXP_STAGES];
+  gf_t                                       den_q         [DEN_STAGE:INV_FEED];
   gf_t                                       den_product;
-  logic       [HORNER_STAGES-1:0]            horner_busy;
-
+  logic         [     HORNER_STAGES-1:0]     horner_busy;
   // Inverter status, read by the bound assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      inv_valid;
   gf_red_t                                   inv_red;
-  logic       [       SLOT_W-1:0]            inv_slot;
+  logic         [            SLOT_W-1:0]     inv_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   gf_t                                       inv_value;
   gf_t                                       error_value;
-
+  logic                                      value_valid_q;
+  logic         [            SLOT_W-1:0]     value_slot_q;
+  gf_t                                       value_q;
   logic                                      drained;
-  logic                                      accepted_q;
-  logic       [          T_W-1:0]            count_q;
-  logic       [        T_MAX-1:0][POS_W-1:0] list_index_q;
-  logic       [        T_MAX-1:0][SYM_W-1:0] list_value_q;
-
-  logic                                      load;
 
   assign load            = kes_chien_ready && kes_chien_valid;
-  assign kes_chien_ready = (state_q == ST_IDLE);
+  assign kes_chien_ready = (state_q == ST_IDLE) && !bank_busy_q[bank_next_q];
   assign red             = ctx_q.hdr.prof.red;
   assign alpha_inv       = {1'b1, ctx_q.hdr.prof.user.poly[SYM_W-1:1]};
 
@@ -144,38 +192,23 @@ module cbt_chien
       case (state_q)
         ST_IDLE: begin
           if (load) begin
-            state_q <= ST_SETUP;
+            state_q <= ST_INIT;
             step_q  <= '0;
           end
         end
-        ST_SETUP: begin
-          if (step_q == SETUP_LAST) begin
-            state_q <= ST_PREROLL;
-            step_q  <= '0;
-          end else begin
-            step_q <= step_q + 1'b1;
-          end
-        end
-        ST_PREROLL: begin
-          if (step_q == PREROLL_LAST) begin
+        ST_INIT: begin
+          if (step_q == INIT_LAST) begin
             state_q <= ST_SCAN;
-            step_q  <= '0;
-          end else begin
-            step_q <= step_q + 1'b1;
           end
+          step_q <= step_q + 1'b1;
         end
         ST_SCAN: begin
           if (scan_advance && scan_last) begin
-            state_q <= ST_DRAIN;
+            state_q <= ST_TAIL;
           end
         end
-        ST_DRAIN: begin
-          if (drained) begin
-            state_q <= ST_DONE;
-          end
-        end
-        ST_DONE: begin
-          if (chien_correct_ready) begin
+        ST_TAIL: begin
+          if (drained && !header_valid_q) begin
             state_q <= ST_IDLE;
           end
         end
@@ -190,162 +223,263 @@ module cbt_chien
       syndromes_q <= kes_chien_syndromes;
       omega_q     <= kes_chien_evaluator;
       length_q    <= kes_chien_length;
+      erasures_q  <= kes_chien_erasures;
+      exponent_q  <= (kes_chien_ctx.hdr.prof.user.fcr == '0) ? SYM_W'(254)
+          : kes_chien_ctx.hdr.prof.user.fcr - 1'b1;
     end
   end
 
-  // Locator degree must equal L, and L must be within t
-  always_ff @(posedge clk) begin
-    if (state_q == ST_SETUP && step_q == '0) begin
-      degree_ok_q <= 1'b0;
-      if (length_q <= NK_W'(ctx_q.hdr.prof.t) && length_q <= NK_W'(T_MAX)) begin
-        degree_ok_q <= 1'b1;
-        for (int unsigned j = 0; j < TERMS; j++) begin
-          if (NK_W'(j) == length_q && lane_q[0][j] == '0) begin
-            degree_ok_q <= 1'b0;
-          end
-          if (NK_W'(j) > length_q && lane_q[0][j] != '0) begin
-            degree_ok_q <= 1'b0;
-          end
-        end
+  // Bank per word, free again when the correction stream is done with it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_busy_q <= '0;
+      bank_next_q <= 1'b0;
+      bank_q      <= 1'b0;
+      clear_q     <= 1'b0;
+    end else begin
+      clear_q <= load;
+      if (correct_chien_release_valid) begin
+        bank_busy_q[correct_chien_release_bank] <= 1'b0;
+      end
+      if (load) begin
+        bank_busy_q[bank_next_q] <= 1'b1;
+        bank_next_q              <= !bank_next_q;
+        bank_q                   <= bank_next_q;
       end
     end
   end
 
-  // Powers of alpha: alpha^-j for term j, alpha^fcr for the Forney factor.
-  // The chain runs in two halves to keep each setup cycle near one multiply;
-  // each pre-roll step then squares every power in place.
+  // Locator acceptance: the erasure limit, 2L - f within n - k and a degree
+  // of exactly L. Lane 0 still holds the locator in the first set-up step.
+  always_comb begin
+    logic [NK_W+ERASE_CNT_W-1:0] reach;
+    reach        = (NK_W + ERASE_CNT_W)'(ctx_q.hdr.prof.nk) + (NK_W + ERASE_CNT_W)'(erasures_q);
+    locator_ok_d = (length_q <= NK_W'(NK_MAX))
+        && ((NK_W + ERASE_CNT_W)'({length_q, 1'b0}) <= reach)
+        && !(ctx_q.hdr.prof.user.erase_en
+             && erasures_q > ERASE_CNT_W'(ctx_q.hdr.prof.user.erase_max));
+    for (int unsigned j = 0; j < TERMS; j++) begin
+      if (NK_W'(j) == length_q && lane_q[0][NK_MAX-j] == '0) begin
+        locator_ok_d = 1'b0;
+      end
+      if (NK_W'(j) > length_q && lane_q[0][NK_MAX-j] != '0) begin
+        locator_ok_d = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_INIT && step_q == '0) begin
+      locator_ok_q <= locator_ok_d;
+    end
+  end
+
+  // Scan steps alpha^(-8u) for term u. The chain of alpha^-1 steps runs in
+  // thirds of at most 11 links, because 16 links in one set-up cycle missed
+  // the clock in synthesis, and three squarings follow.
   always_comb begin
     gf_t chain;
     chain = '0;
-    for (int unsigned j = 0; j < POWERS; j++) begin
-      power_d[j] = power_q[j];
+    for (int unsigned u = 0; u < TERMS; u++) begin
+      power_d[u] = power_q[u];
     end
-    if (state_q == ST_SETUP && step_q == '0) begin
-      chain = 8'h01;
-      for (int unsigned j = 1; j <= CHAIN_HALF; j++) begin
+    if (step_q == 3'd0) begin
+      chain      = 8'h01;
+      power_d[0] = 8'h01;
+      for (int unsigned u = 1; u <= CHAIN_THIRD; u++) begin
         chain      = times_alpha_inv(chain, alpha_inv);
-        power_d[j] = chain;
+        power_d[u] = chain;
       end
-      power_d[FCR_POWER] = ctx_q.hdr.prof.alpha_fcr;
-    end else if (state_q == ST_SETUP) begin
-      chain = power_q[CHAIN_HALF];
-      for (int unsigned j = CHAIN_HALF + 1; j <= T_MAX; j++) begin
+    end else if (step_q == 3'd1) begin
+      chain = power_q[CHAIN_THIRD];
+      for (int unsigned u = CHAIN_THIRD + 1; u <= 2 * CHAIN_THIRD; u++) begin
         chain      = times_alpha_inv(chain, alpha_inv);
-        power_d[j] = chain;
+        power_d[u] = chain;
+      end
+    end else if (step_q == 3'd2) begin
+      chain = power_q[2*CHAIN_THIRD];
+      for (int unsigned u = 2 * CHAIN_THIRD + 1; u <= NK_MAX; u++) begin
+        chain      = times_alpha_inv(chain, alpha_inv);
+        power_d[u] = chain;
       end
     end else begin
-      for (int unsigned j = 0; j < POWERS; j++) begin
-        power_d[j] = cbt_gf_pkg::gf_sq_f(power_q[j], red);
+      for (int unsigned u = 0; u < TERMS; u++) begin
+        power_d[u] = cbt_gf_pkg::gf_sq_f(power_q[u], red);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == ST_SETUP || state_q == ST_PREROLL) begin
+    if (state_q == ST_INIT) begin
       power_q <= power_d;
     end
   end
 
-  // Locator lanes. Lane m holds the terms for position 8c+m. Pre-roll step g
-  // fills lanes 2^g to 2^(g+1)-1 from lanes 0 to 2^g-1 times alpha^(-j 2^g),
-  // and the scan steps every lane by alpha^(-8j).
+  // Lanes. Column u of lane m holds Psi_(32-u) X^u for the lane's point X,
+  // so the columns sum to X^32 Psi(X^-1), and column COL_X holds X itself.
+  // Set-up step b multiplies the columns whose u has bit b set by X^(2^b).
   for (genvar m = 0; m < LANES; m++) begin : g_lane
-    localparam int unsigned STEP = (m == 0) ? 0 : lane_step(m);
-    localparam int unsigned SOURCE = (m == 0) ? 0 : m - (1 << STEP);
-
     gf_t lane_d[COLS];
+    logic lane_live;
 
-    if (m == 0) begin : g_first
-      assign lane_enable[m] = load || scan_advance;
-    end else begin : g_rest
-      assign lane_enable[m] = scan_advance || (state_q == ST_PREROLL && step_q == 2'(STEP));
+    // Point of stream index m, X = alpha^(n-1-m)
+    always_ff @(posedge clk) begin
+      if (load) begin
+        base_q[m] <= point_of(kes_chien_ctx.hdr.prof.alpha_top,
+                              {1'b1, kes_chien_ctx.hdr.prof.user.poly[SYM_W-1:1]}, m);
+      end else if (state_q == ST_INIT) begin
+        base_q[m] <= cbt_gf_pkg::gf_sq_f(base_q[m], red);
+      end
     end
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
-      gf_t source;
-      gf_t product;
+      logic column_step;
+      gf_t  product;
 
-      assign source = (state_q == ST_PREROLL) ? lane_q[SOURCE][c] : lane_q[m][c];
+      if (c == COL_X) begin : g_point_step
+        assign column_step = (step_q == 3'd0);
+      end else begin : g_term_step
+        assign column_step = ((c >> step_q) & 1) != 0;
+      end
 
       if (c == 0) begin : g_constant
-        assign product = source;
+        assign product = lane_q[m][c];
       end else begin : g_multiply
         gf_t factor;
 
-        if (c < TERMS) begin : g_term
-          assign factor = power_q[c];
-        end else if (c == COL_Y) begin : g_position
-          assign factor = power_q[1];
-        end else begin : g_fcr
-          assign factor = power_q[FCR_POWER];
+        if (c == COL_X) begin : g_point
+          assign factor = (state_q == ST_INIT) ? base_q[m] : power_q[1];
+        end else begin : g_term
+          assign factor = (state_q == ST_INIT) ? base_q[m] : power_q[c];
         end
 
         cbt_gf_mul u_gf_mul (
-            .a_in       (source),
+            .a_in       (lane_q[m][c]),
             .b_in       (factor),
             .red_in     (red),
             .product_out(product)
         );
       end
 
-      if (m == 0) begin : g_load
-        if (c < TERMS) begin : g_term_load
-          assign lane_d[c] = load ? kes_chien_locator[c] : product;
-        end else begin : g_one_load
-          assign lane_d[c] = load ? 8'h01 : product;
+      if (c == COL_X) begin : g_point_load
+        assign lane_d[c] = load ? 8'h01 : product;
+      end else begin : g_term_load
+        assign lane_d[c] = load ? kes_chien_locator[NK_MAX-c] : product;
+      end
+
+      always_ff @(posedge clk) begin
+        if (load || scan_advance || (state_q == ST_INIT && column_step)) begin
+          lane_q[m][c] <= lane_d[c];
         end
-      end else begin : g_step
-        assign lane_d[c] = product;
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (lane_enable[m]) begin
-        lane_q[m] <= lane_d;
-      end
-    end
-
-    // Evaluation of the lane; lanes past position n-1 never hit
-    logic lane_live;
-
-    if (m == 0) begin : g_live_first
-      assign lane_live = 1'b1;
-    end else begin : g_live_rest
-      assign lane_live = (scan_index_q >= POS_W'(m));
-    end
+    // Evaluation; lanes at or past index n never hit
+    assign lane_live = (scan_left_q > POS_W'(m));
 
     always_comb begin
       gf_t sum;
       gf_t odd;
       sum = '0;
       odd = '0;
-      for (int unsigned j = 0; j < TERMS; j++) begin
-        sum ^= lane_q[m][j];
-        if (j % 2 == 1) begin
-          odd ^= lane_q[m][j];
+      for (int unsigned u = 0; u < TERMS; u++) begin
+        sum ^= lane_q[m][u];
+        if (u % 2 == 1) begin
+          odd ^= lane_q[m][u];
         end
       end
       lane_odd[m] = odd;
-      lane_hit[m] = (sum == '0) && lane_live && degree_ok_q;
+      lane_hit[m] = (sum == '0) && lane_live && locator_ok_q;
     end
   end
 
-  // Scan position, index of lane 0 in the current block
-  assign scan_last    = (scan_index_q < POS_W'(LANES));
-  assign scan_advance = (state_q == ST_SCAN) && block_free;
+  // Scan position. A block with roots waits while the block queue is full.
+  assign scan_last    = (scan_left_q <= POS_W'(LANES));
+  assign block_push   = (state_q == ST_SCAN) && (lane_hit != '0);
+  assign scan_advance = (state_q == ST_SCAN) && ((lane_hit == '0) || block_push_ready);
 
   always_ff @(posedge clk) begin
-    if (state_q == ST_SETUP && step_q == '0) begin
-      scan_index_q <= ctx_q.hdr.prof.user.n - 1'b1;
+    if (state_q == ST_INIT && step_q == '0) begin
+      scan_index_q <= '0;
+      scan_left_q  <= ctx_q.hdr.prof.user.n;
     end else if (scan_advance) begin
-      scan_index_q <= scan_index_q - POS_W'(LANES);
+      scan_index_q <= scan_index_q + POS_W'(LANES);
+      scan_left_q  <= scan_left_q - POS_W'(LANES);
     end
   end
 
-  // Root block and serializer. A block with several roots holds the scan
-  // while they leave one per cycle. Hits are gated by the degree check, and
-  // a nonzero locator of degree L has at most L roots, so the list never
-  // overflows.
+  always_comb begin
+    found_d = found_q;
+    for (int unsigned m = 0; m < LANES; m++) begin
+      found_d = found_d + NK_W'(lane_hit[m]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      found_q <= '0;
+    end else if (scan_advance) begin
+      found_q <= found_d;
+    end
+  end
+
+  // Word header, offered once the scan has counted every root
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_valid_q <= 1'b0;
+    end else if (scan_advance && scan_last) begin
+      header_valid_q <= 1'b1;
+    end else if (chien_correct_ready) begin
+      header_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_advance && scan_last) begin
+      accepted_q <= locator_ok_q && (found_d == length_q);
+    end
+  end
+
+  assign chien_correct_valid     = header_valid_q;
+  assign chien_correct_bank      = bank_q;
+  assign chien_correct_accepted  = accepted_q;
+  assign chien_correct_count     = found_q;
+  assign chien_correct_erasures  = erasures_q;
+  assign chien_correct_syndromes = syndromes_q;
+  assign chien_correct_ctx       = ctx_q;
+
+  // Blocks with roots
+  always_comb begin
+    block_in.mask  = lane_hit;
+    block_in.index = scan_index_q;
+    for (int unsigned m = 0; m < LANES; m++) begin
+      block_in.point[m] = lane_q[m][COL_X];
+      block_in.odd[m]   = lane_odd[m];
+    end
+  end
+
+  cbt_fifo #(
+      .WIDTH($bits(block_t)),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_block_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (block_push),
+      .in_ready (block_push_ready),
+      .in_data  (block_in),
+      .out_valid(block_valid),
+      .out_ready(block_pop),
+      .out_data (block),
+      .count    (block_count),
+      .clear    (1'b0)
+  );
+
+  // Serializer, lowest lane first, which is stream order
+  assign pending      = block_valid ? (block.mask & ~served_mask_q) : '0;
+  assign pending_rest = pending & (pending - 1'b1);
+  assign serve_root   = (pending != '0);
+  assign block_pop    = serve_root && (pending_rest == '0);
+
   always_comb begin
     serve_lane = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
@@ -355,40 +489,18 @@ module cbt_chien
     end
   end
 
-  assign pending      = block_mask_q;
-  assign pending_rest = pending & (pending - 1'b1);
-  assign serve_any    = (pending != '0);
-  assign serve_root   = serve_any;
-  assign block_free   = (pending_rest == '0);
-  assign serve_slot   = SLOT_W'(length_q - NK_W'(served_q) - 1'b1);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      block_mask_q <= '0;
-    end else if (load) begin
-      block_mask_q <= '0;
-    end else if (scan_advance) begin
-      block_mask_q <= lane_hit;
-    end else if (serve_any) begin
-      block_mask_q <= pending_rest;
+      served_mask_q <= '0;
+    end else if (block_pop) begin
+      served_mask_q <= '0;
+    end else if (serve_root) begin
+      served_mask_q <= served_mask_q | (LANES'(1) << serve_lane);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_advance) begin
-      block_index_q <= scan_index_q;
-      for (int unsigned m = 0; m < LANES; m++) begin
-        block_y_q[m]   <= lane_q[m][COL_Y];
-        block_w_q[m]   <= lane_q[m][COL_W];
-        block_odd_q[m] <= lane_odd[m];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      served_q <= '0;
-    end else if (load) begin
+    if (load) begin
       served_q <= '0;
     end else if (serve_root) begin
       served_q <= served_q + 1'b1;
@@ -405,43 +517,43 @@ module cbt_chien
 
   always_ff @(posedge clk) begin
     if (serve_root) begin
-      root_slot_q <= serve_slot;
-      root_y_q    <= block_y_q[serve_lane];
-      root_w_q    <= block_w_q[serve_lane];
-      root_odd_q  <= block_odd_q[serve_lane];
+      root_slot_q  <= SLOT_W'(served_q);
+      root_index_q <= block.index + POS_W'(serve_lane);
+      root_point_q <= block.point[serve_lane];
+      root_odd_q   <= block.odd[serve_lane];
     end
   end
 
-  // Forney. Lambda'(X^-1) = X Lambda_odd(X^-1), so the value is
-  // Omega(X^-1) / (X^fcr Lambda_odd(X^-1)). Omega is evaluated by Horner's
-  // rule, and the denominator enters the inverter at the stage that makes its
-  // inverse come out beside the last Horner stage.
-  cbt_gf_mul u_den_mul (
-      .a_in       (root_odd_q),
-      .b_in       (root_w_q),
-      .red_in     (red),
-      .product_out(den_product)
-  );
+  // The bank's counters restart with the word. The previous word of the bank
+  // was released and its last value written before this load.
+  assign chien_correct_clear      = clear_q;
+  assign chien_correct_root_valid = root_valid_q;
+  assign chien_correct_root_bank  = bank_q;
+  assign chien_correct_root_slot  = root_slot_q;
+  assign chien_correct_root_index = root_index_q;
 
+  // Forney. With R(X) = X^31 Omega(X^-1) and the odd columns P(X) =
+  // X^31 Psi'(X^-1), the value is X^(1-fcr) R(X) / P(X). Horner's rule gives
+  // R(X), and X^(fcr-1) P(X) enters the inverter at the stage that makes its
+  // inverse come out beside the last Horner stage.
   for (genvar s = 1; s <= HORNER_STAGES; s++) begin : g_horner
+    gf_t acc_in;
+    gf_t point_in;
+
     if (s == 1) begin : g_head
-      cbt_gf_mul u_gf_mul (
-          .a_in       (omega_q[T_MAX-1]),
-          .b_in       (root_y_q),
-          .red_in     (red),
-          .product_out(horner_product[s])
-      );
+      assign acc_in   = omega_q[0];
+      assign point_in = root_point_q;
     end else begin : g_body
-      cbt_gf_mul u_gf_mul (
-          .a_in       (horner_acc_q[s-1]),
-          .b_in       (horner_y_q[s-1]),
-          .red_in     (red),
-          .product_out(horner_product[s])
-      );
+      assign acc_in   = horner_acc_q[s-1];
+      assign point_in = horner_point_q[s-1];
     end
 
-    assign horner_acc_d[s]  = horner_product[s] ^ omega_q[T_MAX-1-s];
-    assign horner_busy[s-1] = horner_valid_q[s];
+    cbt_gf_mul u_gf_mul (
+        .a_in       (acc_in),
+        .b_in       (point_in),
+        .red_in     (red),
+        .product_out(horner_product[s])
+    );
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -456,26 +568,70 @@ module cbt_chien
     if (s == 1) begin : g_head_data
       always_ff @(posedge clk) begin
         if (root_valid_q) begin
-          horner_slot_q[s] <= root_slot_q;
-          horner_y_q[s]    <= root_y_q;
-          horner_acc_q[s]  <= horner_acc_d[s];
-          horner_den_q[s]  <= den_product;
+          horner_slot_q[s]  <= root_slot_q;
+          horner_point_q[s] <= root_point_q;
+          horner_acc_q[s]   <= horner_product[s] ^ omega_q[s];
         end
       end
     end else begin : g_body_data
       always_ff @(posedge clk) begin
         if (horner_valid_q[s-1]) begin
-          horner_slot_q[s] <= horner_slot_q[s-1];
-          horner_y_q[s]    <= horner_y_q[s-1];
-          horner_acc_q[s]  <= horner_acc_d[s];
+          horner_slot_q[s]  <= horner_slot_q[s-1];
+          horner_point_q[s] <= horner_point_q[s-1];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_q[s];
         end
       end
+    end
 
-      if (s <= INV_FEED) begin : g_den
-        always_ff @(posedge clk) begin
-          if (horner_valid_q[s-1]) begin
-            horner_den_q[s] <= horner_den_q[s-1];
-          end
+    assign horner_busy[s-1] = horner_valid_q[s];
+  end
+
+  // X^(fcr-1) by squaring, one exponent bit per stage
+  for (genvar e = 1; e <= EXP_STAGES; e++) begin : g_exp
+    if (e == 1) begin : g_head
+      always_ff @(posedge clk) begin
+        if (root_valid_q) begin
+          exp_acc_q[e]  <= exponent_q[0] ? root_point_q : 8'h01;
+          exp_base_q[e] <= cbt_gf_pkg::gf_sq_f(root_point_q, red);
+          exp_odd_q[e]  <= root_odd_q;
+        end
+      end
+    end else begin : g_body
+      cbt_gf_mul u_gf_mul (
+          .a_in       (exp_acc_q[e-1]),
+          .b_in       (exp_base_q[e-1]),
+          .red_in     (red),
+          .product_out(exp_product[e])
+      );
+
+      always_ff @(posedge clk) begin
+        if (horner_valid_q[e-1]) begin
+          exp_acc_q[e]  <= exponent_q[e-1] ? exp_product[e] : exp_acc_q[e-1];
+          exp_base_q[e] <= cbt_gf_pkg::gf_sq_f(exp_base_q[e-1], red);
+          exp_odd_q[e]  <= exp_odd_q[e-1];
+        end
+      end
+    end
+  end
+
+  cbt_gf_mul u_den_mul (
+      .a_in       (exp_acc_q[EXP_STAGES]),
+      .b_in       (exp_odd_q[EXP_STAGES]),
+      .red_in     (red),
+      .product_out(den_product)
+  );
+
+  for (genvar s = DEN_STAGE; s <= INV_FEED; s++) begin : g_den
+    if (s == DEN_STAGE) begin : g_product
+      always_ff @(posedge clk) begin
+        if (horner_valid_q[s-1]) begin
+          den_q[s] <= den_product;
+        end
+      end
+    end else begin : g_carry
+      always_ff @(posedge clk) begin
+        if (horner_valid_q[s-1]) begin
+          den_q[s] <= den_q[s-1];
         end
       end
     end
@@ -487,7 +643,7 @@ module cbt_chien
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (horner_valid_q[INV_FEED]),
-      .in_operand (horner_den_q[INV_FEED]),
+      .in_operand (den_q[INV_FEED]),
       .in_red     (red),
       .in_tag     (horner_slot_q[INV_FEED]),
       .out_valid  (inv_valid),
@@ -504,36 +660,26 @@ module cbt_chien
       .product_out(error_value)
   );
 
-  // Error list, ascending stream index
-  always_ff @(posedge clk) begin
-    if (load) begin
-      list_index_q <= '0;
-      list_value_q <= '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      value_valid_q <= 1'b0;
     end else begin
-      if (serve_root) begin
-        list_index_q[serve_slot] <= block_index_q - POS_W'(serve_lane);
-      end
-      if (horner_valid_q[HORNER_STAGES]) begin
-        list_value_q[horner_slot_q[HORNER_STAGES]] <= error_value;
-      end
+      value_valid_q <= horner_valid_q[HORNER_STAGES];
     end
   end
-
-  assign drained = !serve_any && !root_valid_q && (horner_busy == '0);
 
   always_ff @(posedge clk) begin
-    if (state_q == ST_DRAIN && drained) begin
-      accepted_q <= degree_ok_q && (NK_W'(served_q) == length_q);
-      count_q    <= (degree_ok_q && (NK_W'(served_q) == length_q)) ? served_q : '0;
+    if (horner_valid_q[HORNER_STAGES]) begin
+      value_slot_q <= horner_slot_q[HORNER_STAGES];
+      value_q      <= error_value;
     end
   end
 
-  assign chien_correct_valid           = (state_q == ST_DONE);
-  assign chien_correct_errors.accepted = accepted_q;
-  assign chien_correct_errors.count    = count_q;
-  assign chien_correct_errors.index    = list_index_q;
-  assign chien_correct_errors.value    = list_value_q;
-  assign chien_correct_syndromes       = syndromes_q;
-  assign chien_correct_ctx             = ctx_q;
+  assign chien_correct_value_valid = value_valid_q;
+  assign chien_correct_value_bank  = bank_q;
+  assign chien_correct_value_slot  = value_slot_q;
+  assign chien_correct_value       = value_q;
+
+  assign drained = !block_valid && !root_valid_q && (horner_busy == '0) && !value_valid_q;
 
 endmodule

@@ -1,11 +1,13 @@
 // Correction stream of the hard path. Each word is read from the hard word
-// buffer one symbol per cycle, corrected from the error list, sent to the
-// output DMA up to byte k-1 and folded into a re-check of its nk syndromes,
-// and the decision stage then completes it or escalates it. A word of an
-// extrinsic-enabled profile also reads its LLR sums from the retention store
-// beside the buffer and streams n extrinsic symbols of C = {d} to the DMA.
-// The first parity error of a word restarts it from the retention store
-// alone, and the restarted run sends only the bytes and symbols not sent yet.
+// buffer one symbol per cycle as soon as the Chien stage has counted its
+// roots, corrected from the word's root bank, sent to the output DMA up to
+// byte k-1 and folded into a re-check of its nk syndromes, and the decision
+// stage then completes it or escalates it. Forney values still arrive while
+// the word streams, so a symbol waits at the correction stage until the
+// value of a root there has been written. A word of an extrinsic-enabled
+// profile also streams n extrinsic symbols of C = {d} to the DMA. The first
+// parity error of a word restarts it from the retention store, and the
+// restarted run sends only the bytes and symbols not sent yet.
 module cbt_correct
   import cbt_pkg::*;
 (
@@ -13,9 +15,23 @@ module cbt_correct
     input  logic                           rst_n,
     input  logic                           chien_correct_valid,
     output logic                           chien_correct_ready,
-    input  err_list_t                      chien_correct_errors,
+    input  logic                           chien_correct_bank,
+    input  logic                           chien_correct_accepted,
+    input  logic         [       NK_W-1:0] chien_correct_count,
+    input  logic         [ERASE_CNT_W-1:0] chien_correct_erasures,
     input  syndromes_t                     chien_correct_syndromes,
     input  word_ctx_t                      chien_correct_ctx,
+    input  logic                           chien_correct_clear,
+    input  logic                           chien_correct_root_valid,
+    input  logic                           chien_correct_root_bank,
+    input  logic  [$clog2(NK_MAX)-1:0]     chien_correct_root_slot,
+    input  logic         [      POS_W-1:0] chien_correct_root_index,
+    input  logic                           chien_correct_value_valid,
+    input  logic                           chien_correct_value_bank,
+    input  logic  [$clog2(NK_MAX)-1:0]     chien_correct_value_slot,
+    input  gf_t                            chien_correct_value,
+    output logic                           correct_chien_release_valid,
+    output logic                           correct_chien_release_bank,
     input  logic                           entry_hbuf_wr_en,
     input  logic         [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     input  logic         [      POS_W-1:0] entry_hbuf_wr_addr,
@@ -55,7 +71,8 @@ module cbt_correct
   localparam int unsigned WORD_DEPTH = 2;
   localparam int unsigned ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
   localparam int unsigned WORD_COUNT_W = $clog2(WORD_DEPTH + 1);
-  localparam int unsigned SLOT_W = $clog2(T_MAX);
+  localparam int unsigned SLOT_W = $clog2(NK_MAX);
+  localparam int unsigned BANKS = 2;
   localparam int unsigned PEND_W = 2;
 
   // One symbol on its way from the memories to the correction stage
@@ -64,15 +81,17 @@ module cbt_correct
     logic             first;
     logic             last;
     hard_sym_t        symbol;
-    sym_llr_t         llrs;
     logic             retry;
     logic             poison;
   } item_t;
 
   typedef struct packed {
-    err_list_t  errors;
-    syndromes_t syndromes;
-    word_ctx_t  ctx;
+    logic                   bank;
+    logic                   accepted;
+    logic [NK_W-1:0]        count;
+    logic [ERASE_CNT_W-1:0] erasures;
+    syndromes_t             syndromes;
+    word_ctx_t              ctx;
   } word_rec_t;
 
   typedef struct packed {
@@ -93,12 +112,13 @@ module cbt_correct
     ext_tag_t tag;
   } ext_beat_t;
 
-  // Hard symbol and reliability from the eight bit LLRs. The smallest
-  // magnitude is taken as a tree of pairs, because a chain of eight compares
-  // on the retention store's read data does not fit in the cycle.
-  function automatic hard_sym_t hard_from_llrs(input sym_llr_t llrs);
+  // Hard symbol, reliability and erasure mark from the eight bit LLRs. The
+  // smallest magnitude is taken as a tree of pairs, because a chain of eight
+  // compares on the retention store's read data does not fit in the cycle.
+  function automatic hard_sym_t hard_from_llrs(input sym_llr_t llrs, input logic erase_en);
     hard_sym_t                                 result;
     logic      [BITS_PER_SYM-1:0][REL_W-1:0] level;
+    result.erased = erase_en && (llrs == '0);
     for (int unsigned b = 0; b < BITS_PER_SYM; b++) begin
       result.hard[b] = llrs[b][LLR_W-1];
       level[b]       = llrs[b][LLR_W-1] ? -llrs[b] : llrs[b];
@@ -115,7 +135,7 @@ module cbt_correct
   // Read stage
   logic                            r_busy_q;
   logic                            r_retry_q;
-  logic                            r_ext_q;
+  logic                            r_erase_en_q;
   logic         [       POS_W-1:0] r_index_q;
   logic         [       POS_W-1:0] r_n_q;
   logic         [ HARD_SLOT_W-1:0] r_hard_slot_q;
@@ -130,19 +150,17 @@ module cbt_correct
   logic         [ HARD_SLOT_W-1:0] issue_hard_slot;
   logic         [  RET_SLOT_W-1:0] issue_ret_slot;
   logic                            issue_retry;
-  logic                            issue_ext;
   logic                            issue_last;
 
   // Memory stage
   logic                            m_valid_q;
   logic                            m_retry_q;
-  logic                            m_ext_q;
+  logic                            m_erase_en_q;
   logic                            m_first_q;
   logic                            m_last_q;
   logic         [       POS_W-1:0] m_index_q;
   hard_sym_t                       hbuf_data;
   logic                            hbuf_parity_error;
-  logic                            ret_parity_error;
   logic                            m_parity_error;
   item_t                           m_item;
 
@@ -161,9 +179,20 @@ module cbt_correct
   logic         [WORD_COUNT_W-1:0] word_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Root banks, written by the Chien stage
+  logic         [      POS_W-1:0]  root_index_q [BANKS][NK_MAX];
+  gf_t                             root_value_q [BANKS][NK_MAX];
+  logic         [       NK_W-1:0]  root_known_q [BANKS];
+  logic         [       NK_W-1:0]  value_known_q[BANKS];
+
   // Correction stage
   logic                            fix_enable;
-  logic         [         T_W-1:0] error_ptr;
+  logic         [        NK_W-1:0] error_ptr;
+  logic                            root_left;
+  logic                            root_known;
+  logic                            value_known;
+  logic                            root_here;
+  logic                            root_wait;
   logic                            error_hit;
   gf_t                             fix_value;
   gf_t                             out_symbol;
@@ -176,8 +205,9 @@ module cbt_correct
   logic                            ext_push;
   logic         [       POS_W-1:0] sent_q;
   logic         [       POS_W-1:0] ext_sent_q;
-  logic         [         T_W-1:0] error_ptr_q;
+  logic         [        NK_W-1:0] error_ptr_q;
   logic         [       SYM_W-1:0] corrected_q;
+  logic                            informative_fix;
   logic                            any_fix_q;
   logic                            all_high_q;
   logic                            retried_q;
@@ -220,6 +250,8 @@ module cbt_correct
   logic                            release_ok;
   logic                            release_escalate;
   logic                            fin_accepted_q;
+  logic         [ERASE_CNT_W-1:0]  fin_erasures_q;
+  logic                            fin_erase_limit;
   esc_req_t                        esc_req_q;
   logic                            esc_valid_q;
   logic                            fin_incomplete;
@@ -239,9 +271,8 @@ module cbt_correct
   logic                            result_valid_q;
   logic                            credit_valid_q;
   logic         [ HARD_SLOT_W-1:0] credit_slot_q;
+  logic                            release_bank_q;
   logic                            parity_error_q;
-  logic                            parity_both_q;
-  logic                            parity_second_q;
   logic                            escalated_q;
   logic                            screened_q;
 
@@ -261,7 +292,6 @@ module cbt_correct
   assign issue_hard_slot     = r_start ? chien_correct_ctx.hard_slot : r_hard_slot_q;
   assign issue_ret_slot      = r_start ? chien_correct_ctx.ret_slot : r_ret_slot_q;
   assign issue_retry         = r_start ? 1'b0 : r_retry_q;
-  assign issue_ext           = r_start ? chien_correct_ctx.hdr.prof.user.ext_en : r_ext_q;
   assign issue_last          = (issue_index == issue_n - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,13 +313,14 @@ module cbt_correct
   always_ff @(posedge clk) begin
     if (r_start) begin
       r_n_q         <= chien_correct_ctx.hdr.prof.user.n;
-      r_ext_q       <= chien_correct_ctx.hdr.prof.user.ext_en;
+      r_erase_en_q  <= chien_correct_ctx.hdr.prof.user.erase_en;
       r_hard_slot_q <= chien_correct_ctx.hard_slot;
       r_ret_slot_q  <= chien_correct_ctx.ret_slot;
     end
   end
 
-  assign correct_ret_rd_en   = r_issue && (issue_retry || issue_ext);
+  // The retention store is read in the second run only
+  assign correct_ret_rd_en   = r_issue && issue_retry;
   assign correct_ret_rd_slot = issue_ret_slot;
   assign correct_ret_rd_addr = issue_index;
 
@@ -307,10 +338,10 @@ module cbt_correct
       .parity_error (hbuf_parity_error)
   );
 
-  // Memory stage. The item that meets the first parity error of a word, in
-  // the buffer or in the retention store read beside it, is dropped, and the
-  // read stage starts the word again from the retention store. An error in
-  // that second run poisons the word, which streams on.
+  // Memory stage. The item that meets the first parity error of a word in
+  // the buffer is dropped, and the read stage starts the word again from the
+  // retention store. An error in that second run poisons the word, which
+  // streams on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_valid_q <= 1'b0;
@@ -321,23 +352,21 @@ module cbt_correct
 
   always_ff @(posedge clk) begin
     if (r_issue) begin
-      m_retry_q <= issue_retry;
-      m_ext_q   <= issue_ext;
+      m_retry_q    <= issue_retry;
+      m_erase_en_q <= r_erase_en_q;
       m_first_q <= (issue_index == '0);
       m_last_q  <= issue_last;
       m_index_q <= issue_index;
     end
   end
 
-  assign ret_parity_error = ret_correct_rd_valid && ret_correct_rd_parity_error;
-  assign m_parity_error = m_retry_q ? ret_parity_error
-      : (hbuf_parity_error || (m_ext_q && ret_parity_error));
+  assign m_parity_error = m_retry_q ? (ret_correct_rd_valid && ret_correct_rd_parity_error)
+      : hbuf_parity_error;
 
   assign m_item.index = m_index_q;
   assign m_item.first = m_first_q;
   assign m_item.last = m_last_q;
-  assign m_item.symbol = m_retry_q ? hard_from_llrs(ret_correct_rd_data) : hbuf_data;
-  assign m_item.llrs = ret_correct_rd_data;
+  assign m_item.symbol = m_retry_q ? hard_from_llrs(ret_correct_rd_data, m_erase_en_q) : hbuf_data;
   assign m_item.retry = m_retry_q;
   assign m_item.poison = m_retry_q && m_parity_error;
 
@@ -360,7 +389,10 @@ module cbt_correct
   );
 
   // Words between their first read and their decision
-  assign word_in.errors    = chien_correct_errors;
+  assign word_in.bank      = chien_correct_bank;
+  assign word_in.accepted  = chien_correct_accepted;
+  assign word_in.count     = chien_correct_count;
+  assign word_in.erasures  = chien_correct_erasures;
   assign word_in.syndromes = chien_correct_syndromes;
   assign word_in.ctx       = chien_correct_ctx;
 
@@ -380,22 +412,59 @@ module cbt_correct
       .clear    (1'b0)
   );
 
-  // Correction. The error list is ascending, so one comparison per symbol
-  // against the next unused entry finds every correction.
-  assign fix_enable = word.errors.accepted && !word.ctx.hdr.incomplete;
-  assign error_ptr = item.first ? '0 : error_ptr_q;
-  assign error_hit  = fix_enable && (error_ptr < word.errors.count)
-      && (word.errors.index[SLOT_W'(error_ptr)] == item.index);
-  assign fix_value = error_hit ? word.errors.value[SLOT_W'(error_ptr)] : '0;
-  assign fixed = (fix_value != '0);
-  assign out_symbol = item.symbol.hard ^ fix_value;
+  // Root banks. Indices and values arrive in stream order, so a count per
+  // bank says how far each is known.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_known_q  <= '{default: '0};
+      value_known_q <= '{default: '0};
+    end else begin
+      if (chien_correct_root_valid) begin
+        root_known_q[chien_correct_root_bank] <= NK_W'(chien_correct_root_slot) + 1'b1;
+      end
+      if (chien_correct_value_valid) begin
+        value_known_q[chien_correct_value_bank] <= NK_W'(chien_correct_value_slot) + 1'b1;
+      end
+      if (chien_correct_clear) begin
+        root_known_q[chien_correct_root_bank]  <= '0;
+        value_known_q[chien_correct_root_bank] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chien_correct_root_valid) begin
+      root_index_q[chien_correct_root_bank][chien_correct_root_slot] <= chien_correct_root_index;
+    end
+    if (chien_correct_value_valid) begin
+      root_value_q[chien_correct_value_bank][chien_correct_value_slot] <= chien_correct_value;
+    end
+  end
+
+  // Correction. The roots are ascending, so one comparison per symbol
+  // against the next unused root finds every correction. A symbol waits
+  // while the next root is not known yet, or is here and has no value yet.
+  assign fix_enable  = word.accepted && !word.ctx.hdr.incomplete;
+  assign error_ptr   = item.first ? '0 : error_ptr_q;
+  assign root_left   = fix_enable && (error_ptr < word.count);
+  assign root_known  = (error_ptr < root_known_q[word.bank]);
+  assign value_known = (error_ptr < value_known_q[word.bank]);
+  assign root_here   = (root_index_q[word.bank][SLOT_W'(error_ptr)] == item.index);
+  assign root_wait   = root_left && (!root_known || (root_here && !value_known));
+  assign error_hit   = root_left && root_known && root_here;
+  assign fix_value   = error_hit ? root_value_q[word.bank][SLOT_W'(error_ptr)] : '0;
+  assign fixed       = (fix_value != '0);
+  assign out_symbol  = item.symbol.hard ^ fix_value;
+
+  // Corrections at erased positions never count toward the screen
+  assign informative_fix = fixed && !item.symbol.erased;
 
   // A symbol moves on only when each output that takes it has room. The two
   // pushes are qualified by each other's ready, so neither output ever takes
   // a symbol that stays in the queue.
   assign d_send = (item.index < word.ctx.hdr.prof.user.k) && (item.index == sent_q);
   assign ext_send = word.ctx.hdr.prof.user.ext_en && (item.index == ext_sent_q);
-  assign d_offer = item_valid && word_valid && (!item.last || fin_free);
+  assign d_offer = item_valid && word_valid && !root_wait && (!item.last || fin_free);
   assign dma_push = d_offer && d_send && (!ext_send || ext_push_ready);
   assign ext_push = d_offer && ext_send && (!d_send || dma_push_ready);
   assign d_go = d_offer && (!d_send || dma_push_ready) && (!ext_send || ext_push_ready);
@@ -417,10 +486,11 @@ module cbt_correct
   always_ff @(posedge clk) begin
     if (d_go) begin
       recheck_q   <= recheck_d;
-      error_ptr_q <= error_ptr + T_W'(error_hit);
+      error_ptr_q <= error_ptr + NK_W'(error_hit);
       corrected_q <= (item.first ? '0 : corrected_q) + SYM_W'(fixed);
-      any_fix_q   <= (item.first ? 1'b0 : any_fix_q) || fixed;
-      all_high_q  <= (item.first ? 1'b1 : all_high_q) && (!fixed || item.symbol.rel >= screen_thr);
+      any_fix_q   <= (item.first ? 1'b0 : any_fix_q) || informative_fix;
+      all_high_q  <= (item.first ? 1'b1 : all_high_q)
+          && (!informative_fix || item.symbol.rel >= screen_thr);
       retried_q   <= (item.first ? 1'b0 : retried_q) || item.retry;
       poison_q    <= (item.first ? 1'b0 : poison_q) || item.poison;
     end
@@ -464,7 +534,8 @@ module cbt_correct
   assign correct_dma_seq     = dma_out.seq;
   assign correct_dma_rob_idx = dma_out.rob_idx;
 
-  // Extrinsic of C = {d}, with d the corrected symbol
+  // Extrinsic of C = {d}, with d the corrected symbol. With no competitor
+  // every value is s BETA, so the LLR sums are not needed.
   always_comb begin
     ext_cand_sym    = '0;
     ext_cand_sym[0] = out_symbol;
@@ -482,7 +553,7 @@ module cbt_correct
       .clear         (1'b0),
       .in_valid      (ext_push),
       .in_ready      (ext_push_ready),
-      .in_llr        (item.llrs),
+      .in_llr        ('0),
       .in_cand_sym   (ext_cand_sym),
       .in_cand_valid (EXT_CANDS'(1)),
       .in_cand_metric('0),
@@ -554,7 +625,8 @@ module cbt_correct
 
   assign takes_done = (!data_wait_q || data_last_take) && (!ext_wait_q || ext_last_take);
 
-  // Credit of the hard slot once the word's last symbol is through
+  // Credit of the hard slot and release of the root bank once the word's
+  // last symbol is through
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_valid_q <= 1'b0;
@@ -565,12 +637,15 @@ module cbt_correct
 
   always_ff @(posedge clk) begin
     if (d_go && item.last) begin
-      credit_slot_q <= word.ctx.hard_slot;
+      credit_slot_q  <= word.ctx.hard_slot;
+      release_bank_q <= word.bank;
     end
   end
 
-  assign correct_entry_credit_valid = credit_valid_q;
-  assign correct_entry_credit_slot = credit_slot_q;
+  assign correct_entry_credit_valid  = credit_valid_q;
+  assign correct_entry_credit_slot   = credit_slot_q;
+  assign correct_chien_release_valid = credit_valid_q;
+  assign correct_chien_release_bank  = release_bank_q;
 
   // Decision. The word's record moves into the escalation request register
   // with its last symbol, and the outcome is taken in the following cycle
@@ -610,12 +685,14 @@ module cbt_correct
     if (d_go && item.last) begin
       esc_req_q.ctx       <= word.ctx;
       esc_req_q.syndromes <= word.syndromes;
-      fin_accepted_q      <= word.errors.accepted;
+      fin_accepted_q      <= word.accepted;
+      fin_erasures_q      <= word.erasures;
     end
     if (fin_valid_q) begin
       esc_req_q.reason    <= fin_reason;
       esc_req_q.flags     <= fin_flags;
       esc_req_q.corrected <= corrected_q;
+      esc_req_q.erasures  <= fin_erasures_q;
     end
   end
 
@@ -634,10 +711,13 @@ module cbt_correct
   assign fin_copies = esc_req_q.ctx.hdr.copies;
   assign fin_nk = esc_req_q.ctx.hdr.prof.nk;
   assign fin_max_list = esc_req_q.ctx.hdr.prof.user.max_list;
+  assign fin_erase_limit = esc_req_q.ctx.hdr.prof.user.erase_en
+      && (fin_erasures_q > ERASE_CNT_W'(esc_req_q.ctx.hdr.prof.user.erase_max));
   assign screen = any_fix_q && all_high_q;
   assign poisoned = fin_poisoned || poison_q;
   assign final_ok = fin_accepted_q && recheck_zero && !screen;
-  assign escalate = !fin_incomplete && !poisoned && !final_ok && (fin_max_list != '0);
+  assign escalate = !fin_incomplete && !poisoned && !final_ok && !fin_erase_limit
+      && (fin_max_list != '0);
 
   always_comb begin
     if (!fin_accepted_q) begin
@@ -660,20 +740,15 @@ module cbt_correct
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_q  <= 1'b0;
-      parity_error_q  <= 1'b0;
-      parity_both_q   <= 1'b0;
-      parity_second_q <= 1'b0;
-      escalated_q     <= 1'b0;
-      screened_q      <= 1'b0;
+      result_valid_q <= 1'b0;
+      parity_error_q <= 1'b0;
+      escalated_q    <= 1'b0;
+      screened_q     <= 1'b0;
     end else begin
-      result_valid_q  <= release_ok;
-      parity_error_q  <= m_valid_q && m_parity_error;
-      parity_both_q   <= m_valid_q && !m_retry_q && m_ext_q && hbuf_parity_error
-          && ret_parity_error;
-      parity_second_q <= parity_both_q;
-      escalated_q     <= release_escalate;
-      screened_q      <= fin_valid_q && fin_flags.screened;
+      result_valid_q <= release_ok;
+      parity_error_q <= m_valid_q && m_parity_error;
+      escalated_q    <= release_escalate;
+      screened_q     <= fin_valid_q && fin_flags.screened;
     end
   end
 
@@ -682,7 +757,9 @@ module cbt_correct
       result_q          <= '0;
       result_q.rob_idx  <= esc_req_q.ctx.rob_idx;
       result_q.ret_slot <= esc_req_q.ctx.ret_slot;
-      result_q.flags    <= fin_flags;
+      result_q.flags       <= fin_flags;
+      result_q.erasures    <= fin_erasures_q;
+      result_q.erase_limit <= fin_erase_limit;
       if (fin_incomplete) begin
         result_q.status <= STATUS_FAILED;
         result_q.path   <= PATH_NONE;
@@ -701,9 +778,7 @@ module cbt_correct
   assign correct_rob_result = result_q;
   assign correct_esc_valid  = esc_valid_q;
   assign correct_esc_req    = esc_req_q;
-  // Errors of both memories in one read count one each. The second pulse
-  // trails by a cycle, which is free because the restart reads nothing then.
-  assign parity_error       = parity_error_q || parity_second_q;
+  assign parity_error       = parity_error_q;
   assign word_escalated     = escalated_q;
   assign word_screened      = screened_q;
 

@@ -45,7 +45,12 @@ module cbt_correct_sva
     input logic                       item_push,
     input logic                       item_push_ready,
     input logic                       item_pop,
-    input logic                       word_valid
+    input logic                       word_valid,
+    input logic                       read_retry,
+    input logic                       error_hit,
+    input logic                       value_known,
+    input logic                       root_left,
+    input logic                       root_wait
 );
 
   localparam int unsigned OPEN_W = 4;
@@ -146,6 +151,17 @@ module cbt_correct_sva
   a_retention_unasked :
   assert property (!correct_ret_rd_en |=> !ret_correct_rd_valid);
 
+  // The first run of a word reads the hard word buffer alone
+  a_retention_only_in_retry :
+  assert property (correct_ret_rd_en |-> read_retry);
+
+  // A value is applied only once written, and a symbol waits only for a root
+  a_value_written :
+  assert property (item_pop && error_hit |-> value_known);
+
+  a_wait_for_root :
+  assert property (root_wait |-> root_left && !item_pop);
+
   // Buffer banks and queues
   a_bank_free :
   assert property (entry_hbuf_wr_en && hbuf_read_enable |-> entry_hbuf_wr_slot != hbuf_read_slot);
@@ -185,6 +201,10 @@ module cbt_correct_sva
   a_esc_not_ok_path :
   assert property (correct_esc_valid
       |-> !correct_esc_req.ctx.hdr.incomplete && !correct_esc_req.flags.poisoned);
+
+  a_esc_within_erase_limit :
+  assert property (correct_esc_valid && correct_esc_req.ctx.hdr.prof.user.erase_en
+      |-> correct_esc_req.erasures <= ERASE_CNT_W'(correct_esc_req.ctx.hdr.prof.user.erase_max));
 
   a_corrected_only_ok :
   assert property (correct_rob_valid
@@ -245,5 +265,10 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .item_push                 (item_push),
     .item_push_ready           (item_push_ready),
     .item_pop                  (d_go),
-    .word_valid                (word_valid)
+    .word_valid                (word_valid),
+    .read_retry                (issue_retry),
+    .error_hit                 (error_hit),
+    .value_known               (value_known),
+    .root_left                 (root_left),
+    .root_wait                 (root_wait)
 );

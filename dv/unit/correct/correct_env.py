@@ -50,6 +50,8 @@ class Word:
     ret_first_errors: tuple = ()
     ext_en: bool = False
     beta: int = 0
+    erase_en: bool = False
+    erase_max: int = 0
     hard_slot: int = None
     ret_slot: int = None
     # Filled by the environment
@@ -76,32 +78,50 @@ class Word:
         return self.seq % ROB_DEPTH
 
     @property
+    def marks(self):
+        """Erased positions as word entry marks them: ERASE_EN and eight zero LLRs."""
+        if not self.erase_en:
+            return []
+        return [i for i, mags in enumerate(self.magnitudes) if not any(mags)]
+
+    @property
+    def erasures(self):
+        return len(self.marks)
+
+    @property
+    def erase_limit(self):
+        return self.erase_en and self.erasures > self.erase_max
+
+    @property
     def llrs(self):
         return [rs_ref.llrs_for(symbol, mags)
                 for symbol, mags in zip(self.received, self.magnitudes)]
 
     @property
     def retried(self):
-        return bool(self.hbuf_flips) or (self.ext_en and bool(self.ret_first_errors))
+        return bool(self.hbuf_flips)
 
     @property
     def parity_errors(self):
-        """Parity errors the word meets: those of the first run's first failing
-        read (one per memory), then every one of the second run."""
+        """Parity errors the word meets: the first run's flip in the hard word
+        buffer, then every one of the second run. The first run reads no LLR
+        sums, so ret_first_errors never meet a read."""
         if not self.retried:
             return 0
-        ret_first = set(self.ret_first_errors) if self.ext_en else set()
-        first = min(set(self.hbuf_flips) | ret_first)
-        return (first in self.hbuf_flips) + (first in ret_first) + len(self.ret_errors)
+        return 1 + len(self.ret_errors)
 
 
 def build_word(code, rng, seq, errors=0, *, positions=None, low=1, high=128,
-               error_magnitudes=None, scale=None, tamper=None, **options):
-    """A codeword with errors, its LLRs and the solver's outputs."""
+               error_magnitudes=None, scale=None, tamper=None, erased=(), zero_bits=None,
+               **options):
+    """A codeword with errors and lost symbols, its LLRs and the solver's
+    outputs. An erased position gets eight zero LLRs, and a bit in zero_bits
+    one zero LLR; either decides 0, as the channel's hard decision would."""
     message = [rng.randrange(256) for _ in range(code.k)]
     codeword = code.encode(message)
     if positions is None:
-        positions = rng.sample(range(code.n), errors)
+        free = [p for p in range(code.n) if p not in set(erased)]
+        positions = rng.sample(free, errors)
     injected = {p: rng.randint(1, 255) for p in positions}
     received = list(codeword)
     for p, value in injected.items():
@@ -109,24 +129,37 @@ def build_word(code, rng, seq, errors=0, *, positions=None, low=1, high=128,
     magnitudes = [rs_ref.random_magnitudes(rng, low, high) for _ in range(code.n)]
     if error_magnitudes is not None:
         for p, mags in error_magnitudes.items():
-            magnitudes[p] = mags
+            magnitudes[p] = list(mags)
+    for p in erased:
+        magnitudes[p] = [0] * rs_ref.SYM_W
+        received[p] = 0
+    for p, bits in (zero_bits or {}).items():
+        for b in bits:
+            magnitudes[p][b] = 0
+            received[p] &= ~(1 << b)
     syndromes = code.syndromes(received)
     if scale is None:
         scale = rng.randint(1, 255)
-    lam, omega, length = rs_ref.solver_outputs(code, syndromes, scale)
+    word = Word(code=code, seq=seq, received=received, magnitudes=magnitudes, lam=None,
+                omega=None, length=None, syndromes=syndromes, injected=injected, **options)
+    lam, omega, length = rs_ref.solver_outputs(code, syndromes, word.marks, scale)
     if tamper is not None:
         lam, omega, length = tamper(lam, omega, length)
-    word = Word(code=code, seq=seq, received=received, magnitudes=magnitudes, lam=lam,
-                omega=omega, length=length, syndromes=syndromes, injected=injected, **options)
+    word.lam, word.omega, word.length = lam, omega, length
     word.codeword = codeword
     word.message = message
     return word
 
 
+def decode(word):
+    """(accepted, {stream index: value}) of the reference on the word's solver outputs."""
+    return rs_ref.reference_decode(word.code, word.lam, word.omega, word.length, word.erasures,
+                                   word.erase_en, word.erase_max)
+
+
 def corrected_word(word):
     """The n symbols the stream sends on, with the corrections it applies."""
-    code = word.code
-    accepted, errors = rs_ref.reference_decode(code, word.lam, word.omega, word.length)
+    accepted, errors = decode(word)
     fixes = {} if word.incomplete or not accepted else {i: v for i, v in errors.items() if v}
     out = list(word.received)
     for i, value in fixes.items():
@@ -143,14 +176,17 @@ def expected_ext(word):
 def expected(word):
     """(data bytes, outcome tuple) of a word under the unit's rules."""
     code = word.code
-    accepted, errors = rs_ref.reference_decode(code, word.lam, word.omega, word.length)
+    accepted, errors = decode(word)
     fixes = {} if word.incomplete or not accepted else {i: v for i, v in errors.items() if v}
     out = list(word.received)
     for i, value in fixes.items():
         out[i] ^= value
     recheck_zero = not any(code.syndromes(out))
     rel = word.rel
-    screen = bool(fixes) and all(rel[i] >= word.thr for i in fixes)
+    marks = set(word.marks)
+    informative = [i for i in fixes if i not in marks]
+    screen = bool(informative) and all(rel[i] >= word.thr for i in informative)
+    f, limit = word.erasures, int(word.erase_limit)
     retried = word.retried
     poisoned = word.poisoned or (retried and bool(word.ret_errors))
     flags = flags_value(combined=word.copies != 0,
@@ -158,16 +194,16 @@ def expected(word):
                         retried=retried, poisoned=poisoned,
                         screened=screen and not word.incomplete and not poisoned)
     if word.incomplete:
-        outcome = ("rob", STATUS_FAILED, PATH_NONE, flags, 0)
+        outcome = ("rob", STATUS_FAILED, PATH_NONE, flags, 0, f, limit)
     elif poisoned:
-        outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0)
+        outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0, f, limit)
     elif accepted and recheck_zero and not screen:
-        outcome = ("rob", STATUS_OK, PATH_HARD, flags, len(fixes))
-    elif word.max_list >= 1:
+        outcome = ("rob", STATUS_OK, PATH_HARD, flags, len(fixes), f, limit)
+    elif word.max_list >= 1 and not limit:
         reason = ESC_LOCATOR if not accepted else (ESC_RECHECK if not recheck_zero else ESC_SCREEN)
-        outcome = ("esc", reason, flags, len(fixes))
+        outcome = ("esc", reason, flags, len(fixes), f)
     else:
-        outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0)
+        outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0, f, limit)
     return out[: code.k], outcome, accepted
 
 
@@ -211,7 +247,7 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
-        for name in ("kes_valid", "hbuf_wr_en", "ret_rd_valid", "ret_rd_parity_error",
+        for name in ("kes_valid", "hbuf_wr_en", "hbuf_wr_erased", "ret_rd_valid", "ret_rd_parity_error",
                      "dma_ready", "esc_ready", "ext_ready"):
             getattr(dut, name).value = 0
         dut.screen_thr.value = self.thr
@@ -255,20 +291,24 @@ class Env:
             dut.kes_locator.value = 0
             dut.kes_evaluator.value = 0
             dut.kes_length.value = 0
+            dut.kes_erasures.value = 0
             dut.kes_syndromes.value = 0
             profile = {"poly": 0, "fcr": 0, "n": 0, "k": 0, "nk": 0, "t": 0,
-                       "red": [0] * 7, "alpha_fcr": 0, "alpha_1mfcr": 0, "roots": [0] * 32}
+                       "red": [0] * 7, "alpha_fcr": 0, "alpha_1mfcr": 0, "alpha_top": 0,
+                       "roots": [0] * 32}
             max_list = tag = copies = length_error = incomplete = poisoned = 0
-            ext_en = beta = 0
+            ext_en = beta = erase_en = erase_max = 0
             seq = rob_idx = ret_slot = hard_slot = 0
         else:
             dut.kes_locator.value = rs_ref.pack(word.lam, 8)
             dut.kes_evaluator.value = rs_ref.pack(word.omega, 8)
             dut.kes_length.value = word.length
+            dut.kes_erasures.value = word.erasures
             dut.kes_syndromes.value = rs_ref.pack(word.syndromes, 8)
             profile = word.code.profile()
             max_list, tag, copies = word.max_list, word.seq & 0xFFFF, word.copies
             ext_en, beta = word.ext_en, word.beta
+            erase_en, erase_max = word.erase_en, word.erase_max
             length_error, incomplete, poisoned = word.length_error, word.incomplete, word.poisoned
             seq, rob_idx, ret_slot, hard_slot = word.seq, word.rob_idx, word.ret_slot, word.hard_slot
         dut.prof_poly.value = profile["poly"]
@@ -278,6 +318,9 @@ class Env:
         dut.prof_max_list.value = max_list
         dut.prof_ext_en.value = int(ext_en)
         dut.prof_beta.value = beta
+        dut.prof_erase_en.value = int(erase_en)
+        dut.prof_erase_max.value = erase_max
+        dut.prof_alpha_top.value = profile["alpha_top"]
         dut.prof_red.value = rs_ref.pack(profile["red"], 8)
         dut.prof_alpha_fcr.value = profile["alpha_fcr"]
         dut.prof_alpha_1mfcr.value = profile["alpha_1mfcr"]
@@ -358,10 +401,9 @@ class Env:
             word = self.retry_active.get(slot)
             error = False
             if word is not None:
-                # A non-extrinsic word reads the store in its second run only
-                run = word.runs - 1 if word.ext_en else word.runs
-                errors = word.ret_first_errors if run == 0 else word.ret_errors
-                error = run <= 1 and address in errors
+                # Every word reads the store in its second run only
+                assert word.hbuf_flips, f"retention read of word {word.seq} without a restart"
+                error = word.runs == 1 and address in word.ret_errors
             dut.ret_rd_parity_error.value = int(error)
             self.ret_reads.append((slot, address))
         else:
@@ -403,7 +445,8 @@ class Env:
             word = min(matches, key=lambda w: w.seq)
             self.check_taken(word)
             word.outcomes.append(("rob", int(dut.rob_status.value), int(dut.rob_path.value),
-                                  int(dut.rob_flags.value), int(dut.rob_corrected.value)))
+                                  int(dut.rob_flags.value), int(dut.rob_corrected.value),
+                                  int(dut.rob_erasures.value), int(dut.rob_erase_limit.value)))
             word.rob_extra = (int(dut.rob_ret_slot.value), int(dut.rob_list_size.value),
                               int(dut.rob_passes.value))
 
@@ -413,7 +456,7 @@ class Env:
         if esc_valid:
             payload = (int(dut.esc_seq.value), int(dut.esc_reason.value), int(dut.esc_flags.value),
                        int(dut.esc_corrected.value), int(dut.esc_syndromes.value),
-                       int(dut.esc_ret_slot.value))
+                       int(dut.esc_ret_slot.value), int(dut.esc_erasures.value))
             if self.esc_waiting is not None:
                 assert payload == self.esc_waiting, "escalation request changed while stalled"
             elif payload[0] in self.words:
@@ -423,7 +466,7 @@ class Env:
                 self.esc_waiting = None
                 word = self.words.get(payload[0])
                 assert word is not None, f"escalation of unknown sequence number {payload[0]}"
-                word.outcomes.append(("esc", payload[1], payload[2], payload[3]))
+                word.outcomes.append(("esc", payload[1], payload[2], payload[3], payload[6]))
                 word.esc_extra = (payload[4], payload[5])
         else:
             assert self.esc_waiting is None, "escalation valid dropped before its handshake"
@@ -470,6 +513,7 @@ class Env:
             dut.hbuf_wr_addr.value = i
             dut.hbuf_wr_hard.value = word.received[i]
             dut.hbuf_wr_rel.value = rs_ref.reliability(llrs)
+            dut.hbuf_wr_erased.value = int(word.erase_en and not any(llrs))
             self.entry_index += 1
             if self.entry_index == word.code.n:
                 self.flip_pending = [(word.hard_slot, a) for a in word.hbuf_flips]
@@ -509,7 +553,8 @@ class Env:
         faults = list(self.errors)
         for word in (words if words is not None else self.words.values()):
             data, outcome, _ = expected(word)
-            name = f"word {word.seq} (n={word.code.n}, k={word.code.k}, {len(word.injected)} errors)"
+            name = (f"word {word.seq} (n={word.code.n}, k={word.code.k}, {len(word.injected)} errors, "
+                    f"{word.erasures} erasures)")
             got = [b for b, _ in word.data]
             lasts = [last for _, last in word.data]
             if got != data:

@@ -1,7 +1,10 @@
-"""Reference Reed-Solomon hard decoder for the root search and correction tests.
+"""Reference Reed-Solomon errors-and-erasures decoder for the root search and
+correction tests.
 
-Field arithmetic uses log tables built here from p(x); codewords and the final
-decode of correctable words come from galois, so the two are independent.
+Field arithmetic uses log tables built here from p(x), and the errata locator
+follows the Berlekamp-Massey form of the interface specification (Erasures).
+Codewords and the final decode of correctable words come from galois and
+reedsolo, so the checks are independent of this file.
 """
 
 import random
@@ -10,24 +13,24 @@ import sys
 import numpy as np
 
 
-def _import_galois():
-    """Import galois past cocotb's assertion rewriting, which breaks the
+def _import_without_rewrite(name):
+    """Import a module past cocotb's assertion rewriting, which breaks the
     asserts inside galois's JIT-compiled functions."""
     hooks = [hook for hook in sys.meta_path if type(hook).__name__ == "AssertionRewritingHook"]
     for hook in hooks:
         sys.meta_path.remove(hook)
     try:
-        import galois  # noqa: PLC0415
+        module = __import__(name)
     finally:
         sys.meta_path[:0] = hooks
-    return galois
+    return module
 
 
-galois = _import_galois()
+galois = _import_without_rewrite("galois")
+reedsolo = _import_without_rewrite("reedsolo")
 
 SYM_W = 8
 RED_CONSTS = 7
-T_MAX = 16
 NK_MAX = 32
 
 
@@ -102,6 +105,7 @@ class Code:
             "red": self.gf.red(),
             "alpha_fcr": self.gf.power(self.fcr),
             "alpha_1mfcr": self.gf.power(1 - self.fcr),
+            "alpha_top": self.gf.power(self.n - 1),
             "roots": roots,
         }
 
@@ -112,6 +116,16 @@ class Code:
     def galois_decode(self, received):
         message, errors = self.rs.decode(self.field(received), errors=True)
         return [int(x) for x in np.asarray(message)], int(errors)
+
+    def reedsolo_decode(self, received, erased):
+        """Errors-and-erasures decode by reedsolo; the corrected n symbols or None."""
+        reedsolo.init_tables(prim=0x100 | self.poly, generator=2, c_exp=8)
+        try:
+            message, ecc, _ = reedsolo.rs_correct_msg(bytearray(received), self.nk, fcr=self.fcr,
+                                                       generator=2, erase_pos=list(erased))
+        except reedsolo.ReedSolomonError:
+            return None
+        return list(message) + list(ecc)
 
     def syndromes(self, word):
         """S_i = r(alpha^(fcr+i)), stream index 0 is the highest position."""
@@ -125,79 +139,98 @@ class Code:
         return result
 
 
-def berlekamp_massey(gf, syndromes):
-    """Return (Lambda coefficients, L) with Lambda(0) = 1."""
-    lam = [1]
-    prev = [1]
-    length = 0
-    shift = 1
-    prev_disc = 1
-    for r, _ in enumerate(syndromes):
-        disc = syndromes[r]
-        for i in range(1, length + 1):
-            if i < len(lam):
-                disc ^= gf.mul(lam[i], syndromes[r - i])
-        if disc == 0:
-            shift += 1
-            continue
-        scale = gf.mul(disc, gf.inv(prev_disc))
-        update = [0] * shift + [gf.mul(scale, c) for c in prev]
-        new = [0] * max(len(lam), len(update))
-        for i, c in enumerate(lam):
-            new[i] ^= c
-        for i, c in enumerate(update):
-            new[i] ^= c
-        if 2 * length <= r:
-            prev = lam
-            length = r + 1 - length
-            prev_disc = disc
-            shift = 1
-        else:
-            shift += 1
-        lam = new
-    while len(lam) > 1 and lam[-1] == 0:
-        lam.pop()
-    return lam, length
+def poly_mul(gf, a, b):
+    result = [0] * (len(a) + len(b) - 1)
+    for i, x in enumerate(a):
+        for j, y in enumerate(b):
+            result[i + j] ^= gf.mul(x, y)
+    return result
 
 
-def solver_outputs(code, syndromes, scale=1):
-    """What the solver hands over: scaled Lambda (17), Omega (16), L."""
+def errata_solver(code, syndromes, erased):
+    """Psi, Omega = S Psi mod x^(n-k) and L, as the specification's
+    Berlekamp-Massey started from the erasure locator Gamma."""
     gf = code.gf
-    lam, length = berlekamp_massey(gf, syndromes)
-    omega = [0] * code.nk
-    for i, s in enumerate(syndromes):
-        for j, c in enumerate(lam):
-            if i + j < code.nk:
+    nk = code.nk
+    gamma = [1]
+    for s in erased:
+        gamma = poly_mul(gf, gamma, [1, gf.power(code.n - 1 - s)])
+    f = len(erased)
+    psi = list(gamma)
+    prev = list(gamma)
+    length = f
+
+    def syndrome(i):
+        return syndromes[i] if 0 <= i < nk else 0
+
+    for r in range(f + 1, nk + 1):
+        delta = 0
+        for j in range(min(length, len(psi) - 1) + 1):
+            delta ^= gf.mul(psi[j], syndrome(r - 1 - j))
+        shifted = [0] + prev
+        if delta == 0:
+            prev = shifted
+            continue
+        update = [0] * max(len(psi), len(shifted))
+        for j, c in enumerate(psi):
+            update[j] ^= c
+        for j, c in enumerate(shifted):
+            update[j] ^= gf.mul(delta, c)
+        if 2 * length <= r - 1 + f:
+            inverse = gf.inv(delta)
+            prev = [gf.mul(c, inverse) for c in psi]
+            length = r - length + f
+        else:
+            prev = shifted
+        psi = update
+    omega = [0] * nk
+    for i, s in enumerate(syndromes[:nk]):
+        for j, c in enumerate(psi):
+            if i + j < nk:
                 omega[i + j] ^= gf.mul(s, c)
-    lam_out = [gf.mul(scale, c) for c in lam[: T_MAX + 1]] + [0] * (T_MAX + 1 - min(len(lam), T_MAX + 1))
-    omega_out = [gf.mul(scale, c) for c in omega[:T_MAX]] + [0] * (T_MAX - min(len(omega), T_MAX))
-    return lam_out, omega_out, length
+    while len(psi) > 1 and psi[-1] == 0:
+        psi.pop()
+    return psi, omega, length
 
 
-def reference_decode(code, lam, omega, length):
-    """Locator check, Chien search and Forney on the solver's outputs.
+def solver_outputs(code, syndromes, erased=(), scale=1):
+    """What the solver hands over: Psi (33 terms) and Omega (32) scaled by one
+    nonzero factor, and L. Terms past 32 of a locator with more than 32
+    erasures are dropped, as the unit then only looks at f."""
+    gf = code.gf
+    psi, omega, length = errata_solver(code, syndromes, sorted(erased))
+    psi_out = [gf.mul(scale, c) for c in psi[: NK_MAX + 1]]
+    psi_out += [0] * (NK_MAX + 1 - len(psi_out))
+    omega_out = [gf.mul(scale, c) for c in omega[:NK_MAX]] + [0] * (NK_MAX - len(omega))
+    return psi_out, omega_out, length
 
-    Returns (accepted, {stream index: error value}).
+
+def reference_decode(code, psi, omega, length, erasures=0, erase_en=False, erase_max=0):
+    """Locator acceptance, roots and Forney values on the solver's outputs.
+
+    Returns (accepted, {stream index: value}), with accepted covering the
+    erasure limit, 2L - f <= n - k, deg Psi = L and a root count of L.
     """
     gf = code.gf
     n = code.n
-    degree = max((j for j, c in enumerate(lam) if c), default=-1)
-    if length > code.t or degree != length:
+    degree = max((j for j, c in enumerate(psi) if c), default=-1)
+    if erase_en and erasures > erase_max:
         return False, {}
-    errors = {}
-    for position in range(n):
-        x_inv = gf.power(-position)
-        if gf.poly_eval(lam, x_inv) != 0:
+    if degree != length or 2 * length - erasures > code.nk:
+        return False, {}
+    derivative = [psi[j] if j % 2 == 1 else 0 for j in range(1, len(psi))]
+    values = {}
+    for index in range(n):
+        point = gf.power(n - 1 - index)
+        point_inv = gf.inv(point)
+        if gf.poly_eval(psi, point_inv) != 0:
             continue
-        x = gf.power(position)
-        derivative = [lam[j] if j % 2 == 1 else 0 for j in range(1, len(lam))]
-        denominator = gf.poly_eval(derivative, x_inv)
-        numerator = gf.mul(gf.power((1 - code.fcr) * position), gf.poly_eval(omega, x_inv))
-        value = gf.mul(numerator, gf.inv(denominator)) if denominator else 0
-        errors[n - 1 - position] = value
-    if len(errors) != length:
+        denominator = gf.poly_eval(derivative, point_inv)
+        numerator = gf.mul(gf.power((1 - code.fcr) * (n - 1 - index)), gf.poly_eval(omega, point_inv))
+        values[index] = gf.mul(numerator, gf.inv(denominator)) if denominator else 0
+    if len(values) != length:
         return False, {}
-    return True, errors
+    return True, values
 
 
 def llrs_for(symbol, magnitudes):

@@ -7,9 +7,10 @@ module tb_correct
     // Solver side and word context
     input  logic                          kes_valid,
     output logic                          kes_ready,
-    input  logic [   (T_MAX+1)*SYM_W-1:0] kes_locator,
-    input  logic [       T_MAX*SYM_W-1:0] kes_evaluator,
+    input  logic [  (NK_MAX+1)*SYM_W-1:0] kes_locator,
+    input  logic [      NK_MAX*SYM_W-1:0] kes_evaluator,
     input  logic [              NK_W-1:0] kes_length,
+    input  logic [       ERASE_CNT_W-1:0] kes_erasures,
     input  logic [      NK_MAX*SYM_W-1:0] kes_syndromes,
     input  logic [             SYM_W-1:0] prof_poly,
     input  logic [             SYM_W-1:0] prof_fcr,
@@ -18,6 +19,9 @@ module tb_correct
     input  logic [            LIST_W-1:0] prof_max_list,
     input  logic                          prof_ext_en,
     input  logic [            BETA_W-1:0] prof_beta,
+    input  logic                          prof_erase_en,
+    input  logic [       ERASE_MAX_W-1:0] prof_erase_max,
+    input  logic [             SYM_W-1:0] prof_alpha_top,
     input  logic [  RED_CONSTS*SYM_W-1:0] prof_red,
     input  logic [             SYM_W-1:0] prof_alpha_fcr,
     input  logic [             SYM_W-1:0] prof_alpha_1mfcr,
@@ -39,6 +43,7 @@ module tb_correct
     input  logic [             POS_W-1:0] hbuf_wr_addr,
     input  logic [             SYM_W-1:0] hbuf_wr_hard,
     input  logic [             REL_W-1:0] hbuf_wr_rel,
+    input  logic                          hbuf_wr_erased,
     // Retention store
     output logic                          ret_rd_en,
     output logic [        RET_SLOT_W-1:0] ret_rd_slot,
@@ -72,6 +77,8 @@ module tb_correct
     output logic [             SYM_W-1:0] rob_corrected,
     output logic [            LIST_W-1:0] rob_list_size,
     output logic [            PASS_W-1:0] rob_passes,
+    output logic [       ERASE_CNT_W-1:0] rob_erasures,
+    output logic                          rob_erase_limit,
     // Escalation
     output logic                          esc_valid,
     input  logic                          esc_ready,
@@ -81,6 +88,7 @@ module tb_correct
     output logic [$bits(rec_flags_t)-1:0] esc_flags,
     output logic [             SYM_W-1:0] esc_corrected,
     output logic [      NK_MAX*SYM_W-1:0] esc_syndromes,
+    output logic [       ERASE_CNT_W-1:0] esc_erasures,
     // Credits and statistics
     output logic                          credit_valid,
     output logic [       HARD_SLOT_W-1:0] credit_slot,
@@ -91,11 +99,23 @@ module tb_correct
     output logic                          chien_valid,
     output logic                          chien_ready,
     output logic                          chien_accepted,
-    output logic [               T_W-1:0] chien_count
+    output logic [              NK_W-1:0] chien_count
 );
 
   word_ctx_t    ctx;
-  err_list_t    errors;
+  logic                       chien_bank;
+  logic       [ERASE_CNT_W-1:0] chien_erasures;
+  logic                       chien_clear;
+  logic                       root_valid;
+  logic                       root_bank;
+  logic [$clog2(NK_MAX)-1:0]  root_slot;
+  logic       [POS_W-1:0]     root_index;
+  logic                       value_valid;
+  logic                       value_bank;
+  logic [$clog2(NK_MAX)-1:0]  value_slot;
+  gf_t                        value;
+  logic                       release_valid;
+  logic                       release_bank;
   syndromes_t   chien_syndromes;
   word_ctx_t    chien_ctx;
   hard_sym_t    hbuf_wr_data;
@@ -112,6 +132,9 @@ module tb_correct
     ctx.hdr.prof.user.max_list = prof_max_list;
     ctx.hdr.prof.user.ext_en   = prof_ext_en;
     ctx.hdr.prof.user.beta     = prof_beta;
+    ctx.hdr.prof.user.erase_en = prof_erase_en;
+    ctx.hdr.prof.user.erase_max = prof_erase_max;
+    ctx.hdr.prof.alpha_top     = prof_alpha_top;
     ctx.hdr.prof.red           = prof_red;
     ctx.hdr.prof.alpha_fcr     = prof_alpha_fcr;
     ctx.hdr.prof.alpha_1mfcr   = prof_alpha_1mfcr;
@@ -131,6 +154,7 @@ module tb_correct
 
   assign hbuf_wr_data.hard = hbuf_wr_hard;
   assign hbuf_wr_data.rel  = hbuf_wr_rel;
+  assign hbuf_wr_data.erased = hbuf_wr_erased;
 
   cbt_chien u_chien (
       .clk                    (clk),
@@ -140,13 +164,28 @@ module tb_correct
       .kes_chien_locator      (kes_locator),
       .kes_chien_evaluator    (kes_evaluator),
       .kes_chien_length       (kes_length),
+      .kes_chien_erasures     (kes_erasures),
       .kes_chien_syndromes    (kes_syndromes),
       .kes_chien_ctx          (ctx),
       .chien_correct_valid    (chien_valid),
       .chien_correct_ready    (chien_ready),
-      .chien_correct_errors   (errors),
+      .chien_correct_bank     (chien_bank),
+      .chien_correct_accepted (chien_accepted),
+      .chien_correct_count    (chien_count),
+      .chien_correct_erasures (chien_erasures),
       .chien_correct_syndromes(chien_syndromes),
-      .chien_correct_ctx      (chien_ctx)
+      .chien_correct_ctx      (chien_ctx),
+      .chien_correct_clear    (chien_clear),
+      .chien_correct_root_valid(root_valid),
+      .chien_correct_root_bank(root_bank),
+      .chien_correct_root_slot(root_slot),
+      .chien_correct_root_index(root_index),
+      .chien_correct_value_valid(value_valid),
+      .chien_correct_value_bank(value_bank),
+      .chien_correct_value_slot(value_slot),
+      .chien_correct_value    (value),
+      .correct_chien_release_valid(release_valid),
+      .correct_chien_release_bank(release_bank)
   );
 
   cbt_correct u_correct (
@@ -154,9 +193,23 @@ module tb_correct
       .rst_n                      (rst_n),
       .chien_correct_valid        (chien_valid),
       .chien_correct_ready        (chien_ready),
-      .chien_correct_errors       (errors),
+      .chien_correct_bank         (chien_bank),
+      .chien_correct_accepted     (chien_accepted),
+      .chien_correct_count        (chien_count),
+      .chien_correct_erasures     (chien_erasures),
       .chien_correct_syndromes    (chien_syndromes),
       .chien_correct_ctx          (chien_ctx),
+      .chien_correct_clear        (chien_clear),
+      .chien_correct_root_valid   (root_valid),
+      .chien_correct_root_bank    (root_bank),
+      .chien_correct_root_slot    (root_slot),
+      .chien_correct_root_index   (root_index),
+      .chien_correct_value_valid  (value_valid),
+      .chien_correct_value_bank   (value_bank),
+      .chien_correct_value_slot   (value_slot),
+      .chien_correct_value        (value),
+      .correct_chien_release_valid(release_valid),
+      .correct_chien_release_bank (release_bank),
       .entry_hbuf_wr_en           (hbuf_wr_en),
       .entry_hbuf_wr_slot         (hbuf_wr_slot),
       .entry_hbuf_wr_addr         (hbuf_wr_addr),
@@ -200,6 +253,8 @@ module tb_correct
   assign rob_corrected  = result.corrected;
   assign rob_list_size  = result.list_size;
   assign rob_passes     = result.passes;
+  assign rob_erasures   = result.erasures;
+  assign rob_erase_limit = result.erase_limit;
 
   assign esc_seq        = esc_req.ctx.seq;
   assign esc_ret_slot   = esc_req.ctx.ret_slot;
@@ -207,8 +262,6 @@ module tb_correct
   assign esc_flags      = esc_req.flags;
   assign esc_corrected  = esc_req.corrected;
   assign esc_syndromes  = esc_req.syndromes;
-
-  assign chien_accepted = errors.accepted;
-  assign chien_count    = errors.count;
+  assign esc_erasures   = esc_req.erasures;
 
 endmodule

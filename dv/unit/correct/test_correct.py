@@ -1,4 +1,4 @@
-"""Root search and correction (cbt_chien into cbt_correct) against rs_ref and galois."""
+"""Root search and correction (cbt_chien into cbt_correct) against rs_ref, galois and reedsolo."""
 
 import copy
 
@@ -323,7 +323,7 @@ async def test_latency(dut):
     rows.append(("16 in two blocks", crowded.chien_cycle - crowded.kes_cycle,
                  crowded.first_byte_cycle - crowded.kes_cycle))
     for row in rows:
-        dut._log.info("errors %s: Chien+Forney %d cycles, first DMA byte %d cycles", *row)
+        dut._log.info("errors %s: word offered %d cycles, first DMA byte %d cycles", *row)
     finish(env)
     assert all(first > chien for _, chien, first in rows)
 
@@ -439,10 +439,11 @@ async def test_ext_backpressure(dut):
 
 @cocotb.test()
 async def test_ext_parity(dut):
-    """A retention error in the first run of an extrinsic word, or a flip in
-    its hard word buffer entry, reruns it from the retention store with the
-    retried flag, right values and no byte sent twice; an error in the second
-    run poisons it."""
+    """An extrinsic word reads no LLR sums in its first run, so a retention
+    error there meets no read and the word completes as if clean. A flip in
+    its hard word buffer entry reruns it from the retention store with the
+    retried flag, right values and no byte sent twice, and an error in the
+    second run poisons it."""
     env, rng = await setup(dut, 23, dma_ready_rate=0.8, ext_ready_rate=0.6, solver_delay=0)
     seq = Sequence()
     code = code_for(0x11D, 0, N_FULL, K_FULL)
@@ -454,15 +455,13 @@ async def test_ext_parity(dut):
     for where in (0, code.k // 2, code.n - 1):
         words.append(ext_word(code, rng, seq(), rng.randint(0, code.t), hbuf_flips=(where,)))
     words.append(ext_word(code, rng, seq(), 4, hbuf_flips=(90,), ret_first_errors=(30,)))
-    words.append(ext_word(code, rng, seq(), 4, hbuf_flips=(60,), ret_first_errors=(60,)))
     words.append(ext_word(small, rng, seq(), 1, ret_first_errors=(6,)))
     words.append(ext_word(small, rng, seq(), 2, hbuf_flips=(2,)))
     poisoned = [
-        ext_word(code, rng, seq(), 3, ret_first_errors=(50,), ret_errors=(10,)),
+        ext_word(code, rng, seq(), 3, hbuf_flips=(50,), ret_errors=(10,)),
         ext_word(code, rng, seq(), 3, hbuf_flips=(200,), ret_errors=(230,)),
-        ext_word(code, rng, seq(), code.t + 2, ret_first_errors=(5,), ret_errors=(254,),
-                 max_list=2),
-        ext_word(small, rng, seq(), 1, ret_first_errors=(1,), ret_errors=(0, 6)),
+        ext_word(code, rng, seq(), code.t + 2, hbuf_flips=(5,), ret_errors=(254,), max_list=2),
+        ext_word(small, rng, seq(), 1, hbuf_flips=(1,), ret_errors=(0, 6)),
     ]
     words.extend(poisoned)
     words.append(ext_word(code, rng, seq(), 2))
@@ -471,11 +470,15 @@ async def test_ext_parity(dut):
     for word in words:
         if word.ext_en and word.retried and not word.ret_errors:
             assert word.outcomes and word.outcomes[0][3] & 2, f"word {word.seq} not retried"
+        if not word.hbuf_flips:
+            assert word.outcomes[0][0] == "esc" or not word.outcomes[0][3] & 6, \
+                f"word {word.seq} retried or poisoned without a buffer flip"
     for word in poisoned:
         assert word.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD), word.outcomes
         assert word.outcomes[0][3] & 6 == 6, f"word {word.seq} flags {word.outcomes[0][3]:#x}"
     want = sum(w.parity_errors for w in words)
     assert env.stats["parity_error"] == want, (env.stats, want)
+    assert len({slot for slot, _ in env.ret_reads}) <= sum(1 for w in words if w.hbuf_flips)
 
 
 @cocotb.test()
@@ -511,3 +514,279 @@ async def test_ext_throughput(dut):
     assert all(g == code.n for g in gaps), f"cycles per word {gaps}"
     assert all(g == code.n for g in byte_gaps), f"first byte spacing {byte_gaps}"
     assert ext_steps == {1}, f"extrinsic symbols not one per cycle: {ext_steps}"
+
+
+# Erasures
+
+ERASE_MAX_FULL = 30
+
+
+def erasure_word(code, rng, seq, erasures, errors, erase_max, *, where=None, **options):
+    """A word of an ERASE_EN profile with the given erased count and errors
+    elsewhere; where picks the erased positions (default random)."""
+    if where is None:
+        where = rng.sample(range(code.n), erasures)
+    return build_word(code, rng, seq, errors, erased=tuple(where), erase_en=True,
+                      erase_max=erase_max, **options)
+
+
+def check_independent(word, thr):
+    """A word within reach decodes to the codeword, by reedsolo as well."""
+    word.thr = thr
+    data, outcome, accepted = expected(word)
+    corrected = word.code.reedsolo_decode(word.received, word.marks)
+    assert accepted and corrected == word.codeword, f"word {word.seq}: reference or reedsolo fails"
+    assert data == word.message, f"word {word.seq}: reference message differs from the codeword's"
+    assert outcome[:3] == ("rob", STATUS_OK, PATH_HARD), outcome
+
+
+@cocotb.test()
+async def test_erasure_reach(dut):
+    """f = 0, 1, ERASE_MAX and ERASE_MAX + 1 with 2e + f at n - k and one past,
+    on RS(255,223) and shortened and odd codes: words within reach are
+    corrected, one past fails the locator and escalates, and over the limit
+    the word fails on the hard path with ERASE_LIMIT and never escalates."""
+    env, rng = await setup(dut, 31, solver_delay=0)
+    seq = Sequence()
+    cases = [(code_for(0x11D, 0, N_FULL, K_FULL), ERASE_MAX_FULL),
+             (code_for(0x163, 120, 203, 187), 14),
+             (code_for(0x12B, 1, 41, 25), 10)]
+    words, within, past, limit = [], [], [], []
+    for code, erase_max in cases:
+        for f in (0, 1, erase_max, erase_max + 1):
+            e = (code.nk - f) // 2
+            at = erasure_word(code, rng, seq(), f, e, erase_max, max_list=2)
+            over = erasure_word(code, rng, seq(), f, e + 1, erase_max, max_list=2)
+            for word in (at, over):
+                words.append(word)
+            if f > erase_max:
+                limit.extend((at, over))
+            else:
+                within.append(at)
+                past.append(over)
+    for word in within:
+        check_independent(word, env.thr)
+    for word in past:
+        reach = 2 * len(word.injected) + word.erasures
+        assert reach in (word.code.nk + 1, word.code.nk + 2), (word.seq, reach)
+    await run_back_to_back(env, words)
+    finish(env)
+    for word in within:
+        assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), word.outcomes
+        assert word.outcomes[0][5:] == (word.erasures, 0)
+    # Past the reach a word can still land on another codeword within the
+    # remaining distance, which the reference decides; the rest escalate
+    landed = [w for w in past if w.outcomes[0][0] == "rob"]
+    for word in past:
+        if word.outcomes[0][0] == "esc":
+            assert word.outcomes[0][4] == word.erasures
+        else:
+            assert [b for b, _ in word.data] != word.message, f"word {word.seq} decoded past its reach"
+    dut._log.info("one past the reach: %d of %d escalated, %d landed on another codeword",
+                  len(past) - len(landed), len(past), len(landed))
+    assert len(landed) < len(past)
+    for word in limit:
+        assert word.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD), word.outcomes
+        assert word.outcomes[0][5:] == (word.erasures, 1), word.outcomes
+        assert [b for b, _ in word.data] == word.received[: word.code.k], "slot not the hard decisions"
+    assert env.stats["word_escalated"] == len(past) - len(landed)
+
+
+@cocotb.test()
+async def test_erasure_positions(dut):
+    """Erasures at the first and last stream indices and in every lane of a
+    block, on small, odd and shortened n, every FCR of the suite's profiles,
+    and ERASE_EN off, where zero-LLR symbols are plain hard decisions."""
+    env, rng = await setup(dut, 32, solver_delay=0)
+    seq = Sequence()
+    words = []
+    for poly, fcr, n, k in PROFILES:
+        code = code_for(poly, fcr, n, k)
+        erase_max = code.nk - 2
+        ends = sorted({0, code.n - 1})
+        words.append(erasure_word(code, rng, seq(), 0, 0, erase_max, where=ends))
+        f = min(erase_max, 9, code.n)
+        block = list(range(min(8, code.n)))[:f]
+        e = (code.nk - len(block)) // 2
+        words.append(erasure_word(code, rng, seq(), 0, e, erase_max, where=block))
+        tail = list(range(code.n - f, code.n))
+        e = (code.nk - f) // 2
+        words.append(erasure_word(code, rng, seq(), 0, e, erase_max, where=tail))
+        # ERASE_EN off: the lost symbols decode as errors of value 0 or not at all
+        off = build_word(code, rng, seq(), 0, erased=tuple(ends[: max(1, code.t)]))
+        words.append(off)
+    for word in words:
+        if word.erase_limit:
+            assert expected(word)[1][5:] == (word.erasures, 1)
+        elif word.erase_en:
+            check_independent(word, env.thr)
+        else:
+            assert word.erasures == 0
+    await run_back_to_back(env, words, limit=100000)
+    finish(env)
+    fcrs = {w.code.fcr for w in words if w.erase_en}
+    assert fcrs == {0, 1, 120}, fcrs
+
+
+@cocotb.test()
+async def test_erasure_screen(dut):
+    """The screen looks at corrections outside erased positions only: planted
+    corrections at reliable positions fire it, erasure corrections alone never
+    do, even at SCREEN_THR 0, and an in-lock symbol of reliability 0 counts as
+    informative."""
+    env, rng = await setup(dut, 33, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+
+    def reliable():
+        return [rng.randint(100, 128) for _ in range(8)]
+
+    cases = []
+    thr = 60
+    # erasures only, every other symbol reliable
+    where = rng.sample(range(code.n), 12)
+    cases.append((thr, "erasures only", erasure_word(code, rng, seq(), 0, 0, 30, where=where, low=100), "ok"))
+    # erasures plus planted errors at reliable positions
+    where = rng.sample(range(code.n), 10)
+    free = [p for p in range(code.n) if p not in where]
+    planted = rng.sample(free, 3)
+    cases.append((thr, "planted reliable", erasure_word(
+        code, rng, seq(), 0, 0, 30, where=where, positions=planted,
+        error_magnitudes={p: reliable() for p in planted}), "screen"))
+    # one planted error below the threshold stops it
+    where = rng.sample(range(code.n), 10)
+    free = [p for p in range(code.n) if p not in where]
+    planted = rng.sample(free, 3)
+    mags = {p: reliable() for p in planted}
+    mags[planted[0]][3] = thr - 1
+    cases.append((thr, "one planted low", erasure_word(
+        code, rng, seq(), 0, 0, 30, where=where, positions=planted, error_magnitudes=mags), "ok"))
+    # SCREEN_THR 0: erasure corrections have reliability 0 and still never count
+    where = rng.sample(range(code.n), 20)
+    cases.append((0, "erasures at thr 0", erasure_word(code, rng, seq(), 0, 0, 30, where=where), "ok"))
+    # an in-lock symbol with one zero LLR is informative, reliability 0
+    where = rng.sample(range(code.n), 6)
+    free = [p for p in range(code.n) if p not in where]
+    lock = rng.sample(free, 2)
+    cases.append((0, "in-lock rel 0 at thr 0", erasure_word(
+        code, rng, seq(), 0, 0, 30, where=where, zero_bits={p: [rng.randrange(8)] for p in lock}),
+        "depends"))
+    where = rng.sample(range(code.n), 6)
+    free = [p for p in range(code.n) if p not in where]
+    lock = rng.sample(free, 2)
+    cases.append((1, "in-lock rel 0 at thr 1", erasure_word(
+        code, rng, seq(), 0, 0, 30, where=where, zero_bits={p: [rng.randrange(8)] for p in lock}),
+        "depends"))
+    fired = 0
+    for thr_value, name, word, want in cases:
+        env.settings(thr=thr_value)
+        env.submit(word)
+        await env.drain()
+        _, outcome, _ = expected(word)
+        if want == "ok":
+            assert outcome[:3] == ("rob", STATUS_OK, PATH_HARD), f"{name}: {outcome}"
+        elif want == "screen":
+            assert outcome[:2] == ("esc", ESC_SCREEN), f"{name}: {outcome}"
+        if outcome[:2] == ("esc", ESC_SCREEN):
+            fired += 1
+        dut._log.info("%s: %s", name, outcome[:3])
+    finish(env)
+    assert env.stats["word_screened"] == fired, (env.stats, fired)
+    lock_words = [word for _, name, word, _ in cases if name.startswith("in-lock")]
+    fixed_lock = [any(w.received[p] != w.codeword[p] for p in range(code.n) if p not in w.marks
+                      and min(w.magnitudes[p]) == 0) for w in lock_words]
+    if fixed_lock[0]:
+        assert expected(lock_words[0])[1][:2] == ("esc", ESC_SCREEN), "rel 0 correction at thr 0 did not fire"
+    if fixed_lock[1]:
+        assert expected(lock_words[1])[1][:3] == ("rob", STATUS_OK, PATH_HARD)
+
+
+@cocotb.test()
+async def test_erasure_parity_retry(dut):
+    """A flip in the hard word buffer of a word with erasures reruns it from
+    the retention store, which must rebuild the erasure marks: at SCREEN_THR 0
+    a lost mark would fire the screen on the erasure corrections."""
+    env, rng = await setup(dut, 34, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    small = code_for(0x12D, 0, 7, 3)
+    env.settings(thr=0)
+    words = []
+    # Erasure corrections only, so that the screen stays off exactly when the
+    # marks are right
+    for flip in (0, 40, code.k - 1, code.n - 1):
+        where = rng.sample(range(code.n), 24)
+        words.append(erasure_word(code, rng, seq(), 0, 0, 30, where=where, hbuf_flips=(flip,),
+                                  ext_en=True, beta=32))
+        words.append(erasure_word(code, rng, seq(), 0, 2, 30, where=where))
+    words.append(erasure_word(code, rng, seq(), 0, 0, 30, where=list(range(20)), hbuf_flips=(3,),
+                              ret_errors=(100,)))
+    words.append(erasure_word(code, rng, seq(), 0, 0, 30, where=list(range(31)), hbuf_flips=(7,),
+                              max_list=2))
+    words.append(erasure_word(small, rng, seq(), 0, 0, 2, where=[1, 5], hbuf_flips=(5,)))
+    await run_back_to_back(env, words, limit=80000)
+    finish(env)
+    for word in words:
+        if word.hbuf_flips and not word.ret_errors and not word.erase_limit:
+            assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), (word.seq, word.outcomes)
+            assert word.outcomes[0][3] & 2, f"word {word.seq} not retried"
+    assert words[-2].outcomes[0][5:] == (31, 1), words[-2].outcomes
+
+
+@cocotb.test()
+async def test_erasure_throughput(dut):
+    """Back-to-back RS(255,223) words with up to 30 erasures and errors within
+    reach stream at one symbol per cycle with no gap between words."""
+    env, rng = await setup(dut, 35)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    words = []
+    for i in range(14):
+        f = rng.choice((0, 5, 16, 29, 30))
+        e = rng.randint(0, (code.nk - f) // 2)
+        start = rng.randrange(code.n - f + 1)
+        where = list(range(start, start + f)) if i % 2 else None
+        words.append(erasure_word(code, rng, seq(), f, e, ERASE_MAX_FULL, where=where,
+                                  ext_en=bool(i % 3 == 0), beta=9))
+    credits_before = len(env.credit_cycles)
+    await run_back_to_back(env, words)
+    finish(env)
+    gaps = [b - a for a, b in zip(env.credit_cycles[credits_before:],
+                                  env.credit_cycles[credits_before + 1:])]
+    starts = [w.first_byte_cycle for w in words]
+    byte_gaps = [b - a for a, b in zip(starts, starts[1:])]
+    dut._log.info("credit spacing %s, first byte spacing %s", gaps, byte_gaps)
+    assert all(g == code.n for g in gaps), f"cycles per word {gaps}"
+    assert all(g == code.n for g in byte_gaps), f"first byte spacing {byte_gaps}"
+
+
+@cocotb.test()
+async def test_erasure_latency(dut):
+    """Unloaded latency from the solver's result to the first output byte at
+    RS(255,223) with 0, 31 and 32 roots. The 32-root word uses ERASE_MAX 32,
+    a value the profile compiler rejects, only to reach the unit's limit."""
+    env, rng = await setup(dut, 36)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    cases = [
+        ("0 roots", erasure_word(code, rng, seq(), 0, 0, ERASE_MAX_FULL)),
+        ("31 roots, first 31", erasure_word(code, rng, seq(), 0, 1, ERASE_MAX_FULL,
+                                            where=list(range(30)), positions=[30])),
+        ("31 roots, spread", erasure_word(code, rng, seq(), 30, 1, ERASE_MAX_FULL)),
+        ("32 roots, first 32", erasure_word(code, rng, seq(), 0, 0, 32, where=list(range(32)))),
+        ("32 roots, last 32", erasure_word(code, rng, seq(), 0, 0, 32,
+                                           where=list(range(code.n - 32, code.n)))),
+        ("32 roots, spread", erasure_word(code, rng, seq(), 32, 0, 32)),
+    ]
+    rows = []
+    for name, word in cases:
+        env.submit(word)
+        await env.drain()
+        rows.append((name, word.chien_cycle - word.kes_cycle, word.first_byte_cycle - word.kes_cycle,
+                     word.credits[0] - word.kes_cycle))
+    for row in rows:
+        dut._log.info("%s: word offered %d, first DMA byte %d, last symbol through %d cycles "
+                      "after the solver", *row)
+    finish(env)
+    for _, word in cases:
+        assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), word.outcomes
