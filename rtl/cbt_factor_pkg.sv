@@ -82,12 +82,15 @@ package cbt_factor_pkg;
     syndromes_t       roots;
   } rebuild_code_t;
 
-  // Per word, stop_rule_b selects rule B
+  // Per word, stop_rule_b selects rule B. erasures is the word's f, which
+  // rule A takes off n when erase_en is set.
   typedef struct packed {
     rebuild_code_t     code;
     logic [POS_W-1:0]  k;
     logic [LIST_W-1:0] max_list;
     logic              stop_rule_b;
+    logic              erase_en;
+    logic [ERASE_CNT_W-1:0] erasures;
   } select_word_t;
 
   typedef struct packed {
@@ -103,6 +106,8 @@ package cbt_factor_pkg;
     logic [POS_W-1:0]    distance;
   } select_cand_t;
 
+  // winner_distance is the distance that rule A reads, over the positions
+  // that are not erased on a profile with erase_en
   typedef struct packed {
     logic [LIST_W-1:0]   list_size;
     logic                reused;
@@ -136,10 +141,13 @@ package cbt_factor_pkg;
     logic [SLOT_W-1:0] slot;
   } rebuild_cmd_t;
 
+  // informative counts the differences at positions whose LLR sums are not
+  // all zero, and equals distance without erasures
   typedef struct packed {
     logic                kept;
     logic [METRIC_W-1:0] metric;
     logic [POS_W-1:0]    distance;
+    logic [POS_W-1:0]    informative;
   } rebuild_result_t;
 
 endpackage

@@ -3,7 +3,8 @@
 // evaluates the locator and evaluator at every x_s^-1 in Chien fashion. An R
 // root gets psi + Omega/(Lambda_odd F), an open position psi + x^-1 Omega /
 // (Lambda F), and the same sweep writes the word, accumulates its syndromes,
-// its product reliability M and its distance from the hard decisions.
+// its product reliability M and its distance from the hard decisions, in
+// full and over the positions that are not erased.
 module cbt_rebuild
   import cbt_pkg::*;
   import cbt_factor_pkg::*;
@@ -12,6 +13,7 @@ module cbt_rebuild
     input  logic                         rst_n,
     input  rebuild_code_t                select_rebuild_code,
     input  logic                         select_rebuild_setup,
+    input  logic                         select_rebuild_erase_en,
     input  logic                         select_rebuild_valid,
     output logic                         select_rebuild_ready,
     input  rebuild_cmd_t                 select_rebuild_cmd,
@@ -84,7 +86,11 @@ module cbt_rebuild
   locator_t                           kes_locator;
   evaluator_t                         kes_evaluator;
   logic           [         NK_W-1:0] kes_length;
+  // The errors-only solver leaves the terms above T_MAX at zero
   /* verilator lint_off UNUSEDSIGNAL */
+  errata_t                            kes_psi;
+  errata_eval_t                       kes_omega;
+  logic           [  ERASE_CNT_W-1:0] kes_erasures;
   syndromes_t                         kes_syndromes;
   word_ctx_t                          kes_ctx_out;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -131,15 +137,18 @@ module cbt_rebuild
   gf_t                                word_symbol;
   logic           [    BIT_SUM_W-1:0] word_flip_sum;
   logic           [        SYM_W-1:0] word_hard;
+  logic                               word_erased;
 
   logic                               tally_valid_q;
   logic           [    BIT_SUM_W-1:0] tally_flip_sum_q;
   logic                               tally_differs_q;
+  logic                               tally_erased_q;
   logic                               tally_root_q;
 
   syndromes_t                         syndrome_q;
   logic           [     METRIC_W-1:0] metric_q;
   logic           [        POS_W-1:0] distance_q;
+  logic           [        POS_W-1:0] informative_q;
   logic           [ DEGREE_CNT_W-1:0] roots_q;
   logic                               syndromes_zero;
   logic                               pipeline_busy;
@@ -273,21 +282,28 @@ module cbt_rebuild
     end
   end
 
-  cbt_kes u_kes (
+  cbt_kes #(
+      .ERASURES(1'b0)
+  ) u_kes (
       .clk                (clk),
       .rst_n              (rst_n),
       .syn_kes_valid      (kes_in_valid),
       .syn_kes_ready      (kes_in_ready),
       .syn_kes_syndromes  (select_rebuild_cmd.terms),
+      .syn_kes_erasures   ('0),
       .syn_kes_ctx        (kes_ctx),
       .kes_chien_valid    (kes_out_valid),
       .kes_chien_ready    (kes_out_ready),
-      .kes_chien_locator  (kes_locator),
-      .kes_chien_evaluator(kes_evaluator),
+      .kes_chien_locator  (kes_psi),
+      .kes_chien_evaluator(kes_omega),
       .kes_chien_length   (kes_length),
+      .kes_chien_erasures (kes_erasures),
       .kes_chien_syndromes(kes_syndromes),
       .kes_chien_ctx      (kes_ctx_out)
   );
+
+  assign kes_locator   = kes_psi[T_MAX:0];
+  assign kes_evaluator = kes_omega[T_MAX-1:0];
 
   always_comb begin
     locator_degree = '0;
@@ -458,6 +474,8 @@ module cbt_rebuild
     end
   end
 
+  assign word_erased = select_rebuild_erase_en && (word_tag_q.llr == '0);
+
   assign rebuild_word_wr_en   = word_valid_q;
   assign rebuild_word_wr_slot = slot_q;
   assign rebuild_word_wr_addr = word_tag_q.position;
@@ -467,6 +485,7 @@ module cbt_rebuild
     if (word_valid_q) begin
       tally_flip_sum_q <= word_flip_sum;
       tally_differs_q  <= word_symbol != word_hard;
+      tally_erased_q   <= word_erased;
       tally_root_q     <= word_tag_q.root;
     end
   end
@@ -485,13 +504,15 @@ module cbt_rebuild
 
   always_ff @(posedge clk) begin
     if (load) begin
-      metric_q   <= '0;
-      distance_q <= '0;
-      roots_q    <= '0;
+      metric_q      <= '0;
+      distance_q    <= '0;
+      informative_q <= '0;
+      roots_q       <= '0;
     end else if (tally_valid_q) begin
-      metric_q   <= metric_q + METRIC_W'(tally_flip_sum_q);
-      distance_q <= distance_q + POS_W'(tally_differs_q);
-      roots_q    <= roots_q + DEGREE_CNT_W'(tally_root_q);
+      metric_q      <= metric_q + METRIC_W'(tally_flip_sum_q);
+      distance_q    <= distance_q + POS_W'(tally_differs_q);
+      informative_q <= informative_q + POS_W'(tally_differs_q && !tally_erased_q);
+      roots_q       <= roots_q + DEGREE_CNT_W'(tally_root_q);
     end
   end
 
@@ -523,5 +544,6 @@ module cbt_rebuild
       && (NK_W'(degree_q) == length_q) && (roots_q == degree_q) && syndromes_zero;
   assign rebuild_select_result.metric = metric_q;
   assign rebuild_select_result.distance = distance_q;
+  assign rebuild_select_result.informative = informative_q;
 
 endmodule

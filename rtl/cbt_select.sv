@@ -70,7 +70,9 @@ module cbt_select
   logic                                             pass_accept;
   logic                                             series_accept;
 
-  // Agreement threshold n - tau, tau = floor(sqrt((k - 1) n)) + 1
+  // Agreement threshold n' - tau', tau' = floor(sqrt((k - 1) n')) + 1, where
+  // n' = n - f leaves out the erased positions
+  logic            [          POS_W-1:0]            informative_n;
   logic            [      PRODUCT_W-1:0]            tau_square;
   logic            [         ROOT_W-1:0]            root_q;
   logic            [    ROOT_STEP_W-1:0]            root_step_q;
@@ -87,6 +89,7 @@ module cbt_select
   logic            [         LIST_W-1:0]            win_index_q;
   logic            [       METRIC_W-1:0]            win_metric_q;
   logic            [          POS_W-1:0]            win_distance_q;
+  logic            [          POS_W-1:0]            win_informative_q;
   logic            [         SLOT_W-1:0]            win_slot_q;
   series_terms_t                                    win_terms_q;
   logic                                             prev_valid_q;
@@ -221,7 +224,8 @@ module cbt_select
   // Square root bit by bit, from the top bit down
   assign root_trial   = root_q | (ROOT_W'(1) << (root_step_q - 1'b1));
   assign trial_square = (PRODUCT_W + 2)'(root_trial) * (PRODUCT_W + 2)'(root_trial);
-  assign tau_square   = PRODUCT_W'(word_q.k - 1'b1) * PRODUCT_W'(word_q.code.n);
+  assign informative_n = word_q.erase_en ? word_q.code.n - word_q.erasures : word_q.code.n;
+  assign tau_square    = PRODUCT_W'(word_q.k - 1'b1) * PRODUCT_W'(informative_n);
 
   always_ff @(posedge clk) begin
     if (word_accept) begin
@@ -237,7 +241,7 @@ module cbt_select
 
   always_ff @(posedge clk) begin
     if (state_q == SELECT_SETTLE) begin
-      threshold_q <= word_q.code.n - POS_W'(root_q) - 1'b1;
+      threshold_q <= informative_n - POS_W'(root_q) - 1'b1;
     end
   end
 
@@ -331,6 +335,7 @@ module cbt_select
       win_index_q    <= cand_index_q;
       win_metric_q   <= cand_result_q.metric;
       win_distance_q <= cand_result_q.distance;
+      win_informative_q <= cand_result_q.informative;
       win_slot_q     <= free_slot;
       win_terms_q    <= series_terms_q;
     end
@@ -338,7 +343,7 @@ module cbt_select
 
   // Stopping rules. A reused pass keeps the previous winner, so under rule B
   // it stops whenever that winner exists.
-  assign stop_a = win_valid_q && (win_distance_q <= threshold_q);
+  assign stop_a = win_valid_q && (win_informative_q <= threshold_q);
   assign stop_b = win_valid_q && (pass_q.reused || (prev_valid_q && win_terms_q == prev_terms_q));
   assign stop = word_q.stop_rule_b ? stop_b : stop_a;
   assign release_word = stop || (pass_q.list_size == word_q.max_list);
@@ -402,6 +407,7 @@ module cbt_select
       .rst_n                (rst_n),
       .select_rebuild_code  (word_q.code),
       .select_rebuild_setup (rebuild_setup),
+      .select_rebuild_erase_en(word_q.erase_en),
       .select_rebuild_valid (rebuild_cmd_valid),
       .select_rebuild_ready (rebuild_cmd_ready),
       .select_rebuild_cmd   (rebuild_cmd),
@@ -475,7 +481,7 @@ module cbt_select
   assign select_ctrl_pass_result.winner_valid    = win_valid_q;
   assign select_ctrl_pass_result.winner          = win_index_q;
   assign select_ctrl_pass_result.winner_metric   = win_metric_q;
-  assign select_ctrl_pass_result.winner_distance = win_distance_q;
+  assign select_ctrl_pass_result.winner_distance = win_informative_q;
   assign select_ctrl_pass_result.stop            = result_stop_q;
   assign select_ctrl_pass_result.release_word    = result_release_q;
   assign select_ctrl_pass_result.parity_error    = parity_seen_q;

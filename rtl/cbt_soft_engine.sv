@@ -807,6 +807,8 @@ module cbt_soft_engine
   assign ctrl_select_word.k = k;
   assign ctrl_select_word.max_list = prof.user.max_list;
   assign ctrl_select_word.stop_rule_b = prof.user.stop_rule;
+  assign ctrl_select_word.erase_en = prof.user.erase_en;
+  assign ctrl_select_word.erasures = req_q.erasures;
   assign ctrl_select_pass_valid = ((state_q == ENG_FACTOR) && !cmd2_sent_q)
       || ((state_q == ENG_REUSE) && !cmd_sent_q);
   assign ctrl_select_pass.list_size = list_q;
@@ -1007,6 +1009,7 @@ module cbt_soft_engine
     engine_sched_done_result.rob_idx = req_q.ctx.rob_idx;
     engine_sched_done_result.ret_slot = req_q.ctx.ret_slot;
     engine_sched_done_result.path = PATH_SOFT;
+    engine_sched_done_result.erasures = req_q.erasures;
     engine_sched_done_result.flags = req_q.flags;
     engine_sched_done_result.flags.retried = req_q.flags.retried || retried_q;
     engine_sched_done_result.flags.poisoned = req_q.flags.poisoned || poisoned_q || release_poison_q;

@@ -27,6 +27,7 @@ module cbt_soft_engine_sva
     input logic                               engine_sched_done_ready,
     input word_result_t                       engine_sched_done_result,
     input logic                               word_busy,
+    input logic         [      ERASE_CNT_W-1:0] request_erasures,
     input logic                               units_clear_q
 );
 
@@ -138,6 +139,12 @@ module cbt_soft_engine_sva
   a_done_soft :
   assert property (engine_sched_done_valid |-> engine_sched_done_result.path == PATH_SOFT);
 
+  // f goes back as the request gave it, and the soft path never reports the limit
+  a_done_erasures :
+  assert property (engine_sched_done_valid |->
+                   (engine_sched_done_result.erasures == request_erasures) &&
+                   !engine_sched_done_result.erase_limit);
+
   a_failed_clean :
   assert property (engine_sched_done_valid && engine_sched_done_result.status == STATUS_FAILED
                    |-> engine_sched_done_result.corrected == '0);
@@ -188,5 +195,6 @@ bind cbt_soft_engine cbt_soft_engine_sva u_cbt_soft_engine_sva (
     .engine_sched_done_ready (engine_sched_done_ready),
     .engine_sched_done_result(engine_sched_done_result),
     .word_busy               (word_busy),
+    .request_erasures        (req_q.erasures),
     .units_clear_q           (units_clear_q)
 );

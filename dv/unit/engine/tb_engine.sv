@@ -24,6 +24,8 @@ module tb_engine
     input  logic [            BUDGET_W-1:0] req_budget,
     input  logic [              LIST_W-1:0] req_max_list,
     input  logic                            req_stop_rule,
+    input  logic                            req_erase_en,
+    input  logic [         ERASE_CNT_W-1:0] req_erasures,
     input  logic                            req_ext_en,
     input  logic [              BETA_W-1:0] req_beta,
     input  logic [            NK_MAX*8-1:0] req_roots,
@@ -78,6 +80,7 @@ module tb_engine
     req.ctx.hdr.prof.user.stop_rule = req_stop_rule;
     req.ctx.hdr.prof.user.ext_en    = req_ext_en;
     req.ctx.hdr.prof.user.beta      = req_beta;
+    req.ctx.hdr.prof.user.erase_en  = req_erase_en;
     req.ctx.hdr.prof.red            = cbt_gf_pkg::gf_red_from_poly(req_poly);
     req.ctx.hdr.prof.nk             = NK_W'(req_n - req_k);
     req.ctx.hdr.prof.t              = T_W'((req_n - req_k) >> 1);
@@ -87,6 +90,7 @@ module tb_engine
     req.ctx.ret_slot                = req_ret_slot;
     req.syndromes                   = req_syndromes;
     req.flags                       = rec_flags_t'(req_flags);
+    req.erasures                    = req_erasures;
   end
 
   always_ff @(posedge clk) begin

@@ -18,6 +18,7 @@ from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 from model import channel  # noqa: E402
 from model import extrinsic as ext  # noqa: E402
 from model import soft_pass as sp  # noqa: E402
+from unit.factor import rule_a  # noqa: E402
 
 CLOCK_NS = 10
 WORD_LIMIT = 200000
@@ -28,7 +29,7 @@ FLAG_SCREENED = 1
 FLAG_RETRIED = 2
 FLAG_POISONED = 4
 RESULT = [("rob_idx", 6), ("ret_slot", 4), ("status", 2), ("path", 2), ("flags", 7),
-          ("corrected", 8), ("list_size", 3), ("passes", 4)]
+          ("corrected", 8), ("list_size", 3), ("passes", 4), ("erasures", 8), ("erase_limit", 1)]
 STATES = {2: "front end", 3: "sort", 4: "re-encode", 5: "assign", 6: "assign", 7: "rows",
           8: "interpolate", 9: "chunks", 10: "factor and select", 11: "reused pass"}
 STAGES = ("front end", "sort", "re-encode", "assign", "rows", "interpolate", "chunks",
@@ -39,7 +40,7 @@ INPUTS = ("tb_ret_wr_en", "tb_ret_wr_slot", "tb_ret_wr_addr", "tb_ret_wr_data", 
           "tb_fault_addr", "tb_fault_count", "start_valid", "req_poly", "req_fcr", "req_n",
           "req_k", "req_budget", "req_max_list", "req_stop_rule", "req_roots", "req_syndromes",
           "req_ret_slot", "req_seq", "req_rob_idx", "req_flags", "tb_abort", "dma_ready",
-          "done_ready", "req_ext_en", "req_beta", "ext_ready")
+          "done_ready", "req_ext_en", "req_beta", "ext_ready", "req_erase_en", "req_erasures")
 
 
 def unpack_result(value):
@@ -153,13 +154,13 @@ class Bench:
         dut.tb_fault_en.value = 0
 
     async def run(self, prof, llr, slot=3, flags=FLAG_SCREENED, hook=None, syndromes=None,
-                  beta=None):
+                  beta=None, erasures=None):
         """One word; returns the result fields, the message bytes, the extrinsic symbols, the
         cycles per stage and the cycles from the start to each pass result. beta enables the
-        extrinsic output with that value."""
+        extrinsic output with that value, and erasures sets ERASE_EN with that f."""
         dut = self.dut
         prof = sp.Profile.coerce(prof)
-        await self.request(prof, llr, slot, flags, syndromes, beta)
+        await self.request(prof, llr, slot, flags, syndromes, beta, erasures)
         dut.start_valid.value = 1
         while True:
             await Timer(1, unit="ns")
@@ -170,7 +171,8 @@ class Bench:
         dut.start_valid.value = 0
         return await self.collect(prof, hook)
 
-    async def request(self, prof, llr, slot=3, flags=FLAG_SCREENED, syndromes=None, beta=None):
+    async def request(self, prof, llr, slot=3, flags=FLAG_SCREENED, syndromes=None, beta=None,
+                      erasures=None):
         """Load the word into the retention stand-in and drive the request fields."""
         dut = self.dut
         code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
@@ -186,7 +188,8 @@ class Bench:
                   "req_roots": pack_array(roots, 8), "req_syndromes": pack_array(syndromes, 8),
                   "req_ret_slot": slot, "req_seq": self.seq, "req_rob_idx": self.seq % 64,
                   "req_flags": flags, "req_ext_en": int(beta is not None),
-                  "req_beta": beta or 0}
+                  "req_beta": beta or 0, "req_erase_en": int(erasures is not None),
+                  "req_erasures": erasures or 0}
         for name, value in fields.items():
             getattr(dut, name).value = value
 
@@ -269,9 +272,9 @@ def compare_ext(prof, llr, got, model, beta, problems):
 
 
 def compare(dut, prof, llr, got, label, flags=FLAG_SCREENED, retried=False, poisoned=False,
-            beta=None):
+            beta=None, erasures=None):
     prof = sp.Profile.coerce(prof)
-    model = sp.soft_decode(llr, prof)
+    model = rule_a.soft_decode(llr, prof, erasures is not None, erasures or 0)
     res = got["result"]
     problems = list(got["problems"])
     if poisoned:
@@ -288,6 +291,8 @@ def compare(dut, prof, llr, got, label, flags=FLAG_SCREENED, retried=False, pois
                 "list_size": model.list_size, "passes": model.passes}
         want_message = model.word[:prof.k]
     want["path"] = PATH_SOFT
+    want["erasures"] = erasures or 0
+    want["erase_limit"] = 0
     want["flags"] = flags | (FLAG_RETRIED if retried else 0) | (FLAG_POISONED if poisoned else 0)
     for name, value in want.items():
         if res[name] != value:
@@ -461,6 +466,60 @@ async def test_rs255_cycles(dut):
             dut._log.info(f"RS(255,223) max L {max_list} B {budget}: {total} cycles to the "
                           f"selection result (limit {limit}); passes end at {got['pass_ends']}; "
                           f"{stages}")
+            worst[max_list] = max(worst.get(max_list, 0), total)
+    for max_list, (_, limit) in limits.items():
+        assert worst[max_list] <= limit, f"max L {max_list}: {worst[max_list]} cycles"
+
+
+@cocotb.test()
+async def test_erasures_rule_a(dut):
+    """Words with erased positions on a profile with ERASE_EN, list sizes 1 to 4: the result
+    carries f and no erasure limit, and rule A counts only the positions that are not erased
+    against n' - tau'. Also rule B with erasures and zero rows without ERASE_EN."""
+    bench = Bench(dut, dma_rate=0.7, done_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    cases = [(1, 5, 1, "A"), (2, 5, 1, "A"), (3, 6, 0, "A"), (4, 4, 1, "A"), (2, 6, 1, "A"),
+             (4, 1, 2, "A"), (4, 6, 3, "A"), (4, 5, 1, "B"), (3, 2, 4, "A")]
+    differ = 0
+    for number, (max_list, erasures, errors, rule) in enumerate(cases):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=max_list, stop_rule=rule)
+        llr, _ = rule_a.erased_word(code, rng, erasures, errors)
+        got = await bench.run(prof, llr, erasures=erasures, beta=32 if number % 2 else None)
+        model = compare(dut, prof, llr, got, f"RS(40,32) rule {rule} max L {max_list} f {erasures} "
+                        f"errors {errors}", erasures=erasures, beta=32 if number % 2 else None)
+        plain = sp.soft_decode(llr, prof)
+        differ += int((plain.list_size, plain.passes) != (model.list_size, model.passes))
+    assert differ >= 3, f"only {differ} words where erasures change the stopping decision"
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+    llr, _ = rule_a.erased_word(code, rng, 5, 1)
+    got = await bench.run(prof, llr)
+    compare(dut, prof, llr, got, "zero rows without ERASE_EN")
+
+
+@cocotb.test()
+async def test_erasures_rs255_cycles(dut):
+    """RS(255,223) words with 20 erased positions and errors past what the hard decoder
+    corrects: L = 1 at cost 256 and max list 4 at cost 640 within the same limits of 4,000
+    and 12,000 cycles to the selection result as words without erasures."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 255, 223)
+    limits = {1: (256, 4000), 4: (640, 12000)}
+    worst = {}
+    for word, (erasures, errors) in enumerate(((20, 7), (28, 3))):
+        llr, _ = rule_a.erased_word(code, rng, erasures, errors)
+        for max_list, (budget, limit) in limits.items():
+            prof = sp.Profile(poly=0x11D, fcr=1, n=255, k=223, budget=budget, max_list=max_list,
+                              stop_rule="A")
+            got = await bench.run(prof, llr, erasures=erasures)
+            compare(dut, prof, llr, got, f"RS(255,223) f {erasures} errors {errors} max L {max_list} "
+                    f"B {budget}", erasures=erasures)
+            total = got["pass_ends"][-1]
+            dut._log.info(f"RS(255,223) f {erasures} max L {max_list} B {budget}: {total} cycles to "
+                          f"the selection result (limit {limit}); passes end at {got['pass_ends']}")
             worst[max_list] = max(worst.get(max_list, 0), total)
     for max_list, (_, limit) in limits.items():
         assert worst[max_list] <= limit, f"max L {max_list}: {worst[max_list]} cycles"

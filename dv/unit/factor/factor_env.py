@@ -100,7 +100,7 @@ INPUTS = ("tb_poly_wr_en", "tb_poly_wr_component", "tb_poly_wr_block", "tb_poly_
           "tb_llr_wr_en", "tb_llr_wr_addr", "tb_llr_wr_data", "word_valid", "word_poly", "word_n",
           "word_k", "word_nk", "word_roots", "word_max_list", "word_stop_rule_b", "pass_valid",
           "pass_list_size", "pass_reused", "cand_ready", "pass_result_ready", "word_result_ready",
-          "dma_ready", "word_ext_en", "word_beta", "ext_ready")
+          "dma_ready", "word_ext_en", "word_beta", "ext_ready", "word_erase_en", "word_erasures")
 
 
 def channel_llrs(code, rng, ebn0_db, errors_low, errors_high):

@@ -44,6 +44,8 @@ module tb_factor
     input  syndromes_t                                      word_roots,
     input  logic         [                      LIST_W-1:0] word_max_list,
     input  logic                                            word_stop_rule_b,
+    input  logic                                            word_erase_en,
+    input  logic         [                 ERASE_CNT_W-1:0] word_erasures,
     input  logic                                            pass_valid,
     output logic                                            pass_ready,
     input  logic         [                      LIST_W-1:0] pass_list_size,
@@ -170,6 +172,8 @@ module tb_factor
   assign word_cmd.k           = word_k;
   assign word_cmd.max_list    = word_max_list;
   assign word_cmd.stop_rule_b = word_stop_rule_b;
+  assign word_cmd.erase_en    = word_erase_en;
+  assign word_cmd.erasures    = word_erasures;
   assign pass_cmd.list_size   = pass_list_size;
   assign pass_cmd.reused      = pass_reused;
   assign cand                 = cand_beat;

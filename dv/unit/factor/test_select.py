@@ -18,6 +18,7 @@ from model import extrinsic as ext  # noqa: E402
 from model import soft_pass as sp  # noqa: E402
 
 import factor_env as env  # noqa: E402
+import rule_a  # noqa: E402
 from test_factor import Bench, numpy_rng  # noqa: E402
 
 CYCLE_LIMIT = 100000
@@ -105,12 +106,13 @@ class SelectBench(Bench):
         dut.tb_reenc_wr_en.value = 0
         dut.tb_llr_wr_en.value = 0
 
-    async def start_word(self, prof, code):
+    async def start_word(self, prof, code, erase_en=False, erasures=0):
         roots = [int(code.gf.alpha_pow(code.fcr + i)) for i in range(code.nk)]
         await self.send(self.dut.word_valid, self.dut.word_ready, {
             "word_poly": prof.poly & 0xFF, "word_n": prof.n, "word_k": prof.k, "word_nk": code.nk,
             "word_roots": env.pack_array(roots, 8), "word_max_list": prof.max_list,
-            "word_stop_rule_b": int(prof.stop_rule == "B")})
+            "word_stop_rule_b": int(prof.stop_rule == "B"), "word_erase_en": int(erase_en),
+            "word_erasures": erasures})
 
 
 def expected_candidates(code, enc, llr, hard, series_list):
@@ -124,7 +126,11 @@ def expected_candidates(code, enc, llr, hard, series_list):
     return out
 
 
-def stop_decision(prof, tau, entry, previous):
+def stop_decision(prof, tau, entry, previous, llr=None, erasures=None):
+    """erasures set (with the word's LLRs) applies rule A of a profile with ERASE_EN."""
+    if prof.stop_rule == "A" and erasures is not None:
+        return entry.winner is not None and rule_a.informative_distance(
+            llr, entry.candidates[entry.winner]) <= rule_a.threshold(prof.n, prof.k, erasures)
     if prof.stop_rule == "A":
         return entry.winner is not None and entry.winner_distance <= prof.n - tau
     if entry.winner is None or previous is None or previous.winner is None:
@@ -167,16 +173,17 @@ async def collect_ext(bench, count, out):
     dut.ext_ready.value = 0
 
 
-async def run_word(bench, prof, llr, label, chain=False, on_release=None, beta=None):
+async def run_word(bench, prof, llr, label, chain=False, on_release=None, beta=None, erasures=None):
     """One word through the selector, every pass checked against the model's
     trace. With chain set, the series come from the factorizer. on_release is
     awaited right after the pass result that releases the word. beta turns on
-    the extrinsic output, whose every symbol is checked too. Returns the model
+    the extrinsic output, whose every symbol is checked too. erasures, when
+    given, is the f of a word of a profile with ERASE_EN. Returns the model
     result and the cycles of each computed pass."""
     dut = bench.dut
     prof = sp.Profile.coerce(prof)
     code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
-    result = sp.soft_decode(llr, prof)
+    result = rule_a.soft_decode(llr, prof, erasures is not None, erasures or 0)
     rel = sp.reliabilities(llr)
     order = sp.sort_positions(rel)
     enc = sp.reencode(code, rel, order, code.syndromes(rel.hard))
@@ -189,7 +196,7 @@ async def run_word(bench, prof, llr, label, chain=False, on_release=None, beta=N
     dut.word_beta.value = beta or 0
     ext_word = beta is not None and result.status == "OK"
     await bench.load_word(code, llr, enc)
-    await bench.start_word(prof, code)
+    await bench.start_word(prof, code, erasures is not None, erasures or 0)
 
     previous = None
     for number, entry in enumerate(result.trace):
@@ -228,7 +235,7 @@ async def run_word(bench, prof, llr, label, chain=False, on_release=None, beta=N
         cycles += wait + 1
         if not entry.reused:
             pass_cycles[entry.list_size] = cycles
-        stop = stop_decision(prof, tau, entry, previous)
+        stop = stop_decision(prof, tau, entry, previous, llr, erasures)
         release = stop or entry.list_size == prof.max_list
         expect = {"list_size": entry.list_size, "reused": int(entry.reused),
                   "series": len(entry.series), "kept": len(entry.candidates),
@@ -358,6 +365,42 @@ async def test_stop_rule_a(dut):
                      rule="A")
     for label, (prof, llr) in (("rule A early", early), ("rule A full", full)):
         await run_word(bench, prof, llr, label)
+
+
+@cocotb.test()
+async def test_stop_rule_a_erasures(dut):
+    """Rule A on a profile with ERASE_EN at list sizes 1 to 4: differences at erased
+    positions are not counted and the bound is n' - tau'. Words with f erased positions
+    and a few weak errors, where the rule without erasures would run to the maximum list
+    size, and a word whose zero rows are not erasures because ERASE_EN is off."""
+    bench = SelectBench(dut, ready_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    cases = [(1, 5, 1), (2, 5, 1), (3, 6, 0), (4, 4, 1), (4, 5, 1), (2, 6, 1), (4, 1, 1), (4, 6, 2),
+             (3, 3, 1), (4, 2, 4)]
+    differ = 0
+    for number, (max_list, erasures, errors) in enumerate(cases):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=max_list, stop_rule="A")
+        llr, _ = rule_a.erased_word(code, rng, erasures, errors)
+        assert len(rule_a.erased_positions(llr)) == erasures
+        plain = sp.soft_decode(llr, prof)
+        result, _ = await run_word(bench, prof, llr, f"RS(40,32) max L {max_list} f {erasures} "
+                                   f"errors {errors}", erasures=erasures)
+        differ += int((plain.list_size, plain.passes) != (result.list_size, result.passes))
+    assert differ >= 4, f"only {differ} words where erasures change the stopping decision"
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+    llr, _ = rule_a.erased_word(code, rng, 5, 1)
+    await run_word(bench, prof, llr, "RS(40,32) zero rows without ERASE_EN")
+    # Rule B ignores the erasures
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="B")
+    llr, _ = rule_a.erased_word(code, rng, 5, 1)
+    await run_word(bench, prof, llr, "RS(40,32) rule B f 5", erasures=5)
+    # A longer code with many erasures, where tau' is found from a larger product
+    prof = sp.Profile(poly=0x11D, fcr=0, n=120, k=90, budget=640, max_list=3, stop_rule="A")
+    long_code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
+    llr, _ = rule_a.erased_word(long_code, rng, 24, 2)
+    await run_word(bench, prof, llr, "RS(120,90) f 24", erasures=24)
 
 
 @cocotb.test()
