@@ -74,6 +74,7 @@ module cbt_esc_sched
     logic [ROB_IDX_W-1:0]  rob_idx;
     logic [RET_SLOT_W-1:0] ret_slot;
     rec_flags_t            flags;
+    logic [ERASE_CNT_W-1:0] erasures;
   } eng_ctx_t;
 
   // request side
@@ -253,7 +254,8 @@ module cbt_esc_sched
         eng_ctx_q[e] <= '{
             rob_idx: queue_head.ctx.rob_idx,
             ret_slot: queue_head.ctx.ret_slot,
-            flags: queue_head.flags
+            flags: queue_head.flags,
+            erasures: queue_head.erasures
         };
       end
     end
@@ -341,7 +343,9 @@ module cbt_esc_sched
             flags: engine_sched_done_result[e].flags | eng_ctx_q[e].flags,
             corrected: engine_sched_done_result[e].corrected,
             list_size: engine_sched_done_result[e].list_size,
-            passes: engine_sched_done_result[e].passes
+            passes: engine_sched_done_result[e].passes,
+            erasures: engine_sched_done_result[e].erasures,
+            erase_limit: 1'b0
         };
         comp_timeout_q[e] <= 1'b0;
       end else if (timeout_fire[e] && flushed_q[e]) begin
@@ -353,7 +357,9 @@ module cbt_esc_sched
             flags: eng_ctx_q[e].flags,
             corrected: '0,
             list_size: '0,
-            passes: eng_passes_q[e]
+            passes: eng_passes_q[e],
+            erasures: '0,
+            erase_limit: 1'b0
         };
         comp_timeout_q[e] <= 1'b0;
       end else if (timeout_fire[e]) begin
@@ -365,7 +371,9 @@ module cbt_esc_sched
             flags: eng_ctx_q[e].flags | rec_flags_t'{timeout: 1'b1, default: 1'b0},
             corrected: '0,
             list_size: '0,
-            passes: eng_passes_q[e]
+            passes: eng_passes_q[e],
+            erasures: eng_ctx_q[e].erasures,
+            erase_limit: 1'b0
         };
         comp_timeout_q[e] <= 1'b1;
       end
@@ -396,7 +404,9 @@ module cbt_esc_sched
           flags: correct_esc_req.flags,
           corrected: '0,
           list_size: '0,
-          passes: '0
+          passes: '0,
+          erasures: correct_esc_req.erasures,
+          erase_limit: 1'b0
       };
       comp_timeout_q[BYPASS_SRC] <= 1'b0;
     end else if (flush_pop) begin
@@ -408,7 +418,9 @@ module cbt_esc_sched
           flags: queue_head.flags,
           corrected: '0,
           list_size: '0,
-          passes: '0
+          passes: '0,
+          erasures: '0,
+          erase_limit: 1'b0
       };
       comp_timeout_q[BYPASS_SRC] <= 1'b0;
     end

@@ -460,6 +460,14 @@ module cbt_esc_sched_sva
   a_escalated_only :
   assert property (word_escalated |-> $past(start_any));
 
+  // The soft path never reports the erasure limit, and an aborted word no count
+  a_soft_erase_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rob_valid |-> !soft_rob_result.erase_limit);
+
+  a_aborted_erasures :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_rob_valid && (soft_rob_result.status == STATUS_ABORTED) |-> soft_rob_result.erasures == '0);
+
 endmodule
 
 bind cbt_esc_sched cbt_esc_sched_sva #(

@@ -37,15 +37,17 @@ FLAG_COMBINED = 1 << 6
 
 # Packed struct layouts of cbt_pkg, first field at the top
 PROF_USER = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
-             ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7)]
+             ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
+             ("erase_en", 1), ("erase_max", 6)]
 PROF_SNAP = [("user", PROF_USER), ("index", 4), ("red", 56), ("alpha_fcr", 8),
-             ("alpha_1mfcr", 8), ("nk", 6), ("t", 5), ("roots", 256)]
+             ("alpha_1mfcr", 8), ("alpha_top", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 WORD_HDR = [("prof", PROF_SNAP), ("tag", 16), ("cw_index", 3), ("copies", 2),
             ("length_error", 1), ("incomplete", 1), ("poisoned", 1)]
 WORD_CTX = [("hdr", WORD_HDR), ("seq", 32), ("rob_idx", 6), ("ret_slot", 4), ("hard_slot", 2)]
-ESC_REQ = [("ctx", WORD_CTX), ("syndromes", 256), ("reason", 2), ("flags", 7), ("corrected", 8)]
+ESC_REQ = [("ctx", WORD_CTX), ("syndromes", 256), ("reason", 2), ("flags", 7), ("corrected", 8),
+           ("erasures", 8)]
 WORD_RESULT = [("rob_idx", 6), ("ret_slot", 4), ("status", 2), ("path", 2), ("flags", 7),
-               ("corrected", 8), ("list_size", 3), ("passes", 4)]
+               ("corrected", 8), ("list_size", 3), ("passes", 4), ("erasures", 8), ("erase_limit", 1)]
 
 
 def layout(fields, prefix=""):
@@ -118,6 +120,7 @@ class Request:
     flags: int
     plan: Plan
     bits: int = 0
+    erasures: int = 0
     rob_idx: int = None
     ret_slot: int = None
     sent_cycle: int = None
@@ -190,7 +193,7 @@ class Engine:
         self.done_result = pack_result(
             rob_idx=request.rob_idx, ret_slot=request.ret_slot, status=plan.status, path=PATH_SOFT,
             flags=request.flags | plan.extra_flags, corrected=plan.corrected if plan.status == OK else 0,
-            list_size=plan.list_size, passes=len(plan.passes))
+            list_size=plan.list_size, passes=len(plan.passes), erasures=request.erasures)
         # Reference: the first pass longer than WATCHDOG cycles is aborted one
         # cycle after it is known to be longer, unless the released word's
         # first data byte came by then, which disarms the watchdog
@@ -306,6 +309,7 @@ class Env:
         bits = set_field(bits, REQ_FIELDS, "flags", request.flags)
         bits = set_field(bits, REQ_FIELDS, "ctx.hdr.prof.index", request.profile)
         bits = set_field(bits, REQ_FIELDS, "ctx.hdr.prof.user.overload", request.overload)
+        request.erasures = get_field(bits, REQ_FIELDS, "erasures")
         return bits
 
     # ------------------------------------------------------------------
@@ -467,7 +471,7 @@ class Env:
                 self.flush_aborts += 1
                 word.expected = dict(rob_idx=word.rob_idx, ret_slot=word.ret_slot, status=ABORTED,
                                      path=PATH_SOFT, flags=word.flags, corrected=0, list_size=0,
-                                     passes=passes)
+                                     passes=passes, erasures=0, erase_limit=0)
                 word.final_cycle = engine.ready_from
             elif (aborts >> e) & 1:
                 word = engine.word
@@ -481,7 +485,8 @@ class Env:
                 self.timeouts += 1
                 word.expected = dict(rob_idx=word.rob_idx, ret_slot=word.ret_slot, status=FAILED,
                                      path=PATH_SOFT, flags=word.flags | FLAG_TIMEOUT, corrected=0,
-                                     list_size=0, passes=engine.passes_before_abort)
+                                     list_size=0, passes=engine.passes_before_abort,
+                                     erasures=word.erasures, erase_limit=0)
                 # the word may end once the engine is idle again
                 word.final_cycle = engine.ready_from
                 self.abort_idle_seen.append(word.plan.abort_cycles)
@@ -566,7 +571,8 @@ class Env:
                     request.route = "bypass"
                     request.expected = dict(rob_idx=request.rob_idx, ret_slot=request.ret_slot,
                                             status=FAILED, path=PATH_BYPASS, flags=request.flags,
-                                            corrected=0, list_size=0, passes=0)
+                                            corrected=0, list_size=0, passes=0,
+                                            erasures=request.erasures, erase_limit=0)
                     request.final_cycle = cycle
                     self.bypasses += 1
                 else:
@@ -577,7 +583,8 @@ class Env:
         request.flushed = True
         self.flushed_words += 1
         request.expected = dict(rob_idx=request.rob_idx, ret_slot=request.ret_slot, status=ABORTED,
-                                path=PATH_HARD, flags=request.flags, corrected=0, list_size=0, passes=0)
+                                path=PATH_HARD, flags=request.flags, corrected=0, list_size=0, passes=0,
+                                erasures=0, erase_limit=0)
         request.final_cycle = cycle
 
     def engine_free(self, index):

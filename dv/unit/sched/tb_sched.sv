@@ -41,7 +41,8 @@ module tb_sched
     output logic [        RET_SLOT_W-1:0] layout_ret_slot,
     output logic [$bits(rec_flags_t)-1:0] layout_flags,
     output logic                          layout_overload,
-    output logic [        PROF_IDX_W-1:0] layout_profile
+    output logic [        PROF_IDX_W-1:0] layout_profile,
+    output logic [       ERASE_CNT_W-1:0] layout_erasures
 );
 
   esc_req_t                   req;
@@ -71,6 +72,7 @@ module tb_sched
   assign layout_flags       = req.flags;
   assign layout_overload    = req.ctx.hdr.prof.user.overload;
   assign layout_profile     = req.ctx.hdr.prof.index;
+  assign layout_erasures    = req.erasures;
 
   cbt_esc_sched #(
       .ENGINES    (ENGINES),

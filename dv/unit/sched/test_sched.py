@@ -24,7 +24,8 @@ async def test_layout(dut):
     rng = env.rng
     for _ in range(20):
         bits = rng.getrandbits(REQ_W)
-        for name in ("ctx.rob_idx", "ctx.ret_slot", "flags", "ctx.hdr.prof.user.overload", "ctx.hdr.prof.index"):
+        for name in ("ctx.rob_idx", "ctx.ret_slot", "flags", "ctx.hdr.prof.user.overload", "ctx.hdr.prof.index",
+                     "erasures"):
             bits = set_field(bits, REQ_FIELDS, name, rng.getrandbits(REQ_FIELDS[name][1]))
         await FallingEdge(dut.clk)
         dut.esc_valid.value = 0
@@ -32,7 +33,7 @@ async def test_layout(dut):
         await Timer(1, unit="ns")
         for port, name in (("layout_rob_idx", "ctx.rob_idx"), ("layout_ret_slot", "ctx.ret_slot"),
                            ("layout_flags", "flags"), ("layout_overload", "ctx.hdr.prof.user.overload"),
-                           ("layout_profile", "ctx.hdr.prof.index")):
+                           ("layout_profile", "ctx.hdr.prof.index"), ("layout_erasures", "erasures")):
             seen = int(getattr(dut, port).value)
             check(seen == get_field(bits, REQ_FIELDS, name), f"{name}: tb decodes {seen}")
 
