@@ -1,9 +1,9 @@
 // Profile compiler. A commit snapshots one profile's user fields and checks
 // the length and depth rules in one cycle. It then walks x^0 .. x^255 with one
 // shift-and-reduce per cycle, which proves the field polynomial primitive and
-// picks up the reduction constants, alpha^FCR and alpha^(1-FCR). An accepted
-// profile gets its generator one root per cycle, and the whole entry is handed
-// to the register block in one pulse.
+// picks up the reduction constants, alpha^FCR, alpha^(1-FCR) and alpha^(N-1).
+// An accepted profile gets its generator one root per cycle, and the whole
+// entry is handed to the register block in one pulse.
 module cbt_profile_compile
   import cbt_pkg::*;
 (
@@ -51,6 +51,7 @@ module cbt_profile_compile
   gf_red_t                                    red_q;
   gf_t                                        alpha_fcr_q;
   gf_t                                        alpha_1mfcr_q;
+  gf_t                                        alpha_top_q;
   gf_t                                        alpha_fcr_d;
 
   // Generator build, one root per cycle
@@ -64,12 +65,16 @@ module cbt_profile_compile
   logic           [     SYM_W-1:0]            nk_wide;
   reject_e                                    length_reject;
   logic                                       walk_fail;
+  logic                                       erase_fail;
 
   function automatic gf_t xtime_f(input gf_t value, input gf_t poly);
     return {value[SYM_W-2:0], 1'b0} ^ (value[SYM_W-1] ? poly : '0);
   endfunction
 
   assign nk_wide = user_q.n - user_q.k;
+
+  // Rule 8 holds whatever ERASE_EN is
+  assign erase_fail = (SYM_W'(user_q.erase_max) + 8'd2) > SYM_W'(nk_q);
 
   always_comb begin
     length_reject = REJECT_NONE;
@@ -116,6 +121,9 @@ module cbt_profile_compile
             end else if (user_q.max_list > LIST_LIMIT) begin
               reject_q <= REJECT_LIST;
               state_q  <= COMPILE_DONE;
+            end else if (erase_fail) begin
+              reject_q <= REJECT_ERASE_MAX;
+              state_q  <= COMPILE_DONE;
             end else begin
               state_q <= COMPILE_GEN;
             end
@@ -154,12 +162,16 @@ module cbt_profile_compile
       exp_1mfcr_q   <= (user_q.fcr <= 8'd1) ? 8'd1 - user_q.fcr : 8'd0 - user_q.fcr;
       alpha_fcr_q   <= GF_ONE;
       alpha_1mfcr_q <= GF_ONE;
+      alpha_top_q   <= GF_ONE;
     end else if (state_q == COMPILE_SWEEP) begin
       step_q      <= step_q + 1'b1;
       power_q     <= xtime_f(power_q, user_q.poly);
       alpha_fcr_q <= alpha_fcr_d;
       if (step_q == exp_1mfcr_q) begin
         alpha_1mfcr_q <= power_q;
+      end
+      if (step_q == user_q.n - 1'b1) begin
+        alpha_top_q <= power_q;
       end
       if ((step_q == ORDER_15 || step_q == ORDER_51 || step_q == ORDER_85) && power_q == GF_ONE) begin
         order_fail_q <= 1'b1;
@@ -211,6 +223,7 @@ module cbt_profile_compile
     compile_regs_entry.red         = red_q;
     compile_regs_entry.alpha_fcr   = alpha_fcr_q;
     compile_regs_entry.alpha_1mfcr = alpha_1mfcr_q;
+    compile_regs_entry.alpha_top   = alpha_top_q;
     compile_regs_entry.nk          = nk_q;
     compile_regs_entry.t           = nk_q[NK_W-1:1];
     compile_regs_entry.roots       = roots_q;

@@ -75,6 +75,7 @@ module cbt_regs
   localparam logic [2:0] PROFILE_PSOFT = 3'd1;
   localparam logic [2:0] PROFILE_PSTATE = 3'd2;
   localparam logic [2:0] PROFILE_PEXT = 3'd3;
+  localparam logic [2:0] PROFILE_PERASE = 3'd4;
   localparam int unsigned STAT_INDEX_W = 5;
 
   // Reset values
@@ -153,6 +154,7 @@ module cbt_regs
   logic        [    PROFILES-1:0] write_pcode;
   logic        [    PROFILES-1:0] write_psoft;
   logic        [    PROFILES-1:0] write_pext;
+  logic        [    PROFILES-1:0] write_perase;
 
   // Profiles
   prof_user_t  [    PROFILES-1:0] staging_q;
@@ -207,7 +209,8 @@ module cbt_regs
     setup_hit = 1'b1;
     if (paddr[11:9] == PROFILE_WINDOW) begin
       setup_hit = (paddr[4:2] == PROFILE_PCODE) || (paddr[4:2] == PROFILE_PSOFT) ||
-                  (paddr[4:2] == PROFILE_PSTATE) || (paddr[4:2] == PROFILE_PEXT);
+                  (paddr[4:2] == PROFILE_PSTATE) || (paddr[4:2] == PROFILE_PEXT) ||
+                  (paddr[4:2] == PROFILE_PERASE);
     end else if (paddr[11:7] == STATS_WINDOW) begin
       setup_hit = 32'(paddr[6:2]) < STAT_EVENTS;
     end else begin
@@ -279,6 +282,10 @@ module cbt_regs
           read_data[0]    = staging_q[addr_profile].ext_en;
           read_data[14:8] = staging_q[addr_profile].beta;
         end
+        PROFILE_PERASE: begin
+          read_data[0]    = staging_q[addr_profile].erase_en;
+          read_data[13:8] = staging_q[addr_profile].erase_max;
+        end
         default: read_data = '0;
       endcase
     end else if (addr_in_stats) begin
@@ -332,6 +339,8 @@ module cbt_regs
                             (addr_profile_reg == PROFILE_PSOFT);
     assign write_pext[p]  = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
                             (addr_profile_reg == PROFILE_PEXT);
+    assign write_perase[p] = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
+                             (addr_profile_reg == PROFILE_PERASE);
   end
 
   // Control registers
@@ -443,6 +452,10 @@ module cbt_regs
         if (write_pext[p]) begin
           staging_q[p].ext_en <= pwdata[0];
           staging_q[p].beta   <= pwdata[14:8];
+        end
+        if (write_perase[p]) begin
+          staging_q[p].erase_en  <= pwdata[0];
+          staging_q[p].erase_max <= pwdata[13:8];
         end
       end
     end

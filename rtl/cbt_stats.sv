@@ -26,6 +26,9 @@ module cbt_stats
   logic [STAT_EVENTS-1:0][31:0] counters;
 
   assign count_events = {
+    stat_events.word_erase_limit,
+    stat_events.word_erased,
+    stat_events.erased_symbol,
     stat_events.enc_invalid_profile,
     stat_events.enc_length_error,
     stat_events.flush_dropped_word,

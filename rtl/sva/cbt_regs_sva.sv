@@ -76,6 +76,13 @@ module cbt_regs_sva
         compile_regs_done && compile_regs_index == PROF_IDX_W'(p)
     ));
 
+    // A valid entry meets rule 8, and alpha^(N-1) is a field element
+    a_valid_erase_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      prof_state[p] == PROF_VALID |->
+        (SYM_W'(prof_table[p].user.erase_max) + 8'd2) <= SYM_W'(prof_table[p].nk) &&
+        prof_table[p].alpha_top != '0);
+
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
       prof_state[p] == PROF_INVALID || prof_state[p] == PROF_VALID ||

@@ -82,6 +82,9 @@ STATISTICS = [
     ("FLUSH_WORDS", "flush_dropped_word"),
     ("ENC_LENGTH_ERRORS", "enc_length_error"),
     ("ENC_INVALID", "enc_invalid_profile"),
+    ("ERASED_SYMBOLS", "erased_symbol"),
+    ("WORDS_ERASED", "word_erased"),
+    ("WORDS_ERASE_LIMIT", "word_erase_limit"),
 ]
 STAT_BASE = 0x080
 
@@ -92,7 +95,7 @@ STAT_EVENT_FIELDS = [
     "copy_late", "copy_duplicate", "copy_profile_mismatch",
     "slot_evicted", "slot_timeout", "word_entered", "word_ok", "word_failed", "word_aborted",
     "word_escalated", "word_screened", "parity_errors", "word_poisoned", "flush_dropped_word",
-    "enc_length_error", "enc_invalid_profile",
+    "enc_length_error", "enc_invalid_profile", "erased_symbol", "word_erased", "word_erase_limit",
 ]
 PARITY_COUNT_W = 6
 STAT_EVENT_WIDTHS = {"parity_errors": PARITY_COUNT_W}
@@ -193,6 +196,7 @@ class IrqRef:
 PROF_INVALID, PROF_VALID, PROF_COMPILING = 0, 1, 2
 PSOFT_MASK = 0x0F | (0x7FF << 8) | (0x7 << 20) | (1 << 24) | (1 << 25)
 PEXT_MASK = 0x1 | (0x7F << 8)
+PERASE_MASK = 0x1 | (0x3F << 8)
 
 
 def pcode_addr(p):
@@ -211,6 +215,10 @@ def pext_addr(p):
     return 0x40C + 0x20 * p
 
 
+def perase_addr(p):
+    return 0x410 + 0x20 * p
+
+
 def pcode_value(poly, fcr, n, k):
     return (poly & 0xFF) | (fcr & 0xFF) << 8 | (n & 0xFF) << 16 | (k & 0xFF) << 24
 
@@ -224,12 +232,18 @@ def pext_value(ext_en=0, beta=0):
     return (ext_en & 1) | (beta & 0x7F) << 8
 
 
+def perase_value(erase_en=0, erase_max=0):
+    return (erase_en & 1) | (erase_max & 0x3F) << 8
+
+
 # Compiled entry layout (prof_snap_t, packed, first field most significant)
 SNAP_FIELDS = [
     ("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
     ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
+    ("erase_en", 1), ("erase_max", 6),
     ("index", 4),
-    ("red", 8 * RED_CONSTS), ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("nk", 6), ("t", 5),
+    ("red", 8 * RED_CONSTS), ("alpha_fcr", 8), ("alpha_1mfcr", 8), ("alpha_top", 8), ("nk", 6),
+    ("t", 5),
     ("roots", 8 * NK_MAX),
 ]
 SNAP_W = sum(width for _, width in SNAP_FIELDS)
@@ -280,7 +294,7 @@ def is_primitive(poly):
     return bool(galois.Poly.Int(0x100 | poly).is_primitive())
 
 
-def expected_reject(poly, fcr, n, k, depth, max_list):
+def expected_reject(poly, fcr, n, k, depth, max_list, erase_max=0):
     del fcr
     if n < 2:
         return 1
@@ -296,6 +310,8 @@ def expected_reject(poly, fcr, n, k, depth, max_list):
         return 6
     if max_list > 4:
         return 7
+    if erase_max > n - k - 2:
+        return 8
     return 0
 
 
@@ -315,6 +331,7 @@ def expected_entry(poly, fcr, n, k):
         "red": red,
         "alpha_fcr": int(alpha ** fcr),
         "alpha_1mfcr": int(alpha ** ((1 - fcr) % 255)),
+        "alpha_top": int(alpha ** (n - 1)),
         "nk": nk,
         "t": nk // 2,
         "roots": roots,

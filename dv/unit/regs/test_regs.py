@@ -10,9 +10,10 @@ import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
 from cbt_ref import (
-    IRQ_ALL, IRQ_BITS, RECORD_PULSE_LATENCY, IrqRef, PEXT_MASK, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES,
+    IRQ_ALL, IRQ_BITS, RECORD_PULSE_LATENCY, IrqRef, PERASE_MASK, PEXT_MASK, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES,
     PSOFT_MASK, REGISTERS, STAT_BASE, STATISTICS, apb_manual, expected_entry, expected_reject, gen_entry,
-    is_primitive, load_profile, pcode_addr, pcode_value, pext_addr, pext_value, psoft_addr, psoft_value,
+    is_primitive, load_profile, pcode_addr, pcode_value, perase_addr, perase_value, pext_addr, pext_value,
+    psoft_addr, psoft_value,
     pstate_addr, start_bench,
     PARITY_COUNT_W, stat_event_bit, stat_event_value, state_entry, table_entry, wait_compile,
 )
@@ -70,12 +71,14 @@ async def compile_and_measure(bench, p):
     return cycles
 
 
-async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0, ext_en=0, beta=0):
+async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0, ext_en=0, beta=0,
+                        erase_en=0, erase_max=0):
     await bench.write(pcode_addr(p), pcode_value(poly, fcr, n, k))
     await bench.write(psoft_addr(p), psoft_value(depth=depth, max_list=max_list, budget=0x155))
     await bench.write(pext_addr(p), pext_value(ext_en, beta))
+    await bench.write(perase_addr(p), perase_value(erase_en, erase_max))
     cycles = await compile_and_measure(bench, p)
-    reason = expected_reject(poly, fcr, n, k, depth, max_list)
+    reason = expected_reject(poly, fcr, n, k, depth, max_list, erase_max)
     pstate = await bench.read(pstate_addr(p))
     state = PROF_VALID if reason == 0 else PROF_INVALID
     assert pstate == (reason << 4) | state, \
@@ -87,10 +90,10 @@ async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0, ext_en=0
         gen = gen_entry(int(bench.dut.prof_gen_flat.value), p)
         user = {"poly": poly, "fcr": fcr, "n": n, "k": k, "depth": depth, "budget": 0x155,
                 "max_list": max_list, "stop_rule": 0, "overload": 0, "ext_en": ext_en, "beta": beta,
-                "index": p}
+                "erase_en": erase_en, "erase_max": erase_max, "index": p}
         for name, value in user.items():
             assert entry[name] == value, f"profile {p} field {name}: {entry[name]} != {value}"
-        for name in ("red", "alpha_fcr", "alpha_1mfcr", "nk", "t", "roots"):
+        for name in ("red", "alpha_fcr", "alpha_1mfcr", "alpha_top", "nk", "t", "roots"):
             assert entry[name] == want[name], f"profile {p} {name}: {entry[name]} != {want[name]}"
         assert gen == want["gen"], f"profile {p} generator {gen} != {want['gen']}"
     return reason, cycles
@@ -108,7 +111,7 @@ async def test_reset_values(dut):
         value = await bench.read(STAT_BASE + 4 * index)
         assert value == 0, f"{name} resets to {value:#x}"
     for p in range(PROFILES):
-        for addr in (pcode_addr(p), psoft_addr(p), pstate_addr(p), pext_addr(p)):
+        for addr in (pcode_addr(p), psoft_addr(p), pstate_addr(p), pext_addr(p), perase_addr(p)):
             value = await bench.read(addr)
             assert value == 0, f"profile register {addr:#x} resets to {value:#x}"
     assert states(dut) == 0
@@ -164,16 +167,21 @@ async def test_read_write(dut):
     assert int(dut.ctrl_in_en.value) == 0 and int(dut.ctrl_enc_en.value) == 1
     # Profile staging registers
     pext_patterns = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00007F01, 0xFFFF80FE]
+    perase_patterns = [0xFFFFFFFF, 0x00003F01, 0x5A5A5A5A, 0xA5A5A5A5, 0xFFFFC0FE, 0x00001E00]
     for p in range(PROFILES):
         await bench.write(pcode_addr(p), 0x01020304 * (p + 1) & 0xFFFFFFFF)
         await bench.write(psoft_addr(p), 0xFFFFFFFF if p % 2 else 0x5A5A5A5A)
         await bench.write(pext_addr(p), pext_patterns[p % len(pext_patterns)])
+        await bench.write(perase_addr(p), perase_patterns[p % len(perase_patterns)])
     for p in range(PROFILES):
         assert await bench.read(pcode_addr(p)) == 0x01020304 * (p + 1) & 0xFFFFFFFF
         assert await bench.read(psoft_addr(p)) == (0xFFFFFFFF if p % 2 else 0x5A5A5A5A) & PSOFT_MASK
         value = await bench.read(pext_addr(p))
         want = pext_patterns[p % len(pext_patterns)] & PEXT_MASK
         assert value == want, f"PEXT {p} reads {value:#x}, want {want:#x}"
+        value = await bench.read(perase_addr(p))
+        want = perase_patterns[p % len(perase_patterns)] & PERASE_MASK
+        assert value == want, f"PERASE {p} reads {value:#x}, want {want:#x}"
 
 
 @cocotb.test()
@@ -276,8 +284,8 @@ async def test_flush_start_after_reset(dut):
 @cocotb.test()
 async def test_slave_errors(dut):
     bench = await start(dut)
-    unmapped = [0x01C, 0x058, 0x060, 0x078, 0x0D4, 0x0D8, 0x0FC, 0x100, 0x200, 0x3FC,
-                0x410, 0x414, 0x41C, 0x5F4, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
+    unmapped = [0x01C, 0x058, 0x060, 0x078, 0x0E0, 0x0E4, 0x0FC, 0x100, 0x200, 0x3FC,
+                0x414, 0x418, 0x41C, 0x5F4, 0x5F8, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
     for addr in unmapped:
         assert await bench.read(addr, error=True) == 0, f"unmapped {addr:#x} read data"
         await bench.write(addr, 0xFFFFFFFF, error=True)
@@ -293,6 +301,9 @@ async def test_slave_errors(dut):
     for strobe in (0x0, 0x1, 0x3, 0xD):
         await bench.write(pext_addr(6), 0xFFFFFFFF, strb=strobe, error=True)
     assert await bench.read(pext_addr(6)) == 0, "PEXT changed on a partial write"
+    for strobe in (0x0, 0x1, 0x2, 0xD):
+        await bench.write(perase_addr(6), 0xFFFFFFFF, strb=strobe, error=True)
+    assert await bench.read(perase_addr(6)) == 0, "PERASE changed on a partial write"
     await bench.write(COMMIT, 1, strb=0x1, error=True)
     assert await bench.read(COMMIT) == 0, "a partial write committed a profile"
     await bench.write(REGISTERS["ID"][0], 0, strb=0x1, error=True)
@@ -984,6 +995,95 @@ async def test_reject_list(dut):
 
 
 @cocotb.test()
+async def test_reject_erase_max(dut):
+    """Rule 8 at its boundary, with and without ERASE_EN, and behind every earlier rule."""
+    bench = await start(dut)
+    cases = [
+        # poly, fcr, n, k, depth, max_list, erase_en, erase_max, reason
+        (0x1D, 0, 255, 223, 1, 0, 1, 30, 0),
+        (0x1D, 0, 255, 223, 1, 0, 1, 31, 8),
+        (0x1D, 0, 255, 223, 1, 0, 0, 31, 8),
+        (0x1D, 0, 255, 223, 1, 0, 0, 63, 8),
+        (0x1D, 0, 40, 32, 1, 4, 1, 6, 0),
+        (0x1D, 0, 40, 32, 1, 4, 1, 7, 8),
+        (0x2B, 5, 10, 8, 1, 0, 1, 0, 0),
+        (0x2B, 5, 10, 8, 1, 0, 1, 1, 8),
+        (0x2B, 5, 10, 8, 1, 0, 0, 1, 8),
+        (0x87, 1, 34, 2, 8, 0, 1, 30, 0),
+        (0x87, 1, 34, 2, 8, 0, 1, 31, 8),
+        (0x1D, 0, 40, 32, 1, 5, 1, 63, 7),
+        (0x1B, 0, 40, 32, 1, 0, 1, 63, 6),
+        (0x1D, 0, 40, 32, 9, 0, 0, 63, 5),
+        (0x1D, 0, 40, 0, 1, 0, 1, 63, 3),
+        (0x1D, 0, 40, 33, 1, 0, 1, 63, 2),
+    ]
+    for index, (poly, fcr, n, k, depth, max_list, erase_en, erase_max, want) in enumerate(cases):
+        assert expected_reject(poly, fcr, n, k, depth, max_list, erase_max) == want, \
+            f"reference disagrees on case {index}"
+        await bench.write(IRQ_STATUS, 0x7F)
+        reason, cycles = await check_profile(bench, index % PROFILES, poly, fcr, n, k, depth, max_list,
+                                             erase_en=erase_en, erase_max=erase_max)
+        assert reason == want, f"case {index}: reason {reason}, want {want}"
+        assert await bench.read(IRQ_STATUS) == 1 << IRQ_BITS["COMPILE_DONE"], f"case {index}: no COMPILE_DONE"
+        if want == 0:
+            assert cycles <= COMPILE_LIMIT
+
+
+@cocotb.test()
+async def test_erase_registers(dut):
+    """PERASE bit by bit, apart from the other profile registers, and through a commit."""
+    bench = await start(dut)
+    for bit in range(32):
+        await bench.write(perase_addr(7), 1 << bit)
+        value = await bench.read(perase_addr(7))
+        assert value == (1 << bit) & PERASE_MASK, f"PERASE bit {bit}: read {value:#x}"
+    await bench.write(perase_addr(7), 0)
+    for addr in (pcode_addr(7), psoft_addr(7), pext_addr(7)):
+        await bench.write(addr, 0xFFFFFFFF)
+    assert await bench.read(perase_addr(7)) == 0, "another profile register reached PERASE"
+    await bench.write(perase_addr(7), 0xFFFFFFFF)
+    assert await bench.read(pext_addr(7)) == PEXT_MASK
+    assert await bench.read(psoft_addr(7)) == PSOFT_MASK
+    assert await bench.read(pcode_addr(7)) == 0xFFFFFFFF
+    for p in range(PROFILES):
+        if p != 7:
+            assert await bench.read(perase_addr(p)) == 0, f"a write to profile 7 reached PERASE {p}"
+
+    # The compiled entry takes the fields of the commit, and a later write changes staging only
+    assert (await check_profile(bench, 3, 0x1D, 0, 255, 223, erase_en=1, erase_max=30))[0] == 0
+    await bench.write(perase_addr(3), perase_value(0, 12))
+    entry = table_entry(int(dut.prof_table_flat.value), 3)
+    assert (entry["erase_en"], entry["erase_max"]) == (1, 30), "a PERASE write changed a compiled entry"
+    await bench.write(COMMIT, 3)
+    await bench.write(perase_addr(3), perase_value(1, 5))
+    assert await bench.read(pstate_addr(3)) == PROF_COMPILING, "the compile ended before the PERASE write"
+    await wait_compile(bench)
+    entry = table_entry(int(dut.prof_table_flat.value), 3)
+    assert (entry["erase_en"], entry["erase_max"]) == (0, 12), "the recommit did not take PERASE"
+    # A rejected commit leaves the last accepted entry
+    before = table_entry(int(dut.prof_table_flat.value), 3)
+    assert (await check_profile(bench, 3, 0x1D, 0, 255, 223, erase_en=1, erase_max=31))[0] == 8
+    assert table_entry(int(dut.prof_table_flat.value), 3) == before
+    assert await bench.read(pstate_addr(3)) == (8 << 4) | PROF_INVALID
+
+
+@cocotb.test()
+async def test_alpha_top(dut):
+    """alpha^(N-1) in two fields, from the shortest codes to N = 255."""
+    bench = await start(dut)
+    longest = 0
+    for index, n in enumerate([3, 4, 5, 17, 34, 100, 129, 200, 254, 255]):
+        for poly in (0x1D, 0xF5):
+            k = n - 2 if n < 34 else n - 32
+            reason, cycles = await check_profile(bench, index % PROFILES, poly, index, n, k,
+                                                 erase_en=index % 2, erase_max=n - k - 2)
+            assert reason == 0
+            longest = max(longest, cycles)
+    assert longest <= COMPILE_LIMIT
+    dut._log.info("longest compile with erasures %d cycles", longest)
+
+
+@cocotb.test()
 async def test_reject_keeps_rejected_until_recommit(dut):
     bench = await start(dut)
     assert (await check_profile(bench, 5, 0x1D, 1, 255, 239))[0] == 0
@@ -1149,7 +1249,8 @@ async def test_header_matches_map(dut):
         checks.append((f"CBT_REG_{name}", STAT_BASE + 4 * index))
     for p in (0, 1, 15):
         checks += [(f"CBT_REG_PCODE({p})", pcode_addr(p)), (f"CBT_REG_PSOFT({p})", psoft_addr(p)),
-                   (f"CBT_REG_PSTATE({p})", pstate_addr(p)), (f"CBT_REG_PEXT({p})", pext_addr(p))]
+                   (f"CBT_REG_PSTATE({p})", pstate_addr(p)), (f"CBT_REG_PEXT({p})", pext_addr(p)),
+                   (f"CBT_REG_PERASE({p})", perase_addr(p))]
     for name, bit in IRQ_BITS.items():
         checks.append((f"CBT_IRQ_{name}", 1 << bit))
     checks += [
@@ -1160,6 +1261,8 @@ async def test_header_matches_map(dut):
         ("CBT_PCODE(0x1D, 2, 255, 223)", pcode_value(0x1D, 2, 255, 223)),
         ("CBT_PSOFT(8, 0x155, 4, 1, 1)", psoft_value(8, 0x155, 4, 1, 1)),
         ("CBT_PEXT(1, 0x55)", pext_value(1, 0x55)), ("CBT_PEXT(0, 0x7F)", pext_value(0, 0x7F)),
+        ("CBT_PERASE(1, 30)", perase_value(1, 30)), ("CBT_PERASE(0, 0x3F)", perase_value(0, 0x3F)),
+        ("CBT_STAT_COUNT", len(STATISTICS)),
         ("CBT_EXT_BASE_LO_MASK", REGISTERS["EXT_BASE_LO"][3]),
         ("CBT_PSTATE_STATE(0x61)", 1), ("CBT_PSTATE_REJECT(0x61)", 6),
         ("CBT_REC_SEQ(0x1122334455667788ull)", 0x55667788),
@@ -1173,10 +1276,13 @@ async def test_header_matches_map(dut):
         ("CBT_REC_LIST(0x70000ull)", 7),
         ("CBT_REC_PASSES(0xF00000ull)", 0xF),
         ("CBT_REC_K(0xDF000000ull)", 0xDF),
+        ("CBT_REC_ERASED(0xA500000000ull)", 0xA5),
+        ("CBT_REC_ERASE_LIMIT(0x10000000000ull)", 1),
+        ("CBT_REC_ERASE_LIMIT(0xFF00000000ull)", 0),
         ("CBT_FLAG_SCREENED", 1 << 0), ("CBT_FLAG_COMBINED", 1 << 6), ("CBT_FLAG_EXT_VALID", 1 << 7),
         ("CBT_STATUS_OK", 0), ("CBT_STATUS_FAILED", 1), ("CBT_STATUS_ABORTED", 2),
         ("CBT_PATH_HARD", 0), ("CBT_PATH_SOFT", 1), ("CBT_PATH_BYPASS", 2), ("CBT_PATH_NONE", 3),
-        ("CBT_REJECT_LIST", 7), ("CBT_PROF_STATE_COMPILING", 2),
+        ("CBT_REJECT_LIST", 7), ("CBT_REJECT_ERASE_MAX", 8), ("CBT_PROF_STATE_COMPILING", 2),
     ]
     lines = ["#include <stdio.h>", "#include <stdint.h>", '#include "cbt_regs.h"', "int main(void) {"]
     for expression, _ in checks:
