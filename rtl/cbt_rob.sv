@@ -85,6 +85,8 @@ module cbt_rob
     logic [SYM_W-1:0]  corrected;
     logic [LIST_W-1:0] list_size;
     logic [PASS_W-1:0] passes;
+    logic [ERASE_CNT_W-1:0] erasures;
+    logic              erase_limit;
   } entry_result_t;
 
   entry_info_t                   info_q         [ROB_DEPTH];
@@ -111,6 +113,7 @@ module cbt_rob
   entry_info_t                   head_info;
   entry_result_t                 head_result;
   logic                          head_aborted;
+  logic                          head_abort_seen;
   status_e                       head_status;
   rec_flags_t                    head_flags;
   record_t                       head_record;
@@ -230,7 +233,9 @@ module cbt_rob
             flags: hard_rob_result.flags,
             corrected: hard_rob_result.corrected,
             list_size: hard_rob_result.list_size,
-            passes: hard_rob_result.passes
+            passes: hard_rob_result.passes,
+            erasures: hard_rob_result.erasures,
+            erase_limit: hard_rob_result.erase_limit
         };
       end else if (soft_hit) begin
         result_q[e] <= '{
@@ -239,7 +244,9 @@ module cbt_rob
             flags: soft_rob_result.flags,
             corrected: soft_rob_result.corrected,
             list_size: soft_rob_result.list_size,
-            passes: soft_rob_result.passes
+            passes: soft_rob_result.passes,
+            erasures: soft_rob_result.erasures,
+            erase_limit: soft_rob_result.erase_limit
         };
       end
     end
@@ -262,6 +269,11 @@ module cbt_rob
   assign head_info = info_q[head_idx];
   assign head_result = result_q[head_idx];
   assign head_aborted = entry_aborted[head_idx];
+
+  // A word that a flush or the scheduler aborted has no erasure count of its
+  // own, so the record shows 0 even after a bus error made it FAILED
+  assign head_abort_seen = aborted_q[head_idx] || (head_result.status == STATUS_ABORTED);
+
   always_comb begin
     if (head_aborted) begin
       head_status = STATUS_ABORTED;
@@ -293,6 +305,10 @@ module cbt_rob
     head_record.passes    = head_result.passes;
     head_record.k         = head_info.k;
     head_record.ext_valid = (head_status == STATUS_OK) && head_info.ext_en;
+    if (!head_abort_seen) begin
+      head_record.erasures    = head_result.erasures;
+      head_record.erase_limit = head_result.erase_limit;
+    end
     if (head_aborted) begin
       head_record.path      = PATH_NONE;
       head_record.flags     = '0;

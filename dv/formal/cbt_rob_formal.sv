@@ -182,6 +182,8 @@ module cbt_rob_formal
   logic [    DEPTH-1:0] ext_en_q;
   logic [    TAG_W-1:0] tag_q           [DEPTH];
   status_e              status_q        [DEPTH];
+  logic [ERASE_CNT_W-1:0] erasures_q    [DEPTH];
+  logic [    DEPTH-1:0] erase_limit_q;
   logic [PENDING_W-1:0] pending_q       [DEPTH];
 
   logic [    DEPTH-1:0] alloc_hit;
@@ -203,7 +205,9 @@ module cbt_rob_formal
   assign following_seq = next_rec_seq_q + SEQ_W'(rec_fire);
 
   for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-    status_e expected_status;
+    status_e                expected_status;
+    logic [ERASE_CNT_W-1:0] expected_erasures;
+    logic                   expected_erase_limit;
 
     assign alloc_hit[e]  = alloc_fire && (rob_entry_idx == ROB_IDX_W'(e));
     assign result_hit[e] = (hard_rob_valid && (hard_rob_result.rob_idx == ROB_IDX_W'(e))) ||
@@ -227,9 +231,14 @@ module cbt_rob_formal
         expected_status = status_q[e];
       end
     end
+    // A word that a flush or the scheduler aborted carries no erasure count
+    assign expected_erasures = (aborted_q[e] || (status_q[e] == STATUS_ABORTED)) ? '0 : erasures_q[e];
+    assign expected_erase_limit = !aborted_q[e] && (status_q[e] != STATUS_ABORTED) && erase_limit_q[e];
     assign rec_fields_match[e] = (rob_dma_rec.tag == tag_q[e]) &&
         (rob_dma_rec.status == expected_status) &&
-        (rob_dma_rec.ext_valid == ((expected_status == STATUS_OK) && ext_en_q[e]));
+        (rob_dma_rec.ext_valid == ((expected_status == STATUS_OK) && ext_en_q[e])) &&
+        (rob_dma_rec.erasures == expected_erasures) &&
+        (rob_dma_rec.erase_limit == expected_erase_limit);
 
     always_comb begin
       enq_count[e] = '0;
@@ -258,6 +267,8 @@ module cbt_rob_formal
         tag_q[e]     <= '0;
         ext_en_q[e]  <= 1'b0;
         status_q[e]  <= STATUS_OK;
+        erasures_q[e] <= '0;
+        erase_limit_q[e] <= 1'b0;
         pending_q[e] <= '0;
       end else if (alloc_hit[e]) begin
         owned_q[e]   <= 1'b1;
@@ -277,9 +288,13 @@ module cbt_rob_formal
         if (hard_rob_valid && (hard_rob_result.rob_idx == ROB_IDX_W'(e))) begin
           final_q[e]  <= 1'b1;
           status_q[e] <= hard_rob_result.status;
+          erasures_q[e] <= hard_rob_result.erasures;
+          erase_limit_q[e] <= hard_rob_result.erase_limit;
         end else if (soft_rob_valid && (soft_rob_result.rob_idx == ROB_IDX_W'(e))) begin
           final_q[e]  <= 1'b1;
           status_q[e] <= soft_rob_result.status;
+          erasures_q[e] <= soft_rob_result.erasures;
+          erase_limit_q[e] <= soft_rob_result.erase_limit;
         end
         if (resp_hit[e] && (dma_rob_resp_bus_error || dma_rob_resp_poisoned)) begin
           failed_q[e] <= 1'b1;
@@ -574,6 +589,11 @@ module cbt_rob_formal
     h_status :
     assert property (@(posedge clk) !rst_n || !owned_q[e] || !final_q[e] ||
         (u_rob.result_q[e].status == status_q[e]));
+
+    h_erasures :
+    assert property (@(posedge clk) !rst_n || !owned_q[e] || !final_q[e] ||
+        ((u_rob.result_q[e].erasures == erasures_q[e]) &&
+         (u_rob.result_q[e].erase_limit == erase_limit_q[e])));
   end
 
 `endif

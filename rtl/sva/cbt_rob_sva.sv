@@ -36,7 +36,9 @@ module cbt_rob_sva
     input logic    [    SEQ_W-1:0]                rob_dma_rec_seq,
     input logic    [    SYM_W-1:0]                rob_dma_rec_corrected,
     input status_e                                rob_dma_rec_status,
-    input logic    [    SEQ_W-1:0]                rob_dma_rec_reserved3,
+    input logic    [         22:0]                rob_dma_rec_reserved4,
+    input logic    [ERASE_CNT_W-1:0]              rob_dma_rec_erasures,
+    input logic                                   rob_dma_rec_erase_limit,
     input logic                                   rob_dma_rec_reserved_copies,
     input logic    [          1:0]                rob_dma_rec_reserved_bits,
     input logic                                   dma_rob_rec_done,
@@ -182,12 +184,18 @@ module cbt_rob_sva
 
   a_rec_reserved_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rob_dma_rec_valid |-> (rob_dma_rec_reserved3 == '0) && (rob_dma_rec_reserved_copies == 1'b0) &&
+    rob_dma_rec_valid |-> (rob_dma_rec_reserved4 == '0) && (rob_dma_rec_reserved_copies == 1'b0) &&
       (rob_dma_rec_reserved_bits == '0));
 
   a_rec_corrected_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_dma_rec_valid && (rob_dma_rec_status != STATUS_OK) |-> rob_dma_rec_corrected == '0);
+
+  // An ABORTED record carries no erasure count
+  a_rec_aborted_erasures :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_dma_rec_valid && (rob_dma_rec_status == STATUS_ABORTED) |->
+      (rob_dma_rec_erasures == '0) && !rob_dma_rec_erase_limit);
 
   a_ext_valid_ok :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -253,7 +261,9 @@ bind cbt_rob cbt_rob_sva #(
     .rob_dma_rec_seq(rob_dma_rec.seq),
     .rob_dma_rec_corrected(rob_dma_rec.corrected),
     .rob_dma_rec_status(rob_dma_rec.status),
-    .rob_dma_rec_reserved3(rob_dma_rec.reserved3),
+    .rob_dma_rec_reserved4(rob_dma_rec.reserved4),
+    .rob_dma_rec_erasures(rob_dma_rec.erasures),
+    .rob_dma_rec_erase_limit(rob_dma_rec.erase_limit),
     .rob_dma_rec_reserved_copies(rob_dma_rec.reserved_copies),
     .rob_dma_rec_reserved_bits({
       rob_dma_rec.reserved1, rob_dma_rec.reserved_cw

@@ -58,6 +58,8 @@ class Result:
     corrected: int = 0
     list_size: int = 0
     passes: int = 0
+    erasures: int = 0
+    erase_limit: int = 0
 
 
 @dataclass
@@ -137,6 +139,11 @@ def expected_record(word):
     value |= word.k << 88
     if status == OK and word.ext_en:
         value |= 1 << 71
+    # A word that a flush or its result aborted has no erasure count, even when a
+    # bus error then makes it FAILED
+    if not word.flush_aborted and word.result.status != ABORTED:
+        value |= word.result.erasures << 96
+        value |= word.result.erase_limit << 104
     return value
 
 
@@ -181,12 +188,15 @@ def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None, ext_rate=0
     word = Word(number=number, tag=rng.getrandbits(16), cw_index=rng.getrandbits(3),
                 profile=rng.getrandbits(4), k=k, entry_flags=entry_flags,
                 copies=rng.randint(1, 4))
+    # Erasure fields come from their own generator, so the rest of the word and the
+    # traffic keep the sequence they had before these fields existed
+    side = random.Random((word.tag << 8) ^ number)
     roll = rng.random()
     if roll < aborted_rate:
         # A word ended by a flush, with or without data
         if rng.random() < 0.5:
             word.hard_data = bytes(rng.getrandbits(8) for _ in range(k))
-        word.result = Result(ABORTED, PATH_NONE)
+        word.result = Result(ABORTED, PATH_NONE, erasures=side.choice([0, 0, side.randint(1, 255)]))
         word.result_port = rng.choice(["hard", "soft"])
     elif roll < aborted_rate + soft_rate:
         word.hard_data = bytes(rng.getrandbits(8) for _ in range(k))
@@ -197,14 +207,20 @@ def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None, ext_rate=0
                              flags=(FLAG_SCREENED if rng.random() < 0.3 else 0)
                              | (FLAG_TIMEOUT if (not ok and rng.random() < 0.3) else 0),
                              corrected=rng.randint(1, 40), list_size=rng.randint(1, 4),
-                             passes=rng.randint(1, 15))
+                             passes=rng.randint(1, 15),
+                             erasures=side.choice([0, 0, side.randint(1, 30)]))
         word.result_port = "soft"
     else:
         word.hard_data = bytes(rng.getrandbits(8) for _ in range(k))
         ok = rng.random() < 0.8
+        erasures = side.choice([0, 0, side.randint(1, 30), side.randint(1, 255)])
+        limit = int(not ok and erasures > 0 and side.random() < 0.5)
+        screened = not ok and rng.random() < 0.5 and not limit
+        corrected = rng.randint(0, 16)
         word.result = Result(OK if ok else FAILED, PATH_HARD,
-                             flags=(FLAG_SCREENED if (not ok and rng.random() < 0.5) else 0),
-                             corrected=rng.randint(0, 16))
+                             flags=FLAG_SCREENED if screened else 0,
+                             corrected=0 if limit else corrected,
+                             erasures=erasures, erase_limit=limit)
         word.result_port = "hard"
     if rng.random() < ext_rate:
         add_extrinsic(rng, word)
@@ -279,6 +295,8 @@ class Env:
                 "corrected": Port(getattr(dut, f"{name}_rob_corrected")),
                 "list_size": Port(getattr(dut, f"{name}_rob_list_size")),
                 "passes": Port(getattr(dut, f"{name}_rob_passes")),
+                "erasures": Port(getattr(dut, f"{name}_rob_erasures")),
+                "erase_limit": Port(getattr(dut, f"{name}_rob_erase_limit")),
             }
         self.src_valid = Port(dut.src_dma_valid)
         self.src_byte = Port(dut.src_dma_byte)
@@ -529,6 +547,8 @@ class Env:
                 ports["corrected"].set(result.corrected)
                 ports["list_size"].set(result.list_size)
                 ports["passes"].set(result.passes)
+                ports["erasures"].set(result.erasures)
+                ports["erase_limit"].set(result.erase_limit)
                 word.result_sent = True
                 self.result_driven[name] = word
             else:

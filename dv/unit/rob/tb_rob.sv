@@ -30,6 +30,8 @@ module tb_rob
     input  logic [            SYM_W-1:0] hard_rob_corrected,
     input  logic [           LIST_W-1:0] hard_rob_list_size,
     input  logic [           PASS_W-1:0] hard_rob_passes,
+    input  logic [      ERASE_CNT_W-1:0] hard_rob_erasures,
+    input  logic                         hard_rob_erase_limit,
     // Soft result
     input  logic                         soft_rob_valid,
     input  logic [        ROB_IDX_W-1:0] soft_rob_idx,
@@ -39,6 +41,8 @@ module tb_rob
     input  logic [            SYM_W-1:0] soft_rob_corrected,
     input  logic [           LIST_W-1:0] soft_rob_list_size,
     input  logic [           PASS_W-1:0] soft_rob_passes,
+    input  logic [      ERASE_CNT_W-1:0] soft_rob_erasures,
+    input  logic                         soft_rob_erase_limit,
     // Events
     output logic                         word_ok,
     output logic                         word_failed,
@@ -127,7 +131,9 @@ module tb_rob
           flags: hard_rob_flags,
           corrected: hard_rob_corrected,
           list_size: hard_rob_list_size,
-          passes: hard_rob_passes
+          passes: hard_rob_passes,
+          erasures: hard_rob_erasures,
+          erase_limit: hard_rob_erase_limit
       };
 
   assign soft_result = '{
@@ -138,7 +144,9 @@ module tb_rob
           flags: soft_rob_flags,
           corrected: soft_rob_corrected,
           list_size: soft_rob_list_size,
-          passes: soft_rob_passes
+          passes: soft_rob_passes,
+          erasures: soft_rob_erasures,
+          erase_limit: soft_rob_erase_limit
       };
 
   assign src_byte = src_dma_byte;

@@ -353,6 +353,38 @@ async def test_flush_under_traffic(dut):
 
 
 @cocotb.test()
+async def test_erasure_fields(dut):
+    """ERASED and ERASE_LIMIT follow each word's result, and are 0 on ABORTED records and on
+    words that a flush aborted before a bus error made them FAILED, whatever the result said."""
+    env = await started(dut)
+    env.add_words(600)
+
+    def rule(burst):
+        if burst["kind"] == "data" and env.rng.random() < 0.05:
+            return RESP_SLVERR
+        return RESP_OKAY
+
+    env.error_rule = rule
+    for _ in range(4):
+        await env.run(cycles=env.rng.randint(200, 800), until=lambda: not env.to_allocate)
+        await flush(env, env.rng.randint(1, 300))
+    await env.run_to_end()
+    words = [w for w in env.words if w.seq is not None]
+    carried = sum(1 for w in words if record_status(w) != ABORTED and w.result.erasures
+                  and not w.flush_aborted and w.result.status != ABORTED)
+    limited = sum(1 for w in words if w.result.erase_limit and record_status(w) == FAILED
+                  and not w.flush_aborted)
+    dropped = sum(1 for w in words if record_status(w) == ABORTED and w.result.erasures)
+    failed_after_flush = sum(1 for w in words if w.flush_aborted and w.bus_error)
+    dut._log.info(f"{carried} records with ERASED, {limited} with ERASE_LIMIT, {dropped} ABORTED "
+                  f"records whose result had erasures, {failed_after_flush} flushed words FAILED by a "
+                  f"bus error")
+    check(carried > 50 and limited > 10, "too few records with erasure fields")
+    check(dropped > 5, "too few ABORTED records whose result carried erasures")
+    check(failed_after_flush > 0, "no flushed word made FAILED by a bus error")
+
+
+@cocotb.test()
 async def test_flush_halted_output(dut):
     """A flush of a halted output: the restart writes the failed record again first, and the words
     still without a result complete ABORTED."""
