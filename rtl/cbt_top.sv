@@ -175,11 +175,15 @@ module cbt_top
   logic [POS_W-1:0] entry_hbuf_wr_addr;
   hard_sym_t entry_hbuf_wr_data;
   logic entry_word_entered;
+  logic entry_erased_symbol;
+  logic entry_word_erased;
+  logic entry_word_erase_limit;
 
   // hard path
   logic entry_syn_valid;
   logic entry_syn_ready;
   logic [SYM_W-1:0] entry_syn_sym;
+  logic entry_syn_erased;
   logic entry_syn_first;
   logic entry_syn_last;
   logic entry_syn_poison;
@@ -187,19 +191,35 @@ module cbt_top
   logic syn_kes_valid;
   logic syn_kes_ready;
   syndromes_t syn_kes_syndromes;
+  erasures_t syn_kes_erasures;
   word_ctx_t syn_kes_ctx;
   logic kes_chien_valid;
   logic kes_chien_ready;
-  locator_t kes_chien_locator;
-  evaluator_t kes_chien_evaluator;
+  errata_t kes_chien_locator;
+  errata_eval_t kes_chien_evaluator;
   logic [NK_W-1:0] kes_chien_length;
+  logic [ERASE_CNT_W-1:0] kes_chien_erasures;
   syndromes_t kes_chien_syndromes;
   word_ctx_t kes_chien_ctx;
   logic chien_correct_valid;
   logic chien_correct_ready;
-  err_list_t chien_correct_errors;
+  logic chien_correct_bank;
+  logic chien_correct_accepted;
+  logic [NK_W-1:0] chien_correct_count;
+  logic [ERASE_CNT_W-1:0] chien_correct_erasures;
   syndromes_t chien_correct_syndromes;
   word_ctx_t chien_correct_ctx;
+  logic chien_correct_clear;
+  logic chien_correct_root_valid;
+  logic chien_correct_root_bank;
+  logic [$clog2(NK_MAX)-1:0] chien_correct_root_slot;
+  logic [POS_W-1:0] chien_correct_root_index;
+  logic chien_correct_value_valid;
+  logic chien_correct_value_bank;
+  logic [$clog2(NK_MAX)-1:0] chien_correct_value_slot;
+  gf_t chien_correct_value;
+  logic correct_chien_release_valid;
+  logic correct_chien_release_bank;
 
   // correction stream outputs
   logic correct_ret_rd_en;
@@ -526,11 +546,15 @@ module cbt_top
       .entry_syn_valid           (entry_syn_valid),
       .entry_syn_ready           (entry_syn_ready),
       .entry_syn_sym             (entry_syn_sym),
+      .entry_syn_erased          (entry_syn_erased),
       .entry_syn_first           (entry_syn_first),
       .entry_syn_last            (entry_syn_last),
       .entry_syn_poison          (entry_syn_poison),
       .entry_syn_ctx             (entry_syn_ctx),
-      .word_entered              (entry_word_entered)
+      .word_entered              (entry_word_entered),
+      .erased_symbol             (entry_erased_symbol),
+      .word_erased               (entry_word_erased),
+      .word_erase_limit          (entry_word_erase_limit)
   );
 
   // retention store
@@ -565,6 +589,7 @@ module cbt_top
       .entry_syn_valid  (entry_syn_valid),
       .entry_syn_ready  (entry_syn_ready),
       .entry_syn_sym    (entry_syn_sym),
+      .entry_syn_erased (entry_syn_erased),
       .entry_syn_first  (entry_syn_first),
       .entry_syn_last   (entry_syn_last),
       .entry_syn_poison (entry_syn_poison),
@@ -572,6 +597,7 @@ module cbt_top
       .syn_kes_valid    (syn_kes_valid),
       .syn_kes_ready    (syn_kes_ready),
       .syn_kes_syndromes(syn_kes_syndromes),
+      .syn_kes_erasures (syn_kes_erasures),
       .syn_kes_ctx      (syn_kes_ctx)
   );
 
@@ -581,12 +607,14 @@ module cbt_top
       .syn_kes_valid      (syn_kes_valid),
       .syn_kes_ready      (syn_kes_ready),
       .syn_kes_syndromes  (syn_kes_syndromes),
+      .syn_kes_erasures   (syn_kes_erasures),
       .syn_kes_ctx        (syn_kes_ctx),
       .kes_chien_valid    (kes_chien_valid),
       .kes_chien_ready    (kes_chien_ready),
       .kes_chien_locator  (kes_chien_locator),
       .kes_chien_evaluator(kes_chien_evaluator),
       .kes_chien_length   (kes_chien_length),
+      .kes_chien_erasures (kes_chien_erasures),
       .kes_chien_syndromes(kes_chien_syndromes),
       .kes_chien_ctx      (kes_chien_ctx)
   );
@@ -600,13 +628,28 @@ module cbt_top
       .kes_chien_locator      (kes_chien_locator),
       .kes_chien_evaluator    (kes_chien_evaluator),
       .kes_chien_length       (kes_chien_length),
+      .kes_chien_erasures     (kes_chien_erasures),
       .kes_chien_syndromes    (kes_chien_syndromes),
       .kes_chien_ctx          (kes_chien_ctx),
       .chien_correct_valid    (chien_correct_valid),
       .chien_correct_ready    (chien_correct_ready),
-      .chien_correct_errors   (chien_correct_errors),
+      .chien_correct_bank     (chien_correct_bank),
+      .chien_correct_accepted (chien_correct_accepted),
+      .chien_correct_count    (chien_correct_count),
+      .chien_correct_erasures (chien_correct_erasures),
       .chien_correct_syndromes(chien_correct_syndromes),
-      .chien_correct_ctx      (chien_correct_ctx)
+      .chien_correct_ctx      (chien_correct_ctx),
+      .chien_correct_clear    (chien_correct_clear),
+      .chien_correct_root_valid(chien_correct_root_valid),
+      .chien_correct_root_bank(chien_correct_root_bank),
+      .chien_correct_root_slot(chien_correct_root_slot),
+      .chien_correct_root_index(chien_correct_root_index),
+      .chien_correct_value_valid(chien_correct_value_valid),
+      .chien_correct_value_bank(chien_correct_value_bank),
+      .chien_correct_value_slot(chien_correct_value_slot),
+      .chien_correct_value    (chien_correct_value),
+      .correct_chien_release_valid(correct_chien_release_valid),
+      .correct_chien_release_bank(correct_chien_release_bank)
   );
 
   cbt_correct u_correct (
@@ -614,9 +657,23 @@ module cbt_top
       .rst_n                      (rst_sync_n),
       .chien_correct_valid        (chien_correct_valid),
       .chien_correct_ready        (chien_correct_ready),
-      .chien_correct_errors       (chien_correct_errors),
+      .chien_correct_bank         (chien_correct_bank),
+      .chien_correct_accepted     (chien_correct_accepted),
+      .chien_correct_count        (chien_correct_count),
+      .chien_correct_erasures     (chien_correct_erasures),
       .chien_correct_syndromes    (chien_correct_syndromes),
       .chien_correct_ctx          (chien_correct_ctx),
+      .chien_correct_clear        (chien_correct_clear),
+      .chien_correct_root_valid   (chien_correct_root_valid),
+      .chien_correct_root_bank    (chien_correct_root_bank),
+      .chien_correct_root_slot    (chien_correct_root_slot),
+      .chien_correct_root_index   (chien_correct_root_index),
+      .chien_correct_value_valid  (chien_correct_value_valid),
+      .chien_correct_value_bank   (chien_correct_value_bank),
+      .chien_correct_value_slot   (chien_correct_value_slot),
+      .chien_correct_value        (chien_correct_value),
+      .correct_chien_release_valid(correct_chien_release_valid),
+      .correct_chien_release_bank (correct_chien_release_bank),
       .entry_hbuf_wr_en           (entry_hbuf_wr_en),
       .entry_hbuf_wr_slot         (entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr         (entry_hbuf_wr_addr),
@@ -909,6 +966,9 @@ module cbt_top
     stat_events.word_poisoned = rob_word_poisoned;
     stat_events.enc_length_error = enc_length_error;
     stat_events.enc_invalid_profile = enc_invalid_profile;
+    stat_events.erased_symbol = entry_erased_symbol;
+    stat_events.word_erased = entry_word_erased;
+    stat_events.word_erase_limit = entry_word_erase_limit;
   end
 
   // interrupt events
