@@ -13,7 +13,7 @@ EITHER = "either"
 def aborted_record(record):
     """ABORTED record of a word: its own identity fields, the rest zero."""
     return replace(record, status=STATUS_ABORTED, path=PATH_NONE, flags=0, ext_valid=0, corrected=0, list_size=0,
-                   passes=0)
+                   passes=0, erased=0, erase_limit=0)
 
 
 def _abort(word):

@@ -66,6 +66,52 @@ def berlekamp_massey(gf, sequence):
     return locator, length
 
 
+def erasure_locator(profile, erased):
+    """Gamma(x) = prod (1 - X_s x) over the erased stream indices s, X_s = alpha^(n-1-s), lowest degree first."""
+    gf = profile.gf
+    gamma = [1]
+    for s in erased:
+        point = int(gf.alpha_pow(profile.n - 1 - s))
+        gamma = [int(c) for c in gf.poly_mul(gamma, [1, point])]
+    return gamma
+
+
+def errata_berlekamp_massey(gf, syndrome, gamma):
+    """Berlekamp-Massey started from the erasure locator, step for step as the specification writes it.
+
+    Returns Psi lowest degree first (trailing zeros kept off) and its length L.
+    """
+    nk = len(syndrome)
+    f = len(gamma) - 1
+    psi = list(gamma)
+    b = list(gamma)
+    length = f
+    for r in range(f + 1, nk + 1):
+        delta = 0
+        for j in range(length + 1):
+            if j < len(psi) and r - 1 - j >= 0:
+                delta ^= int(gf.mul(psi[j], syndrome[r - 1 - j]))
+        shifted = [0] + b
+        if delta == 0:
+            b = shifted
+            continue
+        size = max(len(psi), len(shifted))
+        update = [(psi[i] if i < len(psi) else 0) ^ (int(gf.mul(delta, shifted[i])) if i < len(shifted) else 0)
+                  for i in range(size)]
+        if 2 * length <= r - 1 + f:
+            inverse = int(gf.div(1, delta))
+            b = [int(gf.mul(c, inverse)) for c in psi]
+            length = r - length + f
+        else:
+            b = shifted
+        psi = update
+    while len(psi) > 1 and psi[-1] == 0:
+        psi.pop()
+    while len(b) > 1 and b[-1] == 0:
+        b.pop()
+    return psi, length
+
+
 @dataclass
 class HardResult:
     status: int
@@ -81,51 +127,80 @@ class HardResult:
     recheck_failed: bool = False
     escalates: bool = False
     error_positions: list = field(default_factory=list)
+    # erasures: stream indices, f, and the limit that stops decoding
+    erased: list = field(default_factory=list)
+    erasures: int = 0
+    erase_limit: bool = False
+    locator: list = field(default_factory=list)
 
     def message(self, k):
         return self.word[:k]
 
 
-def decode(profile, hard, reliability, screen_threshold):
-    """Outcome of the hard decoder in a build without a soft engine.
+def erased_positions(llrs, erase_en):
+    """Stream indices whose eight LLR sums are all 0, on a profile with ERASE_EN; none otherwise."""
+    if not erase_en:
+        return []
+    llrs = np.asarray(llrs, dtype=np.int64).reshape(-1, 8)
+    return [int(s) for s in np.flatnonzero(~llrs.any(axis=1))]
 
-    ``word`` holds the symbols the data slot receives: the corrected word, or the
-    hard decisions when the locator was rejected.
+
+def decode(profile, hard, reliability, screen_threshold, erased=(), erase_max=None):
+    """Outcome of the hard decoder: errors and erasures, as the specification's algorithm.
+
+    ``erased`` lists the erased stream indices (empty without ERASE_EN) and
+    ``erase_max`` the snapshot's limit (None takes the profile's, or no limit
+    without ERASE_EN). ``word`` holds the symbols the data slot receives: the
+    corrected word, or the hard decisions when the locator was rejected.
     """
     gf = profile.gf
-    n, t, fcr = profile.n, profile.t, profile.fcr
+    n, fcr, nk = profile.n, profile.fcr, profile.nk
     hard = [int(symbol) for symbol in hard]
+    erased = sorted(int(s) for s in erased)
+    f = len(erased)
+    if erase_max is None:
+        erase_max = getattr(profile, "erase_max", 0) if getattr(profile, "erase_en", 0) else n
     syndrome = syndromes(profile, hard)
-    result = HardResult(status=STATUS_OK, path=PATH_HARD, word=list(hard), syndromes=syndrome)
+    result = HardResult(status=STATUS_OK, path=PATH_HARD, word=list(hard), syndromes=syndrome, erased=erased,
+                        erasures=f)
+
+    # Over the limit the locator is rejected whatever the syndromes, and the word never escalates
+    if f > erase_max:
+        result.erase_limit = True
+        result.locator_rejected = True
+        result.status = STATUS_FAILED
+        return result
     if not any(syndrome):
         return result
 
-    # The linear complexity can exceed the locator's degree, which rejects the locator.
-    locator, length = berlekamp_massey(gf, syndrome)
-    degree = len(locator) - 1
+    psi, length = errata_berlekamp_massey(gf, syndrome, erasure_locator(profile, erased))
+    degree = len(psi) - 1
+    result.locator = psi
     result.locator_degree = degree
     result.linear_complexity = length
+    accepted = degree == length and 2 * length - f <= nk
 
-    # roots at degrees below n, X = alpha^d
+    # roots at stream indices below n, X_s = alpha^(n-1-s)
     positions = []
-    if length <= t and degree == length:
-        for d in range(n):
-            if int(gf.poly_eval(locator, int(gf.alpha_pow(-d)))) == 0:
-                positions.append(d)
+    if accepted:
+        for s in range(n):
+            if int(gf.poly_eval(psi, int(gf.alpha_pow(-(n - 1 - s))))) == 0:
+                positions.append(s)
     result.roots = len(positions)
-    if length > t or degree != length or len(positions) != degree:
+    if not accepted or len(positions) != length:
         result.locator_rejected = True
         result.status = STATUS_FAILED
         result.escalates = True
         return result
 
-    # Forney with omega = S(x) locator(x) mod x^(n-k)
-    omega = gf.poly_mul(syndrome, locator)[:profile.nk]
-    derivative = gf.poly_deriv(locator)
+    # Forney with Omega = S(x) Psi(x) mod x^(n-k)
+    omega = gf.poly_mul(syndrome, psi)[:nk]
+    derivative = gf.poly_deriv(psi)
     corrected = list(hard)
-    for d in positions:
-        x_inv = int(gf.alpha_pow(-d))
-        numerator = gf.mul(int(gf.poly_eval(omega, x_inv)), int(gf.alpha_pow(d * (1 - fcr))))
+    for s in positions:
+        exponent = n - 1 - s
+        x_inv = int(gf.alpha_pow(-exponent))
+        numerator = gf.mul(int(gf.poly_eval(omega, x_inv)), int(gf.alpha_pow(exponent * (1 - fcr))))
         denominator = int(gf.poly_eval(derivative, x_inv))
         if denominator == 0:
             result.locator_rejected = True
@@ -133,11 +208,9 @@ def decode(profile, hard, reliability, screen_threshold):
             result.escalates = True
             return result
         value = int(gf.div(int(numerator), denominator))
-        stream = n - 1 - d
-        corrected[stream] ^= value
+        corrected[s] ^= value
         if value:
-            result.error_positions.append(stream)
-    result.error_positions.sort()
+            result.error_positions.append(s)
     result.word = corrected
     result.corrected = len(result.error_positions)
 
@@ -148,8 +221,10 @@ def decode(profile, hard, reliability, screen_threshold):
         result.corrected = 0
         return result
 
-    reliable = all(int(reliability[s]) >= screen_threshold for s in result.error_positions)
-    if result.error_positions and reliable:
+    # the screen looks at corrections outside erased positions only
+    erased_set = set(erased)
+    watched = [s for s in result.error_positions if s not in erased_set]
+    if watched and all(int(reliability[s]) >= screen_threshold for s in watched):
         result.screened = True
         result.status = STATUS_FAILED
         result.escalates = True

@@ -18,6 +18,7 @@ REJECT_K_ZERO = 4
 REJECT_DEPTH = 5
 REJECT_POLY = 6
 REJECT_LIST = 7
+REJECT_ERASE_MAX = 8
 
 STATE_INVALID = 0
 STATE_VALID = 1
@@ -54,6 +55,8 @@ class ProfileFields:
     overload: int = 0
     ext_en: int = 0
     beta: int = 0
+    erase_en: int = 0
+    erase_max: int = 0
 
     # register images
     @property
@@ -69,12 +72,17 @@ class ProfileFields:
     def pext(self):
         return (self.ext_en & 1) | (self.beta & 0x7F) << 8
 
+    @property
+    def perase(self):
+        return (self.erase_en & 1) | (self.erase_max & 0x3F) << 8
+
     @classmethod
-    def from_registers(cls, pcode, psoft, pext=0):
+    def from_registers(cls, pcode, psoft, pext=0, perase=0):
         return cls(poly=pcode & 0xFF, fcr=pcode >> 8 & 0xFF, n=pcode >> 16 & 0xFF, k=pcode >> 24 & 0xFF,
                    depth=psoft & 0xF, budget=psoft >> 8 & 0x7FF, max_list=psoft >> 20 & 0x7,
                    stop_rule=psoft >> 24 & 1, overload=psoft >> 25 & 1,
-                   ext_en=pext & 1, beta=pext >> 8 & 0x7F)
+                   ext_en=pext & 1, beta=pext >> 8 & 0x7F,
+                   erase_en=perase & 1, erase_max=perase >> 8 & 0x3F)
 
     def with_(self, **changes):
         return replace(self, **changes)
@@ -97,6 +105,9 @@ def reject_reason(fields):
         return REJECT_POLY
     if fields.max_list > 4:
         return REJECT_LIST
+    # checked whatever ERASE_EN is
+    if fields.erase_max > n - k - 2:
+        return REJECT_ERASE_MAX
     return REJECT_NONE
 
 
@@ -118,9 +129,12 @@ class CompiledProfile:
         self.max_list = fields.max_list
         self.ext_en = fields.ext_en & 1
         self.beta = fields.beta & 0x7F
+        self.erase_en = fields.erase_en & 1
+        self.erase_max = fields.erase_max & 0x3F
         self.gf = field(fields.poly)
         self.roots = [int(self.gf.alpha_pow(fields.fcr + i)) for i in range(self.nk)]
         self.alpha_fcr = int(self.gf.alpha_pow(fields.fcr))
+        self.alpha_top = int(self.gf.alpha_pow(fields.n - 1))
 
         # generator, highest degree first, monic
         low_first = self.gf.poly_from_roots(self.roots)

@@ -29,6 +29,8 @@ FIELDS = (
     ("list_size", 80, 3),
     ("passes", 84, 4),
     ("k", 88, 8),
+    ("erased", 96, 8),
+    ("erase_limit", 104, 1),
 )
 DEFINED_MASK = sum(((1 << width) - 1) << lsb for _, lsb, width in FIELDS)
 
@@ -48,6 +50,8 @@ class Record:
     list_size: int = 0
     passes: int = 0
     k: int = 0
+    erased: int = 0
+    erase_limit: int = 0
 
     def pack(self):
         value = 0

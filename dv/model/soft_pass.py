@@ -36,6 +36,8 @@ class Profile:
     budget: int = 256
     max_list: int = 4
     stop_rule: str = "A"
+    # ERASE_EN of the profile: rule A then counts only positions whose sums are not all 0
+    erase_en: bool = False
 
     @classmethod
     def coerce(cls, prof):
@@ -43,8 +45,10 @@ class Profile:
             return prof
         if isinstance(prof, dict):
             return cls(**prof)
-        return cls(**{name: getattr(prof, name) for name in
-                      ("poly", "fcr", "n", "k", "budget", "max_list", "stop_rule")})
+        fields = {name: getattr(prof, name) for name in
+                  ("poly", "fcr", "n", "k", "budget", "max_list", "stop_rule")}
+        fields["erase_en"] = bool(getattr(prof, "erase_en", False))
+        return cls(**fields)
 
     def check(self):
         nk = self.n - self.k
@@ -670,7 +674,13 @@ def soft_decode(llr, prof, hard_syndromes=None):
     else:
         syndromes = np.asarray(hard_syndromes, dtype=np.int64)
     enc = reencode(code, rel, order, syndromes)
-    tau = agreement_threshold(prof.n, prof.k)
+    # Rule A over the informative positions: n' = n - f and its own tau'
+    if prof.erase_en:
+        counted = llr.any(axis=1)
+    else:
+        counted = np.ones(prof.n, dtype=bool)
+    informative = int(counted.sum())
+    tau = agreement_threshold(informative, prof.k)
 
     trace = []
     passes = 0
@@ -709,14 +719,14 @@ def soft_decode(llr, prof, hard_syndromes=None):
         if best is not None:
             entry.winner, entry.winner_metric = best
             winner_word = entry.candidates[best[0]]
-            entry.winner_distance = int(np.count_nonzero(winner_word != hard))
+            entry.winner_distance = int(np.count_nonzero((winner_word != hard) & counted))
             # the released word is the best winner over the passes so far, earlier on ties
             if released is None or entry.winner_metric < released[1]:
                 released = (winner_word, entry.winner_metric)
         trace.append(entry)
 
         if prof.stop_rule == "A":
-            stop = best is not None and entry.winner_distance <= prof.n - tau
+            stop = best is not None and entry.winner_distance <= informative - tau
         else:
             prev_word = None
             if previous is not None and previous.winner is not None:

@@ -14,6 +14,7 @@ from .records import (FLAG_BUS_ERROR, FLAG_LENGTH_ERROR, FLAG_POISONED, FLAG_RET
                       FLAG_TIMEOUT, Record)
 
 SOF = 1 << 23
+ERASE = 1 << 24
 
 # Statistics counters by address
 STATISTICS = {
@@ -38,6 +39,9 @@ STATISTICS = {
     "FLUSH_WORDS": 0x0C8,
     "ENC_LENGTH_ERRORS": 0x0CC,
     "ENC_INVALID": 0x0D0,
+    "ERASED_SYMBOLS": 0x0D4,
+    "WORDS_ERASED": 0x0D8,
+    "WORDS_ERASE_LIMIT": 0x0DC,
 }
 
 IRQ_RECORD = 1 << 0
@@ -49,13 +53,14 @@ IRQ_COMPILE_DONE = 1 << 5
 IRQ_FLUSH_DONE = 1 << 6
 
 
-def soft_tuser(tag=0, copy=0, last_copy=1, profile=0, sof=True):
-    return (tag & 0xFFFF) | (copy & 3) << 16 | (last_copy & 1) << 18 | (profile & 0xF) << 19 | (SOF if sof else 0)
+def soft_tuser(tag=0, copy=0, last_copy=1, profile=0, sof=True, erase=False):
+    return ((tag & 0xFFFF) | (copy & 3) << 16 | (last_copy & 1) << 18 | (profile & 0xF) << 19 | (SOF if sof else 0)
+            | (ERASE if erase else 0))
 
 
 def tuser_fields(tuser):
     return {"tag": tuser & 0xFFFF, "copy": tuser >> 16 & 3, "last_copy": tuser >> 18 & 1,
-            "profile": tuser >> 19 & 0xF, "sof": tuser >> 23 & 1}
+            "profile": tuser >> 19 & 0xF, "sof": tuser >> 23 & 1, "erase": tuser >> 24 & 1}
 
 
 def interleave(codeword_llrs):
@@ -65,15 +70,36 @@ def interleave(codeword_llrs):
     return [pack_beat(codeword_llrs[i % depth][i // depth]) for i in range(depth * n)]
 
 
-def frame_beats(codeword_llrs, tag=0, profile=0, copy=0, last_copy=1, tlast=True):
-    """(tdata, tuser, tlast) beats of one frame, tuser repeated on every beat with SOF on the first."""
+def frame_beats(codeword_llrs, tag=0, profile=0, copy=0, last_copy=1, tlast=True, erase=()):
+    """(tdata, tuser, tlast) beats of one frame, tuser repeated on every beat with SOF on the first.
+
+    ``erase`` holds the frame beat indices that carry the ERASE flag.
+    """
     data = interleave(codeword_llrs)
     sof_user = soft_tuser(tag, copy, last_copy, profile, True)
     rest_user = soft_tuser(tag, copy, last_copy, profile, False)
     beats = [(value, sof_user if i == 0 else rest_user, False) for i, value in enumerate(data)]
     if tlast:
         beats[-1] = (beats[-1][0], beats[-1][1], True)
-    return beats
+    return flag_beats(beats, erase)
+
+
+def flag_beats(beats, erase):
+    """The beats with the ERASE flag set on the given indices (the LLRs are left as they are)."""
+    erase = set(erase)
+    return [(value, user | ERASE if i in erase else user, last) for i, (value, user, last) in enumerate(beats)]
+
+
+def beat_index(depth, cw, symbol):
+    """Frame beat that carries symbol ``symbol`` of codeword ``cw``."""
+    return symbol * depth + cw
+
+
+def lock_loss(depth, start, length):
+    """Beats start to start + length - 1 of a frame, with the erasure count each codeword gets from them."""
+    beats = list(range(start, start + length))
+    counts = [sum(1 for beat in beats if beat % depth == cw) for cw in range(depth)]
+    return beats, counts
 
 
 @dataclass
@@ -98,6 +124,8 @@ class Word:
     writes: list = field(default_factory=list)
     outcome: str = ""
     loose_fields: tuple = ()
+    # erased stream indices at word entry (empty without ERASE_EN)
+    erased: list = field(default_factory=list)
 
     @property
     def k(self):
@@ -178,6 +206,8 @@ class TopModel:
             return
 
         frame = self.open
+        if frame.profile.erase_en and tuser & ERASE:
+            tdata = 0
         frame.beats.append((tdata, ordinal))
         full = len(frame.beats) == frame.profile.frame_beats
         if tlast:
@@ -220,12 +250,18 @@ class TopModel:
         profile = frame.profile
         hard = [int(v) for v in hard_decoder.hard_decisions(llrs)]
         reliability = [int(v) for v in hard_decoder.reliabilities(llrs)]
-        record = Record(seq=self.next_seq & 0xFFFFFFFF, tag=frame.tag, cw=cw, profile=profile.index, copies=1, k=profile.k)
+        erased = hard_decoder.erased_positions(llrs, profile.erase_en)
+        erase_limit = bool(profile.erase_en) and len(erased) > profile.erase_max
+        record = Record(seq=self.next_seq & 0xFFFFFFFF, tag=frame.tag, cw=cw, profile=profile.index, copies=1, k=profile.k,
+                        erased=len(erased), erase_limit=int(erase_limit))
         word = Word(seq=self.next_seq, tag=frame.tag, cw=cw, profile=profile, record=record, slot=[],
                     hard=hard, reliability=reliability, llrs=llrs, frame=len(self.frames) - 1,
-                    last_beat=last_beat, incomplete=not complete)
+                    last_beat=last_beat, incomplete=not complete, erased=erased)
         self.next_seq += 1
         self.stats["WORDS_ENTERED"] += 1
+        self.stats["ERASED_SYMBOLS"] += len(erased)
+        self.stats["WORDS_ERASED"] += int(len(erased) >= 1)
+        self.stats["WORDS_ERASE_LIMIT"] += int(erase_limit)
 
         if length_error:
             record.flags |= FLAG_LENGTH_ERROR
@@ -238,7 +274,8 @@ class TopModel:
                 word.writes = [list(word.slot)]
                 word.outcome = "none"
         else:
-            result = hard_decoder.decode(profile, hard, reliability, self.screen_threshold)
+            result = hard_decoder.decode(profile, hard, reliability, self.screen_threshold, erased,
+                                         profile.erase_max if profile.erase_en else None)
             word.result = result
             record.status = result.status
             record.path = PATH_HARD
@@ -251,7 +288,7 @@ class TopModel:
                 word.outcome = "hard"
                 if result.screened:
                     self.stats["WORDS_SCREENED"] += 1
-                if result.status != STATUS_OK and profile.max_list >= 1:
+                if result.status != STATUS_OK and profile.max_list >= 1 and not result.erase_limit:
                     self._escalate(word)
         self.sync_ext_valid(word)
         self.words.append(word)
@@ -308,7 +345,7 @@ class TopModel:
         fields = profile.fields
         return {"poly": fields.poly, "fcr": fields.fcr, "n": fields.n, "k": fields.k,
                 "budget": fields.budget, "max_list": fields.max_list,
-                "stop_rule": "B" if fields.stop_rule else "A"}
+                "stop_rule": "B" if fields.stop_rule else "A", "erase_en": bool(fields.erase_en)}
 
     def _escalate(self, word):
         """A complete, unpoisoned word that is not final OK, of a profile with MAX_LIST >= 1."""

@@ -151,7 +151,8 @@ def test_stop_rule_budget_and_list_reach_the_soft_pass():
     fields = RS40.with_(budget=300, max_list=2, stop_rule=1)
     model = model_with(fields)
     assert model.soft_profile(model.table.snapshot(INDEX)) == {
-        "poly": 0x1D, "fcr": 1, "n": 40, "k": 32, "budget": 300, "max_list": 2, "stop_rule": "B"}
+        "poly": 0x1D, "fcr": 1, "n": 40, "k": 32, "budget": 300, "max_list": 2, "stop_rule": "B",
+        "erase_en": False}
     _, llrs = awgn_words(fields, 320, seed=11)
     words = run_frames(model, fields, llrs)
     soft = [w for w in words if w.escalated]
