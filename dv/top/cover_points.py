@@ -11,6 +11,17 @@ def _nk_bin(word, record):
     return word.profile.nk
 
 
+def _erased_bin(word, record):
+    f = record.erased
+    if record.erase_limit:
+        return "over"
+    if f == 0:
+        return "none"
+    if f == word.profile.erase_max:
+        return "at_max"
+    return "one" if f == 1 else "some"
+
+
 def _n_bin(word, record):
     n = word.profile.n
     return "full" if n == 255 else "long" if n > 64 else "short"
@@ -24,6 +35,7 @@ def _n_bin(word, record):
 @CoverPoint("top.word.path", xf=lambda word, record: record.path, bins=[0, 1, 2, 3])
 @CoverPoint("top.word.corrected", xf=lambda word, record: min(record.corrected, 17),
             bins=list(range(0, 18)))
+@CoverPoint("top.word.erased", xf=_erased_bin, bins=["none", "one", "some", "at_max", "over"])
 @CoverCross("top.word.n_x_status", items=["top.word.n", "top.word.status"])
 def sample_record(word, record):
     for bit, name in enumerate(FLAG_NAMES):
@@ -36,7 +48,7 @@ def sample_flag(name):
     pass
 
 
-@CoverPoint("top.compile.reason", xf=lambda reason: reason, bins=list(range(8)))
+@CoverPoint("top.compile.reason", xf=lambda reason: reason, bins=list(range(9)))
 def sample_compile(reason):
     pass
 

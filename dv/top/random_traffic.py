@@ -216,6 +216,9 @@ class CommitTracker:
         bench = self.bench
         await bench.write(pcode(index), fields.pcode)
         await bench.write(psoft(index), fields.psoft)
+        if fields.perase != bench.perase_written.get(index, 0):
+            await bench.write(tb.perase(index), fields.perase)
+            bench.perase_written[index] = fields.perase
         bench.model.table.write(index, fields)
         entry = {"index": index, "cycle": None, "result": None}
         self.pending.append(entry)

@@ -75,6 +75,10 @@ def pext(index):
     return 0x40C + 0x20 * index
 
 
+def perase(index):
+    return 0x410 + 0x20 * index
+
+
 class CheckError(AssertionError):
     pass
 
@@ -291,6 +295,7 @@ class Bench:
         # extrinsic output: register images, memory of the region by slot index, bursts by word
         self.ext_base = 0
         self.pext_written = {}
+        self.perase_written = {}
         self.ext_memory = {}
         self.ext_bursts = []
         self.ext_writes = {}
@@ -378,6 +383,7 @@ class Bench:
         self.record_cycles = {}
         self.ext_base = 0
         self.pext_written = {}
+        self.perase_written = {}
         self.ext_bursts = []
         self.ext_writes = {}
         if before_release is not None:
@@ -464,6 +470,10 @@ class Bench:
         if fields.pext != self.pext_written.get(index, 0):
             await self.write(pext(index), fields.pext)
             self.pext_written[index] = fields.pext
+        # PERASE likewise, so benches without erasures never write it
+        if fields.perase != self.perase_written.get(index, 0):
+            await self.write(perase(index), fields.perase)
+            self.perase_written[index] = fields.perase
         self.model.table.write(index, fields)
         await self.write(PROFILE_COMMIT, index)
         if wait:

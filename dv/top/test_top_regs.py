@@ -6,8 +6,8 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from model import channel
 from model.coalesce import IRQ_COAL_COUNT, IRQ_COAL_TIME
 from model.hard import STATUS_FAILED
-from model.profiles import (REJECT_DEPTH, REJECT_K_ZERO, REJECT_LIST, REJECT_N_RANGE, REJECT_NK_ODD,
-                            REJECT_NK_RANGE, REJECT_POLY, STATE_INVALID, STATE_VALID, ProfileFields)
+from model.profiles import (REJECT_DEPTH, REJECT_ERASE_MAX, REJECT_K_ZERO, REJECT_LIST, REJECT_N_RANGE,
+                            REJECT_NK_ODD, REJECT_NK_RANGE, REJECT_POLY, STATE_INVALID, STATE_VALID, ProfileFields)
 from model.top_model import IRQ_COMPILE_DONE, IRQ_DROP, IRQ_FAILED, IRQ_RECORD, STATISTICS, frame_beats
 
 from unit.regs.cbt_ref import table_entry
@@ -15,7 +15,7 @@ from unit.regs.cbt_ref import table_entry
 from codes import encode
 from tb import (CONS_IDX, CTRL, DMA_ERR_SEQ, ID, IRQ_ENABLE, IRQ_STATUS, PROD_IDX, PROFILE_COMMIT, RING_BASE_HI,
                 RING_BASE_LO, RING_LOG2, SCREEN_THR, SLOT_BASE_HI, SLOT_BASE_LO, STAT_CLEAR, STATUS,
-                STATUS_COMPILE_BUSY, STATUS_INPUT_IDLE, WATCHDOG, COMB_TIMEOUT, pcode, psoft, pstate,
+                STATUS_COMPILE_BUSY, STATUS_INPUT_IDLE, WATCHDOG, COMB_TIMEOUT, pcode, perase, psoft, pstate,
                 random_message, standard_setup, start_bench)
 
 EXT_BASE_LO = 0x050
@@ -48,10 +48,11 @@ CTRL_FLUSH = 1 << 4
 IRQ_FLUSH_DONE = 1 << 6
 PSOFT_MASK = 0xF | 0x7FF << 8 | 0x7 << 20 | 1 << 24 | 1 << 25
 PEXT_MASK = 0x1 | 0x7F << 8
+PERASE_MASK = 0x1 | 0x3F << 8
 
 READ_ONLY = [ID, STATUS, PROD_IDX, DMA_ERR_SEQ] + list(STATISTICS.values())
 
-UNMAPPED = [0x01C, 0x058, 0x060, 0x078, 0x0D8, 0x100, 0x3FC, 0x410, 0x414, 0x41C, 0x5F4, 0x600,
+UNMAPPED = [0x01C, 0x058, 0x060, 0x078, 0x0E0, 0x100, 0x3FC, 0x414, 0x418, 0x41C, 0x5F4, 0x600,
             0x800, 0xFFC]
 
 GOOD = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
@@ -67,7 +68,7 @@ async def test_register_reset_values(dut):
         got = await bench.read(address)
         bench.check(got == 0, f"counter {address:#05x} resets to {got:#x}")
     for index in range(16):
-        for address in (pcode(index), psoft(index), pstate(index), pext(index)):
+        for address in (pcode(index), psoft(index), pstate(index), pext(index), perase(index)):
             got = await bench.read(address)
             bench.check(got == 0, f"profile register {address:#05x} resets to {got:#x}")
 
@@ -107,6 +108,9 @@ async def test_register_access(dut):
             await bench.write(pext(index), value)
             got = await bench.read(pext(index))
             bench.check(got == value & PEXT_MASK, f"PEXT {index}: wrote {value:#x}, read {got:#x}")
+            await bench.write(perase(index), value)
+            got = await bench.read(perase(index))
+            bench.check(got == value & PERASE_MASK, f"PERASE {index}: wrote {value:#x}, read {got:#x}")
 
     # EXT_BASE_LO bits [11:0] take a write without an error and read 0
     await bench.write(EXT_BASE_LO, 0x0000_0FFF)
@@ -147,6 +151,10 @@ async def test_register_access(dut):
         await bench.write(pext(2), 0, expect_error=True, strobe=strobe)
         await bench.write(EXT_BASE_LO, 0xFFFF_F000, expect_error=True, strobe=strobe)
     bench.check(await bench.read(pext(2)) == pext_value(1, 0x2C), "PEXT changed by a partial write")
+    await bench.write(perase(2), 0x0601)
+    for strobe in (0x0, 0x1, 0x3, 0xE):
+        await bench.write(perase(2), 0x3F00, expect_error=True, strobe=strobe)
+    bench.check(await bench.read(perase(2)) == 0x0601, "PERASE changed by a partial write")
     bench.check(await bench.read(EXT_BASE_LO) == 0x1234_5000, "EXT_BASE_LO changed by a partial write")
 
     # paddr[1:0] are ignored
@@ -310,6 +318,14 @@ async def test_profile_compile_reject_rules(dut):
         (GOOD.with_(max_list=5), REJECT_LIST),
         (GOOD.with_(max_list=7), REJECT_LIST),
         (GOOD.with_(n=3, k=1, depth=8, max_list=4), 0),
+        # rule 8 after rule 7, whatever ERASE_EN is
+        (GOOD.with_(erase_en=1, erase_max=6), 0),
+        (GOOD.with_(erase_en=1, erase_max=7), REJECT_ERASE_MAX),
+        (GOOD.with_(erase_en=0, erase_max=7), REJECT_ERASE_MAX),
+        (GOOD.with_(erase_en=1, erase_max=63), REJECT_ERASE_MAX),
+        (GOOD.with_(erase_en=1, erase_max=9, max_list=5), REJECT_LIST),
+        (GOOD.with_(n=3, k=1, erase_en=1, erase_max=0), 0),
+        (GOOD.with_(n=3, k=1, erase_en=1, erase_max=1), REJECT_ERASE_MAX),
     ]
     for number, (fields, reason) in enumerate(cases):
         index = number % 16

@@ -18,7 +18,7 @@ OTHER = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
 INVALID = ProfileFields(poly=0x1D, fcr=0, n=0, k=0, depth=1)
 VALID, COMPILING, REJECTED = 2, 3, 5
 TDATA_BITS = 48
-TUSER_BITS = 24
+TUSER_BITS = 25
 # Idle values: all 0 (the reference), X, new random values every cycle, and SOF
 # with a profile that is valid, compiling or invalid, tlast high
 MODES = ("zero", "x", "random", "sof")

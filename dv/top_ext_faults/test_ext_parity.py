@@ -10,7 +10,7 @@ from model.profiles import ProfileFields
 from model.records import FLAG_POISONED, FLAG_RETRIED
 from model.top_model import frame_beats
 from tb import standard_setup, start_bench
-from test_top_parity import (clear_word, find_written, finish_with_count, flip, hard_symbol, memory,
+from test_top_parity import (PARITY_ERRORS, clear_word, find_written, finish_with_count, flip, hard_symbol, memory,
                              planted_word, poison, rescued_words, retention_word, retry)
 
 INDEX = 2
@@ -51,45 +51,27 @@ async def finish(bench, trace, parity_errors):
 
 
 # Correction stream
-async def hard_retention_case(dut, persistent):
+@cocotb.test()
+async def test_ext_parity_hard_retention_unread(dut):
+    """A retention flip under a hard word that completes OK: the first run reads no LLR sums, so the word
+    completes OK without a flag and no parity error is counted."""
     bench, trace = await parity_start(dut, HARD)
     llrs = planted_word(HARD, bench.rng, 2)
-    if persistent:
-        poison(bench, 0, retried=True)
-    else:
-        retry(bench, 0)
-    # the last symbol, read last by the first run and last again by the syndromes of the second
+    # the last symbol, which the old rule read last
     last = HARD.n - 1
     retention = retention_arrays(dut, last)
     bench.send_beats(frame_beats([llrs], profile=INDEX, tag=0x11))
     array = await find_written(bench, retention, last, LLR_MASK, retention_word(llrs[last]))
-    if persistent:
-        flip(array, last)
-    else:
-        held = HeldFlip(bench, [(array, last)])
+    flip(array, last)
     await bench.drain(bound=20000)
-    if not persistent:
-        held.stop()
-        bench.check(held.seen, "no parity interrupt from the retention store")
-    return bench, trace
-
-
-@cocotb.test()
-async def test_ext_parity_hard_retention_once(dut):
-    bench, trace = await hard_retention_case(dut, persistent=False)
-    expect_record(bench, STATUS_OK, PATH_HARD, FLAG_RETRIED)
+    expect_record(bench, STATUS_OK, PATH_HARD, 0)
     check_written_once(bench, trace, 0)
-    await finish(bench, trace, 1)
-
-
-@cocotb.test()
-async def test_ext_parity_hard_retention_twice(dut):
-    bench, trace = await hard_retention_case(dut, persistent=True)
-    expect_record(bench, STATUS_FAILED, PATH_HARD, FLAG_POISONED | FLAG_RETRIED)
-    check_written_once(bench, trace, 0, complete=False)
-    # The specification fixes the first error and the poisoning one. Whether the second run reads
-    # the last symbol once (syndromes) or twice (syndromes and extrinsic) is the design's choice.
-    await finish(bench, trace, (2, 3))
+    trace.finish()
+    errors = await bench.read(PARITY_ERRORS)
+    bench.check(errors == 0, f"PARITY_ERRORS {errors}: the correction stream read the retention store")
+    # the flipped word goes back before the final checks, so that nothing later meets it
+    flip(array, last)
+    await bench.finish()
 
 
 @cocotb.test()
