@@ -634,7 +634,8 @@ async def test_random_timeout_between_copies(dut):
         rest_cycles = 2 * sum(len(split.rest()) for split in pending) + 200
         wait = rng.randint(0, 400)
         short = bool(opened) and bench.cycle + wait + rest_cycles < min(opened) + TIMEOUT_CYCLES - TIMEOUT_MARGIN
-        if short and rng.random() < 0.5:
+        # the first chance of a short gap is always taken, so both kinds occur
+        if short and (not gaps["short"] or rng.random() < 0.5):
             gaps["short"] += 1
             resumed.update({split.tag: split.split for split in pending if split.opened is not None})
             await idle(bench, wait)
