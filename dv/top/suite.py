@@ -1,3 +1,4 @@
+# The parity and flush tests of dv/top run beside these in top_parity and top_flush
 TOPLEVEL = "cbt_top"
 SOURCES = ["rtl/cbt_top.f", "rtl/sva.f"]
 MODULES = [
@@ -9,13 +10,10 @@ MODULES = [
     "test_top_bus_errors",
     "test_top_frames",
     "test_top_reset",
-    "test_top_parity",
     "test_top_flush_smoke",
     "test_top_irq",
-    "test_top_flush",
     "test_top_cover",
     "test_top_soft_ready",
-    "test_top_parity_rows",
 ]
 TIMEOUT_S = 3000
 KNOWN_FAIL = []

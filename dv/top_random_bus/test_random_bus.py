@@ -7,4 +7,4 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
 
 import split_suites  # noqa: E402
 
-globals().update(split_suites.tests_for("test_top_random", "top_random_bus", "top_random"))
+globals().update(split_suites.tests_for("test_top_random", "top_random_bus"))

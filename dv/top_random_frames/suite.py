@@ -1,4 +1,4 @@
-# One long random top-level test, split from top_random (dv/top/split_suites.py)
+# One long random top-level test, split from top_random (dv/split_suites.py)
 TOPLEVEL = "cbt_top"
 SOURCES = ["rtl/cbt_top.f", "rtl/sva.f"]
 MODULES = ["test_random_frames"]

@@ -3,4 +3,4 @@
 import soft_bench  # noqa: F401  (puts dv/top on the path)
 import split_suites
 
-globals().update(split_suites.tests_for("test_top_soft", "top_soft", "top_soft"))
+globals().update(split_suites.tests_for("test_top_soft", "top_soft"))

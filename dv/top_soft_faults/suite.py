@@ -1,4 +1,4 @@
-# One long soft-path test, split from top_soft (dv/top/split_suites.py)
+# One long soft-path test, split from top_soft (dv/split_suites.py)
 TOPLEVEL = "cbt_top"
 SOURCES = ["rtl/cbt_top.f", "rtl/sva.f"]
 MODULES = ["test_soft_faults"]

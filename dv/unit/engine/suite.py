@@ -1,3 +1,5 @@
+# The abort and parity tests of test_engine run beside these in engine_faults
+# (dv/split_suites.py)
 TOPLEVEL = "tb_engine"
 SOURCES = [
     "rtl/cbt_soft_units.f",
@@ -22,6 +24,6 @@ SOURCES = [
     "rtl/sva/cbt_soft_engine_sva.sv",
     "dv/unit/engine/tb_engine.sv",
 ]
-MODULES = ["test_engine"]
+MODULES = ["test_engine_home"]
 SIMS = ["poppy", "verilator"]
 TIMEOUT_S = 3000

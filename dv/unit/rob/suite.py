@@ -1,3 +1,5 @@
+# The extrinsic and flush tests of test_rob run beside these in rob_ext and
+# rob_flush (dv/split_suites.py)
 TOPLEVEL = "tb_rob"
 SOURCES = [
     "rtl/cbt_pkg.sv",
@@ -20,6 +22,6 @@ SOURCES = [
     "rtl/sva/cbt_rob_formal_sva.sv",
     "dv/unit/rob/tb_rob.sv",
 ]
-MODULES = ["test_rob"]
+MODULES = ["test_rob_home"]
 SIMS = ["poppy", "verilator"]
 TIMEOUT_S = 1200
