@@ -78,7 +78,7 @@ DEFAULT_TEST = {
     "cbt_reset_sync.sv": "fifo::test_reset_sync",
     "cbt_combine.sv": "combine::test_random_copies",
     "cbt_combine_read.sv": "combine::test_random_copies",
-    "cbt_flush.sv": "top::test_flush_nothing_in_flight",
+    "cbt_flush.sv": "top_flush::test_flush_nothing_in_flight",
     "cbt_esc_sched.sv": "sched::test_random_mixed",
     "cbt_soft_pkg.sv": "softfe::test_random_short_words",
     "cbt_rel_frontend.sv": "softfe::test_random_short_words",
@@ -98,8 +98,8 @@ DEFAULT_TEST = {
     "cbt_rebuild.sv": "factor::test_select_random_short",
     "cbt_select.sv": "factor::test_select_random_short",
     "cbt_extrinsic.sv": "ext::test_random",
-    "cbt_ext_pack.sv": "rob::test_ext_random",
-    "cbt_ext_queue.sv": "rob::test_ext_random",
+    "cbt_ext_pack.sv": "rob_ext::test_ext_random",
+    "cbt_ext_queue.sv": "rob_ext::test_ext_random",
     "cbt_soft_release.sv": "engine::test_ext_cases",
 }
 
@@ -413,17 +413,34 @@ def shipped_files():
     return names
 
 
-def candidates():
+def changed_lines(revision, path_text):
+    """Line numbers of the file as it is now that differ from the revision."""
+    result = subprocess.run(["git", "diff", "--no-color", "--no-ext-diff", "-U0", revision, "--", path_text],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"draw.py: git diff against {revision} failed: {result.stderr.strip()}")
+    numbers = set()
+    for match in re.finditer(r"^@@ -\d+(?:,\d+)? \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        first = int(match.group(1))
+        length = 1 if match.group(2) is None else int(match.group(2))
+        numbers.update(range(first, first + length))
+    return numbers
+
+
+def candidates(changed_since=None):
     found = []
     for path_text in shipped_files():
         name = Path(path_text).name
         if name in NOT_DRAWN:
             continue
+        changed = changed_lines(changed_since, path_text) if changed_since else None
         unit = unit_of(name)
         if unit is None:
             sys.exit(f"draw.py: {path_text} is in {FILELIST} but in no unit, add it to UNITS")
         flags = flag_names(ROOT / path_text)
         for number, line, region, target in behavioural_lines(ROOT / path_text):
+            if changed is not None and number not in changed:
+                continue
             is_condition = target == ""
             faults = applicable(line, region, is_condition)
             if not faults:
@@ -527,10 +544,12 @@ def main():
     parser.add_argument("--count", type=int, default=30, help="rows to add")
     parser.add_argument("--units", default="", help="comma-separated units to draw from (default: all)")
     parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--changed-since", metavar="REVISION", default="",
+                        help="draw only lines added or changed since this git revision")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     args = parser.parse_args()
 
-    pool = candidates()
+    pool = candidates(args.changed_since or None)
     chosen_units = [unit for unit in args.units.split(",") if unit] or list(UNITS)
     unknown = [unit for unit in chosen_units if unit not in UNITS]
     if unknown:
