@@ -38,7 +38,8 @@ Units
        credit, fan-out of every symbol
    * - 3 syndromes and key equation
      - ``cbt_syndrome``, ``cbt_kes``, ``cbt_kes_pe``
-     - 32 syndromes at one symbol per cycle, inversionless Berlekamp-Massey
+     - 32 syndromes and the erasure points at one symbol per cycle,
+       inversionless errors-and-erasures Berlekamp-Massey
    * - 4 root search and correction
      - ``cbt_chien``, ``cbt_correct``, ``cbt_hard_buf``
      - 8-way Chien search, Forney values, hard word buffer, correction stream,
@@ -79,8 +80,10 @@ compiler derives the seven reduction constants x^8 ... x^14 mod p(x), and a
 multiply is a carry-less 8 x 8 product whose bits 8 to 14 select those
 constants. The constants travel with every word in its profile snapshot, so
 two words of different fields can sit in neighbouring pipeline stages. The
-compiler also derives alpha^FCR, alpha^(1-FCR), the roots alpha^(FCR+i) for
-the syndromes and the generator polynomial for the encoder, which takes at
+compiler also derives alpha^FCR, alpha^(1-FCR), alpha^(N-1) (the point of
+the first symbol of a word, where the erasure points start), the roots
+alpha^(FCR+i) for the syndromes and the generator polynomial for the encoder,
+which takes at
 most 300 cycles and is the reason a compiling profile holds its frames back.
 
 Life of a word
@@ -102,16 +105,18 @@ Life of a word
    sequence number), a retention slot and a hard-path credit. All three are
    kept as ready-to-take state, so the first symbol of a word follows the last
    symbol of the previous one without a bubble. Each symbol goes to the
-   retention store (64 bits of LLR sums), the hard word buffer (hard symbol
-   and reliability, the smallest magnitude of its eight LLRs) and the
-   syndrome unit.
+   retention store (64 bits of LLR sums), the hard word buffer (hard symbol,
+   reliability, the smallest magnitude of its eight LLRs, and the erased
+   mark) and the syndrome unit.
 4. The syndrome unit runs Horner's rule on the hard symbols, highest position
    first, so the virtual zeros of a shortened code cost nothing. The
    key-equation solver works on one word's syndromes while the next word
-   streams in. The Chien search then tests eight positions per cycle below n,
-   and the Forney values go through the one pipelined inverter.
-5. The correction stream reads the hard word buffer at one symbol per cycle,
-   applies the error values, recomputes the syndromes of every output symbol,
+   streams in. The Chien search then tests eight stream indices per cycle
+   below n in stream order, and the Forney values go through the one
+   pipelined inverter (see Root search and correction below).
+5. The correction stream reads the hard word buffer at one symbol per cycle
+   as soon as the root count is known, applies each Forney value as it
+   reaches that symbol, recomputes the syndromes of every output symbol,
    and sends the k message bytes to the output DMA before the word is known
    to be final, with the word's n extrinsic symbols beside them when its
    profile has the extrinsic output on. Only the completion record releases
@@ -126,6 +131,85 @@ Life of a word
 7. The reorder buffer issues records strictly in sequence order, each after
    every write response of its word's data and extrinsic chunks has come
    back.
+
+Key-equation solver
+-------------------
+
+The solver runs Berlekamp-Massey without inversions, started from the erasure
+locator Gamma(x) as ``interface.rst`` describes under Erasures. Every word
+takes n - k steps of one cycle whatever its erasure count f, and the result
+is valid n - k + 1 cycles after the syndromes are taken. The next word's
+syndromes are taken in the cycle after the Chien search takes the result, so
+back-to-back words are n - k + 2 cycles apart (both measured by ``make test
+SUITE=kes TESTS=cycles``, for f = 0, 0 < f <= n - k and f > n - k).
+
+The first min(f, n - k) steps are erasure steps, and each multiplies the
+state by (1 - X x) for the next erasure point X. The syndrome unit hands over
+the points of the first 32 erased symbols with the syndromes, and the solver
+shifts them through a register so that the current point is always in the
+first entry. The remaining steps are Berlekamp-Massey steps. Because
+ERASE_MAX is at most n - k - 2, a word that can be decoded always has steps
+left for its errors. A word with f > n - k folds in only its first n - k
+points and reports L = n - k. It is over ERASE_MAX and is rejected anyway.
+
+Three arrays of the same processing element (``cbt_kes_pe``) carry the
+state. Each cell has a delta and a theta register and two multipliers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - cells
+     - delta after step r
+     - theta after step r
+   * - discrepancy
+     - 32
+     - coefficients r and up of S(x)Psi(x), one cell lower per step, the
+       discrepancy in cell 0
+     - coefficients r and up of S(x)B(x)
+   * - locator
+     - 33
+     - Psi(x) in place
+     - B(x) in place
+   * - evaluator
+     - 32
+     - S(x)Psi(x) mod x^32 in place
+     - S(x)B(x) mod x^32 in place
+
+In a Berlekamp-Massey step every cell computes delta <- gamma a + Delta b,
+where Delta is the discrepancy from cell 0 and gamma the last discrepancy
+that caused a swap (1 at the start). In the discrepancy array a is the delta
+of the cell above and b the cell's own theta. In the two in-place arrays a
+is the cell's own delta and b the theta of the cell below, which is the
+multiply by x. A step swaps when Delta is not 0 and 2L <= r + f. Then L
+becomes r + 1 + f - L, gamma takes Delta and theta takes a. Otherwise theta
+takes b, so B(x) moves up by one.
+
+An erasure step reuses the datapath with the point X in place of Delta and
+loads theta with the new delta as well. Theta therefore equals delta during
+these steps, so b is the old delta of the cell below (in place) or of the
+cell itself (discrepancy array), and delta <- a + X b is exactly the product
+with (1 - X x) in all three arrays. Gamma needs no override, because no swap
+can happen before the first Berlekamp-Massey step and it is still 1. L counts
+up by one per erasure step. After f erasure steps we have Psi = B = Gamma and
+L = f at step f, which is where the algorithm in ``interface.rst`` starts.
+
+For example, with n - k = 32, 20 erasures and 6 errors, steps 0 to 19 build
+Gamma(x) of degree 20, and the 12 Berlekamp-Massey steps that follow find the
+6 error positions, ending with L = 26.
+
+Psi and Omega = S(x)Psi(x) mod x^(n-k) come out multiplied by one common
+factor, the product of the gamma of every Berlekamp-Massey step. It is never
+0, it is Psi_0, and the roots and Forney values do not depend on it. Evaluator coefficients at or
+above n - k are forced to 0 at the output.
+
+The errors-only solver of release 1.0 was a single RiBM array of 49 cells
+with the locator landing in cells 16 to 32, plus 16 evaluator cells. A
+locator of degree 32 would need 65 cells in that form, so we keep the
+locator in an array of its own for the same cost, and it stays in a fixed
+place. The candidate rebuild of each soft engine instantiates the solver
+with ``ERASURES`` = 0, which leaves out the points and keeps 17 locator and
+16 evaluator cells, the size of the release 1.0 solver.
 
 Memories
 --------
@@ -159,7 +243,7 @@ for dual ports.
        and the replay
    * - hard word buffer
      - ``cbt_hard_buf``
-     - 4 slots x 256 x 16 bits
+     - 4 slots x 256 x 17 bits
      - written at entry, read by the correction stream
    * - output data queue
      - ``cbt_dma_pack``
@@ -315,6 +399,57 @@ always ready). These runs measure the store with the frame buffer only.
 Downstream of word entry the combined frames need less than the input rate,
 and the single copies need what ``test_line_rate_255_223_depth8`` measures.
 
+Erasures
+--------
+
+A symbol that the demodulator flags with ERASE reaches decoding as a symbol
+whose eight LLR sums are all zero, and nothing else in the front end carries
+a flag. Ingest zeroes the beat before the frame buffer when the frame's
+snapshot has ERASE_EN. The SOF beat takes ERASE_EN from the profile it
+names, as a bit picked per profile like ingest's other opening-beat
+decisions, and every later beat from the open frame's descriptor. The zero
+goes in front of the data register, so the frame buffer's write data still
+comes straight from a flop. Copies then add up as usual, and a position is
+zero after combining only when every copy added was flagged there (or
+carried zero LLRs of its own).
+
+Word entry marks a symbol erased when its word's profile has ERASE_EN and
+all eight sums are zero. The test is made in the symbol stage and
+registered, so the hard word buffer's write data gets the mark from a flop
+beside the hard decision and the reliability, and the path from the LLR
+register into the buffer's macro is no longer than before. The mark goes to
+the hard word buffer (``hard_sym_t.erased``, one more bit per word, which
+still fits one ``fakeram7_256x34`` per slot with its parity bit) and with
+the symbol to the syndrome unit (``entry_syn_erased``). Word entry keeps its
+own count f of the word's erased symbols for the statistics and raises three
+one-cycle events a cycle after the write stage:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - pulse
+   * - ``erased_symbol``
+     - for every erased symbol written
+   * - ``word_erased``
+     - with the last symbol of a word with f >= 1
+   * - ``word_erase_limit``
+     - with the last symbol of a word with ERASE_EN and f > ERASE_MAX
+
+The syndrome unit gathers the erasures beside its Horner lanes, one symbol
+per cycle with no stall of its own. A point register starts at the
+snapshot's ``alpha_top`` (alpha^(n-1)) on the first symbol and is multiplied
+by alpha^-1 after every symbol, a right shift that folds in the field
+polynomial when bit 0 falls out, as the Chien search does it. So the
+register holds X = alpha^(n-1-s) while symbol s is taken. Every erased
+symbol adds one to the count, and the first 32 write their point into the
+slot the count names. The count and points go into the output register with
+the syndromes and reach the solver as ``syn_kes_erasures`` (``erasures_t``).
+Slots past min(f, 32) are 0. For example, an RS(255,223) word erased at
+stream indices 0 and 254 hands over f = 2 with points alpha^254 and 1.
+Thirty-two points are enough, because ERASE_MAX is at most n - k - 2 and
+a word with more erasures is rejected whatever its locator says.
+
 Flow control
 ------------
 
@@ -325,6 +460,157 @@ taking symbols, the deinterleaver stops, and ingest finally drops
 ``s_axis_soft_tready`` when both frame banks are in use. The ring window is a
 second brake: the DMA never writes a slot or record more than N sequence
 numbers ahead of the consumer index that software writes.
+
+Root search and correction
+--------------------------
+
+The solver hands over the errata locator Psi (up to degree 32), the
+evaluator Omega (up to degree 31), the length L and the erasure count f.
+Both polynomials carry one unknown nonzero factor, which cancels in the
+roots and in Forney's quotient. The frame latency leaves no room for the
+old order of a full scan, then every Forney value, then the stream, because
+32 roots would take the Forney pipeline alone past the budget. So
+``cbt_chien`` scans in stream order, offers the word to ``cbt_correct`` as
+soon as the scan has counted its roots, and keeps writing Forney values
+while the word streams.
+
+Chien search
+~~~~~~~~~~~~
+
+Stream index s has the point X = alpha^(n-1-s). Lane m of the eight lanes
+holds, in column u = 0..32, the term Psi_(32-u) X^u for its current point,
+so the columns sum to X^32 Psi(X^-1), which is zero exactly at a root. One
+more column holds X itself for the Forney stage. At the start every lane
+loads the locator, and lane m loads its point alpha_top alpha^-m, where
+alpha_top = alpha^(n-1) comes with the profile snapshot. Six set-up steps
+then raise the points to the power of every column: step b squares each
+lane's point and multiplies the columns whose u has bit b set, so after six
+steps column u holds Psi_(32-u) X^u. We chose this over a table of powers
+of alpha_top because it uses the lanes' own multipliers and needs no
+inverse. In the same six cycles the scan factors alpha^(-8u) are built from
+a chain of alpha^-1 steps, run in thirds of at most 11 links over the first
+three cycles, and three squarings. A chain of 16 links in one cycle missed
+the clock in synthesis. Each scan cycle then multiplies column u
+by alpha^(-8u), which moves every lane eight stream indices on. Lanes at or
+past index n never hit.
+
+The locator is accepted in the first set-up step when f is within
+``ERASE_MAX`` (on a profile with ERASE_EN), 2L - f is at most n - k and the
+degree of Psi is exactly L. A rejected locator finds no roots at all, and an
+accepted one finds at most L. A block with roots goes into a queue of four
+blocks, and a serializer takes its roots out one per cycle, lowest lane
+first, so roots leave in stream order. The scan holds only when the queue is
+full and the current block has roots, which takes five blocks with roots
+waiting at once.
+
+At the last block the header goes to ``cbt_correct``: the word's bank, the
+root count, ``accepted`` (locator accepted and root count equal to L), f,
+the syndromes and the context. At RS(255,223) this is 39 cycles after the
+solver's result is taken, whatever the number of roots.
+
+Forney values
+~~~~~~~~~~~~~
+
+For a root with point X, let R(X) = X^31 Omega(X^-1) and P(X) the sum of the
+lane's odd columns, which is X^31 Psi'(X^-1). The value is then
+
+.. code-block:: text
+
+   Y = X^(1-FCR) Omega(X^-1) / Psi'(X^-1) = R(X) / (X^(FCR-1) P(X))
+
+The serializer sends X and P(X) of one root per cycle into a Horner chain of
+31 stages for R(X). Beside it, eight stages raise X to the power FCR - 1
+(mod 255, one exponent bit per stage), one stage multiplies by P(X), and the
+product enters the 11-stage inverter at the stage that makes its inverse
+come out beside the last Horner stage. A value is ready 34 cycles after its
+root leaves the serializer. The unit takes its next word only when this
+pipeline is empty and the next bank is free.
+
+Interface to the correction stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cbt_correct`` holds two root banks of 32 entries (stream index and value)
+and a count of known indices and known values per bank. The Chien stage
+writes indices as roots leave the serializer and values as they leave the
+Forney pipeline, both in stream order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction (Chien)
+     - meaning
+   * - ``chien_correct_valid``, ``chien_correct_ready``
+     - out, in
+     - header handshake, once per word after the scan
+   * - ``chien_correct_bank``, ``chien_correct_count``
+     - out
+     - the word's root bank and its number of roots (0 to 32)
+   * - ``chien_correct_accepted``
+     - out
+     - locator accepted and root count equal to L
+   * - ``chien_correct_erasures``, ``chien_correct_syndromes``, ``chien_correct_ctx``
+     - out
+     - f, the syndromes and the word context
+   * - ``chien_correct_clear``
+     - out
+     - the bank of ``chien_correct_root_bank`` starts a new word (one cycle
+       after the load)
+   * - ``chien_correct_root_valid``, ``_bank``, ``_slot``, ``_index``
+     - out
+     - stream index of root number ``slot``
+   * - ``chien_correct_value_valid``, ``_bank``, ``_slot``, ``chien_correct_value``
+     - out
+     - Forney value of root number ``slot``
+   * - ``correct_chien_release_valid``, ``correct_chien_release_bank``
+     - in
+     - the word's last symbol has passed the correction stage, its bank is
+       free
+
+Correction stream
+~~~~~~~~~~~~~~~~~
+
+The correction stream takes the header when its read stage is free, so the
+first read follows the scan's end. At the correction stage, the next unused
+root of the word is compared with the symbol's index. The symbol waits while
+that root's index is not known yet, or while the root is at this symbol and
+its value is not known yet. The stream therefore never passes the Forney
+frontier, and it stalls only when roots crowd the start of a word. A word
+whose ``accepted`` is 0, or an incomplete word, takes no correction and
+never waits.
+
+.. list-table:: Unloaded latency at RS(255,223), solver result taken to first output byte
+   :header-rows: 1
+
+   * - roots
+     - first byte
+     - last symbol through the correction stage
+   * - 0
+     - 42 cycles (42 before the erasures)
+     - 296 cycles
+   * - 32, at stream indices 0 to 31
+     - 43 cycles (72 for 16 errors in two blocks before)
+     - 297 cycles
+   * - 31 or 32, spread, or at the last 32 indices
+     - 42 cycles
+     - 296 cycles
+
+The figures come from ``make test SUITE=correct`` (``test_erasure_latency``
+and ``test_latency``). The 32-root word uses ``ERASE_MAX`` 32, which the
+profile compiler rejects, to reach the unit's own limit.
+
+The decision follows ``interface.rst`` (Errors-and-erasures decoding). The
+screen looks only at corrections whose hard word buffer entry is not marked
+erased. ``CORRECTED`` counts every correction, erased positions included. A
+word with ERASE_EN and f over ``ERASE_MAX`` completes FAILED with path hard
+and ``erase_limit`` set, with its hard decisions in the data slot, and never
+escalates. The result and the escalation request carry f.
+
+The first run of a word reads the hard word buffer alone. A parity error
+there restarts the word from the retention store, and the second run
+rebuilds each symbol's hard decision, reliability and erasure mark (ERASE_EN
+and all eight sums 0) from the LLR sums. The root bank is kept until the
+word's last symbol has passed, so the second run finds every root again.
 
 Extrinsic output
 ----------------
@@ -416,16 +702,14 @@ the output is free.
 Correction stream
 ~~~~~~~~~~~~~~~~~
 
-For a word whose profile snapshot has EXT_EN set, the correction stream reads
-the word's LLR sums from its retention slot in the same cycle as it reads the
-hard word buffer. Both answers reach the memory stage together, and the LLR
-sums travel with the symbol through the item queue. When the corrected symbol
-d(j) leaves the correction stage, it goes to the data output (for j < k) and,
+When the corrected symbol d(j) of a word whose profile snapshot has EXT_EN
+set leaves the correction stage, it goes to the data output (for j < k) and,
 in the same cycle, into one ``cbt_extrinsic`` with C = {d}: candidate 0 is
 d(j), the only valid one, with metric 0, best 0 and the profile's BETA. No
-word of C competes on the hard path, so every byte comes out as s BETA. We
-still feed the real LLR sums, because the datapath is the engines' one and
-the read is needed for the parity rules anyway.
+word of C competes on the hard path, so every byte comes out as s BETA, and
+the LLR input is tied to zero. The correction stream reads no LLR sums for
+the extrinsic, so a parity error in the retention store cannot fail a hard
+word that would otherwise complete OK.
 
 A symbol leaves the item queue only when every output that takes it has room,
 and each push is qualified by the other output's ready. The data bytes
@@ -453,14 +737,11 @@ words (``test_ext_throughput`` of the ``correct`` suite).
      - out
      - the word's sequence number and reorder index
 
-The first parity error of a word, in the hard word buffer or in the
-retention store read beside it, sends the read stage back to symbol 0, and
-the second run reads the retention store alone. Two counters, data bytes sent
-and extrinsic symbols sent, survive the restart, so the second run pushes only
-what the first run had not sent. An error in the second run poisons the word,
-which streams on. When both memories fail on the same read, ``parity_error``
-pulses once in each of two cycles, so that ``PARITY_ERRORS`` counts one per
-memory.
+The first parity error of a word in the hard word buffer sends the read
+stage back to symbol 0, and the second run reads the retention store alone.
+Two counters, data bytes sent and extrinsic symbols sent, survive the
+restart, so the second run pushes only what the first run had not sent. An
+error in the second run poisons the word, which streams on.
 
 The reorder buffer counts a word's writes from the DMA's take, so a record
 must never overtake them. The decision stage computes the outcome as before,
@@ -503,7 +784,7 @@ Sizing. At RS(255,223) with extrinsic on every word, the correction stream
 produces 128 extrinsic beats, 14 data beats and a record every 255 cycles. An
 engine releasing a word at the same time adds 142 beats, about 111% of the
 W channel for that time. The 16 chunks per source hold that backlog, and
-``make test SUITE=rob TESTS=test_ext_line_rate`` measured no stall of source
+``make test SUITE=rob_ext TESTS=test_ext_line_rate`` measured no stall of source
 0 in 40,799 cycles, with at most 6 bursts outstanding at a response latency
 of 20 cycles.
 
@@ -541,6 +822,59 @@ the 312 ps margin).
 
 The soft engine's release of the extrinsic output is described in
 ``soft_engine.rst`` (Selection and release).
+
+Erasure registers and counters
+------------------------------
+
+``PERASE`` p is the fifth staging word of each 32-byte profile block, at
+0x410 + 0x20 p. Its ERASE_EN (bit 0) and ERASE_MAX (bits 13:8) land in the
+profile's staging fields like ``PEXT``, and a commit copies them into the
+compiled entry, so a frame keeps the limit of its own snapshot. The setup
+phase decode hits on word 4 of the block as well, and every other word of the
+block above it still answers with ``pslverr``.
+
+The compiler checks rule 8 (ERASE_MAX <= N - K - 2) at the end of its walk,
+after rule 7, whatever ERASE_EN is. N - K is known from the first check
+cycle, so the rule adds a comparator and no cycle. The walk also picks up
+alpha^(N-1) for the syndrome unit as it passes step N - 1, the same way it
+takes alpha^FCR. The compile still takes 258 + (n - k) cycles, 290 at
+RS(255,223) against the limit of 300 (``make test SUITE=regs``,
+``test_compile_accept`` and ``test_alpha_top``).
+
+.. list-table:: Compile results
+   :header-rows: 1
+
+   * - PERASE written
+     - N - K
+     - result
+   * - ERASE_EN 1, ERASE_MAX 30
+     - 32
+     - valid
+   * - ERASE_EN 0 or 1, ERASE_MAX 31
+     - 32
+     - invalid, reason 8
+   * - ERASE_MAX 63, MAX_LIST 5
+     - 8
+     - invalid, reason 7, which is checked first
+
+The three counters ``ERASED_SYMBOLS`` (0x0D4), ``WORDS_ERASED`` (0x0D8) and
+``WORDS_ERASE_LIMIT`` (0x0DC) follow ``ENC_INVALID`` in ``cbt_stats``. They
+count the ``erased_symbol``, ``word_erased`` and ``word_erase_limit`` pulses
+of the statistics events, which word entry raises, and are split into 16-bit
+halves like the others. The statistics window now decodes 24 words, so 0x0E0
+to 0x0FC answer with ``pslverr``.
+
+The reorder buffer takes the erasure count f and the ERASE_LIMIT flag from
+the word's final result, 9 more bits per entry. The record shows both only
+when the word was never aborted. An entry that a flush marked, or whose
+result was ABORTED, writes 0 in both fields even when a bus error later makes
+it FAILED, because the count of a word dropped by a flush is not known.
+
+The escalation scheduler keeps f of each running word beside its ROB index,
+so a watchdog timeout still completes FAILED with the word's f. A done
+result takes f from the engine, and the bypass completion takes it from the
+request. The queue and flush completions, which are ABORTED, carry 0. No
+soft completion carries the erasure limit.
 
 Error handling
 --------------

@@ -11,11 +11,13 @@ suite and passes unless the row says otherwise.
 Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
 ``dv/top_combine`` and run with ``make test SUITE=top``, ``top_random``,
 ``top_soft`` and ``top_combine``. The ``top_combine`` suite runs the tests of
-``dv/top/test_top_combine.py``. Unit suites run with
-``make test SUITE=<name>``. The soft-pass model tests run with
-``make test SUITE=model``. A test is named as ``suite::test``, and as
-``suite::module.test`` where two modules of a suite have a test of that name
-(``test_top_flush`` and ``test_top_flush_smoke`` in ``top``).
+``dv/top/test_top_combine.py``, ``top_flush`` those of
+``dv/top/test_top_flush.py`` and ``top_parity`` those of
+``test_top_parity.py`` and ``test_top_parity_rows.py``. Unit suites run
+with ``make test SUITE=<name>``. The soft-pass model tests run with
+``make test SUITE=model``. A test is named as ``suite::test``. Note that
+``top_flush`` and ``top`` (from ``test_top_flush_smoke``) both have a
+``test_flush_under_traffic`` and a ``test_flush_halted_output``.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +87,7 @@ Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
        Only a record write error halts the DMA, and the flush restarts it and
        issues the record again.
      - ``top::test_data_write_slverr`` and ``top::test_record_write_slverr``.
-       ``top::test_top_flush.test_flush_halted_output`` covers the flush
+       ``top_flush::test_flush_halted_output`` covers the flush
        half: a record write answered SLVERR halts the DMA at record 3, the
        flush restarts it, record 3 is the first record written after the
        flush write, and traffic after the flush completes as the model says.
@@ -186,14 +188,14 @@ Top-level tests live in ``dv/top``, ``dv/top_random``, ``dv/top_soft`` and
      - During a flush every accepted codeword still in the frame buffer, a
        partial frame or a combining slot gets a sequence number and completes
        ABORTED.
-     - ``top::test_top_flush.test_flush_under_traffic`` flushes in the middle
+     - ``top_flush::test_flush_under_traffic`` flushes in the middle
        of a frame while released codewords wait in the frame buffer without
        sequence numbers, both engines hold a word and further escalations
        wait.
        Every word gets one record in sequence order and the words the flush
-       releases complete ABORTED. ``top::test_top_flush.test_flush_end_every_port``
+       releases complete ABORTED. ``top_flush::test_flush_end_every_port``
        checks that every codeword of the frame cut by the flush is ABORTED.
-       ``top::test_top_flush.test_flush_slots_resident``,
+       ``top_flush::test_flush_slots_resident``,
        ``test_flush_copy_waiting`` and ``test_flush_released_tags`` flush with
        combining slots resident (while single copies stream, with a copy
        waiting in the frame buffer, and with four slots full) and check that
@@ -272,7 +274,7 @@ The extrinsic suites run with ``make test SUITE=top_ext`` and
        ``test_ext_parity_soft_retention_in_check``,
        ``test_ext_parity_soft_competitor_in_check`` and
        ``test_ext_parity_soft_released_parity_positions``, with
-       ``correct::test_ext_parity`` and ``engine::test_ext_parity`` at unit
+       ``correct::test_ext_parity`` and ``engine_faults::test_ext_parity`` at unit
        level.
    * - E-3
      - While an engine streamed its release, the correction stream kept
@@ -285,7 +287,7 @@ The extrinsic suites run with ``make test SUITE=top_ext`` and
        the latency target is measured with escalation traffic.
      - ``top_ext_faults::test_ext_line_rate_255_223_depth8`` (acceptance,
        worst frame latency and input stalls with one word in 16 escalating),
-       ``rob::test_ext_line_rate`` and ``rob::test_ext_class_order`` at unit
+       ``rob_ext::test_ext_line_rate`` and ``rob::test_ext_class_order`` at unit
        level, and the DMA checker's ``a_data_behind_one_ext``.
    * - E-4
      - The candidate set was defined both as the last pass's candidates and
@@ -322,7 +324,7 @@ The extrinsic suites run with ``make test SUITE=top_ext`` and
      - The engine starts an extrinsic write only for a word it releases OK,
        and a parity error in that release completes it FAILED after the
        whole write.
-     - ``engine::test_ext_parity`` (poisoned in the stream, k bytes and n
+     - ``engine_faults::test_ext_parity`` (poisoned in the stream, k bytes and n
        symbols sent) and ``engine::test_ext_mixed`` (no symbol for a FAILED
        word).
    * - E-8
@@ -340,7 +342,7 @@ The extrinsic suites run with ``make test SUITE=top_ext`` and
        specification gave.
      - minor
      - The specification gives 13 beats.
-     - ``rob::test_ext_backpressure`` measures the extrinsic beats ahead of
+     - ``rob_ext::test_ext_backpressure`` measures the extrinsic beats ahead of
        a data burst (at most 12, the record excluded).
    * - E-10
      - With the consumer 40 records behind on a ring of 64, words past the
@@ -354,3 +356,78 @@ The extrinsic suites run with ``make test SUITE=top_ext`` and
      - A codeword gets its sequence number only when it lies inside the
        consumer window, so every queued write can issue.
      - ``top_ext::test_ext_ring_wrap_lagging_consumer``.
+
+Erasure flags
+-------------
+
+The erasure flags changed the architecture as well, and their plan went
+through the same review before the RTL was written. The cases are marked X.
+The erasure suites run with ``make test SUITE=top_erase`` and
+``top_erase_random``, the wrong-word cases with ``SUITE=top_soft_wrong_word``,
+and the solver's own bench with ``SUITE=kes``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X-1
+     - RS(255,223) at depth 8 with ERASE_MAX 32: a 256-beat lock loss gives
+       each word 32 erasures, and a lock detector one beat late leaves one
+       wrong symbol that is not flagged. Erasure decoding fills the 32
+       positions from the other 223, the output syndromes are zero by
+       construction, the screen sees no correction outside the erasures,
+       and the word completes OK with wrong data. Escalating it fails the
+       same way, because the engine's re-encoded word then agrees with every
+       informative hard decision.
+     - critical
+     - ERASE_MAX is at most n - k - 2 at commit, and a word with more
+       erasures completes FAILED with the erasure-limit flag and never
+       escalates.
+     - ``top_soft_wrong_word::test_erase_wrong_word_within_limit`` (f =
+       ERASE_MAX with zero and one unflagged wrong symbol, ERASE_MAX + 1 with
+       zero to two, no wrong word OK, every record equal to the model),
+       ``regs::test_reject_erase_max`` and ``top::test_profile_compile_reject_rules`` for rule 8.
+       With two unflagged wrong symbols at f = ERASE_MAX the bound leaves a
+       distance of 3 over the informative positions, so another codeword can
+       lie one symbol away. ``test_erase_wrong_word_two_unflagged`` shows
+       such words released OK and is listed as a known issue.
+   * - X-2
+     - One 200-beat lock loss gave all eight words of a depth-8 frame 25
+       erasures, over ERASE_MAX 16, and all eight escalated. Two engines
+       need about 16,800 cycles for them, the reorder buffer fills and the
+       input stalls, and a second lock loss overflows the queue.
+     - major
+     - Words over ERASE_MAX complete FAILED and never escalate, and the
+       line-rate target states the bursts it assumes.
+     - ``top_erase::test_erase_line_rate_255_223_depth8`` and
+       ``test_erase_line_rate_255_223_depth8_extrinsic`` (acceptance, input
+       stalls after the first frame and the worst frame latency), and
+       ``top_erase::test_erase_bursts_depth8``.
+   * - X-3
+     - Rule A counted erased positions as disagreements, since the hard
+       decision there is meaningless, so an RS(40,32) word with 5 erasures
+       found at L = 1 ran on to L = 4, and at RS(255,223) every word with
+       more than 17 erasures would.
+     - minor
+     - Rule A counts disagreements over positions that are not erased and
+       compares them with n' - tau' for n' = n - f.
+     - ``top_erase::test_erase_soft_rules`` (rules A and B at list sizes 1
+       to 4, list size and passes equal to the model),
+       ``factor::test_stop_rule_a_erasures``, ``engine::test_erasures_rule_a``
+       and the model suite's ``test_model_erasures.py``.
+   * - X-4
+     - The screen needs the erasure marks, but the plan kept the hard word
+       buffer at 16 bits, and reliability 0 cannot stand for the mark
+       because an in-lock symbol with one zero bit LLR has it too.
+     - minor
+     - The hard word buffer holds one more bit per symbol, rebuilt from the
+       zero sums on a retry from the retention store.
+     - ``top_erase::test_erase_screen``, ``top_erase::test_erase_in_lock_zero_llrs``,
+       ``top_erase::test_erase_parity_hard_buffer_retry``,
+       ``correct::test_erasure_screen`` and
+       ``correct::test_erasure_parity_retry``.

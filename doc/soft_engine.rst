@@ -963,7 +963,11 @@ once the locator degree equals its length, the word is
 so every position needs one inverse, which the pipelined ``cbt_gf_inv`` gives
 at one per cycle. The same sweep writes the word into its slot, accumulates
 its n - k syndromes by Horner's rule, counts the R roots and adds up M and the
-distance from the hard decisions from the LLR sums. A candidate is kept when
+distance from the hard decisions from the LLR sums. On a profile with
+``ERASE_EN`` it also counts the differences at positions whose eight LLR sums
+are not all zero, which is the distance that rule A reads. The mark comes from
+the sums already in the word stage, so this costs a comparator and a counter
+and no cycle. A candidate is kept when
 the length is at most t, the locator degree equals the length, the R roots
 number the degree and every syndrome is zero, which is the model's test.
 
@@ -978,7 +982,17 @@ with a strictly smaller M, so ties keep the one found first.
 
 Rule A compares the winner's distance with n - tau. We find tau as the integer
 square root of (k - 1) n plus one, bit by bit in eight cycles at the word
-command. Rule B compares the winners of this pass and the last one by their
+command. On a profile with ``ERASE_EN`` the word command also carries the
+word's erasure count f from the escalation request. The square root then runs
+on (k - 1) n' with n' = n - f, the threshold becomes n' - tau', and the rule
+reads the distance over the positions that are not erased. For example, an
+RS(40,32) word with f = 5 has n' = 35 and tau' = 33, so a winner stops the
+passes when it differs from the hard decisions in at most two positions that
+were not erased. Counted over all n positions, such a word would also differ
+in nearly all five erased positions and run to the maximum list size. The pass
+result reports the distance that the rule read, while the candidate beats and
+the running best keep the full distance, which is the CORRECTED count of the
+record. Rule B compares the winners of this pass and the last one by their
 series. Two kept candidates are the same word exactly when their series are
 equal, because the series are the syndromes of the pattern on R. A reused pass
 keeps the previous winner, so under rule B it stops whenever that winner
@@ -1134,7 +1148,7 @@ Factorizer and selector interfaces
    * - ``ctrl_select_word_valid``, ``ctrl_select_word_ready``, ``ctrl_select_word``
      - in
      - ``select_word_t``: field, n, n - k, alpha^(fcr + i), k, maximum list
-       size and stopping rule
+       size, stopping rule, ``ERASE_EN`` and the erasure count f
    * - ``ctrl_select_pass_valid``, ``ctrl_select_pass_ready``, ``ctrl_select_pass``
      - in
      - ``select_pass_t``: list size and whether the pass is reused
@@ -1321,7 +1335,9 @@ A word goes through these steps:
    and the release unit then sends the k message bytes as ``engine_dma_byte``
    and, for a profile with ``EXT_EN``, the n extrinsic symbols as
    ``engine_ext_data``. The done beat follows the last byte and the last
-   symbol.
+   symbol. Its result carries the request's erasure count f in every case,
+   poisoned words included, and never the erasure limit, because a word over
+   its limit is never escalated.
 
 A pass is reused when the assigner took as many greedy steps, at the same
 cost, as in the previous pass and the instantiated set is the same. The
@@ -1547,6 +1563,16 @@ above do not change: with the extrinsic output on, ``test_rs255_cycles``
 gave 2,355 to 3,402 cycles at max L 1 and 6,970 to 8,045 at max L 4 at seed
 1 on both simulators (limits 4,000 and 12,000).
 
+The erasure count adds no cycle to a pass. The threshold comes from the same
+eight-cycle square root, and the second distance is counted beside the first
+in the rebuild's tally stage. With the erasure change in place,
+``test_rs255_cycles`` gave the same 2,355 to 3,402 and 6,970 to 8,045 cycles
+at seed 1 on both simulators (``make test SUITE=engine``).
+``test_erasures_rs255_cycles``, whose words carry 20 or 28 erased positions,
+gave 3,453 to 3,492 cycles at max L 1 and 9,083 to 9,091 at max L 4. Those
+words differ from the ones above, so the figures are not a comparison of the
+hardware.
+
 .. list-table:: Cycles per stage at RS(255,223)
    :header-rows: 1
 
@@ -1648,3 +1674,19 @@ starts (restart, retried, values as the model) and once after the release
 began (FAILED, poisoned, not retried, k bytes and n symbols as read). The
 factor suite's ``test_select_ext`` does the same value check for the
 selector and release unit alone, with a FAILED word and a reused last pass.
+
+Erasures are checked in both suites against the model's passes with the
+stopping rule of a profile with ``ERASE_EN`` applied by the bench
+(``dv/unit/factor/rule_a.py``). The words are codewords with strong LLRs,
+a few weak symbol errors and f positions whose sums are all zero.
+``test_stop_rule_a_erasures`` (factor) and ``test_erasures_rule_a`` (engine)
+run RS(40,32) words with f = 1 to 6 at maximum list sizes 1 to 4, and require
+that the erasure rule stops on a different pass from the plain rule A in at
+least four (factor) or three (engine) of them. They also run a word with zero
+rows on a profile without ``ERASE_EN``, which must follow the plain rule, and
+a rule B word with erasures. The factor test adds an RS(120,90) word with
+f = 24. The engine test also checks that the result carries f and no erasure
+limit. ``test_erasures_rs255_cycles`` runs RS(255,223) words with f = 20 and
+28 against the limits of 4,000 and 12,000 cycles to the selection result. The
+rebuild checker holds that the distance over the positions that are not
+erased never exceeds the full distance, and equals it without ``ERASE_EN``.

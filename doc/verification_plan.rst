@@ -6,8 +6,8 @@ The whole block is checked by one cocotb testbench on ``cbt_top`` (suite
 model and the tests are written from the interface specification alone. No
 expected value is taken from the design.
 
-Run the suite with ``make test SUITE=top`` on the simulator, or with
-``SIM=verilator`` added. The model's own tests run with
+Run its directed tests with ``make test SUITE=top,top_parity,top_flush`` on
+the simulator, or with ``SIM=verilator`` added. The model's own tests run with
 ``make test SUITE=model``.
 
 Reference model
@@ -917,17 +917,22 @@ The runner (``dv/run.py``) starts the suites of one simulator as follows:
   never a test. It is refreshed by hand from the ``durations.json`` files
   of a CI run when suites are added or split.
 * Verilator suites with the same sources, options and parameters share one
-  build in ``build/verilator/shared``, so the nine suites on ``cbt_top``
-  build it once, and the build takes the threads of the suites waiting on
+  build in ``build/verilator/shared``, so the 15 suites on ``cbt_top``
+  build it once, as do the three suites of ``tb_rob`` and the two of
+  ``tb_engine``. The build takes the threads of the suites waiting on
   it. A suite whose shared build is being made in another slot does not
   hold a slot while it waits, so the unit suites run during the ``cbt_top``
   build.
 * ``JOBS_FILE`` (``--jobs-file``) names a file whose number, once written,
   replaces ``JOBS``. The runner reads it whenever a suite ends and every 5 s.
 
-The longest top-level tests run in suites of their own, so that they run in
-parallel. ``dv/top/split_suites.py`` names the tests that leave their
-module's suite, and the corner cases of the soft path are a module of their
+The longest tests run in suites of their own, so that they run in
+parallel. ``dv/split_suites.py`` names the tests that leave their module's
+suite. It stops every suite of a module whose table names a test that the
+module does not have or a suite without a ``suite.py``, because that test
+would otherwise run nowhere. Whole modules of ``dv/top`` move by a suite
+whose test module imports them, as in ``top_combine``, ``top_parity`` and
+``top_flush``, and the corner cases of the soft path are a module of their
 own in ``dv/top_soft_corners``:
 
 .. list-table::
@@ -935,9 +940,21 @@ own in ``dv/top_soft_corners``:
 
    * - suite
      - tests
+   * - ``top``
+     - the modules ``test_top_regs``, ``test_top_encoder``,
+       ``test_top_hard``, ``test_top_line_rate``, ``test_top_stalls``,
+       ``test_top_bus_errors``, ``test_top_frames``, ``test_top_reset``,
+       ``test_top_flush_smoke``, ``test_top_irq``, ``test_top_cover`` and
+       ``test_top_soft_ready``
+   * - ``top_parity``
+     - the modules ``test_top_parity`` and ``test_top_parity_rows``
+   * - ``top_flush``
+     - the module ``test_top_flush``
    * - ``top_random``
      - ``test_random_mixed_profiles``, ``test_random_reset_storm``,
        ``test_words_entered_output_halted``
+   * - ``top_random_timeout``
+     - ``test_random_timeout_between_copies``
    * - ``top_random_bus``
      - ``test_random_bus_errors``
    * - ``top_random_frames``
@@ -954,6 +971,24 @@ own in ``dv/top_soft_corners``:
        ``test_interpolation_repeated_root``
    * - ``top_soft_faults``
      - ``test_soft_engine_faults``
+   * - ``rob``
+     - every test of ``dv/unit/rob/test_rob.py`` except those of
+       ``rob_ext`` and ``rob_flush``, so ``test_ext_class_order`` stays here
+       with its mutant rows
+   * - ``rob_ext``
+     - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
+       ``test_ext_record_slverr_restart``, ``test_ext_window``,
+       ``test_ext_backpressure``, ``test_ext_parity_error``,
+       ``test_ext_line_rate``, ``test_ext_passes_held_data``
+   * - ``rob_flush``
+     - ``test_flush_under_traffic``, ``test_flush_halted_output``
+   * - ``engine``
+     - every test of ``dv/unit/engine/test_engine.py`` except those of
+       ``engine_faults``
+   * - ``engine_faults``
+     - ``test_abort``, ``test_abort_in_solver``, ``test_parity_retention``,
+       ``test_parity_engine_ram``, ``test_parity_word_ram``,
+       ``test_ext_parity``, ``test_ext_abort``
 
 No test was dropped or shortened. Every test builds its bench from the suite
 seed, so its stimulus does not depend on the tests that ran before it in the
@@ -1271,6 +1306,120 @@ seven formal tasks took 206 s of task time, and ``make coverage`` passed
 368 tests under Verilator with 99.7% of lines, 99.5% of branches and all 97
 cover point bins. ``dv/suite_times.txt`` now holds the times of that run.
 
+Splits for the slower machine
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+On a slower machine with 8 cores ``.ci/run`` took 35.7 minutes, over the
+half hour. Its ``make test`` took 1,385 s with four suites at once, and the
+longest suites were ``top`` (594 s), ``rob`` (525 s), ``top_random``
+(434 s) and ``engine`` (432 s). Erasure decoding will bring suites of its
+own, so we split these four into ten first (table above). The new suites
+are ``top_parity``, ``top_flush``, ``rob_ext``, ``rob_flush``,
+``engine_faults`` and ``top_random_timeout``.
+
+Every test keeps its module and its name. cocotb seeds each test from the
+suite seed and the test's full name, so a test draws the same stimulus in
+its new suite, and no test, assertion or check was changed. The suites of
+``tb_rob`` and ``tb_engine`` take their sources from the old suite's
+``suite.py``, so under Verilator each group shares one build. The simulator
+compiles inside its run, about 4 s for ``cbt_top`` here, so an extra suite
+costs little there.
+
+We checked in three ways that the same tests run:
+
+* Importing the test modules of every suite, as cocotb does, gives the same
+  371 tests before and after, each in exactly one suite.
+* The 124 tests of the changed suites passed on the simulator before and
+  after the split, each with the same simulated time as before.
+* The nine suites before ``rob_flush`` passed all 124 tests under
+  Verilator with coverage (``dv/run.py --sim verilator --coverage --jobs 2
+  --threads 1``, 1,908 s with the builds). ``rob_flush`` has not run under
+  Verilator as a suite of its own, and the coverage of the new suites was
+  not compared with that of the old ones.
+
+The times below were measured on the shared 8 cores while other work
+loaded them, so they compare only roughly. The one-minute load average was
+mostly 8 to 21 during the first run, 5 to 25 during the second and 5 to 12
+during the third. The first two runs are ``dv/run.py --sim poppy --jobs 2
+--threads 1`` on the four old and the nine new suites. The third is
+``dv/run.py --sim poppy --jobs 4`` on the nine, as ``make test JOBS=4``
+runs it, which gives each suite two threads as in CI. ``rob_flush`` was
+split off after these three runs, so ``rob`` still held its two tests
+there:
+
+.. list-table:: Suite times on the simulator, in seconds
+   :header-rows: 1
+
+   * - suite
+     - before, 2 at once
+     - after, 2 at once
+     - after, 4 at once
+   * - ``top``
+     - 568.8
+     - 424.8
+     - 276.2
+   * - ``top_parity``
+     -
+     - 193.6
+     - 177.4
+   * - ``top_flush``
+     -
+     - 119.0
+     - 144.8
+   * - ``rob`` (with ``rob_flush``)
+     - 569.3
+     - 521.0
+     - 392.6
+   * - ``rob_ext``
+     -
+     - 209.8
+     - 195.0
+   * - ``engine``
+     - 557.1
+     - 371.6
+     - 301.1
+   * - ``engine_faults``
+     -
+     - 155.0
+     - 172.1
+   * - ``top_random``
+     - 618.7
+     - 419.1
+     - 323.6
+   * - ``top_random_timeout``
+     -
+     - 124.7
+     - 156.1
+   * - all, wall time
+     - 1,188
+     - 1,286
+     - 616
+
+After the split of ``rob_flush``, ``dv/run.py --sim poppy --jobs 1`` ran
+``rob_flush`` with one thread in 85.4 s and ``rob`` with two threads in
+320.9 s (load average about 10). All 16 tests passed with the same
+simulated times as before.
+
+The split does not make ``make test`` shorter by itself, because on four
+slots it is bound by the sum of the suite times rather than by its longest
+suite. Before the split the simulator column of ``dv/suite_times.txt``
+summed to 3,516 s, a quarter of which is 879 s, and ``make test`` took
+882 s in the 21.4-minute run. The split leaves that sum as it was, plus
+about 4 s of compile and the cocotb start for each new suite. What it
+changes is the longest suite, which sets how unevenly the four slots can
+end. The longest are now ``top_random`` and ``rob``, at about 320 s each
+with two threads in these runs. Most of ``top_random`` is the single test
+``test_random_mixed_profiles`` (270 s of its 324 s in the run with four at
+once), so a further split gains little there. Once the erasure suites raise
+the sum, the scheduler can still end the slots close together. ``.ci/run``
+was not run after the split, so no CI time after it is given, and how much
+of the 35.7 minutes it saves on the slower machine is not known.
+
+In ``dv/suite_times.txt`` the new suites share out the CI time of the
+suite they came from, in proportion to their times in the run with four at
+once and in the Verilator run (without the build times). The other suites
+keep the times of the 21.4-minute CI run.
+
 Random top-level tests
 ----------------------
 
@@ -1313,10 +1462,11 @@ least two timeouts, both kinds of gap, the remaining copies of the slots
 still open added after a short gap and late after a long one, and every
 record, slot and counter equal to the model.
 
-These tests run in three suites so that the longest ones run in parallel:
+These tests run in four suites so that the longest ones run in parallel:
 ``top_random_bus`` runs ``test_random_bus_errors``, ``top_random_frames``
-runs ``test_random_frame_errors`` and ``top_random`` runs the rest. The
-table in ``dv/top/split_suites.py`` names the tests that leave their
+runs ``test_random_frame_errors``, ``top_random_timeout`` runs
+``test_random_timeout_between_copies`` and ``top_random`` runs the rest. The
+table in ``dv/split_suites.py`` names the tests that leave their
 module's suite, and every other test stays in it, so a new test is never
 left out.
 
@@ -1364,7 +1514,9 @@ ones wait for those parts, whose rules are already in the specification.
        against its own reference
    * - R-3 and DR-5 flush half: a flush in mid-frame with a halted output,
        every accepted codeword completes, ABORTED where not final
-     - ``top::test_flush_under_traffic``, ``top::test_flush_halted_output``
+     - ``top_flush::test_flush_under_traffic``,
+       ``top_flush::test_flush_halted_output`` and the smoke tests of the
+       same names in ``top``
 
 
 Soft path of the model and the ``dv/top_soft`` suite
@@ -1393,7 +1545,7 @@ the ``dv/top`` bench, extended in ``soft_bench.py`` for two writes per
 escalated word. ``test_soft_engine_faults`` and
 ``test_never_pass_wrong_word`` run in suites of their own,
 ``dv/top_soft_faults`` and ``dv/top_soft_wrong_word``, so that they run
-beside the others (the split is listed in ``dv/top/split_suites.py``). The
+beside the others (the split is listed in ``dv/split_suites.py``). The
 corner cases of the decode paths are in ``dv/top_soft_corners``.
 ``CBT_RESCUE_WORDS`` sets the word count of the rescue run (480 by default,
 4,000 for the full run).
@@ -1548,10 +1700,11 @@ suite of its own, ``ext``, which compares every output byte with the
 model's reference (see ``design.rst``, Extrinsic datapath). The unit suites
 of the units that place it were extended: ``correct`` (``test_ext_values``,
 ``test_ext_backpressure``, ``test_ext_parity``, ``test_ext_throughput``),
-``engine`` (``test_ext_cases``, ``test_ext_mixed``, ``test_ext_parity``, with
-``test_rs255_cycles`` run with the extrinsic output on), ``factor``
-(``test_select_ext``), ``rob`` (ten ``test_ext_*`` tests of the queues, the
-issue order, the window, bus errors, parity and a line-rate mix) and
+``engine`` (``test_ext_cases``, ``test_ext_mixed``, and ``test_ext_parity``
+in ``engine_faults``, with ``test_rs255_cycles`` run with the extrinsic
+output on), ``factor`` (``test_select_ext``), ``rob`` and ``rob_ext`` (ten
+``test_ext_*`` tests of the queues, the issue order, the window, bus errors,
+parity and a line-rate mix, all but ``test_ext_class_order`` in ``rob_ext``) and
 ``regs`` (``test_extrinsic_registers``, ``test_pext_commit``,
 ``test_pext_staging_during_compile``). Each of them takes its expected
 values from ``dv/model/extrinsic.py``. The top level has the functional
@@ -1752,3 +1905,95 @@ waited behind them, and that word's record held ``CONS_IDX`` back. Release
 1.0 had the same hang for data alone. Word entry now gives a sequence number
 only inside the window (``interface.rst``, Flow control), and the test
 passes.
+
+Erasure flags
+-------------
+
+The erasure flags are checked against the model at every level that they
+touch. The model (``dv/model/hard.py``) decodes errors and erasures exactly
+as ``interface.rst`` gives the algorithm, and ``test_model_erasures.py`` in
+the ``model`` suite checks it against reedsolo's erasure decoding over random
+(e, f) with 2e + f up to n - k on ten shapes, against galois's Lambda times
+Gamma, and on the specification's examples, the erasure limit, the screen
+and rule A. The unit suites were extended where the RTL changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - erasure tests
+   * - ``ingest``
+     - ``test_erase_flag``, ``test_erase_snapshot_and_copies`` and flags in
+       ``test_random_mix`` (zeroing only on ERASE_EN, SOF and ``tlast``
+       beats)
+   * - ``entry``
+     - ``test_erasure_marks``, ``test_erasures_back_to_back`` (mark, f and
+       the three counter pulses, cycle by cycle)
+   * - ``syndrome``
+     - ``test_erasure_points`` and the points checked against galois in
+       every test
+   * - ``kes``
+     - ``test_erasures_every_pair`` (every (e, f) with 2e + f <= 32 at
+       n - k = 32 and the pairs at 33 and 34), ``test_erasures_small_odd_n``,
+       ``test_erasures_fields``, ``test_erasures_over_nk``,
+       ``test_erasures_backpressure``, ``test_erasures_cycles``, against a
+       reference written from the specification and reedsolo
+   * - ``correct``
+     - ``test_erasure_reach``, ``test_erasure_positions``,
+       ``test_erasure_screen``, ``test_erasure_parity_retry``,
+       ``test_erasure_throughput``, ``test_erasure_latency``
+   * - ``factor``, ``engine``
+     - ``test_stop_rule_a_erasures``, ``test_erasures_rule_a``,
+       ``test_erasures_rs255_cycles``
+   * - ``regs``, ``rob``
+     - ``test_reject_erase_max``, ``test_erase_registers``,
+       ``test_alpha_top``, ``test_erasure_fields``
+
+At the top level the suite ``top_erase`` runs the directed cases and
+``top_erase_random`` three seeds of random traffic on seven profiles, about
+three in four of them with ERASE_EN, with random lock-loss bursts, flagged
+copies and errors up to two past the reach. Every test compares each
+record, data slot, extrinsic slot and counter with the model.
+
+* ``test_erase_bursts_depth8``: depth-8 frames with f = 0, 1, ERASE_MAX and
+  ERASE_MAX + 1 per word, with 2e + f at n - k and one past it, and one lock
+  loss of 8 ERASE_MAX + 1 beats.
+* ``test_erase_first_and_last_positions``: the flag on the SOF and ``tlast``
+  beats, erasures at stream indices 0 and n - 1, at depths 1 and 8.
+* ``test_erase_shapes_and_fcr``: every field and fcr the profiles use, with
+  shortened, odd, small and full-length codes.
+* ``test_erase_en_off_and_mixed``: profiles with and without ERASE_EN in one
+  stream, flagged beats decoded as received without it.
+* ``test_erase_combined_copies``: a beat flagged in one copy only (not
+  erased) and in every copy (erased), an eviction and timeouts of flagged
+  copies.
+* ``test_erase_in_lock_zero_llrs``: symbols received in lock with eight zero
+  LLRs are erased, with one zero LLR they are not.
+* ``test_erase_screen``: planted miscorrections with erasures fire the
+  screen, their reliability-0 variants do not, and corrections at erased
+  positions alone never fire it at ``SCREEN_THR`` 0.
+* ``test_erase_soft_rules``: words past the hard decoder's reach with
+  erasures under rules A and B at list sizes 1 to 4.
+* ``test_erase_extrinsic``: EXT_EN with ERASE_EN on hard and soft words.
+* ``test_erase_parity_*``: flips in the hard word buffer of a word with
+  erasures (the retry rebuilds the marks), in both memories, and in the
+  retention slot of a hard extrinsic word (never read) and of a soft word.
+* ``test_erase_flush_mid_burst``, ``test_erase_reset_mid_burst`` (with an
+  access in the first cycle after reset) and
+  ``test_erase_max_recommit_under_traffic``.
+* ``test_erase_line_rate_255_223_depth8`` and its ``_extrinsic`` twin:
+  RS(255,223) at depth 8 with ERASE_MAX 30, lock-loss bursts giving 20 words
+  30 erasures plus errors and 12 words more than 30, one word in 16
+  escalating at list size 1 and cost 256. Each asserts an accept fraction
+  of at least 0.98, no cycle without a beat after the first frame and a
+  frame latency of at most 600 cycles, and logs them on lines that start
+  with ``LINE_RATE_ERASE``. They measured 1.0, no such cycle, and 570 and
+  576 cycles at seed 1.
+
+The wrong-word suite ``top_soft_wrong_word`` has the X-1 cases in
+``test_erase_wrong_word.py``. ``test_erase_wrong_word_within_limit`` sends
+words at f = ERASE_MAX with zero and one unflagged wrong symbol and at
+ERASE_MAX + 1 with zero to two, and passes. ``test_erase_wrong_word_two_unflagged``
+sends two unflagged wrong symbols at f = ERASE_MAX and fails, because some
+of those words lie one symbol from another codeword that the block and the
+model both release. It is listed in the suite's ``KNOWN_FAIL``.
