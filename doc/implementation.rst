@@ -71,7 +71,7 @@ Instances                                  Wrapper    Words x bits  Macros per i
 ``u_deinterleave`` banks (8)               single     512 x 49      7 ``fakeram_512x8``         56
 ``u_combine`` slot quarters (16)           single     256 x 131     4 ``fakeram7_256x34``       64
 ``u_retention`` slots (16)                 single     256 x 65      2 ``fakeram7_256x34``       32
-``u_correct.u_hard_buf`` slots (4)         single     256 x 17      1 ``fakeram7_256x34``       4
+``u_correct.u_hard_buf`` slots (4)         single     256 x 18      1 ``fakeram7_256x34``       4
 ``u_out_dma`` queue RAMs (3)               1R1W       64 x 129      3 ``fakeregfile_64x64``     9
 ``u_frontend.u_position_ram`` (2)          single     256 x 101     3 ``fakeram7_256x34``       6
 ``u_reencode.u_rank_ram`` (2)              single     256 x 65      2 ``fakeram7_256x34``       4
@@ -394,6 +394,86 @@ from tuser to ``s_axis_soft_tready``, 576.2 ps to ``column_q``, and no node
 RAM read among the 1,000 worst endpoints. The worst path is now word entry's
 LLR register into the hard word buffer macro's write data, 20 ps above the
 aim, and it was 272.3 ps in another run on nearly the same RTL.
+
+Erasure flags
+~~~~~~~~~~~~~
+
+On the RTL with the erasure flags, one run of ``make synth SYNTH_THREADS=3``
+missed the clock by 73.4 ps and left 25 endpoints in two groups below the
+312 ps aim. The block grew by 67,893 cells, mostly in the Chien search and
+the solver, whose locator and evaluator now hold 33 and 32 terms.
+
+=================================  ======================  ========================
+Figure                             Extrinsic output        Erasure flags
+=================================  ======================  ========================
+Cells                              1,069,032               1,136,925
+Area                               208,643 um\ :sup:`2`    217,152.5 um\ :sup:`2`
+Flops                              196,734                 202,453
+Worst slack (setup, SS)            +332.4 ps               -73.4 ps
+Total negative slack               0 ps                    -224.9 ps
+Endpoints below 312 ps             0                       25
+Timing met                         yes                     no
+=================================  ======================  ========================
+
+The run reports 194 macros. These are the 185 of the table under Memories
+and the nine register files of the output DMA's extrinsic queue
+(``u_out_dma/u_ext_queue``). The tool's own estimate of the layout calls the
+clock met with 5 ps to spare.
+
+These are the units that the erasure flags changed, from ``units.txt``. The
+release run's figures are under Per unit.
+
+=============================================  =========  ===================  ========  ======
+Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
+=============================================  =========  ===================  ========  ======
+``g_engine[0].u_engine``                       392,284    57,935.0             70,870    10
+``u_chien``                                    84,147     10,915.7             5,925     0
+``u_regs``                                     49,554     7,479.2              13,757    0
+``u_kes``                                      45,764     5,752.1              2,570     0
+``u_rob``                                      22,281     3,312.1              5,395     0
+``u_correct``                                  19,847     4,452.4              4,263     4
+``u_esc_sched``                                15,533     2,655.9              5,765     0
+``u_syndrome``                                 13,717     1,927.6              2,021     0
+``u_word_entry``                               9,460      1,957.4              4,181     0
+``u_ingest``                                   4,596      711.0                552       0
+=============================================  =========  ===================  ========  ======
+
+Every endpoint below the aim is in one of these groups:
+
+=========  =========  ==========================  ======================================
+Slack      Endpoints  Start                       End
+=========  =========  ==========================  ======================================
+-73.4 ps   24         ``u_chien/power_q[16]``     ``u_chien/power_q``, terms 29 to 32
+274.3 ps   1          ``s_axis_soft_tuser[19]``   ``s_axis_soft_tready``
+=========  =========  ==========================  ======================================
+
+The Chien search builds its scan factors alpha^(-8u) during set-up. In the
+second set-up step a chain of multiplies by alpha^-1 in ``cbt_chien`` runs
+from ``power_q[16]`` to ``power_q[32]``. Each multiply folds in the field
+polynomial when bit 0 falls out, so every link waits for the one before.
+With 33 locator terms each half of the chain is 16 links long, twice the 8
+of the errors-only search, and the worst path runs through 34 cells. The
+squarings take steps 2 to 4, so the sixth set-up step is free for the
+powers. We can split the chain in three (terms 1 to 11, 12 to 22 and 23 to
+32 in steps 0 to 2) and square in steps 3 to 5, which shortens the longest
+chain to 11 links and keeps the set-up at six cycles. The RTL does not have
+this fix yet.
+
+The path from ``s_axis_soft_tuser`` to ``s_axis_soft_tready`` fell from
+398.9 ps to 274.3 ps, and the one to ``column_q`` from 576.2 ps to
+327.2 ps. The erasure flags add one more per-profile bit (``table_erase_en``)
+behind the profile bits of tuser, and the ERASE select in front of the
+frame buffer's write data register, which has 430.1 ps. The logic between
+tuser and tready did not change. Earlier runs of ``make synth`` gave this
+path between 290.9 ps and 535.7 ps, so one run cannot tell whether the
+change or the spread between runs moved it.
+
+No other unit that the change touched comes near the aim. The solver's
+worst register has 1,243.2 ps, the correction stream's 891.5 ps and the
+soft engine's ``u_select/root_q``, behind the n - f select, 591.0 ps
+(``flops.txt``). Word entry's LLR register into the hard word buffer's
+macro, the worst path of the previous run, is no longer among the 1,000
+worst endpoints, which end at 703.3 ps.
 
 Gate-level simulation
 ---------------------
