@@ -47,8 +47,12 @@ module cbt_word_entry_env
     output logic             entry_syn_last,
     output logic             entry_syn_poison,
     output word_ctx_t        entry_syn_ctx,
+    output logic             entry_syn_erased,
 
-    output logic word_entered
+    output logic word_entered,
+    output logic erased_symbol,
+    output logic word_erased,
+    output logic word_erase_limit
 );
 
   // The formal run starts in reset, as the block does after power-up
@@ -72,6 +76,7 @@ module cbt_word_entry_env
   logic                   dut_syn_first;
   logic                   dut_syn_last;
   logic                   dut_syn_poison;
+  logic                   dut_syn_erased;
 
   // Input protocol. Outside a word the next symbol is taken as a first symbol,
   // which maps every input sequence onto a legal one and keeps legal ones.
@@ -129,7 +134,11 @@ module cbt_word_entry_env
       .entry_syn_last            (dut_syn_last),
       .entry_syn_poison          (dut_syn_poison),
       .entry_syn_ctx             (dut_syn_ctx),
-      .word_entered              (word_entered)
+      .entry_syn_erased          (dut_syn_erased),
+      .word_entered              (word_entered),
+      .erased_symbol             (erased_symbol),
+      .word_erased               (word_erased),
+      .word_erase_limit          (word_erase_limit)
   );
 
   // Outputs as the consumers read them, with data only while it is valid
@@ -147,5 +156,6 @@ module cbt_word_entry_env
   assign entry_syn_last     = dut_syn_valid && dut_syn_last;
   assign entry_syn_poison   = dut_syn_valid && dut_syn_poison;
   assign entry_syn_ctx      = dut_syn_valid ? dut_syn_ctx : '0;
+  assign entry_syn_erased   = dut_syn_valid && dut_syn_erased;
 
 endmodule

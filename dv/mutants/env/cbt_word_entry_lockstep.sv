@@ -52,7 +52,11 @@ module cbt_word_entry_lockstep
     logic                   entry_syn_last;
     logic                   entry_syn_poison;
     word_ctx_t              entry_syn_ctx;
+    logic                   entry_syn_erased;
     logic                   word_entered;
+    logic                   erased_symbol;
+    logic                   word_erased;
+    logic                   word_erase_limit;
   } entry_outputs_t;
 
   entry_outputs_t gold_out;
@@ -99,7 +103,11 @@ module cbt_word_entry_lockstep
       .entry_syn_last            (gold_out.entry_syn_last),
       .entry_syn_poison          (gold_out.entry_syn_poison),
       .entry_syn_ctx             (gold_out.entry_syn_ctx),
-      .word_entered              (gold_out.word_entered)
+      .entry_syn_erased          (gold_out.entry_syn_erased),
+      .word_entered              (gold_out.word_entered),
+      .erased_symbol             (gold_out.erased_symbol),
+      .word_erased               (gold_out.word_erased),
+      .word_erase_limit          (gold_out.word_erase_limit)
   );
 
   cbt_word_entry_env_gate gate (
@@ -142,7 +150,11 @@ module cbt_word_entry_lockstep
       .entry_syn_last            (gate_out.entry_syn_last),
       .entry_syn_poison          (gate_out.entry_syn_poison),
       .entry_syn_ctx             (gate_out.entry_syn_ctx),
-      .word_entered              (gate_out.word_entered)
+      .entry_syn_erased          (gate_out.entry_syn_erased),
+      .word_entered              (gate_out.word_entered),
+      .erased_symbol             (gate_out.erased_symbol),
+      .word_erased               (gate_out.word_erased),
+      .word_erase_limit          (gate_out.word_erase_limit)
   );
 
   // Occupied entries of the syndrome FIFO, counted from the read pointer
@@ -164,6 +176,7 @@ module cbt_word_entry_lockstep
     assert (gold.u_entry.u_syn_fifo.write_ptr_q == gate.u_entry.u_syn_fifo.write_ptr_q);
     assert (gold.u_entry.u_syn_fifo.read_ptr_q == gate.u_entry.u_syn_fifo.read_ptr_q);
     assert (gold.u_entry.u_syn_fifo.count_q == gate.u_entry.u_syn_fifo.count_q);
+    assert (gold.u_entry.erase_count_q == gate.u_entry.erase_count_q);
 
     // The FIFO's own pointer arithmetic
     assert (gold.u_entry.u_syn_fifo.count_q <= FIFO_DEPTH);
@@ -191,6 +204,7 @@ module cbt_word_entry_lockstep
       assert (gold.u_entry.write_first_q == gate.u_entry.write_first_q);
       assert (gold.u_entry.write_last_q == gate.u_entry.write_last_q);
       assert (gold.u_entry.write_poison_q == gate.u_entry.write_poison_q);
+      assert (gold.u_entry.write_erased_q == gate.u_entry.write_erased_q);
       assert (gold.u_entry.write_index_q == gate.u_entry.write_index_q);
       assert (gold.u_entry.write_ctx_q == gate.u_entry.write_ctx_q);
     end
