@@ -456,8 +456,8 @@ of the errors-only search, and the worst path runs through 34 cells. The
 squarings take steps 2 to 4, so the sixth set-up step is free for the
 powers. We can split the chain in three (terms 1 to 11, 12 to 22 and 23 to
 32 in steps 0 to 2) and square in steps 3 to 5, which shortens the longest
-chain to 11 links and keeps the set-up at six cycles. The RTL does not have
-this fix yet.
+chain to 11 links and keeps the set-up at six cycles. The RTL now does
+this.
 
 The path from ``s_axis_soft_tuser`` to ``s_axis_soft_tready`` fell from
 398.9 ps to 274.3 ps, and the one to ``column_q`` from 576.2 ps to
@@ -474,6 +474,32 @@ soft engine's ``u_select/root_q``, behind the n - f select, 591.0 ps
 (``flops.txt``). Word entry's LLR register into the hard word buffer's
 macro, the worst path of the previous run, is no longer among the 1,000
 worst endpoints, which end at 703.3 ps.
+
+Both paths were then fixed in the RTL. The Chien search runs its chain in
+thirds as above, and ingest folds the rest of the opening beat's acceptance
+into a per-profile vector ahead of the tuser lookup, so tuser picks one
+final bit for tready (``table_sof_take``), as it already did for the other
+opening-beat decisions. One run of ``make synth SYNTH_THREADS=3`` on the
+RTL with both fixes met the clock with no endpoint below the aim.
+
+=================================  ========================
+Figure                             Erasure flags, fixed
+=================================  ========================
+Cells                              1,136,495
+Area                               216,960.8 um\ :sup:`2`
+Flops                              202,453
+Worst slack (setup, SS)            +480.0 ps
+Total negative slack               0 ps
+Endpoints below 312 ps             0
+Timing met                         yes
+=================================  ========================
+
+The tool's estimate of the layout then calls the clock met with 140 ps to
+spare. In a trial synthesis of the same two changes on a copy, the Chien
+search's powers had 538.4 ps, the tuser path to tready 503.3 ps and ingest's
+``column_q`` 773.3 ps. The worst path of this run is in the multiplicity
+assigner's queue, at +480.0 ps, which is one run, and earlier runs spread by
+about 100 ps.
 
 Gate-level simulation
 ---------------------
