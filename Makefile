@@ -43,14 +43,14 @@ help:
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1,"
 	@echo "             JOBS_FILE=path whose number, once written, replaces JOBS)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
-	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler, assigner and output DMA order"
+	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler, assigner, output DMA order and decoding bound"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%, and the cover points"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make gls     the synthesized netlist in the simulator from unknown state (TESTS=regex)"
 	@echo "make pnr UNIT=name  synthesis, layout through the GDS merge, report check and equivalence of one unit"
 	@echo "make equivalence UNIT=name  the unit's final netlist proven equal to its RTL"
 	@echo "make venv    Python environment in $(VENV)"
-	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_BETA=, RESCUE_TIMEOUT=s)"
+	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_BETA=, RESCUE_LOCK_LOSS=1, RESCUE_WORDS=, RESCUE_TIMEOUT=s)"
 	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
 
 venv: $(VENV)/.installed
@@ -159,7 +159,7 @@ gls: venv $(GLS_NETLIST)
 .PHONY: rescue
 
 rescue: venv
-	PYTHONPATH=dv $(PYTHON) dv/model/rescue_run.py
+	PYTHONPATH=dv $(PYTHON) dv/model/rescue_run.py --words $(RESCUE_WORDS) $(if $(RESCUE_LOCK_LOSS),--lock-loss)
 
 # Randomly placed escalations at line rate (design review DR-12), computed
 # from the engine times measured by the engine suite, outside CI
@@ -172,15 +172,19 @@ placement: venv
 # model, outside CI. RESCUE_TESTS=test_rescue_rs40_32_list_size_1 runs list
 # size 1, and an empty RESCUE_TESTS runs both. RESCUE_BETA=64 runs the rescue
 # profile with the extrinsic output on at that BETA, every slot against the model.
-RESCUE_TESTS   ?= test_rescue_rs40_32$$
-RESCUE_BETA    ?=
-RESCUE_TIMEOUT ?= 43200
-RESCUE_THREADS ?= 1
+# RESCUE_LOCK_LOSS=1 runs the same words with lock-loss bursts on an ERASE_EN
+# profile instead, here and in make rescue.
+RESCUE_WORDS     ?= 4000
+RESCUE_LOCK_LOSS ?=
+RESCUE_TESTS     ?= $(if $(RESCUE_LOCK_LOSS),test_rescue_rs40_32_lock_loss,test_rescue_rs40_32$$)
+RESCUE_BETA      ?=
+RESCUE_TIMEOUT   ?= 43200
+RESCUE_THREADS   ?= 1
 
 .PHONY: rescue-block
 
 rescue-block: venv
-	CBT_RESCUE_WORDS=4000 CBT_RESCUE_BETA=$(RESCUE_BETA) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) \
+	CBT_RESCUE_WORDS=$(RESCUE_WORDS) CBT_RESCUE_BETA=$(RESCUE_BETA) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) \
 	  --suite top_soft --tests '$(if $(RESCUE_TESTS),$(RESCUE_TESTS),test_rescue_rs40_32)' --timeout $(RESCUE_TIMEOUT)
 
 # Coverage
@@ -205,8 +209,9 @@ coverage: venv
 # Formal proofs
 # SymbiYosys on the reorder buffer at small depths, the escalation scheduler
 # with two engines and a queue of eight, the multiplicity assigner with
-# constrained commands, and the output DMA's write order at small sizes, with
-# the harnesses in dv/formal. Until cbt_rob takes
+# constrained commands, the output DMA's write order at small sizes, and the
+# decoding bound and erasure limit of the Chien stage and correction stream,
+# with the harnesses in dv/formal. Until cbt_rob takes
 # its depth as a parameter, its proofs run on a copy patched by
 # dv/formal/cbt_rob_depth.patch. A task is UNIT:TASK, or a cbt_rob task
 # alone. Every task must end PASS, so a failed, undecided or missing proof,
@@ -214,14 +219,18 @@ coverage: venv
 # dv/formal/faults.csv and fails unless each is caught.
 FORMAL_DIR   ?= build/formal
 FORMAL_TASKS ?= cbt_rob:prove_depth2 cbt_rob:prove_depth4 cbt_rob:cover_depth4 \
-  cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_capacity cbt_out_dma:prove_order
+  cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_capacity cbt_out_dma:prove_order \
+  cbt_chien:prove cbt_correct:prove
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_pkg.sv \
   rtl/cbt_mult_queue.sv rtl/cbt_mult_limit.sv rtl/cbt_mult_assign.sv \
   rtl/cbt_fifo.sv rtl/cbt_reg_slice.sv rtl/cbt_ram_1r1w.sv rtl/cbt_dma_pack.sv \
   rtl/cbt_ext_pack.sv rtl/cbt_ext_queue.sv rtl/cbt_out_dma.sv \
+  rtl/cbt_gf_pkg.sv rtl/cbt_gf_mul.sv rtl/cbt_ram_sp.sv rtl/cbt_hard_buf.sv rtl/cbt_extrinsic.sv \
+  rtl/cbt_correct.sv rtl/cbt_gf_inv.sv rtl/cbt_chien.sv \
   dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv \
-  dv/formal/cbt_out_dma_formal.sv
+  dv/formal/cbt_out_dma_formal.sv dv/formal/cbt_correct_formal.sv \
+  dv/formal/cbt_chien_formal.sv
 
 .PHONY: formal formal-faults formal-src
 

@@ -1,12 +1,14 @@
 Formal proofs
 =============
 
-Four units are proved with SymbiYosys by ``make formal``: the reorder
+Six units are proved with SymbiYosys by ``make formal``: the reorder
 buffer at depths of 2 and 4 entries, the escalation scheduler with two
 engines and the product's queue of eight, the multiplicity assigner's
 pass budget and interpolation capacity at its real size with constrained
-commands, and the output DMA's write order at small sizes. The scheduler and assigner proofs are described in their own
-sections below.
+commands, the output DMA's write order at small sizes, and the Chien stage
+and correction stream for the decoding bound and the erasure limit. The
+scheduler, assigner, output DMA and decoding bound proofs are described in
+their own sections below.
 
 The reorder buffer harness ``dv/formal/cbt_rob_formal.sv`` instantiates
 ``cbt_rob`` with three data sources, drives its inputs freely under a set of
@@ -197,8 +199,10 @@ Runs
      - PASS (earlier run, not repeated)
      - 177 s
 
-The first six tasks are the default list of ``make formal``, which took
-161 s in all on the current RTL, on an 8-core machine shared with other
+The first six tasks were the default list of ``make formal`` before the
+output DMA's order proof and the erasure proofs joined it (see their
+sections), and took
+161 s in all on the RTL of that time, on an 8-core machine shared with other
 jobs (load average about 10). An earlier run of the same list at a load
 average of about 12 took 173 s. The tools it needs (sby, yosys, yices and
 bitwuzla) are checked first, and a missing one fails the target. The other
@@ -242,8 +246,8 @@ helpers (task ``faults_budget``), and the capacity faults of
 ``cbt_mult_limit`` run with them on the whole assigner (task
 ``faults_capacity``).
 
-Every fault in the table is caught. ``make formal-faults`` ran all 24 rows
-one after the other in 1,097 s on the current RTL, on the shared 8-core
+Every fault in the table is caught. ``make formal-faults`` ran the 24 rows
+of that time one after the other in 1,097 s, on the shared 8-core
 machine. In an earlier run with ``FAULT_UNITS`` set to one unit at a time
 and the three runs side by side, the 13 reorder buffer faults took 551 s,
 the 5 scheduler faults 247 s and the 4 assigner budget faults 124 s. The 2
@@ -809,6 +813,156 @@ in two cycles before the bench's check, which fits an AW that waited on
 ``data_ticket_ignored`` and fired nothing, so its traffic does not expose
 that fault.
 
+Decoding bound and erasure limit
+--------------------------------
+
+Two rules of the erasure feature (``doc/interface.rst``, Erasures) are
+proved on the two units that decide them. A word whose profile has
+ERASE_EN and whose erasure count f is over ERASE_MAX never reaches the
+escalation queue, and no word completes OK on the hard path unless its
+errata count L, as accepted by the Chien stage, has 2L - f <= n - k (that
+is 2e + f <= n - k with e = L - f errors) and, with ERASE_EN, f <=
+ERASE_MAX. The Chien stage checks the bound and the limit when it accepts a
+locator, and the correction stream completes a word OK only when its
+locator was accepted and keeps a word over the limit off the queue, so the
+proof is split at the Chien stage's header.
+
+``dv/formal/cbt_chien_formal.sv`` instantiates ``cbt_chien`` with every
+input free. The script cuts ``lane_q`` and ``lane_hit``, so the root hits
+and the locator's degree check take any value in every cycle. This removes
+the field arithmetic from the model, and the proof then holds for any
+locator and any root pattern. ``dv/formal/cbt_correct_formal.sv``
+instantiates ``cbt_correct`` with its Chien inputs, memory read data and
+output readies free. Its one assumption, ``a_accepted_bound``, is
+``p_accept_bound`` of the Chien harness. The harness takes the count L of
+the word at the head of the word queue when its last symbol leaves the
+correction stage, and checks the result against it. The profile fields
+(n - k, ERASE_EN and ERASE_MAX) of a result are read from the escalation
+request register, which holds the word's context from its last symbol
+until the next word's last symbol, and f is the result's own erasure count.
+Both designs start in reset for the first cycle and never reset again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - unit
+     - property
+   * - ``p_accept_bound``
+     - ``cbt_chien``
+     - a header offered as accepted has 2L <= (n - k) + f, and f <=
+       ERASE_MAX if its profile has ERASE_EN
+   * - ``p_esc_erase_limit``
+     - ``cbt_correct``
+     - an escalation request whose profile has ERASE_EN carries f <=
+       ERASE_MAX
+   * - ``p_ok_bound``
+     - ``cbt_correct``
+     - a result with status OK has 2L <= (n - k) + f, and f <= ERASE_MAX if
+       its profile has ERASE_EN
+
+The induction closes with helpers. In the Chien harness they tie the
+header to the TAIL state (``h_header_state``), the accepted locator to the
+bound on the stored length, erasure count and profile (``h_locator``), and
+an accepted header to its locator (``h_accepted``). In the correction
+harness they keep the bound on every word held in the word queue
+(``h_word_pointers``, ``h_word_bound``) and on the word in the decision
+registers (``h_decided``, ``h_fin_bound``), and tie the escalation request
+and the result to those registers (``h_decision_state``, ``h_esc_record``,
+``h_esc_limit``, ``h_result_record``). With them both prove tasks pass by
+k-induction at depth 4, so the three properties hold for traces of any
+length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - result
+     - run time
+   * - ``cbt_chien:prove``
+     - smtbmc bitwuzla, k-induction depth 4, lanes cut
+     - PASS
+     - 14 s
+   * - ``cbt_chien:cover``
+     - smtbmc bitwuzla, 12 steps, lanes cut
+     - PASS, ``c_accepted_with_erasures`` reached in step 10
+     - 20 s
+   * - ``cbt_correct:prove``
+     - smtbmc bitwuzla, k-induction depth 4
+     - PASS
+     - 60 s
+   * - ``cbt_correct:cover``
+     - smtbmc bitwuzla, 8 steps
+     - PASS, ``c_escalated_with_erasures`` (f = ERASE_MAX) and
+       ``c_ok_with_erasures`` reached in step 6
+     - 232 s
+
+The times are from ``make formal FORMAL_TASKS="cbt_chien:prove
+cbt_chien:cover cbt_correct:prove cbt_correct:cover"`` on the shared
+8-core machine, with a simulation and other jobs beside it. An earlier run
+of ``cbt_correct:prove`` at a higher load took 122 s. Most of the correction
+cover's time goes into writing its two traces of the whole unit. Both prove
+tasks are in the default list of ``make formal``, which adds one to two
+minutes to the formal job of ``.ci/run``. That job keeps one core beside
+the test suites, which take far longer, so the list should still fit the
+CI time, but the default list and ``.ci/run`` have not been run with the
+new tasks.
+
+The planted faults of the two units are deliberate test bugs, run by
+``make formal-faults`` as a bounded check of 12 steps (``cbt_chien``) and
+10 steps (``cbt_correct``) without the helpers and with no trace written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - unit
+     - expected to fail
+   * - the erasure limit left out of the locator check
+     - ``cbt_chien``
+     - ``p_accept_bound``
+   * - every erasure counted twice in the bound (2L <= (n - k) + 2f)
+     - ``cbt_chien``
+     - ``p_accept_bound``
+   * - a header accepted on the root count alone, without the locator check
+     - ``cbt_chien``
+     - ``p_accept_bound``
+   * - a word over the erasure limit escalated
+     - ``cbt_correct``
+     - ``p_esc_erase_limit``
+   * - a word completed OK without an accepted locator
+     - ``cbt_correct``
+     - ``p_ok_bound``
+   * - a result's erasure count written as 0
+     - ``cbt_correct``
+     - ``p_ok_bound``
+
+``make formal-faults FAULT_UNITS="cbt_chien cbt_correct"`` caught all six
+in 228 s, each on its expected property. A first version of the correction
+task that kept the helpers and wrote its traces took over four minutes for
+the first fault alone, which is why the fault tasks of both units leave
+them out.
+
+The same rules run in simulation as concurrent assertions.
+``rtl/sva/cbt_chien_sva.sv`` has ``a_accepted_within_bound`` and
+``a_accepted_within_erase_limit`` on the accepted header. In
+``rtl/sva/cbt_correct_sva.sv``, ``a_esc_within_erase_limit`` (already
+there) checks the escalation request, and ``a_ok_within_bound`` and
+``a_ok_within_erase_limit`` check a result with status OK against the count
+of the word last decided, which the checker registers when the word's last
+symbol leaves the correction stage. With them, ``make test SUITE=correct`` passed its 20 tests and ``make test
+SUITE=top_erase`` its 18 tests on the simulator at seed 1 with no assertion
+failure (250 s and 371 s). In a copy of the repository with the fault
+``ok_erasures_dropped``, ``test_erasure_reach`` of the ``correct`` suite
+failed on ``a_ok_within_bound``, and with ``erase_limit_dropped`` on
+``a_accepted_within_erase_limit`` and ``a_ok_within_erase_limit``. With
+``erasures_counted_twice`` the same test passed and no assertion fired.
+The words of that test beyond reach are probably rejected on their root
+count as well, which we did not look into. No test is known to make the
+Chien stage's bound check the deciding one, so only the proof shows that
+it holds. The suites were not run under Verilator with the new assertions.
+
 Bound checkers
 --------------
 
@@ -892,3 +1046,16 @@ Not proved
   shipped depth of 64, and reset is applied only at the start.
 * The record fields other than the sequence number, tag and status, and the
   statistics and interrupt outputs, are not checked by the proofs.
+* The decoding bound is proved in two parts joined by an assumption.
+  ``cbt_correct`` is proved under ``a_accepted_bound``, which is proved on
+  ``cbt_chien`` alone and asserted in simulation where the two units meet.
+  Nothing proves that the accepted locator's degree is the number of errata
+  in the word, or that the Chien stage finds every root, because the lanes
+  are cut. The unit and top-level suites compare decoded words with the
+  model.
+* The erasure count f is taken as the correction stream receives it. That
+  it is the number of erased positions of the word, and 0 without
+  ERASE_EN, is not proved.
+* The correction harness runs at the product's sizes (n - k up to 32, a
+  word queue of two), with n, k and every profile field free. Neither
+  harness bounds how long a word takes to decide.

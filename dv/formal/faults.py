@@ -21,6 +21,8 @@ UNIT_TASKS = {
     "cbt_mult_limit": ("cbt_mult_assign.sby", "faults_capacity"),
     "cbt_out_dma": ("cbt_out_dma.sby", "faults"),
     "cbt_ext_queue": ("cbt_out_dma.sby", "faults"),
+    "cbt_correct": ("cbt_correct.sby", "faults"),
+    "cbt_chien": ("cbt_chien.sby", "faults"),
 }
 
 

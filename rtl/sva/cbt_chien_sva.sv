@@ -106,6 +106,18 @@ module cbt_chien_sva
   assert property (chien_correct_valid && chien_correct_accepted
       |-> chien_correct_count == length && length <= NK_W'(NK_MAX));
 
+  // The decoding bound 2L - f <= n - k and the erasure limit
+  a_accepted_within_bound :
+  assert property (chien_correct_valid && chien_correct_accepted
+      |-> ((NK_W + ERASE_CNT_W + 1)'(chien_correct_count) << 1)
+      <= (NK_W + ERASE_CNT_W + 1)'(chien_correct_ctx.hdr.prof.nk)
+      + (NK_W + ERASE_CNT_W + 1)'(chien_correct_erasures));
+
+  a_accepted_within_erase_limit :
+  assert property (chien_correct_valid && chien_correct_accepted
+      && chien_correct_ctx.hdr.prof.user.erase_en
+      |-> chien_correct_erasures <= ERASE_CNT_W'(chien_correct_ctx.hdr.prof.user.erase_max));
+
   a_root_below_n :
   assert property (chien_correct_root_valid
       |-> chien_correct_root_index < chien_correct_ctx.hdr.prof.user.n);

@@ -31,6 +31,7 @@ module cbt_correct_sva
     input logic                       correct_rob_poisoned,
     input logic                       correct_rob_screened,
     input logic     [      SYM_W-1:0] correct_rob_corrected,
+    input logic     [ERASE_CNT_W-1:0] correct_rob_erasures,
     input logic                       correct_esc_valid,
     input logic                       correct_esc_ready,
     input esc_req_t                   correct_esc_req,
@@ -50,11 +51,14 @@ module cbt_correct_sva
     input logic                       error_hit,
     input logic                       value_known,
     input logic                       root_left,
-    input logic                       root_wait
+    input logic                       root_wait,
+    input logic                       decide,
+    input logic     [       NK_W-1:0] decide_count
 );
 
   localparam int unsigned OPEN_W = 4;
   localparam int unsigned ROB_SLOTS = 1 << ROB_IDX_W;
+  localparam int unsigned BOUND_W = NK_W + ERASE_CNT_W + 1;
 
   // Words taken from the Chien stage and not yet given back as a credit
   logic [OPEN_W-1:0] open_words_q;
@@ -111,6 +115,21 @@ module cbt_correct_sva
           - OPEN_W'(correct_entry_credit_valid);
     end
   end
+
+  // Errata count of the word last decided. Its result and escalation
+  // request carry the rest of the bound.
+  logic [NK_W-1:0] decided_count_q;
+  logic [BOUND_W-1:0] ok_twice_count;
+  logic [BOUND_W-1:0] ok_reach;
+
+  always_ff @(posedge clk) begin
+    if (decide) begin
+      decided_count_q <= decide_count;
+    end
+  end
+
+  assign ok_twice_count = BOUND_W'(decided_count_q) << 1;
+  assign ok_reach = BOUND_W'(correct_esc_req.ctx.hdr.prof.nk) + BOUND_W'(correct_rob_erasures);
 
   default clocking @(posedge clk);
   endclocking
@@ -206,6 +225,15 @@ module cbt_correct_sva
   assert property (correct_esc_valid && correct_esc_req.ctx.hdr.prof.user.erase_en
       |-> correct_esc_req.erasures <= ERASE_CNT_W'(correct_esc_req.ctx.hdr.prof.user.erase_max));
 
+  a_ok_within_bound :
+  assert property (correct_rob_valid && correct_rob_status == STATUS_OK
+      |-> ok_twice_count <= ok_reach);
+
+  a_ok_within_erase_limit :
+  assert property (correct_rob_valid && correct_rob_status == STATUS_OK
+      && correct_esc_req.ctx.hdr.prof.user.erase_en
+      |-> correct_rob_erasures <= ERASE_CNT_W'(correct_esc_req.ctx.hdr.prof.user.erase_max));
+
   a_corrected_only_ok :
   assert property (correct_rob_valid
       && correct_rob_status != STATUS_OK |-> correct_rob_corrected == '0);
@@ -251,6 +279,7 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .correct_rob_poisoned      (correct_rob_result.flags.poisoned),
     .correct_rob_screened      (correct_rob_result.flags.screened),
     .correct_rob_corrected     (correct_rob_result.corrected),
+    .correct_rob_erasures      (correct_rob_result.erasures),
     .correct_esc_valid         (correct_esc_valid),
     .correct_esc_ready         (correct_esc_ready),
     .correct_esc_req           (correct_esc_req),
@@ -270,5 +299,7 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .error_hit                 (error_hit),
     .value_known               (value_known),
     .root_left                 (root_left),
-    .root_wait                 (root_wait)
+    .root_wait                 (root_wait),
+    .decide                    (d_go && item.last),
+    .decide_count              (word.count)
 );

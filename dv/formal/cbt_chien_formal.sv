@@ -1,0 +1,96 @@
+// Proof harness for the locator acceptance of cbt_chien
+module cbt_chien_formal
+  import cbt_pkg::*;
+(
+    input logic                         clk,
+    input logic                         kes_chien_valid,
+    input errata_t                      kes_chien_locator,
+    input errata_eval_t                 kes_chien_evaluator,
+    input logic       [       NK_W-1:0] kes_chien_length,
+    input logic       [ERASE_CNT_W-1:0] kes_chien_erasures,
+    input syndromes_t                   kes_chien_syndromes,
+    input word_ctx_t                    kes_chien_ctx,
+    input logic                         chien_correct_ready,
+    input logic                         correct_chien_release_valid,
+    input logic                         correct_chien_release_bank
+);
+
+  localparam int unsigned BOUND_W = NK_W + ERASE_CNT_W + 1;
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  // Design under proof. The lanes are cut in the script, so root hits and the
+  // locator's degree check are free.
+  logic                       kes_chien_ready;
+  logic                       chien_correct_valid;
+  logic                       chien_correct_bank;
+  logic                       chien_correct_accepted;
+  logic [       NK_W-1:0]     chien_correct_count;
+  logic [ERASE_CNT_W-1:0]     chien_correct_erasures;
+  syndromes_t                 chien_correct_syndromes;
+  word_ctx_t                  chien_correct_ctx;
+  logic                       chien_correct_clear;
+  logic                       chien_correct_root_valid;
+  logic                       chien_correct_root_bank;
+  logic [$clog2(NK_MAX)-1:0]  chien_correct_root_slot;
+  logic [      POS_W-1:0]     chien_correct_root_index;
+  logic                       chien_correct_value_valid;
+  logic                       chien_correct_value_bank;
+  logic [$clog2(NK_MAX)-1:0]  chien_correct_value_slot;
+  gf_t                        chien_correct_value;
+
+  cbt_chien u_chien (.*);
+
+  function automatic logic within_bound(input logic [NK_W-1:0] count,
+                                        input logic [ERASE_CNT_W-1:0] erasures,
+                                        input word_ctx_t ctx);
+    return (BOUND_W'(count) << 1) <= BOUND_W'(ctx.hdr.prof.nk) + BOUND_W'(erasures);
+  endfunction
+
+  function automatic logic within_limit(input logic [ERASE_CNT_W-1:0] erasures,
+                                        input word_ctx_t ctx);
+    return !ctx.hdr.prof.user.erase_en
+        || (erasures <= ERASE_CNT_W'(ctx.hdr.prof.user.erase_max));
+  endfunction
+
+  // Property
+  p_accept_bound :
+  assert property (@(posedge clk) !rst_n || !chien_correct_valid || !chien_correct_accepted
+                   || (within_bound(chien_correct_count, chien_correct_erasures, chien_correct_ctx)
+                       && within_limit(chien_correct_erasures, chien_correct_ctx)));
+
+`ifndef CBT_FORMAL_NO_HELPERS
+  // Helpers
+  logic scanning;
+
+  assign scanning = (u_chien.state_q == 2'd2) || (u_chien.state_q == 2'd3)
+      || ((u_chien.state_q == 2'd1) && (u_chien.step_q != '0));
+
+  h_header_state :
+  assert property (@(posedge clk) !rst_n || !chien_correct_valid || (u_chien.state_q == 2'd3));
+
+  h_locator :
+  assert property (@(posedge clk) !rst_n || !scanning || !u_chien.locator_ok_q
+                   || (within_bound(u_chien.length_q, u_chien.erasures_q, u_chien.ctx_q)
+                       && within_limit(u_chien.erasures_q, u_chien.ctx_q)));
+
+  h_accepted :
+  assert property (@(posedge clk) !rst_n || !chien_correct_valid || !chien_correct_accepted
+                   || (u_chien.locator_ok_q && (chien_correct_count == u_chien.length_q)));
+
+`endif
+
+  // Cover
+  c_accepted_with_erasures :
+  cover property (@(posedge clk) rst_n && chien_correct_valid && chien_correct_accepted
+                  && (chien_correct_erasures != '0) && (chien_correct_count != '0));
+
+endmodule
