@@ -64,6 +64,8 @@ class Slot:
     copies: set = field(default_factory=set)
     length_error: bool = False
     poisoned: set = field(default_factory=set)
+    # per codeword, how many of the added copies carried ERASE at each symbol
+    flagged: list = field(default_factory=list)
 
     @property
     def profile(self):
@@ -165,7 +167,8 @@ class CombiningStore:
         profile = frame.profile
         slot = Slot(tag=tag, first=frame, opened=now,
                     sums=[np.zeros((profile.n, 8), dtype=np.int64) for _ in range(profile.depth)],
-                    complete=[False] * profile.depth, last_beat=[-1] * profile.depth)
+                    complete=[False] * profile.depth, last_beat=[-1] * profile.depth,
+                    flagged=[np.zeros(profile.n, dtype=np.int64) for _ in range(profile.depth)])
         self._add(slot, frame, length_error)
         self.slots.append(slot)
         return OPENED
@@ -182,6 +185,9 @@ class CombiningStore:
             slot.sums[cw] = saturating_add(slot.sums[cw], llrs)
             slot.complete[cw] = slot.complete[cw] or complete
             slot.last_beat[cw] = max(slot.last_beat[cw], last_beat)
+        for beat in frame.flagged:
+            if beat < profile.depth * profile.n:
+                slot.flagged[beat % profile.depth][beat // profile.depth] += 1
         slot.copies.add(frame.copy)
         slot.length_error = slot.length_error or length_error
 
@@ -194,6 +200,7 @@ class CombiningStore:
             word = model._enter_word(slot.first, cw, slot.sums[cw], slot.complete[cw], slot.length_error,
                                      slot.last_beat[cw])
             word.record.copies = slot.count
+            word.flagged_copies = slot.flagged[cw].copy()
             if slot.count >= 2:
                 word.record.flags |= FLAG_COMBINED
             if cw in slot.poisoned:

@@ -126,6 +126,8 @@ class Word:
     loose_fields: tuple = ()
     # erased stream indices at word entry (empty without ERASE_EN)
     erased: list = field(default_factory=list)
+    # copies flagged at each stream index, for a word released from a combining slot
+    flagged_copies: object = None
 
     @property
     def k(self):
@@ -140,6 +142,8 @@ class Frame:
     last_copy: int
     first_beat: int
     beats: list = field(default_factory=list)
+    # frame beat indices that carried ERASE, whatever the profile
+    flagged: set = field(default_factory=set)
 
 
 class TopModel:
@@ -206,6 +210,8 @@ class TopModel:
             return
 
         frame = self.open
+        if tuser & ERASE:
+            frame.flagged.add(len(frame.beats))
         if frame.profile.erase_en and tuser & ERASE:
             tdata = 0
         frame.beats.append((tdata, ordinal))

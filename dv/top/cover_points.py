@@ -4,20 +4,23 @@ import atexit
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
-from model.records import FLAG_NAMES
+from model.records import FLAG_NAMES, FLAG_POISONED
 
 
 def _nk_bin(word, record):
     return word.profile.nk
 
 
+# The erasure points take f and the limit from the model's word entry and the
+# stimulus, never from the record the block wrote
 def _erased_bin(word, record):
-    f = record.erased
-    if record.erase_limit:
+    profile = word.profile
+    f = len(word.erased)
+    if profile.erase_en and f > profile.erase_max:
         return "over"
     if f == 0:
         return "none"
-    if f == word.profile.erase_max:
+    if f == profile.erase_max:
         return "at_max"
     return "one" if f == 1 else "some"
 
@@ -41,6 +44,66 @@ def sample_record(word, record):
     for bit, name in enumerate(FLAG_NAMES):
         if record.flags >> bit & 1:
             sample_flag(name)
+
+
+def errata_weight(word, sent):
+    """2e + f of a decoded word with 1 <= f <= ERASE_MAX, e counted against the codeword sent, or None."""
+    profile = word.profile
+    f = len(word.erased)
+    if (sent is None or len(sent) != profile.n or word.result is None or word.incomplete
+            or not profile.erase_en or not 1 <= f <= profile.erase_max
+            or word.record.flags & FLAG_POISONED):
+        return None
+    erased = set(word.erased)
+    errors = sum(1 for s in range(profile.n) if s not in erased and word.hard[s] != sent[s])
+    return 2 * errors + f
+
+
+def _errata_bin(word, sent):
+    weight = errata_weight(word, sent)
+    if weight is None:
+        return None
+    nk = word.profile.nk
+    if weight < nk:
+        return "below"
+    return {nk: "at_limit", nk + 1: "one_past"}.get(weight, "further")
+
+
+def _screen_bin(word, sent):
+    profile = word.profile
+    if word.result is None or not 1 <= len(word.erased) <= profile.erase_max:
+        return None
+    return "fired" if word.result.screened else "quiet"
+
+
+def _soft_rule_bin(word, sent):
+    # reached an engine in the model, not bypassed or timed out
+    if not word.erased or word.outcome != "soft":
+        return None
+    return "B" if word.profile.fields.stop_rule else "A"
+
+
+# The "further" bin (2e + f two or more past n - k) is sampled but need not be hit
+@CoverPoint("top.erase.errata", xf=_errata_bin, bins=["below", "at_limit", "one_past"])
+@CoverPoint("top.erase.screen", xf=_screen_bin, bins=["fired", "quiet"])
+@CoverPoint("top.erase.soft_rule", xf=_soft_rule_bin, bins=["A", "B"])
+def sample_erasure(word, sent):
+    """Erasure points of a checked word; ``sent`` is the codeword the stimulus sent, or None."""
+    counts = word.flagged_copies
+    copies = word.record.copies
+    if counts is None or copies < 2 or not word.profile.erase_en:
+        return
+    if ((counts > 0) & (counts < copies)).any():
+        sample_copy_flags("some_copies")
+    if (counts == copies).any():
+        sample_copy_flags("every_copy")
+
+
+# A combined word with a symbol flagged in some of its copies (not an erasure)
+# or in every copy (an erasure)
+@CoverPoint("top.erase.copy_flags", xf=lambda kind: kind, bins=["some_copies", "every_copy"])
+def sample_copy_flags(kind):
+    pass
 
 
 @CoverPoint("top.word.flag", xf=lambda name: name, bins=list(FLAG_NAMES))

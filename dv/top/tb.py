@@ -292,6 +292,9 @@ class Bench:
         self.bypassed = []
         self.timed_out = []
         self.record_cycles = {}
+        # codewords sent under each frame tag, for the erasure cover points; None once a tag was
+        # sent again with other codewords
+        self.sent = {}
         # extrinsic output: register images, memory of the region by slot index, bursts by word
         self.ext_base = 0
         self.pext_written = {}
@@ -522,6 +525,18 @@ class Bench:
                 start = i + 1
         if start < len(beats):
             raise ValueError("the beat list must end on a tlast beat")
+
+    def note_sent(self, tag, codewords):
+        """The codewords, by codeword index, that frames of ``tag`` carry before the channel."""
+        codewords = [tuple(int(v) for v in c) for c in codewords]
+        known = self.sent.get(tag, codewords)
+        self.sent[tag] = codewords if known == codewords else None
+
+    def sent_codeword(self, word):
+        codewords = self.sent.get(word.tag)
+        if codewords is None or word.cw >= len(codewords):
+            return None
+        return codewords[word.cw]
 
     def _queue_soft(self, beats):
         frame = AxiStreamFrame([b[0] for b in beats], tuser=[b[1] for b in beats])
@@ -835,6 +850,7 @@ class Bench:
         self._check_writes(word)
         self._check_ext(word, expected, issued, size)
         coverage.sample_record(word, record)
+        coverage.sample_erasure(word, self.sent_codeword(word))
 
     def _response(self, burst):
         record = getattr(burst, "record", None)

@@ -80,6 +80,10 @@ class FramePlan:
         beats = frame_beats(self.llrs, tag=tag, profile=index, copy=copy, last_copy=last_copy)
         return flag_beats(beats, self.flagged)
 
+    def send(self, bench, tag=0, index=0):
+        bench.note_sent(tag, self.codewords)
+        bench.send_beats(self.beats(tag=tag, index=index))
+
 
 def counts_by_symbols(plan, counts, start=None):
     """Each codeword cw gets counts[cw] erasures on consecutive symbols from one start symbol, which is

@@ -12,6 +12,7 @@ from model.profiles import ProfileFields
 from model.records import FLAG_COMBINED, FLAG_SCREENED
 from model.top_model import flag_beats, frame_beats
 
+import cover_points
 from codes import ENCODER_SHAPES, encode
 from combine_bench import CombineClock, set_comb_timeout
 from tb import SCREEN_THR, start_bench, standard_setup
@@ -60,7 +61,7 @@ async def test_erase_bursts_depth8(dut):
             past = cw >= 4
             plan.plant(cw, reach(fields, count) + int(past))
         plans.append((plan, counts))
-        bench.send_beats(plan.beats(tag=0x100 + frame, index=3))
+        plan.send(bench, tag=0x100 + frame, index=3)
 
     # one lock loss of 8 ERASE_MAX + 1 beats: one word over the limit, seven at it
     plan = FramePlan(fields, rng)
@@ -68,7 +69,7 @@ async def test_erase_bursts_depth8(dut):
     for cw in range(8):
         plan.plant(cw, reach(fields, len(plan.erased_symbols(cw))))
     plans.append((plan, [len(plan.erased_symbols(cw)) for cw in range(8)]))
-    bench.send_beats(plan.beats(tag=0x1FF, index=3))
+    plan.send(bench, tag=0x1FF, index=3)
     await bench.drain(bound=20000)
 
     words = bench.model.words
@@ -83,6 +84,10 @@ async def test_erase_bursts_depth8(dut):
             else:
                 want = (STATUS_OK, PATH_HARD, count, 0)
             bench.check(outcome(word) == want, f"stimulus: word {word.seq} model {outcome(word)}, planned {want}")
+            if 1 <= count <= top:
+                weight = cover_points.errata_weight(word, plan.codewords[cw])
+                planned = 2 * len(plan.errors[cw]) + count
+                bench.check(weight == planned, f"cover: word {word.seq} has 2e + f {weight}, planned {planned}")
             if count <= top and not past:
                 bench.check(word.slot == plan.codewords[cw][:fields.k], f"stimulus: word {word.seq} not the sent word")
     limits = sum(1 for w in words if w.record.erase_limit)
@@ -107,7 +112,7 @@ async def test_erase_first_and_last_positions(dut):
         plan.erase_symbols(0, symbols)
         plan.plant(0, reach(single, len(symbols)))
         cases.append(plan)
-        bench.send_beats(plan.beats(tag=0x10 + len(cases), index=1))
+        plan.send(bench, tag=0x10 + len(cases), index=1)
     # the same on a frame of depth 8: codeword 0 at the SOF beat, codeword 7 at the tlast beat
     for beats in ([0], [8 * deep.n - 1], [0, 8 * deep.n - 1], list(range(8)) + list(range(8 * deep.n - 8, 8 * deep.n))):
         plan = FramePlan(deep, rng)
@@ -116,7 +121,7 @@ async def test_erase_first_and_last_positions(dut):
         for cw in range(8):
             plan.plant(cw, reach(deep, len(plan.erased_symbols(cw))))
         cases.append(plan)
-        bench.send_beats(plan.beats(tag=0x20 + len(cases), index=2))
+        plan.send(bench, tag=0x20 + len(cases), index=2)
     await bench.drain(bound=20000)
 
     words = bench.model.words
@@ -148,7 +153,7 @@ async def test_erase_shapes_and_fcr(dut):
             plan.erase_symbols(0, range(start, start + count))
             plan.plant(0, reach(fields, count) if errors is None else errors)
             planned.append((index, count))
-            bench.send_beats(plan.beats(tag=len(planned), index=index))
+            plan.send(bench, tag=len(planned), index=index)
     await bench.drain(bound=20000)
 
     for word, (index, count) in zip(bench.model.words, planned):
@@ -182,7 +187,7 @@ async def test_erase_en_off_and_mixed(dut):
             plan.erase_symbols(cw, range(start, start + count), noise=noise)
             plan.plant(cw, int(rng.integers(0, reach(fields, count) + 1)) if noise else 0)
         kinds.append((index, noise))
-        bench.send_beats(plan.beats(tag=0x40 + frame, index=index))
+        plan.send(bench, tag=0x40 + frame, index=index)
     await bench.drain(bound=20000)
 
     for word in bench.model.words:
@@ -212,6 +217,7 @@ async def test_erase_combined_copies(dut):
     llrs = [channel.clean_llrs(c, 9) for c in codewords]
 
     def copy(tag, number, last, flagged):
+        bench.note_sent(tag, codewords)
         return flag_beats(frame_beats(llrs, tag=tag, profile=2, copy=number, last_copy=last), flagged)
 
     # two copies: flagged apart and together
@@ -265,7 +271,7 @@ async def test_erase_in_lock_zero_llrs(dut):
             # a reliability-0 symbol that carries information
             other = int(rng.choice([s for s in range(fields.n) if s not in zeros]))
             plan.llrs[cw][other][int(rng.integers(0, 8))] = 0
-        bench.send_beats(plan.beats(tag=0x60 + frame, index=index))
+        plan.send(bench, tag=0x60 + frame, index=index)
     await bench.drain(bound=20000)
     expect(bench, [w for w in bench.model.words if w.profile.index == 1], lambda w: w.record.erased >= 1, "erased")
     expect(bench, [w for w in bench.model.words if w.profile.index == 2], lambda w: w.record.erased == 0, "not erased")
@@ -286,6 +292,7 @@ async def test_erase_screen(dut):
     for f in (0, 1, 2, 4, 6):
         for weak in (False, True):
             sent, other, llrs, erased = miscorrection_with_erasures(fields, rng, f, screen_weak=weak)
+            bench.note_sent(len(kinds), [sent])
             bench.send_beats(flag_beats(frame_beats([llrs], profile=2, tag=len(kinds)), erased))
             kinds.append(("weak" if weak else "reliable", f, other))
     await bench.drain(bound=20000)
@@ -304,11 +311,11 @@ async def test_erase_screen(dut):
     for f in (1, 3, 6):
         plan = FramePlan(fields, rng)
         plan.erase_symbols(0, range(10, 10 + f))
-        bench.send_beats(plan.beats(tag=0x80 + f, index=2))
+        plan.send(bench, tag=0x80 + f, index=2)
         plan = FramePlan(fields, rng)
         plan.erase_symbols(0, range(10, 10 + f))
         plan.plant(0, 1)
-        bench.send_beats(plan.beats(tag=0x90 + f, index=2))
+        plan.send(bench, tag=0x90 + f, index=2)
     await bench.drain(bound=20000)
     for position, word in enumerate(model_words(bench, start)):
         screened = bool(word.record.flags & FLAG_SCREENED)
@@ -343,7 +350,7 @@ async def test_erase_soft_rules(dut):
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     for index, fields in profiles.items():
         for number, plan in enumerate(soft_words(fields, rng, 3)):
-            bench.send_beats(plan.beats(tag=0x10 * index + number, index=index))
+            plan.send(bench, tag=0x10 * index + number, index=index)
     await bench.drain(bound=40000)
 
     words = bench.model.words
@@ -373,7 +380,7 @@ async def test_erase_extrinsic(dut):
             plan.erase_symbols(cw, range(start, start + f))
             escalate = (frame + cw) % 3 == 0
             plan.plant(cw, reach(fields, f) + int(escalate), magnitude=1 if escalate else 2)
-        bench.send_beats(plan.beats(tag=0x70 + frame, index=7))
+        plan.send(bench, tag=0x70 + frame, index=7)
     await bench.drain(bound=40000)
     words = bench.model.words
     hard_ok = [w for w in words if w.record.status == STATUS_OK and w.record.path == PATH_HARD and w.record.erased]

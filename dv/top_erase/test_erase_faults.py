@@ -80,7 +80,7 @@ async def hard_buffer_case(dut, retention_too):
     retention = [memory(dut, "retention store", slot=slot) for slot in range(RETENTION_SLOTS)]
     clear_word(hard_buffers, last)
     clear_word(retention, kept)
-    bench.send_beats(plan.beats(tag=2, index=2))
+    plan.send(bench, tag=2, index=2)
     if retention_too:
         array = await find_written(bench, retention, kept, LLR_MASK, retention_word(plan.llrs[0][kept]))
         flip(array, kept)
@@ -120,7 +120,7 @@ async def test_erase_parity_retention_hard_extrinsic(dut):
     plan = erased_word(fields, rng, [0, 1, 2, 3], 1)
     retention = [memory(dut, "retention store", slot=slot) for slot in range(RETENTION_SLOTS)]
     clear_word(retention, kept)
-    bench.send_beats(plan.beats(tag=5, index=2))
+    plan.send(bench, tag=5, index=2)
     array = await find_written(bench, retention, kept, LLR_MASK, retention_word(plan.llrs[0][kept]))
     flip(array, kept)
     await bench.drain(bound=20000)
@@ -144,7 +144,7 @@ async def test_erase_parity_retention_soft_once(dut):
     position = fields.n - 2
     retention = [memory(dut, "retention store", slot=slot) for slot in range(RETENTION_SLOTS)]
     clear_word(retention, position)
-    bench.send_beats(plan.beats(tag=3, index=2))
+    plan.send(bench, tag=3, index=2)
     array = await find_written(bench, retention, position, LLR_MASK, retention_word(plan.llrs[0][position]))
     flip(array, position)
     bench.check(await irq_seen(bench), "no parity error from the retention store")
@@ -183,8 +183,8 @@ async def test_erase_flush_mid_burst(dut):
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     beats = fields.n * fields.depth
     for frame in range(4):
-        bench.send_beats(burst_frame(fields, rng, 100 + 20 * frame, 8 * fields.erase_max + frame).beats(
-            tag=0x300 + frame, index=1))
+        burst_frame(fields, rng, 100 + 20 * frame, 8 * fields.erase_max + frame).send(
+            bench, tag=0x300 + frame, index=1)
     # inside frame 2's burst
     await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= 2 * beats + 100 + 40 + 30, "frame 2's lock loss",
                          bound=20000)
@@ -196,7 +196,7 @@ async def test_erase_flush_mid_burst(dut):
     bench.check(aborted, "stimulus: no word ABORTED by the flush")
 
     for frame in range(2):
-        bench.send_beats(burst_frame(fields, rng, 50, 8 * fields.erase_max + 2).beats(tag=0x380 + frame, index=1))
+        burst_frame(fields, rng, 50, 8 * fields.erase_max + 2).send(bench, tag=0x380 + frame, index=1)
     await bench.drain(bound=40000)
     check_flush_outcomes(bench)
     await driver.check_counters()
@@ -211,14 +211,14 @@ async def test_erase_reset_mid_burst(dut):
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     beats = fields.n * fields.depth
     for frame in range(3):
-        bench.send_beats(burst_frame(fields, rng, 150, 8 * fields.erase_max + 1).beats(tag=0x400 + frame, index=1))
+        burst_frame(fields, rng, 150, 8 * fields.erase_max + 1).send(bench, tag=0x400 + frame, index=1)
     await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= beats + 150 + 20, "frame 1's lock loss",
                          bound=20000)
     bench.consumer.kill()
     offered = burst_frame(fields, rng, 0, 8 * fields.erase_max, extra=0)
 
     def offer():
-        bench.send_beats(offered.beats(tag=0x4FF, index=1))
+        offered.send(bench, tag=0x4FF, index=1)
     await bench.reset(mid_cycle=True, before_release=offer)
     rdata, error, waits = await bench.apb(perase(1), setup_now=True)
     bench.check(rdata == 0 and not error, f"PERASE 1 read {rdata:#x} in the first cycle after reset ({waits} waits)")
@@ -260,7 +260,7 @@ async def test_erase_max_recommit_under_traffic(dut):
                 start = int(rng.integers(0, fields.n - f + 1))
                 plan.erase_symbols(cw, range(start, start + f))
                 plan.plant(cw, int(rng.integers(0, reach(fields, f) + 1)))
-            bench.send_beats(plan.beats(tag=sent & 0xFFFF, index=9))
+            plan.send(bench, tag=sent & 0xFFFF, index=9)
             sent += 1
         # the commit lands while these frames are still being taken
         await bench.wait_for(lambda: len(bench.monitor.soft_cycles) >= (sent - 2) * fields.n * fields.depth,

@@ -48,7 +48,7 @@ async def run_line_rate(dut, fields, label):
     await standard_setup(bench, {0: fields})
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     for number, plan in enumerate(line_rate_frames(fields, rng)):
-        bench.send_beats(plan.beats(tag=number, index=0))
+        plan.send(bench, tag=number, index=0)
     await bench.drain(bound=20000)
 
     words = bench.model.words

@@ -74,7 +74,7 @@ async def run_random(dut, seed, frames):
             flagged = set(range(start, start + rng.randint(1, 3 * fields.depth)))
             bench.send_beats(flag_beats(beats, flagged))
         else:
-            bench.send_beats(random_erase_frame(rng, generator, fields).beats(tag=tag, index=index))
+            random_erase_frame(rng, generator, fields).send(bench, tag=tag, index=index)
     await bench.drain(bound=40000)
 
     words = bench.model.words

@@ -48,7 +48,7 @@ async def run_wrong_words(dut, cases, repeats):
             index = 2 + number % 2
             fields = PROFILES[index]
             plan = late_lock_frame(fields, rng, f, wrong, (20, 31)[number // 2 % 2])
-            bench.send_beats(plan.beats(tag=len(sent), index=index))
+            plan.send(bench, tag=len(sent), index=index)
             sent += [(f, wrong, c, llrs) for c, llrs in zip(plan.codewords, plan.llrs)]
     await bench.drain(bound=40000)
 
