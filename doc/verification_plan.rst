@@ -413,9 +413,10 @@ Cover points
 ------------
 
 ``dv/top/cover_points.py`` samples every checked record for the profile shape
-(n - k, shortened or full, depth, k = 1), status, path, corrections and flags,
-the compile reason of every commit and the kinds of stall a test applied. The
-database is written to ``coverage_top.yml`` in the suite's build folder.
+(n - k, shortened or full, depth, k = 1), status, path, corrections, flags and
+erasures, the compile reason of every commit and the kinds of stall a test
+applied. The database is written to ``coverage_top.yml`` in the suite's build
+folder.
 
 Open items
 ----------
@@ -891,6 +892,92 @@ passed). Both suites also passed on the simulator. A whole ``make
 coverage`` with the new points, which must hit 105 bins, has not been run
 yet.
 
+The erasure flags add five cover points, sampled at every checked record
+like the word points. They take f, the limit and the errors from the model's
+word entry and from the stimulus, never from the record that the block
+wrote. f is the number of positions that the model marks as erased, and a
+word is ``over`` when its profile has ERASE_EN and f > ERASE_MAX. The
+erasure tests tell the bench which codewords they sent under each tag
+(``FramePlan.send`` calls ``note_sent`` in ``tb.py``), and e is the number of
+positions that are not erased whose hard decision in the model differs from
+the codeword sent. A tag sent again with other codewords leaves the errata
+point. The copy point reads, for each symbol of a combined word, how many of
+its copies carried ERASE, which the model's combining store counts beside
+the sums.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - words sampled
+     - bins
+   * - ``top.word.erased``
+     - every word
+     - ``none`` (f = 0), ``one``, ``some``, ``at_max`` (f = ERASE_MAX),
+       ``over`` (f > ERASE_MAX)
+   * - ``top.erase.errata``
+     - ERASE_EN, 1 <= f <= ERASE_MAX, complete and not poisoned, sent
+       codeword known
+     - ``below`` (2e + f < n - k), ``at_limit`` (2e + f = n - k),
+       ``one_past`` (n - k + 1). Two or more past is sampled but not a bin.
+   * - ``top.erase.screen``
+     - 1 <= f <= ERASE_MAX, decoded by the hard path
+     - ``fired``, ``quiet``
+   * - ``top.erase.soft_rule``
+     - f >= 1, run by an engine in the model (not bypassed or timed out)
+     - ``A``, ``B`` (the profile's stopping rule)
+   * - ``top.erase.copy_flags``
+     - combined words of an ERASE_EN profile
+     - ``some_copies`` (a symbol flagged in some copies but not all),
+       ``every_copy`` (a symbol flagged in every copy)
+
+Every bin is hit in ``top_erase`` alone. The hits below come from ``make
+test SIM=verilator COVERAGE=1`` of the three erasure suites at seed 1, each
+run whole. In ``top_erase`` 18 tests passed, in ``top_erase_random`` 3, and
+in ``top_soft_wrong_word`` 2 passed and ``test_erase_wrong_word_two_unflagged``
+failed as its known issue. The last column comes from four tests of
+``top_erase`` run alone, to show which test reaches each bin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bin
+     - ``top_erase``
+     - ``top_erase_random``
+     - ``top_soft_wrong_word``
+     - test of ``top_erase`` that hits it alone
+   * - ``top.word.erased`` ``none``, ``one``, ``some``, ``at_max``, ``over``
+     - 100, 42, 163, 131, 91
+     - 285, 10, 45, 8, 89
+     - 24, 0, 0, 80, 48
+     - ``test_erase_bursts_depth8`` (8, 8, 0, 15, 9), ``some`` in
+       ``test_erase_screen`` (6)
+   * - ``top.erase.errata`` ``below``, ``at_limit``, ``one_past``
+     - 193, 82, 17
+     - 31, 5, 10
+     - 16, 16, 0
+     - ``test_erase_bursts_depth8`` (4, 11, 4)
+   * - ``top.erase.screen`` ``fired``, ``quiet``
+     - 10, 326
+     - 4, 59
+     - 0, 80
+     - ``test_erase_screen`` (7, 7)
+   * - ``top.erase.soft_rule`` ``A``, ``B``
+     - 29, 12
+     - 23, 5
+     - 23, 24
+     - ``test_erase_soft_rules`` (12, 12)
+   * - ``top.erase.copy_flags`` ``some_copies``, ``every_copy``
+     - 8, 8
+     - 54, 0
+     - 0, 0
+     - ``test_erase_combined_copies`` (8, 8)
+
+``test_erase_bursts_depth8`` also checks that the errata point's 2e + f
+equals the planned count for every word with 1 <= f <= ERASE_MAX, so the
+point follows the stimulus. With these points the top-level suites name 120
+bins. A whole ``make coverage`` with them has not been run.
+
 Time in CI
 ~~~~~~~~~~
 
@@ -961,6 +1048,7 @@ own in ``dv/top_soft_corners``:
      - ``test_random_frame_errors``
    * - ``top_soft``
      - ``test_rescue_rs40_32``, ``test_rescue_rs40_32_list_size_1``,
+       ``test_rescue_rs40_32_lock_loss``,
        ``test_line_rate_with_escalations``, ``test_faded_word_pass_time``,
        ``test_slow_consumer_screened_escalations``
    * - ``top_soft_wrong_word``
@@ -1491,6 +1579,11 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_rescue_rs40_32`` (maximum list size 4, one third
        asserted) and ``top_soft::test_rescue_rs40_32_list_size_1`` (figure
        only)
+   * - Use case 1 with lock-loss bursts on an ERASE_EN profile, every
+       record and slot equal to the model, the words that the flags save
+       on the hard path reported (see Erasure flags)
+     - ``top_soft::test_rescue_rs40_32_lock_loss`` (480 words by default,
+       4,000 with ``make rescue-block RESCUE_LOCK_LOSS=1``)
    * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
        256 with ``tready`` never dropping, and a random-placement figure
      - ``top_soft::test_line_rate_with_escalations``, and ``make placement``
@@ -1547,8 +1640,9 @@ escalated word. ``test_soft_engine_faults`` and
 ``dv/top_soft_faults`` and ``dv/top_soft_wrong_word``, so that they run
 beside the others (the split is listed in ``dv/split_suites.py``). The
 corner cases of the decode paths are in ``dv/top_soft_corners``.
-``CBT_RESCUE_WORDS`` sets the word count of the rescue run (480 by default,
-4,000 for the full run).
+``CBT_RESCUE_WORDS`` sets the word count of the rescue runs (480 by default,
+4,000 for the full run, which ``make rescue-block`` sets through
+``RESCUE_WORDS``).
 
 ``dv/top_soft/test_corner_cases.py`` holds the decode corners. At k = 1 tau
 is 1, so rule A stops when the pass winner differs from the hard decisions
@@ -1997,3 +2091,73 @@ ERASE_MAX + 1 with zero to two, and passes. ``test_erase_wrong_word_two_unflagge
 sends two unflagged wrong symbols at f = ERASE_MAX and fails, because some
 of those words lie one symbol from another codeword that the block and the
 model both release. It is listed in the suite's ``KNOWN_FAIL``.
+
+Lock-loss rescue run
+~~~~~~~~~~~~~~~~~~~~
+
+``top_soft::test_rescue_rs40_32_lock_loss`` sends the words of use case 1,
+with the same seed and noise, on the RS(40,32) profile with ERASE_EN set
+and ERASE_MAX 6, and adds lock losses drawn from a seed of their own
+(2025), so the AWGN part of every word is that of the plain run. The
+bursts come from ``lock_loss`` in ``dv/model/rescue_run.py``:
+
+* Each depth-8 frame (320 beats) loses lock with probability 1/4.
+* A lock loss starts at a beat drawn uniformly over the frame and lasts 1
+  to 64 beats, uniformly, clipped at the end of the frame.
+* Every flagged beat carries random LLRs from -32 to 31, which the block
+  replaces by 0.
+
+Over the interleave a burst of B beats gives each word of its frame B div 8
+or B div 8 + 1 erasures, so f runs from 1 to 8, and bursts of more than 48
+beats put words over ERASE_MAX. Over 4,000 words, 105 of the 500 frames
+lose lock, 617 words have f from 1 to 6 and 131 have f of 7 or 8.
+
+The figure is the number of words that the hard path decodes to the
+codeword sent with the flags, and that the model's hard decoder fails on
+(FAILED, or OK with another word) when the same LLRs are decoded as
+received on the profile without ERASE_EN. The test counts the first part
+from the block's records (STATUS OK, path hard) and the second from the
+model. As in the plain run, the bench compares every record and data slot
+with the model, and the test also checks ERASED against the flagged beats
+of each word and that the bursts put some words within the limit and some
+over it. No target is asserted on the figure, on the rescue of the
+escalated words or on wrong words, because the requirements give none for
+lock loss and the one-third target belongs to the plain use case.
+``make rescue RESCUE_LOCK_LOSS=1`` gives the same figure from the model
+alone, together with the hard path's wrong words with and without the
+flags and the soft pass's result on the escalated words at list size 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, 4,000 words at 6.2 dB, ERASE_MAX 6
+     - model (``make rescue RESCUE_LOCK_LOSS=1``)
+     - block (``make rescue-block RESCUE_LOCK_LOSS=1``, 1,495 s)
+   * - decoded by the hard path with the flags and not without them
+     - 206 (16, 28, 46, 64 and 52 words at f = 2 to 6), none the other way
+     - 206
+   * - hard path correct with the flags, without them
+     - 3,665 and 3,459
+     - 3,665 and 3,459
+   * - hard path OK with a wrong word, with the flags and without
+     - 6 (all at f = 6) and 0
+     - not logged, every record and slot equal to the model
+   * - escalated with the flags, and not decoded over ERASE_MAX
+     - 198 and 131
+     - 198 and 131
+   * - escalated words rescued, and released wrong, at list size 4
+     - 103 and 5
+     - 103 and 5
+
+The hard path's wrong words are of the X-1 case
+(``test_erase_wrong_word_two_unflagged``). All six are at f = ERASE_MAX,
+five with two unflagged wrong symbols and one with three. The informative
+positions keep a distance of only 3 there, so such a word can lie one symbol
+from another codeword, which the hard path releases when a correction
+outside the erasures has a reliability under ``SCREEN_THR``. The soft pass returns another codeword
+for five escalated words, at f = 4 (4 and 6 unflagged wrong symbols), 5 (2)
+and 6 (2 each). Without the flags the same stream gives no wrong word on the
+hard path. With ERASE_MAX 4 (``dv/model/rescue_run.py --lock-loss
+--erase-max 4``, model only) the same stream gives 90 words saved by the
+flags, no wrong word on the hard path and 2 from the soft pass, with 323
+words over the limit instead of 131.

@@ -14,8 +14,8 @@ from cocotb.triggers import RisingEdge
 
 import soft_bench  # noqa: F401  (puts dv/top on the path)
 from model import rescue_run
-from model.hard import STATUS_OK
-from model.profiles import ProfileFields
+from model.hard import PATH_HARD, STATUS_OK
+from model.profiles import CompiledProfile, ProfileFields
 from model.records import FLAG_SCREENED
 from model.top_model import frame_beats
 from soft_bench import WATCHDOG, escalated, soft_path, start_soft_bench, timed_out, wait_cycles
@@ -121,6 +121,58 @@ async def test_rescue_rs40_32_list_size_1(dut):
     """Use case 1 at list size 1: every word equal to the model, the fraction reported.
     The one-third target applies to the full engine, so it is not asserted here."""
     await run_rescue(dut, RS40.with_(max_list=1), third_required=False)
+
+
+@cocotb.test()
+async def test_rescue_rs40_32_lock_loss(dut):
+    """Use case 1 with lock-loss bursts on an ERASE_EN profile, every record and slot against the model.
+
+    The figure is the count of words that the hard path decodes with the flags
+    and that the model's hard decoder fails on without them (the same LLRs on a
+    profile without ERASE_EN). No target is asserted on it or on the rescue.
+    """
+    fields = RS40.with_(erase_en=1, erase_max=rescue_run.ERASE_MAX)
+    bench = await start_soft_bench(dut)
+    await standard_setup(bench, {1: fields})
+    bench.check(bench.model.screen_threshold == rescue_run.SCREEN_THR, "SCREEN_THR differs from the figure's")
+    _, _, codewords, sent, flagged, erased = rescue_run.make_lock_loss_words(RESCUE_WORDS, RESCUE_EBN0_DB,
+                                                                             RESCUE_SEED)
+    depth = fields.depth
+    for frame, beats in enumerate(flagged):
+        bench.send_beats(frame_beats(list(sent[frame * depth:(frame + 1) * depth]), tag=frame & 0xFFFF, profile=1,
+                                     erase=beats))
+    await bench.drain(bound=20000)
+
+    words = len(codewords)
+    _, correct_without = rescue_run.hard_outcomes(CompiledProfile(RS40), codewords, sent)
+    seen = [w for w in bench.model.words if getattr(w, "seen", None) is not None]
+    bench.check(len(seen) == words, f"{len(seen)} records for {words} words")
+    correct_with = np.zeros(words, dtype=bool)
+    for w in seen:
+        correct_with[w.seq] = (w.seen.status == STATUS_OK and w.seen.path == PATH_HARD
+                               and released_word(w) == [int(v) for v in codewords[w.seq]])
+    gained = int((correct_with & ~correct_without).sum())
+    lost = int((correct_without & ~correct_with).sum())
+    over = sum(1 for w in seen if w.seen.erase_limit)
+    within = sum(1 for w in seen if w.seen.erased and not w.seen.erase_limit)
+    failures = escalated(bench)
+    rescued = [w for w in failures if w.record.status == STATUS_OK
+               and released_word(w) == [int(v) for v in codewords[w.seq]]]
+    wrong = [w for w in failures if w.record.status == STATUS_OK and w not in rescued]
+    dut._log.info("RESCUE_LOCK_LOSS %d words, %d of %d frames with a lock loss, %d words erased within ERASE_MAX "
+                  "%d and %d over it", words, sum(1 for beats in flagged if beats), len(flagged), within,
+                  rescue_run.ERASE_MAX, over)
+    dut._log.info("RESCUE_LOCK_LOSS hard path correct on %d words with the flags, %d without; decoded with the "
+                  "flags and not without %d, without the flags and not with %d", int(correct_with.sum()),
+                  int(correct_without.sum()), gained, lost)
+    dut._log.info("RESCUE_LOCK_LOSS escalated %d, rescued %d, released wrong %d", len(failures), len(rescued),
+                  len(wrong))
+    bench.check(all(w.seen.erased == int(erased[w.seq].sum()) for w in seen), "ERASED differs from the flagged beats")
+    bench.check(within > 0 and over > 0, "the bursts put no word within ERASE_MAX or none over it")
+    bench.check(all(getattr(w, "seen", None) is not None and w.seen.path == w.record.path
+                    and w.seen.list_size == w.record.list_size for w in failures),
+                "status, path or list size of an escalated word differs from the model")
+    await bench.finish()
 
 
 @cocotb.test()
