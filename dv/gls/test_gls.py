@@ -8,15 +8,19 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
-# The top-level bench lives beside the RTL suite
-sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top"))
+# The top-level bench and the erasure and extrinsic stimulus live beside the RTL suites
+DV_DIR = Path(__file__).resolve().parent.parent
+for name in ("top", "top_erase", "top_ext"):
+    sys.path.insert(0, str(DV_DIR / name))
 
 from model import channel  # noqa: E402
-from model.hard import STATUS_OK  # noqa: E402
+from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK  # noqa: E402
 from model.profiles import ProfileFields  # noqa: E402
 from model.top_model import frame_beats  # noqa: E402
 
+import ext_stimulus  # noqa: E402
 from codes import encode  # noqa: E402
+from erase_stimulus import FramePlan, reach  # noqa: E402
 from tb import CLOCK_PS, ID, random_message, standard_setup, start_bench  # noqa: E402
 
 ID_VALUE = 0x43520100
@@ -175,4 +179,81 @@ async def test_rs40_32_depth2_extrinsic(dut):
                   ext_records, bench.ext_checked, len(bench.ext_bursts))
     bench.check(ext_records == 2 and bench.ext_checked == 2,
                 f"{ext_records} records with EXT_VALID and {bench.ext_checked} slots checked, expected 2 of each")
+    await bench.finish()
+
+
+# One RS(24,16) frame of depth 2 on an erasure profile, with a lock loss
+@cocotb.test()
+async def test_rs24_16_depth2_erasures(dut):
+    bench = await start_bench(dut)
+
+    fields = ProfileFields(poly=0x1D, fcr=1, n=24, k=16, depth=2, budget=640, max_list=1, erase_en=1, erase_max=4)
+    await standard_setup(bench, {5: fields})
+    generator = np.random.default_rng(bench.rng.randrange(1 << 30))
+    top = fields.erase_max
+    plan = FramePlan(fields, generator)
+
+    # The burst starts on a beat of codeword 0 and covers 2 ERASE_MAX + 1 beats, so codeword 0
+    # gets ERASE_MAX + 1 erasures and codeword 1 gets ERASE_MAX
+    plan.erase_burst(2 * int(generator.integers(0, fields.n - top)), 2 * top + 1)
+    plan.plant(0, 1)
+    plan.plant(1, reach(fields, top))
+    bench.send_beats(plan.beats(tag=0x42, index=5))
+    await bench.drain()
+
+    # What the model made of the plan
+    words = bench.model.words
+    bench.check(len(words) == 2, f"{len(words)} words entered, expected 2")
+    if len(words) == 2:
+        over, within = words
+        record = over.record
+        bench.check((record.status, record.path, record.erased, record.erase_limit) == (STATUS_FAILED, PATH_HARD,
+                                                                                      top + 1, 1)
+                    and not over.escalated, f"model: word {over.seq} over ERASE_MAX is {record}")
+        record = within.record
+        bench.check((record.status, record.path, record.erased, record.erase_limit) == (STATUS_OK, PATH_HARD, top, 0)
+                    and within.slot == plan.codewords[1][:fields.k],
+                    f"model: word {within.seq} at ERASE_MAX with {len(plan.errors[1])} errors is {record}")
+    stats = bench.model.stats
+    dut._log.info("erased symbols %d, words erased %d, words over ERASE_MAX %d", stats["ERASED_SYMBOLS"],
+                  stats["WORDS_ERASED"], stats["WORDS_ERASE_LIMIT"])
+    bench.check((stats["ERASED_SYMBOLS"], stats["WORDS_ERASED"], stats["WORDS_ERASE_LIMIT"]) == (2 * top + 1, 2, 1),
+                "model: erasure counters do not match the plan")
+    await bench.finish()
+
+
+# One RS(24,12) word that the hard path fails and an engine releases, extrinsic output on
+@cocotb.test()
+async def test_rs24_12_soft_extrinsic(dut):
+    bench = await start_bench(dut)
+
+    fields = ProfileFields(poly=0x4D, fcr=1, n=24, k=12, depth=1, budget=640, max_list=1, stop_rule=0,
+                           ext_en=1, beta=20)
+    await standard_setup(bench, {6: fields})
+    generator = np.random.default_rng(bench.rng.randrange(1 << 30))
+    t = (fields.n - fields.k) // 2
+
+    # The model picks a faded word past the hard decoder's reach that list size 1 rescues
+    def faded(rng):
+        return ext_stimulus.faded(fields, rng, int(rng.integers(t + 1, 2 * t + 1)), top=int(rng.integers(3, 12)))
+
+    found, _ = ext_stimulus.search(fields, generator, faded,
+                                   lambda o: o.escalates and not o.screened and o.status == "OK" and o.list_size == 1,
+                                   count=1, tries=300)
+    bench.check(len(found) == 1, "stimulus: no word in 300 tries is rescued at list size 1")
+    ext_stimulus.send_words(bench, 6, fields, found, 0x43)
+    await bench.drain()
+
+    words = bench.model.words
+    bench.check(len(words) == 1 and words[0].record.status == STATUS_OK and words[0].record.path == PATH_SOFT,
+                f"model: {[w.record for w in words]}, expected one word released OK by an engine")
+
+    # The hard path writes the slot once and the engine again, and the engine's write must be the one left
+    ext_records = sum(1 for record in bench.records if record.ext_valid)
+    groups = bench.ext_write_groups(0) if words else None
+    dut._log.info("%d records with EXT_VALID, %d extrinsic slots checked, %s extrinsic writes",
+                  ext_records, bench.ext_checked, len(groups) if groups else groups)
+    bench.check(ext_records == 1 and bench.ext_checked == 1 and groups is not None and len(groups) == 2,
+                f"{ext_records} records with EXT_VALID, {bench.ext_checked} slots checked and extrinsic writes "
+                f"{groups and len(groups)}, expected one record, one slot and two writes")
     await bench.finish()
