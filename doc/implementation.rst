@@ -523,7 +523,7 @@ written returns the old word.
 
 Gate-level names differ from the RTL, so only tests that work at the ports
 can run there. Tests that deposit parity flips into a memory cannot. The
-suite holds three:
+suite holds five:
 
 ==================================  ==============================================
 Test                                Checks
@@ -550,6 +550,27 @@ Test                                Checks
                                     the model, failing unless exactly two
                                     records carry ``EXT_VALID`` and two slots
                                     were compared
+``test_rs24_16_depth2_erasures``    one RS(24,16) frame of depth 2 on a profile
+                                    with ``ERASE_EN`` set, ``ERASE_MAX`` 4 and
+                                    ``MAX_LIST`` 1. One lock loss of 9 beats
+                                    gives codeword 0 five erasures and one
+                                    error (FAILED with ``ERASE_LIMIT``, not
+                                    escalated) and codeword 1 four erasures and
+                                    two errors (OK on the hard path). Every
+                                    record and slot is checked against the
+                                    model, then the counters, among them
+                                    ``ERASED_SYMBOLS`` (9)
+``test_rs24_12_soft_extrinsic``     one RS(24,12) word of depth 1 on a profile
+                                    with ``EXT_EN``, ``BETA`` 20 and
+                                    ``MAX_LIST`` 1, picked by the model from
+                                    faded words as a hard failure that list
+                                    size 1 releases OK. The record, both data
+                                    writes and both extrinsic writes (hard path,
+                                    then engine) are compared with the model,
+                                    and the test fails unless exactly one
+                                    record carries ``EXT_VALID``, one slot was
+                                    compared and two whole extrinsic writes
+                                    were seen
 ==================================  ==============================================
 
 These are the results of ``make gls`` on the netlist of the release RTL
@@ -579,6 +600,60 @@ The netlist of the RTL with the extrinsic output (1,067,730 cells, from
 the reset test, 564 s for the decode test and 419 s for the extrinsic test.
 Both words of the extrinsic frame are corrected by the hard path, so the
 engines' extrinsic release does not run on the netlist.
+
+The netlist of the RTL with the erasure flags (1,136,495 cells, from
+``make synth`` with ``SYNTH_THREADS=3``) ran the two newer tests with
+``GLS_THREADS=2`` on a machine at a load of 13 to 16, through the command
+below.
+
+.. code-block:: text
+
+   make gls TESTS='test_rs24_16_depth2_erasures|test_rs24_12_soft_extrinsic'
+
+``test_rs24_16_depth2_erasures`` passed. Both records, both slots and the
+counters were equal to the model, with 9 erased symbols, 2 words with
+erasures and 1 word over ``ERASE_MAX``. It took 878 s of the 1,987 s
+of wall time.
+
+``test_rs24_12_soft_extrinsic`` failed on the netlist, and it is listed as
+a known issue of the suite. The hard path's data and extrinsic writes went
+through, and then the bench stopped at 4,833 ns into the test, because
+``m_axi_wdata`` held X in a beat that was accepted. A second run of the test
+alone with one thread stopped the same way at 4,918 ns. On the RTL the
+engine's data write of this word is issued at about 4,850 ns, its two
+extrinsic bursts follow up to about 4,910 ns and the record at 4,940 ns, so
+the X falls in the engine's release. We have not yet found which beat it is,
+whether its X lanes are strobed, or whether it is a fault of the netlist or
+X pessimism of the cell models. The bench converts the whole of
+``m_axi_wdata`` to an integer, so X on lanes whose strobe is low would stop
+it as well. The engines' extrinsic release therefore has still not been
+shown on the netlist.
+
+The three older tests were not run again on this netlist. The reset test
+passed in a run that was stopped during the decode test to free its core.
+
+Before the netlist runs, both new tests passed on the RTL (seeds 1, 2 and
+3). Each also failed on the RTL with a planted bug in a copy of the tree,
+with the checkers left out as on the netlist. These are deliberate test
+bugs, never part of the product:
+
+=============================================  ===============================
+Planted bug (mutant table row)                 Result
+=============================================  ===============================
+ingest stores 0 for unflagged beats and the    both tests fail, the data
+LLRs of flagged ones (m57)                     writes differ from the model
+the engine's release ends its extrinsic        ``test_rs24_12_soft_extrinsic``
+stream for every extrinsic word (m51)          fails with one whole extrinsic
+                                               write instead of two, and
+                                               ``test_rs24_16_depth2_erasures``
+                                               passes
+word entry's erased-symbol event comes out of  ``test_rs24_16_depth2_erasures``
+reset set (m58), applied together with the     fails with ``ERASED_SYMBOLS``
+extrinsic unit's best symbol starting at all   10 instead of 9, and
+ones (m48)                                     ``test_rs24_12_soft_extrinsic``
+                                               fails on the hard-path
+                                               extrinsic write
+=============================================  ===============================
 
 An earlier netlist stopped the decode test right after the ``CTRL`` write
 that sets ``IN_EN``, because ``s_axis_soft_tready`` was X. The stream
@@ -1302,6 +1377,130 @@ on the RTL with the extrinsic output. The worst setup slack of all of them is
 +167.8 ps in ``cbt_soft_feed``, as in release 1.0, and the worst hold
 slack is still +13.1 ps in ``cbt_combine``.
 
+Layout after the erasure flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The erasure flags changed the files of ten units that are laid out alone.
+They also widen the profile. ``prof_user_t`` gains ``erase_en`` and
+``erase_max`` and the compiled profile gains ``alpha_top``, so
+``prof_snap_t`` grows by 15 bits and ``frame_desc_t`` and ``word_hdr_t``
+with it. ``cbt_deinterleave``, ``cbt_combine`` and ``cbt_encoder`` carry
+these types on their ports, so they changed as well although their own
+files did not. We laid out all thirteen again on the RTL with the erasure
+flags, with ``make pnr UNIT=name SYNTH_THREADS=2 PNR_CORES=2``, two runs
+side by side. No setting, constraint or macro list changed. Other work
+shared the machine's 8 cores during these runs, and the load average stood
+between 4.2 and 20.8 (one-minute figure, sampled every 30 s), so the flow
+times are not comparable with those above.
+
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+``cbt_chien``         0       82,252           93,137          11,329.6             91,580       0          435 s
+``cbt_correct``       4       21,384           26,106          4,772.4              25,263       0          169 s
+``cbt_kes``           0       45,574           53,184          6,207.3              52,531       0          388 s
+``cbt_syndrome``      0       13,492           16,297          1,967.6              16,101       0          146 s
+``cbt_word_entry``    0       14,540           17,284          2,370.7              17,074       0          180 s
+``cbt_ingest``        0       4,923            17,703          1,432.5              19,705       0          256 s
+``cbt_select``        0       107,081          117,768         15,144.9             114,973      0          730 s
+``cbt_regs``          0       51,618           77,877          9,177.6              67,498       0          513 s
+``cbt_rob``           0       23,218           26,211          3,722.0              25,764       0          152 s
+``cbt_esc_sched``     0       23,485           27,642          3,752.2              27,378       0          146 s
+``cbt_deinterleave``  56      5,740            10,918          10,950.9             8,549        0          86 s
+``cbt_combine``       64      38,260           53,612          30,418.5             47,120       0          239 s
+``cbt_encoder``       0       11,487           28,243          2,329.1              23,985       0          168 s
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+``cbt_chien``         +1,263.2 ps    0.0 ps         +19.0 ps      0.0 ps        +26.6 ps     0    0        proven       pass
+``cbt_correct``       +727.7 ps      0.0 ps         +19.3 ps      0.0 ps        +33.9 ps     0    0        proven       pass
+``cbt_kes``           +1,477.5 ps    0.0 ps         +18.3 ps      0.0 ps        +31.7 ps     0    0        proven       pass
+``cbt_syndrome``      +1,061.8 ps    0.0 ps         +21.6 ps      0.0 ps        +25.9 ps     0    0        proven       pass
+``cbt_word_entry``    +916.8 ps      0.0 ps         +19.1 ps      0.0 ps        +23.1 ps     0    0        proven       pass
+``cbt_ingest``        +603.9 ps      0.0 ps         +21.8 ps      0.0 ps        +22.3 ps     0    0        proven       pass
+``cbt_select``        +1,079.8 ps    0.0 ps         +17.4 ps      0.0 ps        +35.0 ps     0    0        proven       pass
+``cbt_regs``          +989.2 ps      0.0 ps         +21.3 ps      0.0 ps        +41.1 ps     0    0        proven       pass
+``cbt_rob``           +908.4 ps      0.0 ps         +18.8 ps      0.0 ps        +48.9 ps     0    0        proven       pass
+``cbt_esc_sched``     +645.7 ps      0.0 ps         +20.3 ps      0.0 ps        +45.1 ps     0    0        proven       pass
+``cbt_deinterleave``  +1,412.5 ps    0.0 ps         +19.6 ps      0.0 ps        +28.9 ps     0    0        proven       pass
+``cbt_combine``       +772.1 ps      0.0 ps         +16.6 ps      0.0 ps        +47.0 ps     0    0        proven       pass
+``cbt_encoder``       +731.1 ps      0.0 ps         +22.3 ps      0.0 ps        +87.2 ps     0    0        proven       pass
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+
+====================  =================  =================  =================  =================
+Unit                  Clock latency, BC  Clock latency, WC  Hold buffers, CTS  Hold buffers, GRT
+====================  =================  =================  =================  =================
+``cbt_chien``         132.6 to 153.7 ps  237.3 to 263.4 ps  767                40
+``cbt_correct``       49.4 to 158.6 ps   96.0 to 301.9 ps   54                 6
+``cbt_kes``           125.8 to 140.1 ps  228.1 to 248.1 ps  23                 5
+``cbt_syndrome``      87.9 to 98.7 ps    169.1 to 184.9 ps  6                  0
+``cbt_word_entry``    93.1 to 107.9 ps   179.7 to 200.0 ps  14                 12
+``cbt_ingest``        151.2 to 173.4 ps  271.9 to 304.3 ps  2                  0
+``cbt_select``        149.0 to 169.7 ps  269.9 to 298.8 ps  1134               103
+``cbt_regs``          199.3 to 228.3 ps  347.6 to 391.0 ps  0                  29
+``cbt_rob``           110.2 to 125.4 ps  198.9 to 223.3 ps  2                  0
+``cbt_esc_sched``     112.4 to 126.2 ps  205.5 to 228.3 ps  18                 1
+``cbt_deinterleave``  128.1 to 269.2 ps  210.8 to 489.2 ps  84                 6
+``cbt_combine``       155.9 to 190.4 ps  281.4 to 323.7 ps  662                172
+``cbt_encoder``       111.3 to 126.9 ps  197.4 to 216.5 ps  5                  0
+====================  =================  =================  =================  =================
+
+Every unit passes. Every net is routed, the router's final DRC report is
+empty, no endpoint has negative setup or recovery slack at the slow corner
+or negative hold or removal slack at the fast corner, and every final
+netlist was proven equal to its RTL (exit 0 of the checker). Every merged
+GDS left only the units' SRAM macros empty. Of these thirteen, the worst
+setup slack is +603.9 ps in ``cbt_ingest`` and the worst hold slack is
++16.6 ps in
+``cbt_combine``, from the input ``buffer_combine_desc[398]`` to
+``u_desc_fifo/entry_q[1][398]``, which is 3.4 ps under the 20 ps that the
+repair aims at. The next is +17.4 ps in ``cbt_select``, from
+``u_rebuild/u_inv/red_q[8]`` to ``red_q[9]``.
+
+The Chien search and the solver grew most. ``cbt_chien`` went from 44,503
+to 82,252 cells in synthesis and from 6,290.9 to 11,329.6 um\ :sup:`2`
+after layout, and ``cbt_kes`` from 25,800 to 45,574 cells and from 3,501.4
+to 6,207.3 um\ :sup:`2`. The hold repair in ``cbt_chien`` inserted 767
+buffers after the clock tree, where the run on the extrinsic output needed
+430.
+
+The first block synthesis under Erasure flags missed the clock by 73.4 ps
+on the chain of scan factors in ``cbt_chien`` (``power_q[16]`` to
+``power_q[32]``). These layout runs are on the RTL after the fix, whose
+chain runs in thirds, and the unit's own synthesis in ``make pnr`` gives its
+worst path, from ``ctx_q[479]`` to ``power_q[22]`` through 29 cells, +643.4
+ps. After layout every path of the ``clk`` group has at least +1,263.2 ps at
+the slow corner.
+
+In ``cbt_ingest`` the unit's synthesis left 25 endpoints in four groups
+below the 312 ps aim, all of them paths through the unit from
+``s_axis_soft_tuser`` to the ``ingest_buffer_close_*`` outputs, the worst
+with +67.5 ps (``ingest_buffer_close_desc[12]``). After layout the worst
+path of the unit is still from ``s_axis_soft_tuser[20]`` to
+``ingest_buffer_close_desc[7]``, with +603.9 ps. A path through the unit
+from port to port is charged both port budgets, and in the block synthesis
+under Erasure flags no path into deinterleave's close FIFO was below the
+aim.
+
+The die rule gives ``cbt_ingest`` 7,343 ports and 701.1 um\ :sup:`2` of
+cells, for a 216.3 um core (1.50%) with 9,120 pin places,
+``cbt_encoder`` 10,847 ports and 1,515.7 um\ :sup:`2`, for a 321.4 um
+core (1.47%) with 13,500 pin places, and ``cbt_regs`` 11,298 ports and
+7,640.9 um\ :sup:`2`, for a 334.9 um core (6.81%) with 14,064 pin places.
+
+No other unit that is laid out alone names a type that the erasure flags
+changed, except ``cbt_out_dma``, which passes the completion record
+(``record_t``) through its queue. The record keeps its width, because its
+new fields take bits that were reserved. We laid it out again with ``make
+pnr UNIT=cbt_out_dma SYNTH_THREADS=4 PNR_CORES=4``, alone, at a load
+average of up to 21.4, and it passes with 183 s of flow. Its cells, area,
+setup slack, clock latency and hold buffers equal those of the run on the
+extrinsic output. The worst hold slack is again +16.0 ps, now at a removal
+check alone, and the data paths have +19.3 ps. The remaining units were
+not laid out again.
+
 Not run
 -------
 
@@ -1327,6 +1526,7 @@ Not run
 * Hold repair after the detailed route. The flow repairs hold on the global
   route's estimates only, so the routed slack is what is left of the 20 ps
   margin.
-* Gate-level runs beyond the two tests above, of the layout's netlists or
-  with delays. The SRAM macro models are ours and have not been compared
-  with any model from the macros' source, because the PDK gives none.
+* Gate-level runs beyond the five tests under Gate-level simulation, of
+  the layout's netlists or with delays. The SRAM macro models are ours and
+  have not been compared with any model from the macros' source, because
+  the PDK gives none.
