@@ -1428,9 +1428,9 @@ We checked in three ways that the same tests run:
 The times below were measured on the shared 8 cores while other work
 loaded them, so they compare only roughly. The one-minute load average was
 mostly 8 to 21 during the first run, 5 to 25 during the second and 5 to 12
-during the third. The first two runs are ``dv/run.py --sim poppy --jobs 2
+during the third. The first two runs are ``dv/run.py --jobs 2
 --threads 1`` on the four old and the nine new suites. The third is
-``dv/run.py --sim poppy --jobs 4`` on the nine, as ``make test JOBS=4``
+``dv/run.py --jobs 4`` on the nine, as ``make test JOBS=4``
 runs it, which gives each suite two threads as in CI. ``rob_flush`` was
 split off after these three runs, so ``rob`` still held its two tests
 there:
@@ -1483,7 +1483,7 @@ there:
      - 1,286
      - 616
 
-After the split of ``rob_flush``, ``dv/run.py --sim poppy --jobs 1`` ran
+After the split of ``rob_flush``, ``dv/run.py --jobs 1`` ran
 ``rob_flush`` with one thread in 85.4 s and ``rob`` with two threads in
 320.9 s (load average about 10). All 16 tests passed with the same
 simulated times as before.
