@@ -227,7 +227,7 @@ FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_
   rtl/cbt_fifo.sv rtl/cbt_reg_slice.sv rtl/cbt_ram_1r1w.sv rtl/cbt_dma_pack.sv \
   rtl/cbt_ext_pack.sv rtl/cbt_ext_queue.sv rtl/cbt_out_dma.sv \
   rtl/cbt_gf_pkg.sv rtl/cbt_gf_mul.sv rtl/cbt_ram_sp.sv rtl/cbt_hard_buf.sv rtl/cbt_extrinsic.sv \
-  rtl/cbt_correct.sv rtl/cbt_gf_inv.sv rtl/cbt_chien.sv \
+  rtl/cbt_correct_decide.sv rtl/cbt_correct.sv rtl/cbt_gf_inv.sv rtl/cbt_chien.sv \
   dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv \
   dv/formal/cbt_out_dma_formal.sv dv/formal/cbt_correct_formal.sv \
   dv/formal/cbt_chien_formal.sv

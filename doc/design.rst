@@ -41,7 +41,8 @@ Units
      - 32 syndromes and the erasure points at one symbol per cycle,
        inversionless errors-and-erasures Berlekamp-Massey
    * - 4 root search and correction
-     - ``cbt_chien``, ``cbt_correct``, ``cbt_hard_buf``
+     - ``cbt_chien``, ``cbt_correct``, ``cbt_correct_decide``,
+       ``cbt_hard_buf``
      - 8-way Chien search, Forney values, hard word buffer, correction stream,
        output re-check, miscorrection screen, final-or-escalate decision
    * - 10 retention store
@@ -605,6 +606,12 @@ erased. ``CORRECTED`` counts every correction, erased positions included. A
 word with ERASE_EN and f over ``ERASE_MAX`` completes FAILED with path hard
 and ``erase_limit`` set, with its hard decisions in the data slot, and never
 escalates. The result and the escalation request carry f.
+
+The decision stage is a module of its own, ``cbt_correct_decide``, inside
+``cbt_correct``. It takes the word's record with the last symbol and reads
+the final re-check, correction count, screen and poison state of the
+correction stage one cycle later. Its registers alone say whether the next
+word's last symbol may pass.
 
 The first run of a word reads the hard word buffer alone. A parity error
 there restarts the word from the retention store, and the second run

@@ -833,8 +833,9 @@ and the locator's degree check take any value in every cycle. This removes
 the field arithmetic from the model, and the proof then holds for any
 locator and any root pattern. ``dv/formal/cbt_correct_formal.sv``
 instantiates ``cbt_correct`` with its Chien inputs, memory read data and
-output readies free. Its one assumption, ``a_accepted_bound``, is
-``p_accept_bound`` of the Chien harness. The harness takes the count L of
+output readies free. The decision registers that its helpers read sit in
+``cbt_correct_decide`` inside it. Its one assumption,
+``a_accepted_bound``, is ``p_accept_bound`` of the Chien harness. The harness takes the count L of
 the word at the head of the word queue when its last symbol leaves the
 correction stage, and checks the result against it. The profile fields
 (n - k, ERASE_EN and ERASE_MAX) of a result are read from the escalation
@@ -911,7 +912,9 @@ new tasks.
 
 The planted faults of the two units are deliberate test bugs, run by
 ``make formal-faults`` as a bounded check of 12 steps (``cbt_chien``) and
-10 steps (``cbt_correct``) without the helpers and with no trace written.
+10 steps (the correction harness) without the helpers and with no trace
+written. The correction stream's three faults are in its decision stage, so
+they are planted in ``cbt_correct_decide``.
 
 .. list-table::
    :header-rows: 1
@@ -929,20 +932,24 @@ The planted faults of the two units are deliberate test bugs, run by
      - ``cbt_chien``
      - ``p_accept_bound``
    * - a word over the erasure limit escalated
-     - ``cbt_correct``
+     - ``cbt_correct_decide``
      - ``p_esc_erase_limit``
    * - a word completed OK without an accepted locator
-     - ``cbt_correct``
+     - ``cbt_correct_decide``
      - ``p_ok_bound``
    * - a result's erasure count written as 0
-     - ``cbt_correct``
+     - ``cbt_correct_decide``
      - ``p_ok_bound``
 
 ``make formal-faults FAULT_UNITS="cbt_chien cbt_correct"`` caught all six
-in 228 s, each on its expected property. A first version of the correction
-task that kept the helpers and wrote its traces took over four minutes for
-the first fault alone, which is why the fault tasks of both units leave
-them out.
+in 228 s, each on its expected property, before the decision stage became
+a module of its own. After the split, ``make formal-faults
+FAULT_UNITS=cbt_correct_decide`` caught its three in 256 s, each on its
+expected property, and ``make formal FORMAL_TASKS="cbt_chien:prove
+cbt_correct:prove"`` passed both tasks (13 s and 81 s), both with a
+simulation beside them. A first version of the correction task that kept
+the helpers and wrote its traces took over four minutes for the first
+fault alone, which is why the fault tasks of both units leave them out.
 
 The same rules run in simulation as concurrent assertions.
 ``rtl/sva/cbt_chien_sva.sv`` has ``a_accepted_within_bound`` and

@@ -1109,8 +1109,8 @@ Unit laid out alone         Modules inside it
 ``cbt_syndrome``            ``cbt_gf_mul``
 ``cbt_kes``                 ``cbt_kes_pe``
 ``cbt_chien``               ``cbt_gf_mul``, ``cbt_gf_inv``
-``cbt_correct``             ``cbt_hard_buf``, ``cbt_fifo``, ``cbt_reg_slice``,
-                            ``cbt_gf_mul``
+``cbt_correct``             ``cbt_correct_decide``, ``cbt_hard_buf``, ``cbt_fifo``,
+                            ``cbt_reg_slice``, ``cbt_gf_mul``
 ``cbt_esc_sched``
 ``cbt_rob``
 ``cbt_out_dma``             ``cbt_dma_pack``, ``cbt_ram_1r1w``, ``cbt_fifo``,

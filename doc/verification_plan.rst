@@ -755,6 +755,20 @@ record without the retried flag). Its stimulus was changed on the main line
 after this run so that the flip meets its read on every seed, and the run
 has not been repeated with that change.
 
+The ``cbt_correct`` row was measured before its decision stage moved into
+``cbt_correct_decide``, and it counts the code of both. ``make coverage``
+has not been run since that split, so ``cbt_correct_decide`` has no row of
+its own yet.
+
+No test of the ``correct`` suite brings a word's last symbol while the
+outcome of the word before it is still held for the DMA's takes. In a copy
+of the RTL with the hold taken out of the decision stage's free flag, a
+deliberate test bug, all 20 tests passed at seed 1 on the simulator, so the
+checker's ``a_decide_when_free`` and ``a_one_word`` never met the case. The
+proof of ``cbt_correct:prove`` on that copy ended UNKNOWN, with
+``h_decision_state`` failed in the induction step, so ``make formal`` would
+fail on it.
+
 These arms were not reached and are not excluded:
 
 .. list-table::

@@ -242,39 +242,12 @@ module cbt_correct
   logic                            ext_wait_q;
   logic                            takes_done;
 
-  // Decision stage
+  // Credit, release and decision
   logic                            fin_free;
-  logic                            fin_valid_q;
-  logic                            hold_q;
-  logic                            hold_escalate_q;
-  logic                            release_ok;
-  logic                            release_escalate;
-  logic                            fin_accepted_q;
-  logic         [ERASE_CNT_W-1:0]  fin_erasures_q;
-  logic                            fin_erase_limit;
-  esc_req_t                        esc_req_q;
-  logic                            esc_valid_q;
-  logic                            fin_incomplete;
-  logic                            fin_poisoned;
-  logic                            fin_length_error;
-  logic         [      COPY_W-1:0] fin_copies;
-  logic         [        NK_W-1:0] fin_nk;
-  logic         [      LIST_W-1:0] fin_max_list;
-  logic                            recheck_zero;
-  logic                            screen;
-  logic                            poisoned;
-  logic                            final_ok;
-  logic                            escalate;
-  rec_flags_t                      fin_flags;
-  esc_reason_e                     fin_reason;
-  word_result_t                    result_q;
-  logic                            result_valid_q;
   logic                            credit_valid_q;
   logic         [ HARD_SLOT_W-1:0] credit_slot_q;
   logic                            release_bank_q;
   logic                            parity_error_q;
-  logic                            escalated_q;
-  logic                            screened_q;
 
   // Read issue. A new word is taken from the Chien stage on the cycle its
   // first read goes out, so a parity error on the last symbol of the previous
@@ -647,139 +620,41 @@ module cbt_correct
   assign correct_chien_release_valid = credit_valid_q;
   assign correct_chien_release_bank  = release_bank_q;
 
-  // Decision. The word's record moves into the escalation request register
-  // with its last symbol, and the outcome is taken in the following cycle
-  // from the final state of the correction stage. It goes out then, or is
-  // held until the word's last byte and last extrinsic symbol are taken.
-  // Only flops decide whether the decision register is free, so the
-  // escalation handshake does not reach back into the read stage.
-  assign fin_free = !fin_valid_q && !esc_valid_q && !hold_q;
-  assign release_ok = (fin_valid_q && !escalate || hold_q && !hold_escalate_q) && takes_done;
-  assign release_escalate = (fin_valid_q && escalate || hold_q && hold_escalate_q) && takes_done;
+  // Decision
+  cbt_correct_decide u_decide (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .stream_decide_valid     (d_go && item.last),
+      .stream_decide_accepted  (word.accepted),
+      .stream_decide_erasures  (word.erasures),
+      .stream_decide_syndromes (word.syndromes),
+      .stream_decide_ctx       (word.ctx),
+      .stream_decide_recheck   (recheck_q),
+      .stream_decide_corrected (corrected_q),
+      .stream_decide_any_fix   (any_fix_q),
+      .stream_decide_all_high  (all_high_q),
+      .stream_decide_retried   (retried_q),
+      .stream_decide_poison    (poison_q),
+      .stream_decide_takes_done(takes_done),
+      .decide_stream_free      (fin_free),
+      .decide_rob_valid        (correct_rob_valid),
+      .decide_rob_result       (correct_rob_result),
+      .decide_esc_valid        (correct_esc_valid),
+      .decide_esc_ready        (correct_esc_ready),
+      .decide_esc_req          (correct_esc_req),
+      .word_escalated          (word_escalated),
+      .word_screened           (word_screened)
+  );
 
+  // Parity errors seen by the memory stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fin_valid_q <= 1'b0;
-      hold_q      <= 1'b0;
-      esc_valid_q <= 1'b0;
-    end else begin
-      fin_valid_q <= d_go && item.last;
-      if (fin_valid_q || hold_q) begin
-        hold_q <= !takes_done;
-      end
-      if (release_escalate) begin
-        esc_valid_q <= 1'b1;
-      end else if (correct_esc_ready) begin
-        esc_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fin_valid_q) begin
-      hold_escalate_q <= escalate;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (d_go && item.last) begin
-      esc_req_q.ctx       <= word.ctx;
-      esc_req_q.syndromes <= word.syndromes;
-      fin_accepted_q      <= word.accepted;
-      fin_erasures_q      <= word.erasures;
-    end
-    if (fin_valid_q) begin
-      esc_req_q.reason    <= fin_reason;
-      esc_req_q.flags     <= fin_flags;
-      esc_req_q.corrected <= corrected_q;
-      esc_req_q.erasures  <= fin_erasures_q;
-    end
-  end
-
-  always_comb begin
-    recheck_zero = 1'b1;
-    for (int unsigned i = 0; i < NK_MAX; i++) begin
-      if (i < int'(fin_nk) && recheck_q[i] != '0) begin
-        recheck_zero = 1'b0;
-      end
-    end
-  end
-
-  assign fin_incomplete = esc_req_q.ctx.hdr.incomplete;
-  assign fin_poisoned = esc_req_q.ctx.hdr.poisoned;
-  assign fin_length_error = esc_req_q.ctx.hdr.length_error;
-  assign fin_copies = esc_req_q.ctx.hdr.copies;
-  assign fin_nk = esc_req_q.ctx.hdr.prof.nk;
-  assign fin_max_list = esc_req_q.ctx.hdr.prof.user.max_list;
-  assign fin_erase_limit = esc_req_q.ctx.hdr.prof.user.erase_en
-      && (fin_erasures_q > ERASE_CNT_W'(esc_req_q.ctx.hdr.prof.user.erase_max));
-  assign screen = any_fix_q && all_high_q;
-  assign poisoned = fin_poisoned || poison_q;
-  assign final_ok = fin_accepted_q && recheck_zero && !screen;
-  assign escalate = !fin_incomplete && !poisoned && !final_ok && !fin_erase_limit
-      && (fin_max_list != '0);
-
-  always_comb begin
-    if (!fin_accepted_q) begin
-      fin_reason = ESC_LOCATOR;
-    end else if (!recheck_zero) begin
-      fin_reason = ESC_RECHECK;
-    end else begin
-      fin_reason = ESC_SCREEN;
-    end
-  end
-
-  always_comb begin
-    fin_flags              = '0;
-    fin_flags.combined     = (fin_copies != '0);
-    fin_flags.length_error = fin_length_error || fin_incomplete;
-    fin_flags.retried      = retried_q;
-    fin_flags.poisoned     = poisoned;
-    fin_flags.screened     = screen && !fin_incomplete && !poisoned;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_valid_q <= 1'b0;
       parity_error_q <= 1'b0;
-      escalated_q    <= 1'b0;
-      screened_q     <= 1'b0;
     end else begin
-      result_valid_q <= release_ok;
       parity_error_q <= m_valid_q && m_parity_error;
-      escalated_q    <= release_escalate;
-      screened_q     <= fin_valid_q && fin_flags.screened;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fin_valid_q) begin
-      result_q          <= '0;
-      result_q.rob_idx  <= esc_req_q.ctx.rob_idx;
-      result_q.ret_slot <= esc_req_q.ctx.ret_slot;
-      result_q.flags       <= fin_flags;
-      result_q.erasures    <= fin_erasures_q;
-      result_q.erase_limit <= fin_erase_limit;
-      if (fin_incomplete) begin
-        result_q.status <= STATUS_FAILED;
-        result_q.path   <= PATH_NONE;
-      end else if (!poisoned && final_ok) begin
-        result_q.status    <= STATUS_OK;
-        result_q.path      <= PATH_HARD;
-        result_q.corrected <= corrected_q;
-      end else begin
-        result_q.status <= STATUS_FAILED;
-        result_q.path   <= PATH_HARD;
-      end
-    end
-  end
-
-  assign correct_rob_valid  = result_valid_q;
-  assign correct_rob_result = result_q;
-  assign correct_esc_valid  = esc_valid_q;
-  assign correct_esc_req    = esc_req_q;
-  assign parity_error       = parity_error_q;
-  assign word_escalated     = escalated_q;
-  assign word_screened      = screened_q;
+  assign parity_error = parity_error_q;
 
 endmodule

@@ -28,6 +28,7 @@ rtl/cbt_kes_pe.sv
 rtl/cbt_kes.sv
 rtl/cbt_chien.sv
 rtl/cbt_hard_buf.sv
+rtl/cbt_correct_decide.sv
 rtl/cbt_correct.sv
 rtl/cbt_rel_frontend.sv
 rtl/cbt_rel_sort.sv

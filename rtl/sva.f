@@ -1,6 +1,7 @@
 rtl/sva/cbt_chien_sva.sv
 rtl/sva/cbt_combine_sva.sv
 rtl/sva/cbt_correct_sva.sv
+rtl/sva/cbt_correct_decide_sva.sv
 rtl/sva/cbt_deinterleave_sva.sv
 rtl/sva/cbt_dma_pack_sva.sv
 rtl/sva/cbt_encoder_sva.sv

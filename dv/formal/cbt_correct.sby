@@ -18,8 +18,8 @@ cover: smtbmc bitwuzla
 faults: smtbmc bitwuzla
 
 [script]
-~no_helpers: read_slang --no-implicit-memories --top cbt_correct_formal cbt_pkg.sv cbt_gf_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_sp.sv cbt_hard_buf.sv cbt_gf_mul.sv cbt_extrinsic.sv cbt_correct.sv cbt_correct_formal.sv
-no_helpers: read_slang -D CBT_FORMAL_NO_HELPERS --no-implicit-memories --top cbt_correct_formal cbt_pkg.sv cbt_gf_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_sp.sv cbt_hard_buf.sv cbt_gf_mul.sv cbt_extrinsic.sv cbt_correct.sv cbt_correct_formal.sv
+~no_helpers: read_slang --no-implicit-memories --top cbt_correct_formal cbt_pkg.sv cbt_gf_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_sp.sv cbt_hard_buf.sv cbt_gf_mul.sv cbt_extrinsic.sv cbt_correct_decide.sv cbt_correct.sv cbt_correct_formal.sv
+no_helpers: read_slang -D CBT_FORMAL_NO_HELPERS --no-implicit-memories --top cbt_correct_formal cbt_pkg.sv cbt_gf_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_sp.sv cbt_hard_buf.sv cbt_gf_mul.sv cbt_extrinsic.sv cbt_correct_decide.sv cbt_correct.sv cbt_correct_formal.sv
 prep -top cbt_correct_formal
 
 [files]
@@ -31,5 +31,6 @@ src/cbt_ram_sp.sv
 src/cbt_hard_buf.sv
 src/cbt_gf_mul.sv
 src/cbt_extrinsic.sv
+src/cbt_correct_decide.sv
 src/cbt_correct.sv
 src/cbt_correct_formal.sv

@@ -164,34 +164,51 @@ module cbt_correct_formal
     end
   end
 
+  // Registers of the decision stage
+  logic                   fin_valid;
+  logic                   hold;
+  logic                   hold_escalate;
+  logic                   esc_valid;
+  logic                   fin_accepted;
+  logic [ERASE_CNT_W-1:0] fin_erasures;
+  logic                   fin_erase_limit;
+
+  assign fin_valid       = u_correct.u_decide.fin_valid_q;
+  assign hold            = u_correct.u_decide.hold_q;
+  assign hold_escalate   = u_correct.u_decide.hold_escalate_q;
+  assign esc_valid       = u_correct.u_decide.esc_valid_q;
+  assign fin_accepted    = u_correct.u_decide.fin_accepted_q;
+  assign fin_erasures    = u_correct.u_decide.fin_erasures_q;
+  assign fin_erase_limit = u_correct.u_decide.fin_erase_limit;
+
   h_decided :
   assert property (@(posedge clk) !rst_n || decided_q
-                   || !(u_correct.fin_valid_q || u_correct.hold_q || correct_rob_valid || correct_esc_valid));
+                   || !(fin_valid || hold || correct_rob_valid || correct_esc_valid));
 
   h_fin_bound :
-  assert property (@(posedge clk) !rst_n || !decided_q || !u_correct.fin_accepted_q
-                   || (within_bound(decided_count_q, u_correct.fin_erasures_q, correct_esc_req.ctx)
-                       && within_limit(u_correct.fin_erasures_q, correct_esc_req.ctx)));
+  assert property (@(posedge clk) !rst_n || !decided_q || !fin_accepted
+                   || (within_bound(decided_count_q, fin_erasures, correct_esc_req.ctx)
+                       && within_limit(fin_erasures, correct_esc_req.ctx)));
 
   h_decision_state :
   assert property (@(posedge clk) !rst_n
-                   || !((u_correct.esc_valid_q && (u_correct.hold_q || u_correct.fin_valid_q))
-                        || (u_correct.hold_q && u_correct.fin_valid_q)
-                        || (correct_rob_valid && u_correct.fin_valid_q)));
+                   || !((esc_valid && (hold || fin_valid))
+                        || (hold && fin_valid)
+                        || (correct_rob_valid && fin_valid)));
 
   h_esc_record :
-  assert property (@(posedge clk) !rst_n || !(u_correct.esc_valid_q || u_correct.hold_q)
-                   || (correct_esc_req.erasures == u_correct.fin_erasures_q));
+  assert property (@(posedge clk) !rst_n || !(esc_valid || hold)
+                   || (correct_esc_req.erasures == fin_erasures));
 
   h_esc_limit :
   assert property (@(posedge clk) !rst_n
-                   || !(u_correct.esc_valid_q || (u_correct.hold_q && u_correct.hold_escalate_q))
-                   || !u_correct.fin_erase_limit);
+                   || !(esc_valid || (hold && hold_escalate))
+                   || !fin_erase_limit);
 
   h_result_record :
-  assert property (@(posedge clk) !rst_n || !decided_q || u_correct.fin_valid_q
-                   || ((correct_rob_result.erasures == u_correct.fin_erasures_q)
-                       && ((correct_rob_result.status != STATUS_OK) || u_correct.fin_accepted_q)));
+  assert property (@(posedge clk) !rst_n || !decided_q || fin_valid
+                   || ((correct_rob_result.erasures == fin_erasures)
+                       && ((correct_rob_result.status != STATUS_OK) || fin_accepted)));
 
 `endif
 

@@ -22,6 +22,7 @@ UNIT_TASKS = {
     "cbt_out_dma": ("cbt_out_dma.sby", "faults"),
     "cbt_ext_queue": ("cbt_out_dma.sby", "faults"),
     "cbt_correct": ("cbt_correct.sby", "faults"),
+    "cbt_correct_decide": ("cbt_correct.sby", "faults"),
     "cbt_chien": ("cbt_chien.sby", "faults"),
 }
 

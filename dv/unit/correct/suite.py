@@ -10,10 +10,12 @@ SOURCES = [
     "rtl/cbt_hard_buf.sv",
     "rtl/cbt_chien.sv",
     "rtl/cbt_extrinsic.sv",
+    "rtl/cbt_correct_decide.sv",
     "rtl/cbt_correct.sv",
     "rtl/sva/cbt_chien_sva.sv",
     "rtl/sva/cbt_extrinsic_sva.sv",
     "rtl/sva/cbt_correct_sva.sv",
+    "rtl/sva/cbt_correct_decide_sva.sv",
     "dv/unit/correct/tb_correct.sv",
 ]
 MODULES = ["test_correct"]
