@@ -52,6 +52,7 @@ help:
 	@echo "make venv    Python environment in $(VENV)"
 	@echo "make rescue-block  use case 1 on the block, 4,000 words (RESCUE_TESTS=, RESCUE_BETA=, RESCUE_LOCK_LOSS=1, RESCUE_WORDS=, RESCUE_TIMEOUT=s)"
 	@echo "make placement     random escalation placement at line rate, 1,000 computed trials"
+	@echo "make erasure-study release rules near ERASE_MAX with unflagged wrong symbols, in the model (STUDY_JOBS=2)"
 
 venv: $(VENV)/.installed
 
@@ -167,6 +168,15 @@ rescue: venv
 
 placement: venv
 	PYTHONPATH=dv $(PYTHON) dv/model/placement_run.py
+
+# Release rules for words near ERASE_MAX with unflagged wrong symbols, the
+# specified ones against three candidates, in the model, outside CI
+.PHONY: erasure-study
+
+STUDY_JOBS ?= 2
+
+erasure-study: venv
+	$(PYTHON) dv/model/erasure_release_study.py --jobs $(STUDY_JOBS)
 
 # Use case 1 on the block at full size, every record and slot against the
 # model, outside CI. RESCUE_TESTS=test_rescue_rs40_32_list_size_1 runs list

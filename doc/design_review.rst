@@ -395,7 +395,10 @@ and the solver's own bench with ``SUITE=kes``.
        With two unflagged wrong symbols at f = ERASE_MAX the bound leaves a
        distance of 3 over the informative positions, so another codeword can
        lie one symbol away. ``test_erase_wrong_word_two_unflagged`` shows
-       such words released OK and is listed as a known issue.
+       such words released OK and is listed as a known issue. ``make
+       erasure-study`` measured three release rules against it in the model,
+       and none was adopted (``verification_plan.rst``, Release rules near
+       the erasure limit).
    * - X-2
      - One 200-beat lock loss gave all eight words of a depth-8 frame 25
        erasures, over ERASE_MAX 16, and all eight escalated. Two engines

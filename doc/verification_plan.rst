@@ -2175,3 +2175,85 @@ hard path. With ERASE_MAX 4 (``dv/model/rescue_run.py --lock-loss
 --erase-max 4``, model only) the same stream gives 90 words saved by the
 flags, no wrong word on the hard path and 2 from the soft pass, with 323
 words over the limit instead of 131.
+
+Release rules near the erasure limit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make erasure-study`` (``dv/model/erasure_release_study.py``, about 20
+minutes on two processes, outside CI) measures in the model how a word at
+or near ERASE_MAX with unflagged wrong symbols is released under the
+specified rules and under three candidate changes. We ran it to find a rule
+that stops the wrong words of ``test_erase_wrong_word_two_unflagged``
+without giving up anything the specification promises. Each candidate is a
+switch inside the study script, so the model and the block are unchanged.
+The stimulus sets are:
+
+* S1, the test's own words: RS(40,32), ERASE_MAX 6, f = 6 and two more
+  symbols with random LLRs from -32 to 31 and no flag, clean LLR magnitude 20
+  or 31, rules A and B, 2,000 words.
+* S2, f = 4 to 6 with zero to two unflagged wrong symbols, 1,000 words a set.
+* S3, the first 4,000 words of the lock-loss rescue stream (Lock-loss
+  rescue run, above).
+* S4, 3,200 words of the line-rate frames of ``top_erase`` at RS(255,223),
+  ERASE_MAX 30, hard path only.
+
+The candidates are:
+
+* A, the screen as specified with ``SCREEN_THR`` 8 or 16 instead of its
+  reset value 0x18. At f >= n - k - 3 the hard path corrects at most one
+  symbol outside the erasures, so a screen that fires on any reliable
+  correction there gives the same rows.
+* B, a guard band. With f > 0 the locator is accepted only when e + f <=
+  n - k - 2, and an engine releases a winner only when it differs from the
+  hard decisions in at most n' - k - 2 informative positions.
+* C, a reliability gate at the limit. At f >= n - k - 3 the hard
+  correction and every informative position where an engine's winner
+  differs from the hard decisions must have a reliability below 16, and
+  ``SCREEN_THR`` applies as before to every other word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - S1 wrong OK (hard, soft) of 2,000
+     - S2 f = 6, one unflagged, correct of 1,000
+     - S3 wrong OK (hard, soft), gained with the flags
+     - S4 escalating
+   * - as specified
+     - 124, 129
+     - 1,000
+     - 6, 5, 206
+     - 1 in 16
+   * - A, 16
+     - 0, 228
+     - 1,000
+     - 5, 6, 206
+     - 1 in 16
+   * - A, 8
+     - 0, 228
+     - 1,000
+     - 0, 10, 199
+     - 1 in 16
+   * - B
+     - 0, 0
+     - 2
+     - 0, 0, 173
+     - 20.2%
+   * - C
+     - 0, 0
+     - 995
+     - 5, 5, 206
+     - 1 in 16
+
+All of S1's hard wrong words move one clean symbol, as the distance of 3
+forces, and 112 of the 124 are more likely than the word sent, as are 79 of
+the 129 soft ones. A decoder that weighs the evidence therefore picks most
+of them, and only refusing to release helps. A moves them from the hard
+path to the engines, which release them anyway. B releases no wrong word
+in any set, but it no longer corrects a single unflagged symbol at f =
+ERASE_MAX (which the bound of n - k - 2 exists for), it breaks 2e + f <=
+n - k there, and at line rate a fifth of the words escalate instead of one
+in 16. C clears S1 only because the test's clean symbols sit at 20 or 31.
+On the lock-loss stream, whose wrong words move noise symbols of low
+reliability, it keeps 10 of the 11. None of the three was taken into the
+specification, and the case stays a known issue (README).
