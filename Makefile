@@ -45,6 +45,7 @@ help:
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
 	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler, assigner, output DMA order and decoding bound"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%, and the cover points"
+	@echo "             (COV_ALL=1: also the suites it leaves out, checked to add nothing)"
 	@echo "make synth   synthesis for ASAP7 at the slow corner"
 	@echo "make gls     the synthesized netlist in the simulator from unknown state (TESTS=regex)"
 	@echo "make pnr UNIT=name  synthesis, layout through the GDS merge, report check and equivalence of one unit"
@@ -198,10 +199,14 @@ rescue-block: venv
 	  --suite top_soft --tests '$(if $(RESCUE_TESTS),$(RESCUE_TESTS),test_rescue_rs40_32)' --timeout $(RESCUE_TIMEOUT)
 
 # Coverage
-# Line and branch coverage of the shipped RTL over every Verilator suite that
-# compiles part of it, scored against dv/rtl_coverage/exclusions.txt, and the
-# cover points of the top-level suites, every bin to be hit. Reports go to COV_DIR.
+# Line and branch coverage of the shipped RTL over the Verilator suites that
+# compile part of it, scored against dv/rtl_coverage/exclusions.txt, and the
+# cover points of the top-level suites, every bin to be hit. Reports go to
+# COV_DIR. The long top-level suites of LEFT_OUT in dv/rtl_coverage/report.py
+# are left out unless COV_ALL=1, which runs every suite and fails if one of
+# those reaches a point or bin that the others miss.
 COV_DIR ?= build/coverage
+COV_ALL ?=
 
 .PHONY: coverage
 
@@ -210,10 +215,10 @@ COV_DIR ?= build/coverage
 # report runs even after a failed test, so the figures are always printed.
 coverage: venv
 	@mkdir -p $(COV_DIR) && touch $(COV_DIR)/run.stamp
-	@suites=$$($(PYTHON) dv/rtl_coverage/report.py --list-suites) || exit 1; \
+	@suites=$$($(PYTHON) dv/rtl_coverage/report.py --list-suites $(if $(COV_ALL),--all)) || exit 1; \
 	COCOTB_USER_COVERAGE=0 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 SUITE=$$suites TESTS=; \
 	status=$$?; \
-	$(PYTHON) dv/rtl_coverage/report.py --out $(COV_DIR) --since $(COV_DIR)/run.stamp || status=1; \
+	$(PYTHON) dv/rtl_coverage/report.py --out $(COV_DIR) --since $(COV_DIR)/run.stamp $(if $(COV_ALL),--all) || status=1; \
 	exit $$status
 
 # Formal proofs

@@ -484,10 +484,17 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of the shipped RTL, the
 files of ``rtl/cbt_top.f``, and checks the cover points of the top-level
-suites. It runs ``make test SIM=verilator COVERAGE=1`` on every Verilator
-suite that compiles at least one of those files, so the unit suites count
-alongside the top-level ones. Each suite writes ``coverage.dat`` into its
-build folder under ``build/verilator``. ``dv/rtl_coverage/report.py`` merges
+suites. It runs ``make test SIM=verilator COVERAGE=1`` on the Verilator
+suites that compile at least one of those files, so the unit suites count
+alongside the top-level ones. Eight long top-level suites, most of them
+random traffic, are left out (``LEFT_OUT`` in
+``dv/rtl_coverage/report.py``, listed at the head of the report), because
+none of them reaches a point or a bin that the other suites miss. They still
+run in ``make test``. ``make coverage COV_ALL=1`` runs every suite and also
+fails when one of the left-out suites reaches a line point, branch arm or
+cover bin that the others do not, which means that the list must shrink.
+Each suite writes ``coverage.dat`` into its build folder under
+``build/verilator``. ``dv/rtl_coverage/report.py`` merges
 them with ``verilator_coverage``, scores each file, applies
 ``dv/rtl_coverage/exclusions.txt`` and writes ``report.txt``, ``merged.dat``,
 ``merged.info`` (lcov) and an annotated source tree into ``build/coverage``.
@@ -503,7 +510,7 @@ The target fails when any of these holds:
 * a test failed (the report is printed first).
 
 CI runs ``make coverage`` beside the other targets, and its test results
-stand as CI's Verilator run of every suite (see Time in CI below).
+stand as CI's Verilator run of the suites it includes (see Time in CI below).
 
 The packages (``cbt_pkg``, ``cbt_gf_pkg`` and the soft packages), the
 testbench tops and the bound checkers under ``rtl/sva`` are not scored. The
@@ -996,17 +1003,18 @@ Time in CI
 ~~~~~~~~~~
 
 CI aims at half an hour on 8 cores for lint, test, elab, coverage, formal
-and mutants. The coverage run is CI's Verilator run of every suite, so every
-suite runs once on each simulator, and it is the longest target.
-``.ci/run`` therefore starts ``make coverage`` in the background as soon as
-the Python environment is in place, on half of the cores (``JOBS`` of 4 on
-8 cores). ``make test`` and then ``make mutants`` run on the other half.
-Lint, elab and formal need no Python environment and each keep a single
-core busy for a minute or two, so they run one after another from the
-start of the run, beside ``make venv`` and then beside ``make test``. When
-all of them are done, ``.ci/run`` writes the core count into
-``build/ci/coverage.jobs`` and the coverage run starts that many suites at
-once from then on.
+and mutants. Every suite runs in ``make test`` on the simulator, and the
+coverage run repeats under Verilator the suites that the coverage report
+needs (see Coverage). ``.ci/run`` starts ``make coverage`` in the background
+as soon as the Python environment is in place, with three eighths of the
+cores (``JOBS`` of 3 on 8 cores), and ``make test`` beside it with the rest.
+``make mutants`` follows ``make test`` with the same job count, or with every
+core when coverage has already ended. Both runners read their job count
+from a file in ``build/ci`` (``coverage.jobs`` and ``test.jobs``), and
+whichever side ends first writes the core count into the other's file, so
+the remaining side takes the freed cores as its suites end. Lint, elab and
+formal need no Python environment and together keep about one core busy for
+seven minutes, so they run one after another from the start of the run.
 
 The runner (``dv/run.py``) starts the suites of one simulator as follows:
 
@@ -1018,8 +1026,8 @@ The runner (``dv/run.py``) starts the suites of one simulator as follows:
   never a test. It is refreshed by hand from the ``durations.json`` files
   of a CI run when suites are added or split.
 * Verilator suites with the same sources, options and parameters share one
-  build in ``build/verilator/shared``, so the 15 suites on ``cbt_top``
-  build it once, as do the three suites of ``tb_rob`` and the two of
+  build in ``build/verilator/shared``, so the top-level suites on
+  ``cbt_top`` build it once, as do the three suites of ``tb_rob`` and the two of
   ``tb_engine``. The build takes the threads of the suites waiting on
   it. A suite whose shared build is being made in another slot does not
   hold a slot while it waits, so the unit suites run during the ``cbt_top``
@@ -1517,10 +1525,111 @@ the sum, the scheduler can still end the slots close together. ``.ci/run``
 was not run after the split, so no CI time after it is given, and how much
 of the 35.7 minutes it saves on the slower machine is not known.
 
-In ``dv/suite_times.txt`` the new suites share out the CI time of the
-suite they came from, in proportion to their times in the run with four at
-once and in the Verilator run (without the build times). The other suites
-keep the times of the 21.4-minute CI run.
+Until the run with the erasure flags, ``dv/suite_times.txt`` gave the new
+suites a share of the CI time of the suite they came from, in proportion to
+their times in the run with four at once and in the Verilator run (without
+the build times). It now holds the times of that run (below).
+
+With the erasure flags
+^^^^^^^^^^^^^^^^^^^^^^
+
+``.ci/run`` with the erasure flags took 2,975 s (49.6 minutes) in a fresh
+clone with an empty HOME. ``make test`` took 1,976 s on four slots, with
+7,876 s of suite time, and ``make mutants`` took 577 s after it. The
+coverage run on the other four slots summed 11,267 s of suite time and
+ended about 350 s after ``make mutants``. Its ``cbt_top`` build took 933 s,
+867 s of it in the C++ compile with eight jobs on the loaded machine, inside
+the 1,310 s of ``top_random_bus``, whose test ran for 373 s. Each suite
+keeps about one core busy, so the run was bound by the sum of the suite
+times on 8 cores, about 21,500 s with mutants and formal, and no single
+chain came close to the run time.
+
+We made four changes.
+
+* The coverage run leaves out eight top-level suites (see Coverage). We
+  picked them from the per-suite ``coverage.dat`` and ``coverage_top.yml``
+  files of that run, as the long suites whose points and bins the other
+  suites all reach. Under Verilator they took 4,527 s of the 11,267 s,
+  933 s of which was the ``cbt_top`` build, which another top-level suite
+  now makes.
+* ``make test`` no longer waits for half of the cores. The coverage run
+  starts on 3 of 8 and ``make test`` on 5, ``make mutants`` follows on the
+  same 5, and the side that ends first hands its cores to the other through
+  the jobs files.
+* ``dv/suite_times.txt`` holds the ``durations.json`` times of that run for
+  both simulators. The ``cbt_top`` build (933 s of Verilator's walltime) is
+  moved from ``top_random_bus``, which made it there, to ``top_ext``, the
+  longest top-level suite that the coverage run keeps, so that in a fresh
+  clone the coverage run starts that build first.
+* The runner builds every Verilator model with ``OPT_FAST=-O1`` instead of
+  Verilator's ``-Os``, which cut the compile time by a quarter to a third
+  (table below).
+
+The coverage figures of the reduced set were worked out with
+``dv/rtl_coverage/report.py`` on the per-suite files of that run, with
+their source paths moved to this tree (the RTL has not changed since).
+The 31 suites that the coverage run keeps give 99.7% of lines (5,182 of
+5,198), 99.5% of branches (2,578 of 2,591) and 120 of 120 cover bins,
+exactly the figures of all 39, and ``report.py --all`` on the same files
+finds no point and no bin that only the eight left-out suites reach. We did
+not run the reduced coverage run itself, so its figures from a live run are
+still to come from the next ``.ci/run``. The one suite that we did run again
+under Verilator with coverage here, ``top_flush``, reached the same 3,028 of
+3,290 points and the same cover bin counts as in that run. To check that
+``--all`` can fail, we added ``top_flush`` and ``combine`` to the list for
+one run on the same files, and it failed on the six points that only those
+two reach and on one cover bin (``top.word.n_x_status`` ``('full', 2)``).
+
+We measured these on the shared machine, with other work keeping the load
+average at 3 to 21, so the times compare only roughly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``top_flush`` on the simulator with one thread and with two
+       (``dv/run.py --jobs 1 --threads 1`` and ``--threads 2``)
+     - 290 s and 314 s wall, 212 s and 219 s of processor time, so the
+       simulator keeps one core busy either way. The runner's thread count
+       (cores over jobs, so one with five jobs) was left as it is
+   * - compile time on the simulator, from the CI logs: each suite's time
+       less the run time that cocotb reports
+     - 171 s over the 40 suites, at most 11 s for one, so a compiled design
+       shared between the suites of one top could save no more than that,
+       and we did not pursue it
+   * - the ``cbt_top`` build with coverage and ``top_flush`` on it under
+       Verilator, with Verilator's default optimization (``OPT_FAST=-Os``).
+       A small driver called the runner's ``run_suite`` for the one suite
+       with two compile jobs and added ``-MAKEFLAGS`` to the build command
+     - build 1,391 s wall and 999 s of processor time. The suite ran in
+       420 s
+   * - the same with ``OPT_FAST=-O0`` and ``OPT_GLOBAL=-O1``
+     - build 478 s wall and 370 s of processor time, but the model ran
+       several times slower. After 12.6 minutes of processor time it had run
+       the first four tests and part of the fifth, which the default build
+       ran in 152 s, so we stopped it
+   * - the same with ``OPT_FAST=-O1``, which the runner now passes
+     - build 870 s wall and 651 s of processor time, 35% less than with
+       ``-Os``. The suite ran in 331 s and reached the same points and
+       cover bins as on the ``-Os`` build
+   * - the ``engine`` suite the same way, ``-Os`` and ``-O1`` at once
+     - build 261 s and 211 s wall, 289 s and 212 s of processor time. The
+       tests ran in 385 s and 402 s, and the suite took 650 s and 618 s in
+       all. Both reached the same 1,755 points as in the CI run
+
+We list-scheduled the suite times of that run, one core per suite, as
+``.ci/run`` now runs them, with the coverage run on the kept suites and each
+shared build ahead of the first suite of its group. The same model of the
+old schedule gives 2,651 s against the 2,975 s measured, so we scale its
+results by that ratio. For the new schedule it gives 2,198 s with the old
+build times and 2,080 s with the builds a third shorter, or about 2,330 s
+(39 minutes) when scaled. The split of the cores hardly matters in the model
+(2,075 s to 2,092 s for 2 to 5 coverage slots), because every slot stays
+busy. The half hour needs the sum of the suite times on both simulators cut
+by about another 4,000 s, which only shorter tests can give, since ``make
+test`` alone is 7,876 s of it. ``.ci/run`` has not been run with these
+changes.
 
 Random top-level tests
 ----------------------

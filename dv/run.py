@@ -224,6 +224,10 @@ def verilator_commands(job):
         "--x-initial", "unique",
         "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+        # The model's hot code at -O1 instead of Verilator's -Os takes a
+        # quarter to a third less compile time and runs about as fast. At -O0
+        # the cbt_top model ran several times slower.
+        "-MAKEFLAGS", "OPT_FAST=-O1",
     ]
     if job.waves:
         build += ["--trace-fst", "--trace-structs"]

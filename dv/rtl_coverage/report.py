@@ -21,6 +21,22 @@ TARGET = 90.0
 TOP_MODULE = "cbt_top"
 COVER_FILE = "coverage_top.yml"
 
+# Long top-level suites, most of them random traffic, that the CI coverage
+# run leaves out. Each still runs in make test on the simulator, where its
+# checks count. In a run of every Verilator suite none of them reached a line
+# point, branch arm or cover bin that the other suites missed, and --all
+# fails if one ever does.
+LEFT_OUT = (
+    "top_random_bus",
+    "top_random_frames",
+    "top_random_timeout",
+    "top_random",
+    "top_ext_random",
+    "top_erase_random",
+    "top_soft_wrong_word",
+    "top_soft",
+)
+
 # Verilator files the arms ahead of the last in an if/else-if chain, every
 # case item and some arms inside loops as line points, so those comments are
 # counted as branch arms too.
@@ -86,11 +102,16 @@ def shipped_files():
     return [path for path in files if not is_package(path)], [path for path in files if is_package(path)]
 
 
-def coverage_suites(scored):
+def coverage_suites(scored, everything=False):
     """Suites that compile scored files, and those of them that run the shipped top."""
     suites, errors = run.discover(ROOT)
+    unknown = [name for name in LEFT_OUT if name not in suites]
+    if unknown:
+        errors.append(f"LEFT_OUT names {', '.join(unknown)}, which are not suites")
     chosen, tops = {}, []
     for suite in suites.values():
+        if suite.name in LEFT_OUT and not everything:
+            continue
         if suite.pytest is not None or not suite.toplevel or suite.on_request:
             continue
         if suite.sims is not None and "verilator" not in suite.sims:
@@ -339,8 +360,7 @@ def read_cover_file(path):
     return items
 
 
-def cover_report(paths, out):
-    """Sum the bins over the top-level suites and return the bins not hit."""
+def sum_bins(paths):
     merged = {}
     for path in paths:
         items = read_cover_file(path)
@@ -352,6 +372,16 @@ def cover_report(paths, out):
                 raise ReportError(f"{relative(path)}: cover point {name} has other bins than {relative(paths[0])}")
             for value, hits in bins.items():
                 known[1][value] += hits
+    return merged
+
+
+def bins_hit(merged):
+    return {(name, value) for name, (least, bins) in merged.items() for value, hits in bins.items() if hits >= least}
+
+
+def cover_report(paths, out):
+    """Sum the bins over the top-level suites and return the bins not hit."""
+    merged = sum_bins(paths)
     out("")
     out(f"Cover points of the top-level suites ({', '.join(path.parent.name for path in paths)})")
     out(f"{'cover point':28} {'bins hit':>9}  bins missed")
@@ -376,11 +406,13 @@ def main():
     parser.add_argument("--sim-dir", type=Path, default=ROOT / "build" / "verilator", help="the runner's build folder")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage", help="report folder")
     parser.add_argument("--since", type=Path, help="stamp file that every coverage file must be newer than")
+    parser.add_argument("--all", action="store_true",
+                        help="every suite, LEFT_OUT too, and check that those add nothing to the rest")
     args = parser.parse_args()
 
     try:
         scored, packages = shipped_files()
-        suites, tops = coverage_suites(scored)
+        suites, tops = coverage_suites(scored, everything=args.all)
     except ReportError as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
@@ -422,6 +454,8 @@ def main():
     apply_exclusions(exclusions, points, sources, errors)
 
     out(f"Line and branch coverage of {relative(SHIPPED)} from suites {', '.join(sorted(suites))}")
+    if not args.all:
+        out(f"Left out of this run and run only by make test: {', '.join(LEFT_OUT)}")
     out("")
     out(f"{'module':22} {'lines':>18}   {'branches':>18}")
     total = Score()
@@ -475,6 +509,9 @@ def main():
     except ReportError as error:
         errors.append(str(error))
 
+    if args.all:
+        errors += check_left_out(args.sim_dir, suites, tops, set(scored), out)
+
     line_percent = percent(total.lines_hit, total.lines)
     arm_percent = percent(total.arms_hit, total.arms)
     if line_percent is None or line_percent < TARGET:
@@ -487,6 +524,44 @@ def main():
     out("coverage: " + ("failed" if errors else "passed"))
     (args.out / "report.txt").write_text("\n".join(report_lines) + "\n")
     return 1 if errors else 0
+
+
+def check_left_out(sim_dir, suites, tops, scored, out):
+    """Points and bins that only the suites of LEFT_OUT reach."""
+    kept_points, left_points = set(), {}
+    for name in sorted(suites):
+        try:
+            points, _ = merge_points(read_points(sim_dir / name / "coverage.dat"), scored)
+        except ReportError as error:
+            return [str(error)]
+        reached = {(point.path, point.line, point.column, point.kind, point.comment)
+                   for point in points if point.count}
+        if name in LEFT_OUT:
+            left_points[name] = reached
+        else:
+            kept_points |= reached
+    kept_tops = [sim_dir / name / COVER_FILE for name in tops if name not in LEFT_OUT]
+    try:
+        kept_bins = bins_hit(sum_bins(kept_tops)) if kept_tops else set()
+        all_bins = bins_hit(sum_bins([sim_dir / name / COVER_FILE for name in tops]))
+    except ReportError as error:
+        return [str(error)]
+
+    errors = []
+    out("")
+    out("Suites left out of the CI coverage run, and what only they reach")
+    for name in LEFT_OUT:
+        extra = sorted(left_points.get(name, set()) - kept_points)
+        places = [f"{relative(path)}:{line} {kind}{f' {comment}' if comment else ''}"
+                  for path, line, _, kind, comment in extra]
+        out(f"  {name}: {len(places)} point{'s' if len(places) != 1 else ''}{': ' if places else ''}{', '.join(places[:10])}")
+        errors += [f"{name}, left out of the CI coverage run, reaches {place}, which that run misses"
+                   for place in places]
+    missed = sorted(all_bins - kept_bins, key=str)
+    out(f"  cover bins hit only with them: {', '.join(f'{item} {value}' for item, value in missed) or 'none'}")
+    errors += [f"cover bin {item} {value} is hit only with the suites left out of the CI coverage run"
+               for item, value in missed]
+    return errors
 
 
 def check_inputs(args, scored, suites, tops):
