@@ -234,26 +234,14 @@ def run_row(row, args, baseline):
     return outcome
 
 
-def run_baseline(tests, args):
-    """The catching tests on unmutated copies. A kill only counts when the same
-    test passes there."""
-    found = {}
-
-    # A suite builds in one folder, so every test gets its own copy
-    def one(name):
-        suite, _, test = name.partition("::")
-        copy = WORK / "baseline" / f"{suite}.{test}"
-        make_copy(copy)
-        (result, detail), seconds = run_test(copy, suite, test, args, copy / "run.log")
-        return name, result, detail, seconds
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for future in concurrent.futures.as_completed([pool.submit(one, name) for name in tests]):
-            name, result, detail, seconds = future.result()
-            found[name] = (result, detail)
-            print(f"baseline {name}: {'passed' if result == SURVIVED else result} "
-                  f"({seconds:.0f} s){'' if result == SURVIVED else ', ' + detail}", flush=True)
-    return found
+def run_baseline_test(name, args):
+    """One catching test on an unmutated copy. A kill only counts when the same
+    test passes there. A suite builds in one folder, so every test gets its own copy."""
+    suite, _, test = name.partition("::")
+    copy = WORK / "baseline" / f"{suite}.{test}"
+    make_copy(copy)
+    (result, detail), seconds = run_test(copy, suite, test, args, copy / "run.log")
+    return name, result, detail, seconds
 
 
 def main():
@@ -311,20 +299,47 @@ def main():
     started = time.monotonic()
     WORK.mkdir(parents=True, exist_ok=True)
     print(f"{len(selected)} mutants on {args.sim}, seed {args.seed}, {args.jobs} at once", flush=True)
+    # Each row starts as soon as the baseline of its test has passed, not
+    # after every baseline, and the rows of the longest tests go first.
     baseline = {}
-    if not args.no_baseline:
-        tests = sorted({row["test"] for row in selected
-                        if row["test"] not in ("", "none") and suite_exists(row["test"].partition("::")[0])})
-        baseline = run_baseline(tests, args)
-
     outcomes = []
+
+    def report(outcome):
+        outcomes.append(outcome)
+        print(f"{outcome['id']} {outcome['unit']:11} {outcome['result']:14} {outcome['test']:40} "
+              f"{outcome['seconds']:5.0f} s  {outcome['detail']}", flush=True)
+
+    def runnable(name):
+        return name not in ("", "none") and suite_exists(name.partition("::")[0])
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, args, baseline) for row in selected]
-        for future in concurrent.futures.as_completed(futures):
-            outcome = future.result()
-            outcomes.append(outcome)
-            print(f"{outcome['id']} {outcome['unit']:11} {outcome['result']:14} {outcome['test']:40} "
-                  f"{outcome['seconds']:5.0f} s  {outcome['detail']}", flush=True)
+        if args.no_baseline:
+            futures = {pool.submit(run_row, row, args, baseline): "row" for row in selected}
+        else:
+            waiting = {}
+            futures = {}
+            for row in selected:
+                if runnable(row["test"]):
+                    waiting.setdefault(row["test"], []).append(row)
+                else:
+                    futures[pool.submit(run_row, row, args, baseline)] = "row"
+            for name in sorted(waiting):
+                futures[pool.submit(run_baseline_test, name, args)] = "baseline"
+        while futures:
+            done, _ = concurrent.futures.wait(futures, return_when=concurrent.futures.FIRST_COMPLETED)
+            finished = []
+            for future in done:
+                if futures.pop(future) == "row":
+                    report(future.result())
+                    continue
+                name, result, detail, seconds = future.result()
+                baseline[name] = (result, detail)
+                print(f"baseline {name}: {'passed' if result == SURVIVED else result} "
+                      f"({seconds:.0f} s){'' if result == SURVIVED else ', ' + detail}", flush=True)
+                finished.append((seconds, name))
+            for _, name in sorted(finished, reverse=True):
+                for row in waiting.pop(name):
+                    futures[pool.submit(run_row, row, args, baseline)] = "row"
     outcomes.sort(key=lambda outcome: outcome["id"])
 
     with open(WORK / "results.csv", "w", newline="") as stream:
