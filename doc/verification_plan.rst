@@ -1631,6 +1631,23 @@ by about another 4,000 s, which only shorter tests can give, since ``make
 test`` alone is 7,876 s of it. ``.ci/run`` has not been run with these
 changes.
 
+The slowest unit benches were then made cheaper, with every test, check and
+simulated time unchanged (the bench log lines of engine, engine_faults, rob,
+rob_ext, rob_flush, combine, ingest, syndrome, regs, interp and encoder
+matched line for line before and after). The clock toggles in the
+simulator instead of a Python task, rob and ingest read their per-cycle
+outputs as one packed testbench signal, syndrome and regs compute their
+expected values once per word or profile, and combine shares ingest's
+Verilator build. The engine and interp benches sleep through cycles in which
+the unit shows no output event and keeps its state, and draw the random
+ready values of those cycles so that later backpressure is the same. Note
+that the ready inputs then hold their value through the quiet cycles
+instead of toggling, so a fault that reacted to ready while its valid is low
+would no longer be stimulated there. On the loaded machine engine went
+from 392 s to 146 to 193 s, rob from 410 s to 242 s, combine from 334 s to
+178 s, syndrome from 240 s to 101 s and regs from 161 s to 42 s, and under
+Verilator with coverage engine from 865 s to 486 s.
+
 Random top-level tests
 ----------------------
 

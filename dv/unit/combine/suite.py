@@ -1,22 +1,12 @@
-TOPLEVEL = "tb_ingest"
-SOURCES = [
-    "rtl/cbt_pkg.sv",
-    "rtl/cbt_fifo.sv",
-    "rtl/cbt_reg_slice.sv",
-    "rtl/cbt_ram_sp.sv",
-    "rtl/cbt_ram_1r1w.sv",
-    "rtl/cbt_ingest.sv",
-    "rtl/cbt_deinterleave.sv",
-    "rtl/cbt_combine_read.sv",
-    "rtl/cbt_combine.sv",
-    "rtl/sva/cbt_fifo_sva.sv",
-    "rtl/sva/cbt_reg_slice_sva.sv",
-    "rtl/sva/cbt_ram_sva.sv",
-    "rtl/sva/cbt_ingest_sva.sv",
-    "rtl/sva/cbt_deinterleave_sva.sv",
-    "rtl/sva/cbt_combine_sva.sv",
-    "dv/unit/ingest/tb_ingest.sv",
-]
+# The ingest suite's testbench and sources in the same order, so that both
+# suites share one build
+import runpy
+from pathlib import Path
+
+_ingest = runpy.run_path(str(Path(__file__).resolve().parent.parent / "ingest" / "suite.py"))
+
+TOPLEVEL = _ingest["TOPLEVEL"]
+SOURCES = _ingest["SOURCES"]
 MODULES = ["test_combine"]
-SIMS = ["poppy", "verilator"]
+SIMS = _ingest["SIMS"]
 TIMEOUT_S = 1800

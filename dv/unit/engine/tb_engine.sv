@@ -54,7 +54,9 @@ module tb_engine
     output logic                            done_valid,
     input  logic                            done_ready,
     output logic [$bits(word_result_t)-1:0] done_result,
-    output logic [     ENGINE_PARITY_W-1:0] parity_errors
+    output logic [     ENGINE_PARITY_W-1:0] parity_errors,
+    // Any output event the bench samples
+    output logic                            tb_watch
 );
 
   esc_req_t                      req;
@@ -155,5 +157,9 @@ module tb_engine
   );
 
   assign done_result = result;
+
+  // The bench sleeps through the quiet cycles of a pass until this rises
+  assign tb_watch = dma_valid || ext_valid || done_valid || release_fire || release_last ||
+                    pass_start || u_engine.pass_result_accept;
 
 endmodule

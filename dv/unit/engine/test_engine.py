@@ -13,7 +13,8 @@ if _coverage is not None and _coverage.origin is None:
 import cocotb  # noqa: E402
 import numpy as np  # noqa: E402
 from cocotb.clock import Clock  # noqa: E402
-from cocotb.triggers import FallingEdge, Timer  # noqa: E402
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer, ValueChange  # noqa: E402
+from cocotb.utils import get_sim_time  # noqa: E402
 
 from model import channel  # noqa: E402
 from model import extrinsic as ext  # noqa: E402
@@ -130,7 +131,8 @@ class Bench:
         for name in INPUTS:
             getattr(dut, name).value = 0
         await Timer(1, unit="ns")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # The clock toggles in the simulator, not in a Python task
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
         await Timer(3 * CLOCK_NS, unit="ns")
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
@@ -193,8 +195,25 @@ class Bench:
         for name, value in fields.items():
             getattr(dut, name).value = value
 
+    async def quiet_cycles(self, cycle):
+        """Sleep from a cycle without output events to the next cycle with one or with a new
+        engine state, or to the word limit; returns the cycles slept through."""
+        dut = self.dut
+        start = get_sim_time("ns")
+        await First(RisingEdge(dut.tb_watch), ValueChange(dut.u_engine.state_q),
+                    Timer(max(1, WORD_LIMIT - cycle) * CLOCK_NS, unit="ns"))
+        await FallingEdge(dut.clk)
+        skipped = round((get_sim_time("ns") - start) / CLOCK_NS) - 1
+        # Draw the ready values of the skipped cycles as well, so that every later
+        # cycle gets the backpressure of a cycle-by-cycle run
+        for _ in range(3 * skipped):
+            random.random()
+        return skipped
+
     async def collect(self, prof, hook=None):
-        """Bytes and result of the word in flight, with the cycles per stage."""
+        """Bytes and result of the word in flight, with the cycles per stage. The bench sleeps
+        through the cycles in which the engine shows nothing and keeps its state, so a hook sees
+        every cycle that enters a state, and the next cycle too when it returns True."""
         dut = self.dut
         stages = {}
         pass_ends = []
@@ -206,8 +225,7 @@ class Bench:
         cycle = 0
         result = None
         while result is None:
-            if hook is not None:
-                await hook(cycle)
+            awake = hook is not None and await hook(cycle)
             state = int(dut.u_engine.state_q.value)
             name = STATES.get(state)
             if name:
@@ -241,7 +259,13 @@ class Bench:
                 release_last.append((len(message), len(symbols)))
             if int(dut.done_valid.value) and int(dut.done_ready.value):
                 result = unpack_result(int(dut.done_result.value))
-            await FallingEdge(dut.clk)
+            if not awake and not int(dut.tb_watch.value):
+                skipped = await self.quiet_cycles(cycle + 1)
+                if name:
+                    stages[name] += skipped
+                cycle += skipped
+            else:
+                await FallingEdge(dut.clk)
             cycle += 1
             assert cycle < WORD_LIMIT, "word never completed"
         dut.dma_ready.value = 0
@@ -789,6 +813,8 @@ async def test_parity_word_ram(dut):
             dut.tb_fault_addr.value = prof.k - 1
             dut.tb_fault_count.value = 1
             armed.append(cycle)
+            return True
+        return False
 
     got = await bench.run(prof, llr, hook=retention_fault)
     dut.tb_fault_en.value = 0

@@ -113,6 +113,15 @@ def frame_beats(rng, profile, length, tag=0, copy=0, last_copy=1, profile_index=
     return beats
 
 
+# Event outputs in the testbench's tb_events, frame_accepted in bit 0
+EVENT_WIDTHS = [("frame_accepted", 1), ("frame_invalid_profile", 1), ("frame_short", 1),
+                ("frame_long", 1), ("beat_dropped", 1), ("drop_event", 1), ("parity_error", 1),
+                ("copy_late", 1), ("copy_duplicate", 1), ("copy_profile_mismatch", 1),
+                ("slot_evicted", 1), ("slot_timeout", 1), ("comb_drop_event", 1),
+                ("comb_parity_errors", 2)]
+EVENTS = [(name, sum(width for _, width in EVENT_WIDTHS[:index]), width)
+          for index, (name, width) in enumerate(EVENT_WIDTHS)]
+
 FLUSH = "flush"
 SLOTS = 4
 RELEASED_TAGS = 16
@@ -320,7 +329,7 @@ class Env:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns", impl="gpi").start())
         dut.rst_n.value = 0
         dut.s_axis_soft_tvalid.value = 0
         dut.s_axis_soft_tdata.value = 0
@@ -336,6 +345,7 @@ class Env:
         dut.rst_n.value = 1
         for _ in range(3):
             await RisingEdge(dut.clk)
+        self.controls = {}
         self.loop = cocotb.start_soon(self._loop())
 
     def set_profile(self, index, profile):
@@ -366,14 +376,17 @@ class Env:
             self.cycle += 1
             if self.table_dirty:
                 self.drive_table()
-            dut.in_en.value = self.in_en
             if self.flush_hold and not self.flush_hold_driven:
                 self.accepted.append((FLUSH, None))
                 self.flushes += 1
             self.flush_hold_driven = self.flush_hold
-            dut.flush_hold.value = self.flush_hold
-            dut.comb_timeout.value = self.comb_timeout
-            dut.flush_drain.value = self.flush_drain
+            # Controls are written only when they change
+            for name, value in (("in_en", self.in_en), ("flush_hold", self.flush_hold),
+                                ("comb_timeout", self.comb_timeout),
+                                ("flush_drain", self.flush_drain)):
+                if self.controls.get(name) != value:
+                    getattr(dut, name).value = value
+                    self.controls[name] = value
             if self.current is None and self.queue and self.rng.random() < self.valid_prob:
                 self.current = self.queue.popleft()
             if self.current is not None:
@@ -401,11 +414,10 @@ class Env:
                 self.stall_cycles.append(self.cycle)
         if int(dut.comb_entry_valid.value) and int(dut.comb_entry_ready.value):
             self._capture_symbol()
-        for name in ("frame_accepted", "frame_invalid_profile", "frame_short", "frame_long",
-                     "beat_dropped", "drop_event", "parity_error", "copy_late", "copy_duplicate",
-                     "copy_profile_mismatch", "slot_evicted", "slot_timeout", "comb_drop_event",
-                     "comb_parity_errors"):
-            self.events[name] += int(getattr(dut, name).value)
+        events = int(dut.tb_events.value)
+        if events:
+            for name, lsb, width in EVENTS:
+                self.events[name] += (events >> lsb) & ((1 << width) - 1)
         if self.watch_ram is not None:
             ram = self.watch_ram
             if int(ram.read_enable.value):

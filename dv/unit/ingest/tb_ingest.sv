@@ -44,7 +44,9 @@ module tb_ingest
     output logic                           slot_evicted,
     output logic                           slot_timeout,
     output logic                           comb_drop_event,
-    output logic        [             1:0] comb_parity_errors
+    output logic        [             1:0] comb_parity_errors,
+    // The events above in one word, frame_accepted in bit 0
+    output logic        [            14:0] tb_events
 );
 
   // Ingest to frame buffer
@@ -176,5 +178,9 @@ module tb_ingest
       .drop_event               (comb_drop_event),
       .parity_errors            (comb_parity_errors)
   );
+
+  assign tb_events = {comb_parity_errors, comb_drop_event, slot_timeout, slot_evicted,
+                      copy_profile_mismatch, copy_duplicate, copy_late, parity_error, drop_event,
+                      beat_dropped, frame_long, frame_short, frame_invalid_profile, frame_accepted};
 
 endmodule

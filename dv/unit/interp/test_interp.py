@@ -5,7 +5,8 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, First, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from model import channel
 from model import soft_pass as sp
@@ -130,7 +131,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
         for name in ("cmd_valid", "item_valid", "result_ready", "rd_en", "cmd_poly", "cmd_k",
                      "cmd_m_r", "cmd_list_size", "cmd_constraints", "cmd_instantiated",
                      "cmd_roots", "cmd_issued", "item_kind", "item_x", "item_y", "item_r",
@@ -159,6 +160,21 @@ class Bench:
             if fire:
                 index += 1
         dut.item_valid.value = 0
+
+    async def quiet_cycles(self, cycles):
+        """Sleep to the cycle in which the result turns valid, or to the cycle limit; returns
+        the cycles slept through."""
+        dut = self.dut
+        start = get_sim_time("ns")
+        await First(RisingEdge(dut.result_valid),
+                    Timer(max(1, CYCLE_LIMIT - cycles) * CLOCK_NS, unit="ns"))
+        await FallingEdge(dut.clk)
+        skipped = round((get_sim_time("ns") - start) / CLOCK_NS) - 1
+        # The ready values of the skipped cycles are drawn too, so that later cycles get the
+        # same backpressure as in a cycle-by-cycle run
+        for _ in range(skipped):
+            random.random()
+        return skipped
 
     async def run(self, job):
         """Command, items and result of one pass; returns the result, cycles and memories."""
@@ -199,7 +215,10 @@ class Bench:
                 elif value != held:
                     problems.append("result changed while held")
                 held = value
-            await FallingEdge(dut.clk)
+            if not valid and feeder.done():
+                cycles += await self.quiet_cycles(cycles + 1)
+            else:
+                await FallingEdge(dut.clk)
             cycles += 1
             if valid and take:
                 break

@@ -5,6 +5,7 @@ import logging
 import sys
 from dataclasses import dataclass
 
+import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
@@ -323,8 +324,10 @@ def expected_entry(poly, fcr, n, k):
     alpha = field(2)
     red = [int(galois.Poly.Degrees([SYM_W + i]) % modulus) for i in range(RED_CONSTS)]
     roots = [int(alpha ** ((fcr + i) % 255)) for i in range(nk)] + [0] * (NK_MAX - nk)
-    code = galois.ReedSolomon(255, 255 - nk, c=fcr, field=field)
-    coeffs = [int(c) for c in code.generator_poly.coeffs[::-1]]
+    # galois.ReedSolomon forms its generator this way, and building the whole code
+    # (check matrix included) took about a second per profile
+    generator = galois.Poly.Roots(alpha ** (fcr + np.arange(nk)))
+    coeffs = [int(c) for c in generator.coeffs[::-1]]
     assert coeffs[nk] == 1 and len(coeffs) == nk + 1
     gen = coeffs[:nk] + [0] * (NK_MAX - nk)
     return {
@@ -379,7 +382,7 @@ async def start_bench(dut, init_inputs):
     await Timer(1, unit="ns")
     dut.rst_n.value = 0
     await Timer(1, unit="ns")
-    Clock(dut.clk, CLOCK_NS, unit="ns").start()
+    Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
     await Timer(1, unit="ns")
     apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
     apb.return_int = True

@@ -7,13 +7,13 @@ import tempfile
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 from cbt_ref import (
     IRQ_ALL, IRQ_BITS, RECORD_PULSE_LATENCY, IrqRef, PERASE_MASK, PEXT_MASK, PROF_COMPILING, PROF_INVALID, PROF_VALID, PROFILES,
     PSOFT_MASK, REGISTERS, STAT_BASE, STATISTICS, apb_manual, expected_entry, expected_reject, gen_entry,
     is_primitive, load_profile, pcode_addr, pcode_value, perase_addr, perase_value, pext_addr, pext_value,
-    psoft_addr, psoft_value,
+    psoft_addr, psoft_value, CLOCK_NS,
     pstate_addr, start_bench,
     PARITY_COUNT_W, stat_event_bit, stat_event_value, state_entry, table_entry, wait_compile,
 )
@@ -855,6 +855,12 @@ async def test_statistics(dut):
         assert await bench.read(STAT_BASE + 4 * index) == 0, f"{name} kept a same-cycle event"
 
 
+async def rising_edges(dut, count):
+    """count rising edges from a falling edge, without a Python wake-up on each of them"""
+    await Timer((count - 1) * CLOCK_NS, unit="ns")
+    await RisingEdge(dut.clk)
+
+
 @cocotb.test()
 async def test_statistics_carry(dut):
     """Count past the 16-bit boundary of the split counters with one event every cycle."""
@@ -863,14 +869,14 @@ async def test_statistics_carry(dut):
     field = STATISTICS[10][1]
     await FallingEdge(dut.clk)
     dut.stat_events_flat.value = 1 << stat_event_bit(field)
-    await ClockCycles(dut.clk, count)
+    await rising_edges(dut, count)
     await FallingEdge(dut.clk)
     dut.stat_events_flat.value = 0
     assert await bench.read(STAT_BASE + 4 * 10) == count
     # Reads at a fixed spacing while the count passes 0xFFFF -> 0x10000
     await bench.write(REGISTERS["STAT_CLEAR"][0], 1)
     dut.stat_events_flat.value = 1 << stat_event_bit(field)
-    await ClockCycles(dut.clk, 0xFFE0)
+    await rising_edges(dut, 0xFFE0)
     values = [await bench.read(STAT_BASE + 4 * 10) for _ in range(30)]
     dut.stat_events_flat.value = 0
     steps = {later - earlier for earlier, later in zip(values, values[1:])}

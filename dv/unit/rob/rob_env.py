@@ -27,6 +27,24 @@ OK, FAILED, ABORTED = 0, 1, 2
 PATH_HARD, PATH_SOFT, PATH_BYPASS, PATH_NONE = 0, 1, 2, 3
 RESP_OKAY, RESP_SLVERR, RESP_DECERR = 0, 2, 3
 
+# Event outputs, counted every cycle
+PULSES = ("word_ok", "word_failed", "word_aborted", "irq_record", "irq_failed", "irq_dma_error",
+          "parity_error")
+
+# Fields of the testbench's tb_status, bit 0 first: what the bench samples every cycle
+STATUS_WIDTHS = [(name, 1) for name in PULSES] + [
+    ("src_dma_ready", NUM_SRC), ("src_ext_ready", NUM_SRC), ("rob_entry_alloc_ready", 1),
+    ("m_axi_awvalid", 1), ("m_axi_wvalid", 1), ("m_axi_bready", 1), ("dma_halted", 1),
+    ("prod_idx", 32)]
+
+
+def status_fields(value):
+    out = {}
+    for name, width in STATUS_WIDTHS:
+        out[name] = value & ((1 << width) - 1)
+        value >>= width
+    return out
+
 # Record flag bits as the specification numbers them from bit 64
 FLAG_SCREENED = 1 << 0
 FLAG_RETRIED = 1 << 1
@@ -324,6 +342,7 @@ class Env:
         self.b_valid = Port(dut.m_axi_bvalid)
         self.b_resp = Port(dut.m_axi_bresp)
         self.b_id = Port(dut.m_axi_bid)
+        self.status_port = dut.tb_status
 
         # Sources: queue of (word, data, kind); current item and byte position
         self.src_queue = [[] for _ in range(NUM_SRC)]
@@ -365,10 +384,10 @@ class Env:
 
         # Consumer and checks
         self.cons = 0
+        self.consumed = 0
         self.next_record_aw_seq = 0
         self.records_answered = 0
-        self.counts = {"word_ok": 0, "word_failed": 0, "word_aborted": 0, "irq_record": 0,
-                       "irq_failed": 0, "irq_dma_error": 0, "parity_error": 0}
+        self.counts = dict.fromkeys(PULSES, 0)
         self.error_at_seq = None
         self.halted_seen = False
         self.aw_after_halt = 0
@@ -391,7 +410,7 @@ class Env:
     async def reset(self, start_clock=True):
         dut = self.dut
         if start_clock:
-            Clock(dut.clk, CLOCK_NS, unit="ns").start()
+            Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start()
         dut.rst_n.value = 0
         for name in ("hard", "soft"):
             for port in self.result_ports[name].values():
@@ -455,7 +474,7 @@ class Env:
             await self.step()
 
     def all_done(self):
-        return (not self.to_allocate and all(w.consumed for w in self.words)
+        return (not self.to_allocate and self.consumed == len(self.words)
                 and not self.aw_queue and not self.b_queue and self.b_driving is None)
 
     async def run_to_end(self, limit=400000):
@@ -583,9 +602,11 @@ class Env:
 
     def sample(self):
         dut = self.dut
+        # One read for every signal sampled each cycle
+        status = status_fields(int(self.status_port.value))
 
         # Allocation
-        if self.alloc_valid.last and int(dut.rob_entry_alloc_ready.value):
+        if self.alloc_valid.last and status["rob_entry_alloc_ready"]:
             word = self.to_allocate.pop(0)
             seq = int(dut.rob_entry_seq.value)
             check(seq == self.next_seq, f"allocation gave seq {seq}, expected {self.next_seq}")
@@ -597,7 +618,7 @@ class Env:
             self.start_word(word)
 
         # Sources
-        ready = int(dut.src_dma_ready.value)
+        ready = status["src_dma_ready"]
         for s in range(NUM_SRC):
             if self.src_driving[s] and not (ready >> s) & 1:
                 self.src_stalls[s] += 1
@@ -611,7 +632,7 @@ class Env:
                     word.write_cycles.append(self.cycle)
                     self.data_order.append((word, len(word.writes) - 1))
                     self.part_done(word, kind)
-        ready = int(dut.src_ext_ready.value)
+        ready = status["src_ext_ready"]
         for s in range(NUM_SRC):
             if self.ext_driving[s] and not (ready >> s) & 1:
                 self.ext_stalls[s] += 1
@@ -628,16 +649,15 @@ class Env:
                     self.part_done(word, kind)
 
         # Event pulses
-        for name in self.counts:
-            if int(getattr(dut, name).value):
-                self.counts[name] += 1
+        for name in PULSES:
+            self.counts[name] += status[name]
 
         # AXI channels
-        self.sample_axi()
+        self.sample_axi(status)
 
         # Consumer
-        prod = int(dut.prod_idx.value)
-        if int(dut.dma_halted.value):
+        prod = status["prod_idx"]
+        if status["dma_halted"]:
             self.halted_seen = True
         if self.consumer_enabled and ((prod - self.cons) & SEQ_MASK) != 0 \
                 and ((prod - self.cons) & SEQ_MASK) < (1 << 31) and self.rng.random() < self.consumer_rate:
@@ -687,11 +707,11 @@ class Env:
     # ------------------------------------------------------------------
     # AXI write subordinate and bus checks
 
-    def sample_axi(self):
+    def sample_axi(self, status):
         dut = self.dut
-        if self.aw_ready.last and int(dut.m_axi_awvalid.value):
+        if self.aw_ready.last and status["m_axi_awvalid"]:
             self.accept_aw()
-        if self.w_ready.last and int(dut.m_axi_wvalid.value):
+        if self.w_ready.last and status["m_axi_wvalid"]:
             data = int(dut.m_axi_wdata.value)
             strb = int(dut.m_axi_wstrb.value)
             last = int(dut.m_axi_wlast.value)
@@ -706,7 +726,7 @@ class Env:
             burst = self.aw_queue.pop(0)
             burst["beats"], burst["beat_cycles"] = self.w_bursts.pop(0)
             self.complete_burst(burst)
-        if self.b_driving is not None and int(dut.m_axi_bready.value):
+        if self.b_driving is not None and status["m_axi_bready"]:
             burst = self.b_driving[2]
             self.b_driving = None
             self.answer_burst(burst)
@@ -893,6 +913,8 @@ class Env:
             slot = self.read_memory(EXT_BASE + EXT_SLOT_BYTES * entry, EXT_SYM_BYTES * len(symbols))
             want = b"".join(value.to_bytes(EXT_SYM_BYTES, "little") for value in symbols)
             check(slot == want, f"extrinsic slot {entry} of seq {seq} does not hold the last extrinsic written")
+        if not word.consumed:
+            self.consumed += 1
         word.consumed = True
 
     def final_checks(self):

@@ -52,6 +52,8 @@ module tb_rob
     output logic                         irq_failed,
     output logic                         irq_dma_error,
     output logic                         parity_error,
+    // What the bench samples every cycle, in one word, word_ok in bit 0
+    output logic [ SEQ_W+2*NUM_SRC+11:0] tb_status,
     // Data sources, source s in bits [s*W +: W]
     input  logic [          NUM_SRC-1:0] src_dma_valid,
     output logic [          NUM_SRC-1:0] src_dma_ready,
@@ -264,5 +266,9 @@ module tb_rob
       .m_axi_bvalid          (m_axi_bvalid),
       .m_axi_bready          (m_axi_bready)
   );
+
+  assign tb_status = {prod_idx, dma_halted, m_axi_bready, m_axi_wvalid, m_axi_awvalid,
+                      rob_entry_alloc_ready, src_ext_ready, src_dma_ready, parity_error,
+                      irq_dma_error, irq_failed, irq_record, word_aborted, word_failed, word_ok};
 
 endmodule

@@ -4,6 +4,7 @@ profiles, and the erasure count and points of flagged symbols."""
 import random
 import sys
 from dataclasses import dataclass
+from functools import cached_property
 from pathlib import Path
 
 import cocotb
@@ -36,11 +37,11 @@ class Word:
         if self.erased is None:
             self.erased = [0] * len(self.symbols)
 
-    @property
+    @cached_property
     def expected(self):
         return ref.syndromes(self.poly, self.symbols, self.fcr, self.nk)
 
-    @property
+    @cached_property
     def expected_erasures(self):
         """f and the points alpha^(n-1-s) of the first 32 erased indices s, from galois."""
         gf = ref.field(self.poly)
@@ -49,10 +50,16 @@ class Word:
         points = [int(gf.primitive_element ** (n - 1 - s)) for s in indices[:ERASE_POINTS]]
         return len(indices), points + [0] * (ERASE_POINTS - len(points))
 
-    @property
+    @cached_property
     def alpha_top(self):
         gf = ref.field(self.poly)
         return int(gf.primitive_element ** (len(self.symbols) - 1))
+
+    @cached_property
+    def constants(self):
+        """Inputs that hold for the whole word"""
+        return (self.nk, ref.pack(ref.red_constants(self.poly)), self.poly & 0xFF, self.alpha_top,
+                ref.pack(roots(self.poly, self.fcr, self.nk)), self.poisoned)
 
 
 def roots(poly, fcr, nk):
@@ -94,8 +101,13 @@ def marked_word(rng, profile, indices):
     return word
 
 
+# The per-word inputs last written, so that they are written again only when they change
+_constants_driven = []
+
+
 async def start(dut):
-    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    _constants_driven.clear()
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start())
     dut.rst_n.value = 0
     for name in ("in_valid", "in_sym", "in_erased", "in_first", "in_last", "in_poison", "in_nk",
                  "in_red", "in_poly", "in_alpha_top", "in_roots", "in_poisoned", "in_ctx_fill",
@@ -115,12 +127,15 @@ def drive_symbol(dut, word, index, ctx_width):
     dut.in_first.value = int(index == 0)
     dut.in_last.value = int(index == len(word.symbols) - 1)
     dut.in_poison.value = word.poison[index]
-    dut.in_nk.value = word.nk
-    dut.in_red.value = ref.pack(ref.red_constants(word.poly))
-    dut.in_poly.value = word.poly & 0xFF
-    dut.in_alpha_top.value = word.alpha_top
-    dut.in_roots.value = ref.pack(roots(word.poly, word.fcr, word.nk))
-    dut.in_poisoned.value = word.poisoned
+    if _constants_driven != [word.constants]:
+        nk, red, poly, alpha_top, packed_roots, poisoned = word.constants
+        dut.in_nk.value = nk
+        dut.in_red.value = red
+        dut.in_poly.value = poly
+        dut.in_alpha_top.value = alpha_top
+        dut.in_roots.value = packed_roots
+        dut.in_poisoned.value = poisoned
+        _constants_driven[:] = [word.constants]
     dut.in_ctx_fill.value = word.ctx_fill
 
 
