@@ -767,14 +767,30 @@ The ``cbt_correct`` row was measured before its decision stage moved into
 has not been run since that split, so ``cbt_correct_decide`` has no row of
 its own yet.
 
-No test of the ``correct`` suite brings a word's last symbol while the
-outcome of the word before it is still held for the DMA's takes. In a copy
-of the RTL with the hold taken out of the decision stage's free flag, a
-deliberate test bug, all 20 tests passed at seed 1 on the simulator, so the
-checker's ``a_decide_when_free`` and ``a_one_word`` never met the case. The
-proof of ``cbt_correct:prove`` on that copy ended UNKNOWN, with
-``h_decision_state`` failed in the induction step, so ``make formal`` would
-fail on it.
+``test_last_symbol_while_held`` of the ``correct`` suite brings a word's
+last symbol while the outcome of the word before it is still held for the
+DMA's takes. It streams k = 1 words of RS(17,1) and RS(33,1) back to back,
+and the bench keeps every last byte waiting 120 cycles, then every last
+extrinsic symbol, with extrinsic and plain words in turn. The scoreboard
+checks every word's bytes, extrinsic symbols and outcome, and the test
+checks that no word's last symbol passed before the word ahead of it was
+decided. It counts the waits of a last symbol at a held stage through the
+hierarchy and requires one behind every word of the first half but the
+first, and one behind every extrinsic word of the second half. At seed 1 on
+the simulator (``make test SUITE=correct``) it saw 11 waits on the data
+output and 6 on the extrinsic output, and the suite passed all 21 tests.
+
+Before this test, in a copy of the RTL with the hold taken out of the
+decision stage's free flag (a deliberate test bug), the 20 tests of the
+suite all passed at seed 1, so ``a_decide_when_free`` and ``a_one_word``
+never met the case. The new test fails on that copy at seed 1. The first
+word to pass behind a held outcome fires ``a_one_word``, 11 outcomes sent
+ahead of their word's last byte fire ``a_outcome_after_data`` of the
+stream's checker, and the bench's cycle watchdog ends the test with words
+still in flight after 60,000 cycles. The proof of ``cbt_correct:prove`` on
+that copy ended UNKNOWN, with ``h_decision_state`` failed in the induction
+step, so ``make formal`` would fail on it as well. The fault is not a row of
+the mutant table.
 
 These arms were not reached and are not excluded:
 

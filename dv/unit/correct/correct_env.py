@@ -60,6 +60,7 @@ class Word:
     kes_cycle: int = None
     chien_cycle: int = None
     first_byte_cycle: int = None
+    outcome_cycle: int = None
     data: list = field(default_factory=list)
     ext: list = field(default_factory=list)
     ext_cycles: list = field(default_factory=list)
@@ -209,11 +210,14 @@ def expected(word):
 
 class Env:
     def __init__(self, dut, rng, dma_ready_rate=1.0, esc_ready_rate=1.0, solver_delay=None,
-                 ext_ready_rate=1.0):
+                 ext_ready_rate=1.0, dma_last_stall=0, ext_last_stall=0):
         self.dut = dut
         self.rng = rng
         self.dma_ready_rate = dma_ready_rate
         self.ext_ready_rate = ext_ready_rate
+        # Cycles each output keeps a word's last beat waiting before it takes it
+        self.last_stall = {"dma": dma_last_stall, "ext": ext_last_stall}
+        self.last_waited = {"dma": 0, "ext": 0}
         self.esc_ready_rate = esc_ready_rate
         self.solver_delay = solver_delay
         self.hold_kes = False
@@ -412,7 +416,7 @@ class Env:
         self.ret_pending = None
 
         # Output DMA
-        ready = int(self.rng.random() < self.dma_ready_rate)
+        ready = self.output_ready("dma", dma_valid and int(dut.dma_last.value), self.dma_ready_rate)
         dut.dma_ready.value = ready
         if dma_valid and ready:
             seq = int(dut.dma_seq.value)
@@ -424,7 +428,7 @@ class Env:
             word.data.append((int(dut.dma_byte.value), int(dut.dma_last.value)))
 
         # Extrinsic output
-        ready = int(self.rng.random() < self.ext_ready_rate)
+        ready = self.output_ready("ext", ext_valid and int(dut.ext_last.value), self.ext_ready_rate)
         dut.ext_ready.value = ready
         if ext_valid and ready:
             seq = int(dut.ext_seq.value)
@@ -444,6 +448,7 @@ class Env:
             assert matches, f"result for rob_idx {rob_idx} with no word waiting"
             word = min(matches, key=lambda w: w.seq)
             self.check_taken(word)
+            word.outcome_cycle = cycle
             word.outcomes.append(("rob", int(dut.rob_status.value), int(dut.rob_path.value),
                                   int(dut.rob_flags.value), int(dut.rob_corrected.value),
                                   int(dut.rob_erasures.value), int(dut.rob_erase_limit.value)))
@@ -466,6 +471,7 @@ class Env:
                 self.esc_waiting = None
                 word = self.words.get(payload[0])
                 assert word is not None, f"escalation of unknown sequence number {payload[0]}"
+                word.outcome_cycle = cycle
                 word.outcomes.append(("esc", payload[1], payload[2], payload[3], payload[6]))
                 word.esc_extra = (payload[4], payload[5])
         else:
@@ -523,6 +529,17 @@ class Env:
                 self.entry_word = None
         else:
             dut.hbuf_wr_en.value = 0
+
+    def output_ready(self, output, last_valid, rate):
+        """Ready of one output for the cycle. A last beat waits out the
+        output's stall first, and the rate applies after that."""
+        if last_valid and self.last_waited[output] < self.last_stall[output]:
+            self.last_waited[output] += 1
+            return 0
+        ready = int(self.rng.random() < rate)
+        if last_valid and ready:
+            self.last_waited[output] = 0
+        return ready
 
     def sample_ret_read(self):
         dut = self.dut

@@ -790,3 +790,90 @@ async def test_erasure_latency(dut):
     finish(env)
     for _, word in cases:
         assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), word.outcomes
+
+
+# Decision stage held for the output's takes
+
+LAST_STALL = 120
+HELD_CODES = [(0x1F5, 1, 17, 1), (0x187, 0, 33, 1)]
+
+
+class HoldProbe:
+    """Cycles in which a word's last symbol waits at the decision stage behind
+    a held outcome, and the waits counted by the output that owes a take."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycles = 0
+        self.waits = {"dma": 0, "ext": 0}
+        self.waiting = False
+
+    async def run(self):
+        correct = self.dut.u_correct
+        decide = correct.u_decide
+        while True:
+            await FallingEdge(self.dut.clk)
+            # With an item, its word and its root at hand, the offer is kept
+            # back only for a last symbol that finds the stage busy
+            ready = (int(correct.item_valid.value) and int(correct.word_valid.value)
+                     and not int(correct.root_wait.value))
+            waiting = bool(int(decide.hold_q.value) and ready and not int(correct.d_offer.value))
+            if waiting:
+                self.cycles += 1
+                if not self.waiting:
+                    if int(correct.data_wait_q.value):
+                        self.waits["dma"] += 1
+                    if int(correct.ext_wait_q.value):
+                        self.waits["ext"] += 1
+            self.waiting = waiting
+
+
+def held_word(code, rng, seq, kind, ext_en):
+    options = {"ext_en": ext_en, "beta": rng.randrange(128) if ext_en else 0}
+    if kind == "esc":
+        return build_word(code, rng, seq, code.t + 1, max_list=1, **options)
+    if kind == "failed":
+        return build_word(code, rng, seq, code.t + 2, max_list=0, **options)
+    return build_word(code, rng, seq, rng.randint(0, code.t), **options)
+
+
+@cocotb.test()
+async def test_last_symbol_while_held(dut):
+    """Back-to-back k = 1 words while the output DMA keeps every last byte,
+    and then every last extrinsic symbol, waiting for many cycles: the next
+    word's last symbol reaches the decision stage while the outcome before it
+    is still held, waits there, and every word decides right and in order."""
+    env, rng = await setup(dut, 37, dma_last_stall=LAST_STALL, solver_delay=0)
+    probe = HoldProbe(dut)
+    cocotb.start_soon(probe.run())
+    seq = Sequence()
+    codes = [code_for(*profile) for profile in HELD_CODES]
+    kinds = ["ok", "ok", "esc", "ok", "failed", "ok"]
+
+    # Last bytes held, extrinsic output free
+    first = [held_word(codes[i % 2], rng, seq(), kinds[i % len(kinds)], ext_en=(i % 3 == 1))
+             for i in range(12)]
+    await run_back_to_back(env, first)
+    dma_waits = probe.waits["dma"]
+    ext_before = probe.waits["ext"]
+
+    # Last extrinsic symbols held, extrinsic and plain words in turn
+    env.last_stall = {"dma": 0, "ext": LAST_STALL}
+    second = [held_word(codes[(i // 2) % 2], rng, seq(), kinds[i % len(kinds)], ext_en=(i % 2 == 0))
+              for i in range(12)]
+    await run_back_to_back(env, second)
+    ext_waits = probe.waits["ext"] - ext_before
+
+    words = first + second
+    dut._log.info("last symbols waiting on a held outcome: %d on the data output, %d on the "
+                  "extrinsic output, %d cycles", dma_waits, ext_waits, probe.cycles)
+    finish(env)
+    for before, after in zip(words, words[1:]):
+        assert after.credits[0] > before.outcome_cycle, \
+            f"word {after.seq} passed its last symbol before word {before.seq} decided"
+    assert {w.outcomes[0][0] for w in words} == {"rob", "esc"}
+    # Every k = 1 word behind another finds the stage held for the data
+    # output, and every plain word behind an extrinsic one for the extrinsic
+    # output
+    assert dma_waits >= len(first) - 1, f"only {dma_waits} waits behind a held last byte"
+    assert ext_waits >= len(second) // 2, f"only {ext_waits} waits behind a held last symbol"
