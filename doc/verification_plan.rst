@@ -1664,6 +1664,19 @@ from 392 s to 146 to 193 s, rob from 410 s to 242 s, combine from 334 s to
 178 s, syndrome from 240 s to 101 s and regs from 161 s to 42 s, and under
 Verilator with coverage engine from 865 s to 486 s.
 
+The top-level benches got the same treatment, again with every test's
+words, cycles and simulated time unchanged. The model builds its field
+tables by shift and reduce instead of through galois, whose kernel
+compiling cost about 7 s per process and 2 s per field, remembers the soft
+pass's result of each word for the rest of the process, and the reference
+codecs of the soft suites are built once per code in galois's pure-Python
+mode. The top bench's clock toggles in the simulator, its monitor writes an
+AXI output only when the value changes, and the consumer looks up its
+CONS_IDX history by bisection. On the loaded machine top_ext went from
+790 s to 372 s, top_soft from 816 s to 418 s, top_random_bus from 658 s to
+303 s, top_random from 653 s to 292 s and top_soft_corners from 434 s to
+196 s. What remains is mostly the simulator's own time.
+
 Random top-level tests
 ----------------------
 

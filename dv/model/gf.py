@@ -1,8 +1,7 @@
-"""GF(2^8) arithmetic on plain integers and NumPy arrays, tables taken from galois."""
+"""GF(2^8) arithmetic on plain integers and NumPy arrays."""
 
 from functools import lru_cache
 
-import galois
 import numpy as np
 
 ORDER = 256
@@ -24,14 +23,21 @@ class Field:
 
     def __init__(self, poly):
         self.poly = full_poly(poly)
-        if not galois.Poly.Int(self.poly).is_primitive():
-            raise ValueError(f"field polynomial 0x{self.poly:x} is not primitive")
-        self.galois = galois.GF(2**8, irreducible_poly=self.poly, primitive_element=2,
-                                verify=False)
 
-        powers = self.galois(2) ** np.arange(NONZERO)
+        # Powers of x by shift and reduce, without galois, whose compiled kernels
+        # take seconds in every process and for every new polynomial. The
+        # polynomial is primitive exactly when x reaches all 255 nonzero elements.
+        powers = []
+        value = 1
+        for _ in range(NONZERO):
+            powers.append(value)
+            value <<= 1
+            if value & 0x100:
+                value ^= self.poly
+        if value != 1 or len(set(powers)) != NONZERO:
+            raise ValueError(f"field polynomial 0x{self.poly:x} is not primitive")
         self.exp = np.zeros(2 * NONZERO, dtype=np.int64)
-        self.exp[:NONZERO] = np.asarray(powers, dtype=np.int64)
+        self.exp[:NONZERO] = powers
         self.exp[NONZERO:] = self.exp[:NONZERO]
         self.log = np.full(ORDER, -1, dtype=np.int64)
         self.log[self.exp[:NONZERO]] = np.arange(NONZERO)

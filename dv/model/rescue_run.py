@@ -33,9 +33,12 @@ LOCK_SHARE = 0.25
 LOCK_LONGEST = 64
 
 
-def reference_code(poly=POLY, fcr=FCR, n=N, k=K):
-    """galois codec of the mother code; shortened words go through it as they are."""
-    gf = galois.GF(2**8, irreducible_poly=poly)
+def reference_code(poly=POLY, fcr=FCR, n=N, k=K, compile=None):
+    """galois codec of the mother code; shortened words go through it as they are.
+
+    ``compile`` is galois's mode for the field, its default when None.
+    """
+    gf = galois.GF(2**8, irreducible_poly=poly, compile=compile)
     return galois.ReedSolomon(255, 255 - (n - k), c=fcr, field=gf, alpha=gf(2)), gf
 
 
@@ -58,9 +61,9 @@ def hard_symbols(llr):
     return ((llr < 0).astype(np.int64) << np.arange(8)).sum(axis=-1)
 
 
-def make_words(words, ebn0_db, seed, n=N, k=K):
+def make_words(words, ebn0_db, seed, n=N, k=K, compile=None):
     rng = np.random.default_rng(seed)
-    rs, gf = reference_code(n=n, k=k)
+    rs, gf = reference_code(n=n, k=k, compile=compile)
     messages = gf(rng.integers(0, 256, (words, k)))
     codewords = np.asarray(rs.encode(messages), dtype=np.int64)
     llr = channel(codewords, ebn0_db, rng, n=n, k=k)
@@ -96,10 +99,10 @@ def lock_loss(frames, seed=LOCK_SEED, depth=DEPTH, n=N):
     return flagged, garbage
 
 
-def make_lock_loss_words(words, ebn0_db, seed, lock_seed=LOCK_SEED, depth=DEPTH, n=N, k=K):
+def make_lock_loss_words(words, ebn0_db, seed, lock_seed=LOCK_SEED, depth=DEPTH, n=N, k=K, compile=None):
     """The words of make_words with lock-loss bursts: LLRs as sent, flagged beats per frame, erased mask."""
     frames = -(-words // depth)
-    rs, gf, codewords, llr = make_words(frames * depth, ebn0_db, seed, n=n, k=k)
+    rs, gf, codewords, llr = make_words(frames * depth, ebn0_db, seed, n=n, k=k, compile=compile)
     flagged, garbage = lock_loss(frames, lock_seed, depth, n)
     sent = llr.copy()
     erased = np.zeros((frames * depth, n), dtype=bool)

@@ -1,7 +1,8 @@
 """Bit-exact model of the soft pass (doc/soft_pass.rst)."""
 
+import copy
 import math
-from dataclasses import dataclass, field as dataclass_field
+from dataclasses import astuple, dataclass, field as dataclass_field
 
 import numpy as np
 
@@ -383,6 +384,12 @@ def constraint_list(code, rel, order, assignment, enc, instantiated):
     return out
 
 
+# binom_odd(a, r) by row r and column a, the same for every pass
+_X_MASK = np.array([[1 if binom_odd(a, r) else 0 for a in range(POLY_COEFFS)]
+                    for r in range(MAX_MULT + 1)], dtype=np.int64)
+_X_MASK.setflags(write=False)
+
+
 def _x_powers(gf, x, count):
     out = np.ones(count, dtype=np.int64)
     for a in range(1, count):
@@ -441,8 +448,7 @@ def interpolate(code, rel, order, assignment, enc, list_size):
     constraints = constraint_list(code, rel, order, assignment, enc, instantiated)
     limit = {j: base[j] + assignment.constraints for j in instantiated}
 
-    x_mask = np.array([[1 if binom_odd(a, r) else 0 for a in range(POLY_COEFFS)]
-                       for r in range(MAX_MULT + 1)], dtype=np.int64)
+    x_mask = _X_MASK
     pow_cache = {}
     pivots = 0
     for con in constraints:
@@ -742,3 +748,24 @@ def soft_decode(llr, prof, hard_syndromes=None):
     corrected = int(np.count_nonzero(released[0] != hard))
     return SoftResult("OK", [int(v) for v in released[0]], trace[-1].list_size, passes,
                       corrected, trace)
+
+
+# results by word and profile for the rest of the process
+_decoded = {}
+
+
+def soft_decode_memo(llr, prof, hard_syndromes=None):
+    """soft_decode, answered from memory for a word and profile seen before in this process.
+
+    Benches decode a word when they choose it and again when it passes the
+    model, and the soft pass is the model's slowest step. Each caller gets its
+    own copy. Probes that patch this module call soft_decode, which never reads
+    the memory.
+    """
+    prof = Profile.coerce(prof)
+    llr = np.asarray(llr, dtype=np.int64)
+    syndromes = None if hard_syndromes is None else tuple(int(v) for v in hard_syndromes)
+    key = (llr.shape, llr.tobytes(), astuple(prof), syndromes)
+    if key not in _decoded:
+        _decoded[key] = soft_decode(llr, prof, hard_syndromes)
+    return copy.deepcopy(_decoded[key])

@@ -355,7 +355,7 @@ class TopModel:
 
     def _escalate(self, word):
         """A complete, unpoisoned word that is not final OK, of a profile with MAX_LIST >= 1."""
-        from .soft_pass import soft_decode
+        from .soft_pass import soft_decode_memo
         profile = word.profile
         record = word.record
         word.escalated = True
@@ -367,7 +367,7 @@ class TopModel:
             self.mark_timeout(word)
             return
         self._handed(word, True)
-        result = soft_decode(word.llrs, self.soft_profile(profile), word.result.syndromes)
+        result = soft_decode_memo(word.llrs, self.soft_profile(profile), word.result.syndromes)
         word.soft = result
         word.outcome = "soft"
         record.path = PATH_SOFT

@@ -1,5 +1,7 @@
 """Random profiles, frames, consumer, commits and bus faults for the long random top-level runs."""
 
+from bisect import bisect_right
+
 import cocotb
 import numpy as np
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -257,6 +259,7 @@ class Consumer:
         self.rng = rng
         self.mode = "fast"
         self.history = [(0, 0)]
+        self.history_cycles = [0]
         self.stop_requested = False
         self.task = None
 
@@ -271,11 +274,9 @@ class Consumer:
         self.task = None
 
     def cons_at(self, cycle):
-        value = 0
-        for when, written in self.history:
-            if when <= cycle:
-                value = written
-        return value
+        # history is in cycle order, so the last write at or before the cycle is found by bisection
+        index = bisect_right(self.history_cycles, cycle)
+        return self.history[index - 1][1] if index else 0
 
     def answered(self):
         """Records that advanced PROD_IDX: those answered OKAY before the first error response."""
@@ -304,9 +305,11 @@ class Consumer:
     async def write(self, value):
         await self.bench.write(CONS_IDX, value & 0xFFFFFFFF)
         self.history.append((self.bench.cycle, value & 0xFFFFFFFF))
+        self.history_cycles.append(self.bench.cycle)
 
     def reset(self):
         self.history = [(0, 0)]
+        self.history_cycles = [0]
 
 
 def check_issue_window(bench, consumer):

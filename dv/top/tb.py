@@ -150,6 +150,9 @@ class PortMonitor:
         self.enc_in = []
         self.enc_out = []
         self.soft_cycles = []
+        # the subordinate's outputs and the values last written to them
+        self.pins = {name: getattr(dut, f"m_axi_{name}") for name in ("awready", "wready", "bvalid", "bid", "bresp")}
+        self.driven = {}
         self.reset_state()
 
     def reset_state(self):
@@ -188,7 +191,9 @@ class PortMonitor:
                 if int(o_valid.value) and int(o_ready.value):
                     self.last_progress = cycle
                     self.enc_out.append((int(dut.m_axis_enc_tdata.value), bool(int(dut.m_axis_enc_tlast.value)), cycle))
-                self._axi_sample(cycle, int(aw_valid.value), int(w_valid.value), int(b_ready.value))
+                # a valid or ready is read only while its partner is driven high
+                self._axi_sample(cycle, self.aw_ready and int(aw_valid.value), self.w_ready and int(w_valid.value),
+                                 self.b_valid and int(b_ready.value))
             self._axi_drive(cycle)
 
     def _axi_sample(self, cycle, aw_valid, w_valid, b_ready):
@@ -230,7 +235,6 @@ class PortMonitor:
                     callback(burst)
 
     def _axi_drive(self, cycle):
-        dut = self.dut
         if self.bench.in_reset:
             self.aw_ready = self.w_ready = self.b_valid = 0
         else:
@@ -240,12 +244,19 @@ class PortMonitor:
             if self.b_busy is None and self.b_queue and self.b_queue[0][0] <= cycle and not held \
                     and not self.b_stall.stalled(cycle):
                 self.b_busy = self.b_queue.pop(0)[1]
-                dut.m_axi_bresp.value = self.b_busy.response
+                self._drive("bresp", self.b_busy.response)
             self.b_valid = 1 if self.b_busy is not None else 0
-        dut.m_axi_awready.value = self.aw_ready
-        dut.m_axi_wready.value = self.w_ready
-        dut.m_axi_bvalid.value = self.b_valid
-        dut.m_axi_bid.value = 0
+        self._drive("awready", self.aw_ready)
+        self._drive("wready", self.w_ready)
+        self._drive("bvalid", self.b_valid)
+        self._drive("bid", 0)
+
+    def _drive(self, name, value):
+        # A write costs a simulator callback, so an output is written only when it changes.
+        # Nothing else drives these inputs after start().
+        if self.driven.get(name) != value:
+            self.pins[name].value = value
+            self.driven[name] = value
 
 
 # Bench
@@ -322,7 +333,8 @@ class Bench:
         await Timer(1, "ns")
         dut.rst_n.value = 0
         await Timer(1, "ns")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1).start())
+        # The simulator toggles the clock itself, not a Python task twice a cycle.
+        Clock(dut.clk, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2 + 1, impl="gpi").start()
         await Timer(1, "ns")
         self.soft = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis_soft"), dut.clk, dut.rst_n,
                                     reset_active_level=False, byte_size=48)

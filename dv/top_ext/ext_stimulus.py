@@ -14,7 +14,7 @@ from model import channel, extrinsic  # noqa: E402
 from model import hard as hard_decoder  # noqa: E402
 from model.field import field  # noqa: E402
 from model.profiles import CompiledProfile  # noqa: E402
-from model.soft_pass import soft_decode  # noqa: E402
+from model.soft_pass import soft_decode_memo  # noqa: E402
 from model.top_model import frame_beats  # noqa: E402
 
 from codes import encode  # noqa: E402
@@ -139,7 +139,7 @@ def classify(fields, llrs, screen=SCREEN):
         if outcome.status == "OK":
             outcome.values = extrinsic.hard_extrinsic(llrs, result.word, fields.beta)
         return outcome
-    soft = soft_decode(llrs, soft_profile(fields), result.syndromes)
+    soft = soft_decode_memo(llrs, soft_profile(fields), result.syndromes)
     outcome.status = soft.status
     outcome.list_size = soft.list_size
     outcome.reused = any(entry.reused for entry in soft.trace)

@@ -8,6 +8,7 @@ This module keeps the soft-path tests' names for it and their helpers.
 """
 
 import sys
+from functools import lru_cache
 from pathlib import Path
 
 TOP_DIR = Path(__file__).resolve().parents[1] / "top"
@@ -24,6 +25,11 @@ from tb import Bench, burst_message  # noqa: E402,F401
 
 WATCHDOG = tb.WATCHDOG
 
+# galois runs in pure Python here. Compiling its kernels takes longer in every
+# process than the few hundred words a test encodes or checks, and the results
+# are the same.
+GALOIS_COMPILE = "python-calculate"
+
 
 class SoftBench(Bench):
     """The dv/top bench, which has the soft engines in its model."""
@@ -33,6 +39,15 @@ async def start_soft_bench(dut, **options):
     bench = SoftBench(dut, **options)
     await bench.start()
     return bench
+
+
+@lru_cache(maxsize=None)
+def reference_code(poly, fcr, n, k):
+    """galois codec of the mother code of RS(n, k), for checks that do not use the model."""
+    import galois
+
+    gf = galois.GF(2**8, irreducible_poly=0x100 | poly, compile=GALOIS_COMPILE)
+    return galois.ReedSolomon(255, 255 - (n - k), c=fcr, field=gf, alpha=gf(2)), gf
 
 
 def escalated(bench):

@@ -18,11 +18,10 @@ from model.hard import PATH_HARD, STATUS_OK
 from model.profiles import CompiledProfile, ProfileFields
 from model.records import FLAG_SCREENED
 from model.top_model import frame_beats
-from soft_bench import WATCHDOG, escalated, soft_path, start_soft_bench, timed_out, wait_cycles
+from soft_bench import (GALOIS_COMPILE, WATCHDOG, escalated, reference_code, soft_path, start_soft_bench,
+                        timed_out, wait_cycles)
 from stimulus import faded, miscorrection, planted, reliability_metric
 from tb import CONS_IDX, standard_setup
-
-import galois
 
 # use case 1: RS(40,32) with x^8 + x^4 + x^3 + x^2 + 1 and fcr 1, as doc/soft_pass.rst, Measured rescue
 RESCUE_WORDS = int(os.environ.get("CBT_RESCUE_WORDS", "480"))    # 4000 for the full run
@@ -40,9 +39,7 @@ QUEUE_DEPTH = 8
 
 
 def reference(fields):
-    gf = galois.GF(2**8, irreducible_poly=0x100 | fields.poly)
-    rs = galois.ReedSolomon(255, 255 - (fields.n - fields.k), c=fields.fcr, field=gf, alpha=gf(2))
-    return rs, gf
+    return reference_code(fields.poly, fields.fcr, fields.n, fields.k)
 
 
 def zero_syndromes(rs, gf, word, n):
@@ -83,7 +80,7 @@ async def run_rescue(dut, fields, third_required):
     await standard_setup(bench, {1: fields})
     words = math.ceil(RESCUE_WORDS / fields.depth) * fields.depth
     # galois encoder, BPSK over AWGN, 6-bit LLRs at 0.5 nat per LSB (soft_pass.rst, LLR scale)
-    _, _, codewords, llrs = rescue_run.make_words(words, RESCUE_EBN0_DB, RESCUE_SEED)
+    _, _, codewords, llrs = rescue_run.make_words(words, RESCUE_EBN0_DB, RESCUE_SEED, compile=GALOIS_COMPILE)
     send_words(bench, 1, fields, list(llrs))
     await bench.drain(bound=20000)
 
@@ -136,7 +133,7 @@ async def test_rescue_rs40_32_lock_loss(dut):
     await standard_setup(bench, {1: fields})
     bench.check(bench.model.screen_threshold == rescue_run.SCREEN_THR, "SCREEN_THR differs from the figure's")
     _, _, codewords, sent, flagged, erased = rescue_run.make_lock_loss_words(RESCUE_WORDS, RESCUE_EBN0_DB,
-                                                                             RESCUE_SEED)
+                                                                             RESCUE_SEED, compile=GALOIS_COMPILE)
     depth = fields.depth
     for frame, beats in enumerate(flagged):
         bench.send_beats(frame_beats(list(sent[frame * depth:(frame + 1) * depth]), tag=frame & 0xFFFF, profile=1,

@@ -4,7 +4,6 @@ import sys
 from pathlib import Path
 
 import cocotb
-import galois
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top_soft"))
@@ -16,7 +15,7 @@ from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK  # noqa: E
 from model.profiles import ProfileFields  # noqa: E402
 from model.records import FLAG_SCREENED  # noqa: E402
 from model.top_model import frame_beats  # noqa: E402
-from soft_bench import escalated, start_soft_bench  # noqa: E402
+from soft_bench import escalated, reference_code, start_soft_bench  # noqa: E402
 from stimulus import message, planted  # noqa: E402
 from tb import standard_setup  # noqa: E402
 
@@ -36,8 +35,7 @@ PROBE_DECIDING_REPEAT = pass_probe.FIRST["repeated_root_decides"]
 
 
 def is_codeword(fields, word):
-    gf = galois.GF(2**8, irreducible_poly=0x100 | fields.poly)
-    rs = galois.ReedSolomon(255, 255 - (fields.n - fields.k), c=fields.fcr, field=gf, alpha=gf(2))
+    rs, gf = reference_code(fields.poly, fields.fcr, fields.n, fields.k)
     padded = np.concatenate([np.zeros(255 - fields.n, dtype=np.int64), np.asarray(word, dtype=np.int64)])
     return not rs.detect(gf(padded))
 
