@@ -1501,6 +1501,16 @@ extrinsic output. The worst hold slack is again +16.0 ps, now at a removal
 check alone, and the data paths have +19.3 ps. The remaining units were
 not laid out again.
 
+The correction stream's decision stage later moved into a module of its
+own, ``cbt_correct_decide``, which ``cbt_correct`` holds, with no change at
+``cbt_correct``'s ports. ``make pnr UNIT=cbt_correct SYNTH_THREADS=2
+PNR_CORES=2`` on the split RTL gives 21,384 cells in synthesis, as before,
++722.4 ps of setup slack at the slow corner, +19.2 ps of hold and +34.6 ps
+of removal slack at the fast corner, no DRC violation and no open net, and
+its final netlist was proven equal to the new RTL. The same netlist was
+also proven equal to the RTL before the split by hand, and a planted
+change in a copy of the old RTL made that check fail.
+
 Not run
 -------
 
