@@ -82,9 +82,19 @@ module cbt_dma_pack
   assign pack_dma_word_done = word_done;
 
   // Beat assembly
+  // Lanes past a word's last byte are written as zeros. They are never
+  // strobed, but the queue's parity covers them, and a lane that no word has
+  // written since reset would leave the parity of the last beat unknown.
   always_comb begin
-    beat_data = lanes_q;
-    beat_data[lane] = src_pack_byte;
+    for (int byte_lane = 0; byte_lane < LANES; byte_lane++) begin
+      if (LANE_W'(byte_lane) == lane) begin
+        beat_data[byte_lane] = src_pack_byte;
+      end else if (src_pack_last && (LANE_W'(byte_lane) > lane)) begin
+        beat_data[byte_lane] = '0;
+      end else begin
+        beat_data[byte_lane] = lanes_q[byte_lane];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
