@@ -15,6 +15,4 @@ SIMS = ["poppy"]
 GATE_LEVEL = True
 ON_REQUEST = True
 TIMEOUT_S = 7200
-# The netlist drives X on m_axi_wdata in a write beat of the engine's release,
-# which the bench cannot read (doc/implementation.rst, Gate-level simulation)
-KNOWN_FAIL = ["test_rs24_12_soft_extrinsic"]
+KNOWN_FAIL = []

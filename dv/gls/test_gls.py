@@ -48,6 +48,29 @@ def unknown_outputs(dut):
     return [name for name in CONTROL_OUTPUTS if unknown_bits(getattr(dut, name))]
 
 
+def unknown_lanes(value):
+    """Byte lanes of a bus value that hold a bit other than 0 or 1, lane 0 being the low byte."""
+    text = str(value)[::-1]
+    return [lane for lane in range(len(text) // 8) if any(bit not in "01" for bit in text[8 * lane:8 * lane + 8])]
+
+
+async def log_write_beats(dut):
+    """Log every W beat in the cycle before the edge that takes it, with its strobes and unknown lanes.
+
+    A beat is logged even when the bench stops on it at that edge.
+    """
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if str(dut.m_axi_wvalid.value) != "1" or str(dut.m_axi_wready.value) != "1":
+            continue
+        lanes = unknown_lanes(dut.m_axi_wdata.value)
+        dut._log.info("W beat: wstrb %s, wlast %s, X in lanes %s", dut.m_axi_wstrb.value, dut.m_axi_wlast.value,
+                      lanes or "none")
+        if lanes:
+            dut._log.warning("wdata %s", dut.m_axi_wdata.value)
+
+
 def raised_outputs(dut):
     return [name for name in CONTROL_OUTPUTS if str(getattr(dut, name).value) != "0"]
 
@@ -226,6 +249,7 @@ async def test_rs24_16_depth2_erasures(dut):
 @cocotb.test()
 async def test_rs24_12_soft_extrinsic(dut):
     bench = await start_bench(dut)
+    cocotb.start_soon(log_write_beats(dut))
 
     fields = ProfileFields(poly=0x4D, fcr=1, n=24, k=12, depth=1, budget=640, max_list=1, stop_rule=0,
                            ext_en=1, beta=20)
