@@ -1100,7 +1100,10 @@ own in ``dv/top_soft_corners``:
    * - ``rob``
      - every test of ``dv/unit/rob/test_rob.py`` except those of
        ``rob_ext`` and ``rob_flush``, so ``test_ext_class_order`` stays here
-       with its mutant rows
+       with its mutant rows. Among them ``test_pack_zeroed_lanes`` sends a
+       12-byte word after a 32-byte word from one source and reads the
+       packer's queue RAM by hierarchy to check that lanes 12 to 15 of the
+       stored last beat are zero and that the packer's parity error stays low
    * - ``rob_ext``
      - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
        ``test_ext_record_slverr_restart``, ``test_ext_window``,

@@ -262,6 +262,53 @@ async def test_parity_error(dut):
 
 
 @cocotb.test()
+async def test_pack_zeroed_lanes(dut):
+    """A word of 12 bytes after one of 32 from the same source: the stored last beat of the second
+    word has zeros in lanes 12 to 15, and the packer reports no parity error."""
+    env = await started(dut)
+    env.hard_delay = (0, 0)
+    pack = dut.u_dma.g_src[0].u_pack
+    memory = pack.u_queue_ram.mem
+
+    # Nonzero bytes 28 to 31 of the first word, which sit in the lanes that
+    # the second word's last beat must clear
+    first = hard_word(env, 32)
+    first.hard_data = bytes(env.rng.randint(1, 255) for _ in range(32))
+    second = hard_word(env, 12)
+    env.add_word(first)
+    env.add_word(second)
+
+    parity_cycles = []
+
+    def watch_parity():
+        value = pack.pack_dma_parity_error.value
+        if not value.is_resolvable or int(value):
+            parity_cycles.append((env.cycle, str(value)))
+        return False
+
+    # The records and data are checked as they go out, and the counts at the end
+    await env.run(until=lambda: watch_parity() or env.all_done(), limit=20000)
+    await env.run(cycles=20, until=watch_parity)
+    env.final_checks()
+
+    check(first.write_cycles[0] < second.write_cycles[0], "the 12-byte word reached source 0 first")
+    check(int(pack.write_slot_q.value) == 2, "source 0 did not fill exactly slots 0 and 1")
+    check(not parity_cycles, f"packer parity error in cycles {parity_cycles[:4]}")
+
+    # Slot 1, beat 0, parity in bit 128
+    entry = memory[16].value
+    check(entry.is_resolvable, f"stored last beat of the 12-byte word is not known: {entry}")
+    stored = int(entry)
+    data = stored & ((1 << 128) - 1)
+    for lane in range(16):
+        got = (data >> (8 * lane)) & 0xFF
+        want = second.hard_data[lane] if lane < 12 else 0
+        check(got == want, f"stored last beat lane {lane}: {got:#04x}, expected {want:#04x}")
+    check(stored >> 128 == bin(data).count("1") % 2, "stored parity bit does not match the beat")
+    check(env.counts["parity_error"] == 0, f"{env.counts['parity_error']} parity errors at the output")
+
+
+@cocotb.test()
 async def test_alloc_full(dut):
     """64 words in flight fill the reorder buffer; the 65th waits for the first record's OKAY."""
     env = await started(dut)
