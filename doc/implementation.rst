@@ -501,6 +501,53 @@ search's powers had 538.4 ps, the tuser path to tready 503.3 ps and ingest's
 assigner's queue, at +480.0 ps, which is one run, and earlier runs spread by
 about 100 ps.
 
+Two changes followed on the way to the release. The correction stream's
+decision stage moved into ``cbt_correct_decide``, and the output DMA's byte
+packer now writes zeros to its queue in the lanes past a word's last byte
+(see Gate-level simulation). ``make synth SYNTH_THREADS=4`` on that final
+RTL took 993 s of wall time. The layout of ``cbt_out_dma`` ran beside it
+for the first 13 minutes, and other work shared the machine, at a load
+average between 1.6 and 16.8 (one-minute figure, sampled every 30 s). The
+run met the clock with no endpoint below the aim.
+
+=================================  ========================
+Figure                             Final RTL
+=================================  ========================
+Cells                              1,135,714
+Area                               216,925.6 um\ :sup:`2`
+Flops                              202,453
+Macros                             194
+Worst slack (setup, SS)            +477.1 ps
+Total negative slack               0 ps
+Endpoints below 312 ps             0
+Unconstrained endpoints            0
+Timing met                         yes
+=================================  ========================
+
+These are the two units that the changes touched, from ``units.txt``:
+
+=============================================  =========  ===================  ========  ======
+Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
+=============================================  =========  ===================  ========  ======
+``u_correct``                                  19,816     4,450.8              4,263     4
+``u_correct/u_decide``                         2,187      385.9                815       0
+``u_out_dma``                                  22,496     8,064.5              6,111     18
+=============================================  =========  ===================  ========  ======
+
+The worst path runs from ``s_axis_soft_tuser[20]`` to ingest's
+``column_q[1]`` through 20 cells, with +477.1 ps after the 940 ps input
+budget. The worst register-to-register paths are the soft sorter's
+histogram writes (``u_sort/u_hist_ram/mem`` from ``bin_b_q``, +526.9 ps in
+each engine). The tuser path to ``s_axis_soft_tready`` has 542.0 ps, the
+Chien search's powers 665.2 ps and the multiplicity assigner's queue, the
+worst of the previous run at +480.0 ps, 705.8 ps. Neither change touches
+ingest, the sorter or the assigner, so these moves are the spread between
+runs that small RTL changes cause. The correction stream's worst register
+has 749.1 ps and the output DMA's 806.1 ps (``flops.txt``). The tool's
+estimate of the layout calls the clock met with 42 ps to spare, against
+140 ps in the previous run, with its latest path in the interpolation
+engine, from ``u_weight`` into ``memory_q``.
+
 Gate-level simulation
 ---------------------
 
@@ -615,22 +662,61 @@ counters were equal to the model, with 9 erased symbols, 2 words with
 erasures and 1 word over ``ERASE_MAX``. It took 878 s of the 1,987 s
 of wall time.
 
-``test_rs24_12_soft_extrinsic`` failed on the netlist, and it is listed as
-a known issue of the suite. The hard path's data and extrinsic writes went
-through, and then the bench stopped at 4,833 ns into the test, because
-``m_axi_wdata`` held X in a beat that was accepted. A second run of the test
-alone with one thread stopped the same way at 4,918 ns. On the RTL the
-engine's data write of this word is issued at about 4,850 ns, its two
-extrinsic bursts follow up to about 4,910 ns and the record at 4,940 ns, so
-the X falls in the engine's release. We have not yet found which beat it is,
-whether its X lanes are strobed, or whether it is a fault of the netlist or
-X pessimism of the cell models. The bench converts the whole of
-``m_axi_wdata`` to an integer, so X on lanes whose strobe is low would stop
-it as well. The engines' extrinsic release therefore has still not been
-shown on the netlist.
+``test_rs24_12_soft_extrinsic`` failed on that netlist. The hard path's
+data and extrinsic writes went through, and then the bench stopped at
+4,833 ns into the test, because ``m_axi_wdata`` held X in a beat that was
+accepted. A second run of the test alone with one thread stopped the same
+way at 4,918 ns. On the RTL the engine's data write of this word is issued
+at about 4,850 ns, its two extrinsic bursts follow up to about 4,910 ns and
+the record at 4,940 ns, so the X fell in the engine's release.
 
 The three older tests were not run again on this netlist. The reset test
 passed in a run that was stopped during the decode test to free its core.
+
+The X came from the output DMA's byte packer (``cbt_dma_pack``). When k is
+not a multiple of 16, the packer filled the lanes past a word's last byte
+from its lane register, and no word had written those lanes since reset.
+They are never strobed, but the queue RAM's parity covers them, so the
+parity check of the last beat turned them into an unknown poisoned flag of
+the record, which the netlist then passed into ``STATUS``, ``EXT_VALID``
+and ``CORRECTED``. The RTL runs start every register from a random
+two-state value, so they could not show it. In silicon the parity agrees
+with whatever the lanes hold, so no wrong record reached the ports. The
+packer now writes zeros in those lanes, and the ports are unchanged,
+because the lanes already left as zeros with their strobes off.
+
+On the netlist of the final RTL (1,135,714 cells, from the ``make synth``
+run under Erasure flags) ``make gls GLS_THREADS=2`` passed all five tests in
+3,392 s of wall time. A CI run and other work shared the machine, at a load
+average between 1.2 and 20.6 over the run.
+
+==================================  ======  ========  ============  ==================================
+Test                                Result  Wall      Load average  Notes
+==================================  ======  ========  ============  ==================================
+``test_reset_from_unknown_state``   pass    46 s      1.7           ``ID`` read with one wait state,
+                                                                    control outputs known from the
+                                                                    first cycle after ``rst_n``
+                                                                    rises, 60 bits of
+                                                                    ``m_axi_awaddr``, all 128 of
+                                                                    ``m_axi_wdata`` and all 8 of
+                                                                    ``m_axis_enc_tdata`` X in reset
+``test_rs40_32_depth2_decoded``     pass    1,000 s   2.1 to 20.6
+``test_rs40_32_depth2_extrinsic``   pass    587 s     9.0 to 10.0   2 records with ``EXT_VALID``,
+                                                                    2 slots compared, 6 extrinsic
+                                                                    bursts
+``test_rs24_16_depth2_erasures``    pass    485 s     7.6 to 9.9
+``test_rs24_12_soft_extrinsic``     pass    1,245 s   1.2 to 14.3   1 record with ``EXT_VALID``,
+                                                                    1 slot compared, 2 whole
+                                                                    extrinsic writes, no X in any
+                                                                    lane of the 27 accepted W beats
+==================================  ======  ========  ============  ==================================
+
+The wall times are those that cocotb reports for each test, and the load
+is the one-minute figure sampled every 30 s while each test ran. The
+engine's release of ``test_rs24_12_soft_extrinsic`` now runs on the
+netlist. Its data write ends in a beat whose strobes leave lanes 12 to 15
+off, as the hard path's does, and the test logs every accepted beat with
+the lanes that hold X, of which there were none.
 
 Before the netlist runs, both new tests passed on the RTL (seeds 1, 2 and
 3). Each also failed on the RTL with a planted bug in a copy of the tree,
@@ -1510,6 +1596,48 @@ of removal slack at the fast corner, no DRC violation and no open net, and
 its final netlist was proven equal to the new RTL. The same netlist was
 also proven equal to the RTL before the split by hand, and a planted
 change in a copy of the old RTL made that check fail.
+
+The output DMA changed once more when its byte packer began to write zeros
+in the lanes past a word's last byte, with no change at its ports. We laid
+``cbt_out_dma`` out again on the final RTL with ``make pnr UNIT=cbt_out_dma
+SYNTH_THREADS=4 PNR_CORES=4``, beside the block synthesis with 4 threads
+and other work, at a load average between 8.4 and 16.8. It passes. The
+target took 767 s of wall time, 679 s of it in the flow.
+
+=================================  ==========================================
+Figure                             Final RTL
+=================================  ==========================================
+Cells (netlist)                    24,522
+Cells (routed)                     33,776
+Area                               8,800.7 um\ :sup:`2`
+Setup WNS, WC                      +422.0 ps (``cons_idx[0]`` to
+                                   ``data_distance_q[31]``)
+Setup TNS, WC                      0.0 ps
+Recovery, WC                       +1,711.6 ps
+Hold WNS, BC                       +19.0 ps (``data_head_rob_idx_q[5]`` to
+                                   itself)
+Hold TNS, BC                       0.0 ps
+Removal, BC                        +42.4 ps (``rst_n`` to
+                                   ``g_src[2].u_pack.queued_q[2]``)
+Clock latency, BC                  92.8 to 216.5 ps
+Clock latency, WC                  168.7 to 399.3 ps
+Hold buffers, CTS and GRT          669 and 20
+Nets routed and open               31,131 and 0
+DRC violations                     0
+Antenna violations                 0 (no rules in the PDK)
+Equivalence                        proven (exit 0)
+=================================  ==========================================
+
+The unit's own synthesis gave +213.9 ps and left 11 endpoints in four
+groups below the 312 ps aim, all from the ``cons_idx`` input to the
+distance registers (``rec_distance_q``, ``entry_distance_q``,
+``data_distance_q`` and ``u_ext_queue/distance_q``), which are timed there
+from the ideal clock with the full 940 ps input budget. After layout the
+same input leads the setup report with +422.0 ps. The worst hold slack is
+now on a data path, and removal has moved from +16.0 ps to +42.4 ps. The
+routed design grew from 33,197 to 33,776 cells. The hold repair inserted
+669 buffers after the clock tree and 20 after the global route, where the
+previous run inserted 648 and 117.
 
 Not run
 -------
