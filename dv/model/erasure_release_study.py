@@ -23,7 +23,7 @@ from model.profiles import CompiledProfile, ProfileFields  # noqa: E402
 from model.soft_pass import reliability_metric, soft_decode  # noqa: E402
 from model.top_model import TopModel  # noqa: E402
 
-from erase_stimulus import FramePlan, reach  # noqa: E402  (puts dv/top on the path)
+from erase_stimulus import FramePlan, late_lock_frame, reach  # noqa: E402  (puts dv/top on the path)
 
 RESET_SCREEN_THR = 0x18
 
@@ -176,19 +176,10 @@ def stored(plan, cw):
 
 
 def late_lock_words(fields, rng, f, wrong, magnitude):
-    """One frame of test_erase_wrong_word's late_lock_frame: f flagged symbols per word, then ``wrong``
-    unflagged symbols of garbage. Returns (codeword, stored LLRs, garbage positions) per word."""
-    plan = FramePlan(fields, rng)
-    depth = fields.depth
-    plan.llrs = [channel.clean_llrs(c, magnitude) for c in plan.codewords]
-    start = int(rng.integers(0, depth * (fields.n - f - wrong) + 1))
-    start -= start % depth
-    plan.erase_burst(start, depth * f)
-    garbage = [[] for _ in range(depth)]
-    for beat in range(start + depth * f, start + depth * (f + wrong)):
-        plan.llrs[beat % depth][beat // depth] = rng.integers(-32, 32, 8)
-        garbage[beat % depth].append(beat // depth)
-    return [(plan.codewords[cw], stored(plan, cw), garbage[cw]) for cw in range(depth)]
+    """One frame of the wrong-word test's late lock. Returns (codeword, stored LLRs, garbage positions)
+    per word."""
+    plan, garbage = late_lock_frame(fields, rng, f, wrong, magnitude)
+    return [(plan.codewords[cw], stored(plan, cw), garbage[cw]) for cw in range(fields.depth)]
 
 
 def late_lock_job(args):

@@ -85,6 +85,23 @@ class FramePlan:
         bench.send_beats(self.beats(tag=tag, index=index))
 
 
+def late_lock_frame(fields, rng, f, wrong, magnitude):
+    """A lock loss that erases f symbols of every word, and a lock detector ``wrong`` symbols late: the next
+    ``wrong`` symbols of each word carry garbage LLRs without the flag. Returns the plan and the garbage
+    positions of each word."""
+    plan = FramePlan(fields, rng)
+    depth = fields.depth
+    plan.llrs = [channel.clean_llrs(c, magnitude) for c in plan.codewords]
+    start = int(rng.integers(0, depth * (fields.n - f - wrong) + 1))
+    start -= start % depth
+    plan.erase_burst(start, depth * f)
+    garbage = [[] for _ in range(depth)]
+    for beat in range(start + depth * f, start + depth * (f + wrong)):
+        plan.llrs[beat % depth][beat // depth] = rng.integers(-32, 32, 8)
+        garbage[beat % depth].append(beat // depth)
+    return plan, garbage
+
+
 def counts_by_symbols(plan, counts, start=None):
     """Each codeword cw gets counts[cw] erasures on consecutive symbols from one start symbol, which is
     one lock loss whose edges fall at different codewords of the interleave."""

@@ -10,8 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top_soft"))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "top_erase"))
 
 import soft_bench  # noqa: E402,F401  (puts dv/top on the path)
-from erase_stimulus import FramePlan, released  # noqa: E402
-from model import channel  # noqa: E402
+from erase_stimulus import late_lock_frame, released  # noqa: E402
 from model.hard import PATH_HARD, STATUS_FAILED, STATUS_OK  # noqa: E402
 from model.profiles import ProfileFields  # noqa: E402
 from soft_bench import start_soft_bench  # noqa: E402
@@ -24,20 +23,6 @@ RULE_B = RULE_A.with_(stop_rule=1)
 PROFILES = {2: RULE_A, 3: RULE_B}
 
 
-def late_lock_frame(fields, rng, f, wrong, magnitude):
-    """A lock loss that erases f symbols of every word, and a lock detector ``wrong`` symbols late: the next
-    ``wrong`` symbols of each word carry garbage LLRs without the flag."""
-    plan = FramePlan(fields, rng)
-    depth = fields.depth
-    plan.llrs = [channel.clean_llrs(c, magnitude) for c in plan.codewords]
-    start = int(rng.integers(0, depth * (fields.n - f - wrong) + 1))
-    start -= start % depth
-    plan.erase_burst(start, depth * f)
-    for beat in range(start + depth * f, start + depth * (f + wrong)):
-        plan.llrs[beat % depth][beat // depth] = rng.integers(-32, 32, 8)
-    return plan
-
-
 async def run_wrong_words(dut, cases, repeats):
     bench = await start_soft_bench(dut, soft_pause=0.1, stall=0.05)
     await standard_setup(bench, PROFILES)
@@ -47,7 +32,7 @@ async def run_wrong_words(dut, cases, repeats):
         for f, wrong in cases:
             index = 2 + number % 2
             fields = PROFILES[index]
-            plan = late_lock_frame(fields, rng, f, wrong, (20, 31)[number // 2 % 2])
+            plan, _ = late_lock_frame(fields, rng, f, wrong, (20, 31)[number // 2 % 2])
             plan.send(bench, tag=len(sent), index=index)
             sent += [(f, wrong, c, llrs) for c, llrs in zip(plan.codewords, plan.llrs)]
     await bench.drain(bound=40000)
