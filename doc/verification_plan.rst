@@ -1647,8 +1647,7 @@ build times and 2,080 s with the builds a third shorter, or about 2,330 s
 (2,075 s to 2,092 s for 2 to 5 coverage slots), because every slot stays
 busy. The half hour needs the sum of the suite times on both simulators cut
 by about another 4,000 s, which only shorter tests can give, since ``make
-test`` alone is 7,876 s of it. ``.ci/run`` has not been run with these
-changes.
+test`` alone is 7,876 s of it. The measured runs follow below.
 
 The slowest unit benches were then made cheaper, with every test, check and
 simulated time unchanged (the bench log lines of engine, engine_faults, rob,
@@ -1679,6 +1678,45 @@ CONS_IDX history by bisection. On the loaded machine top_ext went from
 790 s to 372 s, top_soft from 816 s to 418 s, top_random_bus from 658 s to
 303 s, top_random from 653 s to 292 s and top_soft_corners from 434 s to
 196 s. What remains is mostly the simulator's own time.
+
+``.ci/run`` then ran twice in a fresh clone with an empty HOME on the 8
+cores, and passed both times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - wall time
+     - make test
+     - make mutants
+     - make coverage
+     - shared with
+   * - with the bench changes, before the packer fix
+     - 2,294 s (38.2 minutes)
+     - 1,660 s, 682 passed, one known issue, 7,796 s of suite time
+     - 464 s
+     - ended 174 s after mutants, 7,305 s of suite time, 99.7% and 99.5%,
+       120 of 120 bins
+     - a synthesis of the block, the layout of one unit and two helpers'
+       suites
+   * - the release, with the packer fix and its rob test
+     - 2,384 s (39.7 minutes)
+     - about 1,605 s, 683 passed, one known issue, 7,949 s of suite time
+     - 495 s
+     - ended 243 s after mutants, 7,962 s of suite time, 99.7% (5,190 of
+       5,206) and 99.5% (2,583 of 2,596), 120 of 120 bins
+     - a gate-level run on two threads
+
+Formal took 536 s and 494 s beside them. So the run went from 49.6 to
+about 39 minutes and is still over the half hour. The machine stays
+saturated throughout, with five simulator suites, three Verilator suites,
+formal and the Verilator compiles at once, so each suite's wall time grows
+with the load, and the sums of the suite times hardly moved although the
+suites take far less processor time alone. The longest chain is now the
+coverage run's ``cbt_top`` build and its top-level suites (``top_ext`` took
+1,487 s under Verilator, the build included). The remaining half hour's
+worth of work has to come from shorter top-level simulations, most of whose
+time is the simulator's own.
 
 Random top-level tests
 ----------------------
