@@ -21,6 +21,8 @@ JOBS  ?= $(shell nproc)
 JOBS_FILE ?=
 WAVES ?=
 COVERAGE ?=
+# ci: the per-commit counts of make test; full: the release counts of make regress
+SIZE  ?= ci
 
 # Python environment for the testbench
 PYTHON3 ?= python3
@@ -33,15 +35,16 @@ PYTHON  := $(VENV)/bin/python
 # default and extra groups, all of them as errors.
 SLANG_OPTS := -Wextra -Werror --error-limit=0
 
-.PHONY: all help venv test lint lint-verilator lint-slang elab versions clean
+.PHONY: all help venv test regress lint lint-verilator lint-slang elab versions clean
 
 all: lint test elab
 
 help:
 	@echo "make lint    Verilator -Wall and slang on each shipped build with its assertions"
-	@echo "make test    every cocotb suite on the simulator"
+	@echo "make test    every cocotb suite on the simulator at the CI size"
 	@echo "             (SIM=verilator, SUITE=a,b, TESTS=regex, SEED=n, JOBS=n, WAVES=1, COVERAGE=1,"
-	@echo "             JOBS_FILE=path whose number, once written, replaces JOBS)"
+	@echo "             JOBS_FILE=path whose number, once written, replaces JOBS, SIZE=full)"
+	@echo "make regress every cocotb suite at the full size, the release run (same options)"
 	@echo "make elab    synthesis elaboration check for latches, loops and undriven or multiply driven nets"
 	@echo "make formal  SymbiYosys proofs of the reorder buffer, escalation scheduler, assigner, output DMA order and decoding bound"
 	@echo "make coverage  line and branch coverage under Verilator, scored against 90%, and the cover points"
@@ -65,7 +68,11 @@ $(VENV)/.installed: dv/requirements.txt
 test: venv
 	$(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs $(JOBS) \
 	  $(if $(SUITE),--suite $(SUITE)) $(if $(TESTS),--tests '$(TESTS)') \
-	  $(if $(WAVES),--waves) $(if $(COVERAGE),--coverage) $(if $(JOBS_FILE),--jobs-file $(JOBS_FILE))
+	  $(if $(WAVES),--waves) $(if $(COVERAGE),--coverage) $(if $(JOBS_FILE),--jobs-file $(JOBS_FILE)) \
+	  --size $(SIZE)
+
+regress:
+	$(MAKE) --no-print-directory test SIZE=full
 
 lint: lint-verilator lint-slang
 
@@ -154,7 +161,7 @@ $(GLS_NETLIST): $(SYNTH_FILELIST) $(SYNTH_SDC) $(GLS_SOURCES) tools/synth.tcl
 gls: venv $(GLS_NETLIST)
 	@start=$$(date +%s); \
 	CBT_GLS_NETLIST=$(abspath $(GLS_NETLIST)) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 \
-	  --threads $(GLS_THREADS) --suite gls $(if $(TESTS),--tests '$(TESTS)'); \
+	  --threads $(GLS_THREADS) --size full --suite gls $(if $(TESTS),--tests '$(TESTS)'); \
 	status=$$?; echo "gls: $$(( $$(date +%s) - start )) s wall time"; exit $$status
 
 # Soft-pass model rescue figures (RS(40,32), 4,000 words), outside CI
@@ -195,7 +202,7 @@ RESCUE_THREADS   ?= 1
 .PHONY: rescue-block
 
 rescue-block: venv
-	CBT_RESCUE_WORDS=$(RESCUE_WORDS) CBT_RESCUE_BETA=$(RESCUE_BETA) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) \
+	CBT_RESCUE_WORDS=$(RESCUE_WORDS) CBT_RESCUE_BETA=$(RESCUE_BETA) $(PYTHON) dv/run.py --sim $(SIM) --seed $(SEED) --jobs 1 --threads $(RESCUE_THREADS) --size full \
 	  --suite top_soft --tests '$(if $(RESCUE_TESTS),$(RESCUE_TESTS),test_rescue_rs40_32)' --timeout $(RESCUE_TIMEOUT)
 
 # Coverage

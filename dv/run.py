@@ -329,6 +329,8 @@ def cocotb_env(suite, results, args):
         # Assertion rewriting of imported packages breaks galois's compiled
         # functions, so only the test modules are rewritten.
         "COCOTB_REWRITE_ASSERTION_FILES": "test_*.py",
+        # dv/sizes.py reads it: the CI size of make test or the full size of make regress
+        "CBT_TEST_SIZE": args.size,
     })
     if args.tests:
         env["COCOTB_TEST_FILTER"] = args.tests
@@ -409,6 +411,7 @@ def run_pytest(suite, args):
     for stale in (results, result.log):
         stale.unlink(missing_ok=True)
     env = dict(os.environ)
+    env["CBT_TEST_SIZE"] = args.size
     env["PYTHONPATH"] = os.pathsep.join([str(ROOT / "dv"), str(suite.directory)] +
                                         ([env["PYTHONPATH"]] if env.get("PYTHONPATH") else []))
     env["PYTHONHASHSEED"] = str(args.seed)
@@ -532,8 +535,12 @@ def build_group(suite):
 
 # Scheduling
 
-def expected_seconds(sim):
-    """Seconds per suite from the last run here, else from dv/suite_times.txt."""
+def durations_path(sim, size):
+    return ROOT / "build" / sim / ("durations.json" if size == "ci" else f"durations_{size}.json")
+
+
+def expected_seconds(sim, size):
+    """Seconds per suite from the last run here at this size, else from dv/suite_times.txt."""
     times = {}
     table = ROOT / "dv" / "suite_times.txt"
     if table.is_file():
@@ -542,7 +549,7 @@ def expected_seconds(sim):
         if sim in header:
             column = header.index(sim)
             times = {row[0]: float(row[column]) for row in rows if row[column] != "-"}
-    history_path = ROOT / "build" / sim / "durations.json"
+    history_path = durations_path(sim, size)
     history = json.loads(history_path.read_text()) if history_path.is_file() else {}
     return {**times, **history}, history
 
@@ -704,6 +711,8 @@ def main():
     parser.add_argument("--threads", type=int, default=0, help="simulator threads per suite (default: cores over jobs)")
     parser.add_argument("--timeout", type=float, default=0, help="seconds per suite, over the suite's TIMEOUT_S")
     parser.add_argument("--jobs-file", type=Path, help="file whose number, once written, replaces --jobs")
+    parser.add_argument("--size", choices=("ci", "full"), default="ci",
+                        help="test counts: the CI size of make test or the full size of make regress")
     args = parser.parse_args()
     ROOT = args.root.resolve()
     if args.jobs_file:
@@ -746,7 +755,7 @@ def main():
             suite.timeout_s = args.timeout
 
     # Longest suites first, from the last run's times or the committed table
-    expected, history = expected_seconds(args.sim)
+    expected, history = expected_seconds(args.sim, args.size)
     selected.sort(key=lambda suite: -expected.get(suite.name, 0.0))
     jobs = max(1, min(args.jobs, len(selected) or 1))
     args.threads = args.threads or max(1, (os.cpu_count() or 1) // jobs)
@@ -755,7 +764,7 @@ def main():
         args.sharing[build_group(suite)] = min(jobs, args.sharing.get(build_group(suite), 0) + 1)
 
     later = f", or as many as {args.jobs_file} says" if args.jobs_file else ""
-    print(f"running {len(selected)} suites on {args.sim}, seed {args.seed}, {jobs} at once{later}")
+    print(f"running {len(selected)} suites on {args.sim}, seed {args.seed}, {args.size} size, {jobs} at once{later}")
     started = time.monotonic()
     totals = {"passed": 0, "failed": len(load_errors), "skipped": 0, "known": 0, "unexpected": 0}
 
@@ -766,7 +775,7 @@ def main():
 
     run_scheduled(selected, simulator, args, jobs, on_result)
 
-    history_path = ROOT / "build" / args.sim / "durations.json"
+    history_path = durations_path(args.sim, args.size)
     history_path.parent.mkdir(parents=True, exist_ok=True)
     history_path.write_text(json.dumps(history, indent=1, sort_keys=True) + "\n")
     ran = totals["passed"] + totals["failed"] + totals["known"]
