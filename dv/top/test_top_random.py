@@ -20,6 +20,7 @@ from random_traffic import (AwValidWatch, Bases, BusFaults, CommitTracker, Consu
                             random_message_bytes, random_profile, report_stall, retag, set_input, set_screen,
                             settle_output, strip_last, stray_beats)
 from combine_bench import CombineClock, set_comb_timeout
+from sizes import scaled
 from tb import STAT_CLEAR, CheckError, IRQ_STATUS, RING_LOG2, random_message, start_bench
 
 RING_SIZES = (6, 6, 7, 9, 12, 16)
@@ -128,6 +129,8 @@ async def mixed_profiles(dut):
     weights = frame_weights(profiles)
     unused = [index for index in range(16) if index not in profiles]
     expected_codewords = []
+    # 400 beats a phase in CI, 3300 in make regress
+    phase_beats = scaled(3300, 400)
     for phase in range(6):
         await set_screen(bench, rng.choice((0, 1, 0x18, rng.randint(2, 31), 32, 33, 0xFF)))
         if phase:
@@ -143,7 +146,7 @@ async def mixed_profiles(dut):
         consumer.mode = rng.choice(("fast", "fast", "lazy", "trickle"))
         pause = randomize_bus(bench, rng)
         beats = 0
-        while beats < 3300:
+        while beats < phase_beats:
             index = rng.choices(indices, weights)[0]
             if rng.random() < 0.2:
                 other = rng.choice(indices)
@@ -268,6 +271,8 @@ async def test_random_frame_errors(dut):
     tag = 0
     kinds = Counter()
     recommits = Counter()
+    # 1000 beats a phase in CI, 4000 in make regress
+    phase_beats = scaled(4000, 1000)
     for phase in range(5):
         await set_screen(bench, rng.choice((0, 0x18, rng.randint(1, 31), 32, 0xFF)))
         consumer.mode = rng.choice(("fast", "lazy", "trickle"))
@@ -275,7 +280,7 @@ async def test_random_frame_errors(dut):
         toggling = {"stop": False}
         toggler = cocotb.start_soon(toggle_input(bench, rng, toggling))
         queued = 0
-        while queued < 4000:
+        while queued < phase_beats:
             beats, used, tag = faulty_items(rng, profiles, invalid, tag)
             kinds.update(used)
             queued += len(beats)
@@ -443,14 +448,16 @@ async def test_random_bus_errors(dut):
     planned = 0
     tag = 0
     settled = False
-    while queued < 10000:
+    # 2500 beats with the drain after 1000 in CI, 10000 and 4000 in make regress
+    total_beats, settle_beats = scaled((10000, 4000), (2500, 1000))
+    while queued < total_beats:
         index = rng.choices(indices, weights)[0]
         frame = random_frame(rng, index, profiles[index], tag)
         tag += 1
         queued += len(frame)
         planned += profiles[index].depth
         bench.send_beats(frame)
-        if queued >= 4000 and not settled:
+        if queued >= settle_beats and not settled:
             # output not halted: with the data errors so far, WORDS_ENTERED matches once drained
             settled = True
             await bench.wait_for(lambda: bench.soft.empty() and not bench.soft.active, "the soft input to drain")
@@ -518,7 +525,10 @@ async def test_words_entered_output_halted(dut):
 
 # Residency timeouts
 
-TIMEOUT_SEED = 20261
+# 3 rounds from seed 11 in CI, 8 from seed 20261 in make regress. Seed 20261 takes
+# its only short gap in round 7, so CI runs a seed whose first rounds hold both kinds.
+TIMEOUT_SEED = scaled(20261, 11)
+TIMEOUT_ROUNDS = scaled(8, 3)
 TIMEOUT_CYCLES = 3000
 TIMEOUT_MARGIN = 800
 
@@ -596,7 +606,7 @@ async def test_random_timeout_between_copies(dut):
     gaps = Counter()
     # first copy number sent after the gap, by tag
     resumed, expired = {}, {}
-    for round_number in range(8):
+    for round_number in range(TIMEOUT_ROUNDS):
         consumer.mode = rng.choice(("fast", "fast", "trickle"))
         randomize_bus(bench, rng)
 

@@ -15,9 +15,14 @@ from model.hard import STATUS_OK  # noqa: E402
 from model.top_model import flag_beats  # noqa: E402
 
 from random_traffic import copy_sequence, random_profile  # noqa: E402
+from sizes import scaled  # noqa: E402
 from tb import start_bench, standard_setup  # noqa: E402
 
 KINDS = ("short", "short", "short", "short", "k_one", "short", "any")
+# frames a seed: 16 in CI, 40 in make regress
+FRAMES = scaled(40, 16)
+# a volume of OK words with erasures, 4 in CI and 10 in make regress
+ERASED_OK_LEAST = scaled(10, 4)
 
 
 def erase_profiles(rng):
@@ -83,21 +88,21 @@ async def run_random(dut, seed, frames):
     erased_ok = [w for w in erased if w.record.status == STATUS_OK]
     dut._log.info("ERASE_RANDOM seed %d: %d words, %d with erasures (%d OK), %d over ERASE_MAX, %d escalated",
                   seed, len(words), len(erased), len(erased_ok), len(limited), sum(1 for w in words if w.escalated))
-    bench.check(len(erased_ok) >= 10 and limited, f"stimulus: {len(erased_ok)} OK words with erasures, "
+    bench.check(len(erased_ok) >= ERASED_OK_LEAST and limited, f"stimulus: {len(erased_ok)} OK words with erasures, "
                 f"{len(limited)} over the limit")
     await bench.finish()
 
 
 @cocotb.test()
 async def test_erase_random_seed_5(dut):
-    await run_random(dut, 5, 40)
+    await run_random(dut, 5, FRAMES)
 
 
 @cocotb.test()
 async def test_erase_random_seed_17(dut):
-    await run_random(dut, 17, 40)
+    await run_random(dut, 17, FRAMES)
 
 
 @cocotb.test()
 async def test_erase_random_seed_29(dut):
-    await run_random(dut, 29, 40)
+    await run_random(dut, 29, FRAMES)

@@ -12,9 +12,12 @@ import ext_stimulus  # noqa: E402,F401  (puts dv/top on the path)
 from model.hard import STATUS_OK  # noqa: E402
 
 from random_traffic import copy_sequence, random_frame, random_profile  # noqa: E402
+from sizes import scaled  # noqa: E402
 from tb import start_bench, standard_setup  # noqa: E402
 
 KINDS = ("short", "short", "short", "short", "k_one", "short", "full")
+# frames a seed: 10 in CI, 40 in make regress
+FRAMES = scaled(40, 10)
 
 
 def ext_profiles(rng):
@@ -61,14 +64,14 @@ async def run_random(dut, seed, frames):
 
 @cocotb.test()
 async def test_ext_random_seed_11(dut):
-    await run_random(dut, 11, 40)
+    await run_random(dut, 11, FRAMES)
 
 
 @cocotb.test()
 async def test_ext_random_seed_23(dut):
-    await run_random(dut, 23, 40)
+    await run_random(dut, 23, FRAMES)
 
 
 @cocotb.test()
 async def test_ext_random_seed_37(dut):
-    await run_random(dut, 37, 40)
+    await run_random(dut, 37, FRAMES)
