@@ -15,6 +15,7 @@ from model.top_model import flag_beats, frame_beats
 import cover_points
 from codes import ENCODER_SHAPES, encode
 from combine_bench import CombineClock, set_comb_timeout
+from sizes import scaled
 from tb import SCREEN_THR, start_bench, standard_setup
 
 # hard path only, so a word out of reach completes FAILED on the hard path
@@ -349,7 +350,8 @@ async def test_erase_soft_rules(dut):
     await standard_setup(bench, profiles)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     for index, fields in profiles.items():
-        for number, plan in enumerate(soft_words(fields, rng, 3)):
+        # the first 2 of the 3 words of each profile in CI
+        for number, plan in enumerate(soft_words(fields, rng, 3)[:scaled(3, 2)]):
             plan.send(bench, tag=0x10 * index + number, index=index)
     await bench.drain(bound=40000)
 
@@ -372,7 +374,8 @@ async def test_erase_extrinsic(dut):
     bench = await start_bench(dut)
     await standard_setup(bench, {7: fields})
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
-    for frame in range(8):
+    # 4 frames with 3 escalations in CI, 8 in make regress
+    for frame in range(scaled(8, 4)):
         plan = FramePlan(fields, rng)
         for cw in range(2):
             f = int(rng.integers(0, fields.erase_max + 1))

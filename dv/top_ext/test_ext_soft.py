@@ -8,6 +8,7 @@ from model.hard import PATH_SOFT, STATUS_FAILED, STATUS_OK
 from model.profiles import ProfileFields
 from model.records import FLAG_SCREENED
 
+from sizes import scaled
 from tb import start_bench, standard_setup
 
 BASE24 = ProfileFields(poly=0x4D, fcr=1, n=24, k=12, depth=4, budget=640, max_list=4, stop_rule=0, ext_en=1)
@@ -78,7 +79,9 @@ async def test_ext_soft_list_sizes_and_rules(dut):
     keys = set()
     tag = 0x400
     for index, fields in LIST_PROFILES.items():
-        words, outcomes = collect(fields, rng, per_key=2, tries=60)
+        # One word of each key in CI. The candidates drawn do not depend on
+        # per_key, so every key is still reached.
+        words, outcomes = collect(fields, rng, per_key=scaled(2, 1), tries=60)
         keys |= {soft_key(fields, o) for o in outcomes}
         tag = stim.send_words(bench, index, fields, words, tag)
     await bench.drain(bound=20000)
@@ -130,9 +133,10 @@ async def test_ext_soft_ties_and_far_competitors(dut):
                              lambda o: o.escalates and o.status == "OK" and o.candidates >= 2 and o.extreme,
                              count=4, tries=200, copies=4)
 
+    # the first 2 far and 2 extreme words of the 4 found in CI
     tag = stim.send_words(bench, 11, tie_fields, ties, 0x500)
-    tag = stim.send_words(bench, 12, far_fields, far, tag)
-    tag = stim.send_words(bench, 13, tie_fields, extreme, tag, copies=4)
+    tag = stim.send_words(bench, 12, far_fields, far[:scaled(4, 2)], tag)
+    tag = stim.send_words(bench, 13, tie_fields, extreme[:scaled(4, 2)], tag, copies=4)
     await bench.drain(bound=20000)
 
     bench.check(ties and len(far) >= 2 and len(extreme) >= 2,
@@ -160,7 +164,8 @@ async def test_ext_soft_competitor_counts(dut):
     bench = await start_bench(dut, soft_pause=0.05, stall=0.05)
     await standard_setup(bench, {9: fields})
     rng = np.random.default_rng(11)
-    wanted = {0: 2, 1: 2, 2: 2, 3: 2, 4: 1}
+    # one word of each count in CI
+    wanted = {0: scaled(2, 1), 1: scaled(2, 1), 2: scaled(2, 1), 3: scaled(2, 1), 4: 1}
     chosen = {count: [] for count in wanted}
     for _ in range(400):
         llrs = stim.mixed(fields, rng)
@@ -208,7 +213,8 @@ async def test_ext_speculative_slot_rewritten(dut):
         failures, _ = stim.search(shape, rng,
                                   lambda rng: stim.faded(shape, rng, int(rng.integers(t + 1, 2 * t + 1))),
                                   lambda o: o.escalates and not o.screened, count=6, tries=100)
-        tag = stim.send_words(bench, index, shape, screened + failures, tag)
+        # the first 2 screened words and 3 hard failures in CI
+        tag = stim.send_words(bench, index, shape, screened[:scaled(4, 2)] + failures[:scaled(6, 3)], tag)
     await bench.drain(bound=20000)
 
     ext = [w for w in bench.model.words if w.profile.ext_en]

@@ -7,6 +7,7 @@ from flush_bench import FlushDriver, wait_cycles
 from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK
 from model.profiles import ProfileFields
 from model.records import FLAG_BUS_ERROR
+from sizes import scaled
 from tb import DMA_ERR_SEQ, PROD_IDX, STATUS, STATUS_DMA_HALTED, standard_setup, start_bench
 from test_top_flush import check_flush_outcomes
 from test_top_parity import rescued_words
@@ -23,7 +24,8 @@ STREAM = [3, 5, 6, 7, 1, 5, 3, 6, 7, 5]
 
 
 def send_stream(bench, tag):
-    for number, index in enumerate(STREAM):
+    # the first 5 frames in CI, one of each profile
+    for number, index in enumerate(STREAM[:scaled(len(STREAM), 5)]):
         fields = PROFILES[index]
         errors = fields.n - fields.k if index == 5 else None
         bench.send_beats(random_frame(bench, index, fields, tag=tag + number, max_errors=errors))

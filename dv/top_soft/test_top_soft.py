@@ -18,13 +18,17 @@ from model.hard import PATH_HARD, STATUS_OK
 from model.profiles import CompiledProfile, ProfileFields
 from model.records import FLAG_SCREENED
 from model.top_model import frame_beats
+from sizes import scaled
 from soft_bench import (GALOIS_COMPILE, WATCHDOG, escalated, reference_code, soft_path, start_soft_bench,
                         timed_out, wait_cycles)
 from stimulus import faded, miscorrection, planted, reliability_metric
 from tb import CONS_IDX, standard_setup
 
 # use case 1: RS(40,32) with x^8 + x^4 + x^3 + x^2 + 1 and fcr 1, as doc/soft_pass.rst, Measured rescue
-RESCUE_WORDS = int(os.environ.get("CBT_RESCUE_WORDS", "480"))    # 4000 for the full run
+RESCUE_WORDS = int(os.environ.get("CBT_RESCUE_WORDS", "480"))    # 4000 from make rescue-block
+# Without CBT_RESCUE_WORDS, CI sends the first 168 of the 480 words, which hold
+# the first two hard failures (words 128 and 160)
+RESCUE_SENT = RESCUE_WORDS if "CBT_RESCUE_WORDS" in os.environ else scaled(RESCUE_WORDS, 168)
 RESCUE_EBN0_DB = rescue_run.EBN0_DB                                # model hard failures about 2%
 RESCUE_SEED = rescue_run.SEED
 RS40 = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=8, budget=640, max_list=4, stop_rule=0, overload=0)
@@ -81,7 +85,8 @@ async def run_rescue(dut, fields, third_required):
     words = math.ceil(RESCUE_WORDS / fields.depth) * fields.depth
     # galois encoder, BPSK over AWGN, 6-bit LLRs at 0.5 nat per LSB (soft_pass.rst, LLR scale)
     _, _, codewords, llrs = rescue_run.make_words(words, RESCUE_EBN0_DB, RESCUE_SEED, compile=GALOIS_COMPILE)
-    send_words(bench, 1, fields, list(llrs))
+    words = math.ceil(RESCUE_SENT / fields.depth) * fields.depth
+    send_words(bench, 1, fields, list(llrs[:words]))
     await bench.drain(bound=20000)
 
     failures = escalated(bench)
@@ -135,6 +140,9 @@ async def test_rescue_rs40_32_lock_loss(dut):
     _, _, codewords, sent, flagged, erased = rescue_run.make_lock_loss_words(RESCUE_WORDS, RESCUE_EBN0_DB,
                                                                              RESCUE_SEED, compile=GALOIS_COMPILE)
     depth = fields.depth
+    frames = math.ceil(RESCUE_SENT / depth)
+    codewords, sent, erased = (array[:frames * depth] for array in (codewords, sent, erased))
+    flagged = flagged[:frames]
     for frame, beats in enumerate(flagged):
         bench.send_beats(frame_beats(list(sent[frame * depth:(frame + 1) * depth]), tag=frame & 0xFFFF, profile=1,
                                      erase=beats))
@@ -264,12 +272,14 @@ async def test_line_rate_with_escalations(dut):
     # random placement, reported as a figure
     start = len(bench.monitor.soft_cycles)
     plan = [bool(rng.random() < 1 / 16) for _ in range(words)]
+    # The first 2 of its 8 frames in CI. Nothing is asserted on this part.
+    plan = plan[:scaled(words, 2 * fields.depth)]
     send_words(bench, 0, fields, line_rate_words(fields, rng, plan), tag=frames)
     await bench.drain(bound=20000)
     cycles = bench.monitor.soft_cycles[start:]
     span = cycles[-1] - cycles[0] + 1
     dut._log.info("LINE_RATE_ESC random placement: %d escalating words of %d, accept fraction %.4f "
-                  "(%d beats in %d cycles)", sum(plan), words, len(cycles) / span, len(cycles), span)
+                  "(%d beats in %d cycles)", sum(plan), len(plan), len(cycles) / span, len(cycles), span)
     await bench.finish()
 
 
@@ -308,8 +318,10 @@ async def test_slow_consumer_screened_escalations(dut):
     await standard_setup(bench, {1: fields}, ring_log2=6, consumer=False)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     t = (fields.n - fields.k) // 2
+    # 64 words with 32 screened in CI, 112 in make regress
+    words = scaled(112, 64)
     llrs = []
-    for i in range(112):
+    for i in range(words):
         if i % 2:
             # 1 to t errors on reliable positions: corrected, then screened
             llrs.append(planted(fields, rng, reliable=int(rng.integers(1, t + 1)))[1])
@@ -318,7 +330,7 @@ async def test_slow_consumer_screened_escalations(dut):
     send_words(bench, 1, fields, llrs, tag=0x300)
 
     stalled_input = 0
-    while len(bench.model.words) < 112 or bench.cons_idx < 112:
+    while len(bench.model.words) < words or bench.cons_idx < words:
         for _ in range(600):
             await RisingEdge(dut.clk)
             if int(dut.s_axis_soft_tvalid.value) and not int(dut.s_axis_soft_tready.value):

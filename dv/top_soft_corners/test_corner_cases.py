@@ -15,6 +15,7 @@ from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK  # noqa: E
 from model.profiles import ProfileFields  # noqa: E402
 from model.records import FLAG_SCREENED  # noqa: E402
 from model.top_model import frame_beats  # noqa: E402
+from sizes import scaled  # noqa: E402
 from soft_bench import escalated, reference_code, start_soft_bench  # noqa: E402
 from stimulus import message, planted  # noqa: E402
 from tb import standard_setup  # noqa: E402
@@ -94,8 +95,12 @@ async def test_k1_hard_and_soft(dut):
 
     sent = {}
     for index, fields in profiles.items():
-        sent[index], llrs = k1_words(fields, rng)
-        send_frames(bench, index, fields, llrs, tag=0x100 * index)
+        codewords, llrs = k1_words(fields, rng)
+        # The first 8 of 16 words in CI, each error count once, and 12 at RS(3,1)
+        # with budget 2047, which reaches multiplicity 63 and its first rescue in its third frame
+        count = scaled(len(llrs), 12 if index == 2 else 8)
+        sent[index] = codewords[:count]
+        send_frames(bench, index, fields, llrs[:count], tag=0x100 * index)
     await bench.drain(bound=20000)
 
     by_profile = {index: [w for w in bench.model.words if w.profile.index == index] for index in profiles}

@@ -13,6 +13,7 @@ import soft_bench  # noqa: E402,F401  (puts dv/top on the path)
 from erase_stimulus import late_lock_frame, released  # noqa: E402
 from model.hard import PATH_HARD, STATUS_FAILED, STATUS_OK  # noqa: E402
 from model.profiles import ProfileFields  # noqa: E402
+from sizes import FULL  # noqa: E402
 from soft_bench import start_soft_bench  # noqa: E402
 from stimulus import reliability_metric  # noqa: E402
 from tb import standard_setup  # noqa: E402
@@ -23,7 +24,8 @@ RULE_B = RULE_A.with_(stop_rule=1)
 PROFILES = {2: RULE_A, 3: RULE_B}
 
 
-async def run_wrong_words(dut, cases, repeats):
+async def run_wrong_words(dut, cases, repeats, chosen=None):
+    """Every repeat is drawn, and only those in ``chosen`` are sent when it is given."""
     bench = await start_soft_bench(dut, soft_pause=0.1, stall=0.05)
     await standard_setup(bench, PROFILES)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
@@ -33,6 +35,8 @@ async def run_wrong_words(dut, cases, repeats):
             index = 2 + number % 2
             fields = PROFILES[index]
             plan, _ = late_lock_frame(fields, rng, f, wrong, (20, 31)[number // 2 % 2])
+            if chosen is not None and number not in chosen:
+                continue
             plan.send(bench, tag=len(sent), index=index)
             sent += [(f, wrong, c, llrs) for c, llrs in zip(plan.codewords, plan.llrs)]
     await bench.drain(bound=40000)
@@ -70,4 +74,6 @@ async def test_erase_wrong_word_within_limit(dut):
 async def test_erase_wrong_word_two_unflagged(dut):
     """f = ERASE_MAX with two unflagged wrong symbols: the informative positions have distance 3, so a
     codeword at distance 1 from the received word is often there (known issue when one is released)."""
-    await run_wrong_words(dut, [(RULE_A.erase_max, 2)], 12)
+    # CI sends repeats 0 (rule A, magnitude 20) and 7 (rule B, magnitude 31) of
+    # the 12, which hold the two words that make regress sees released wrong
+    await run_wrong_words(dut, [(RULE_A.erase_max, 2)], 12, chosen=None if FULL else (0, 7))
