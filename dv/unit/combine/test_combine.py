@@ -10,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "ingest"))
 
 from ingest_env import (HDR_COPIES_LSB, HDR_INCOMPLETE_LSB, HDR_TAG_LSB,  # noqa: E402
                         SNAP_FIELDS, SNAP_W, USER_FIELDS, Env, Profile, frame_beats, reference)
+from sizes import scaled  # noqa: E402
 
 SUB_WORDS = 256
 SLOT_PARITY_BIT = 130
@@ -277,7 +278,8 @@ async def random_copies(dut, seed, timeout=0, flush=False):
     active = list(range(6))
     fresh = 6
     next_copy = {}
-    for _ in range(200):
+    # 100 frames in CI, 200 in make regress
+    for _ in range(scaled(200, 100)):
         slot = rng.randrange(len(active))
         tag = active[slot]
         copy = next_copy.get(tag, 0)

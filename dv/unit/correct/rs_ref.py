@@ -87,7 +87,11 @@ class Code:
         self.k = k
         self.nk = n - k
         self.t = self.nk // 2
-        galois_field = galois.GF(2**8, irreducible_poly=0x100 | self.poly, primitive_element=2)
+        # galois runs in pure Python here. Its JIT kernels took about ten seconds
+        # to compile per field, far longer than the few dozen words a test
+        # decodes, and the results are the same.
+        galois_field = galois.GF(2**8, irreducible_poly=0x100 | self.poly, primitive_element=2,
+                                 compile="python-calculate")
         self.field = galois_field
         # The mother code of length 255 takes shortened words as they are
         self.rs = galois.ReedSolomon(255, 255 - self.nk, field=galois_field, alpha=galois_field(2), c=fcr)

@@ -6,6 +6,7 @@ import cocotb
 import numpy as np
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
+from sizes import scaled
 from unit.regs.cbt_ref import (
     IRQ_BITS, PROF_COMPILING, PROF_INVALID, PROF_VALID, REGISTERS, STAT_BASE, STATISTICS,
     apb_manual, gf_field, import_without_rewrite, load_profile, pcode_addr, pcode_value, reset,
@@ -202,7 +203,8 @@ async def test_codewords_all_profiles(dut):
     await start(dut, profiles)
     rng = random.Random(21)
     messages = [(p, [rng.getrandbits(8) for _ in range(profiles[p][3])]) for p in profiles]
-    messages += random_messages(rng, profiles, 40)
+    # 16 random messages after the one of each profile in CI, 40 in make regress
+    messages += random_messages(rng, profiles, scaled(40, 16))
     traffic = await encode_and_check(dut, rng, profiles, messages, 1.0, 1.0)
     dut._log.info("%d codewords, %d bytes, all 16 profiles", len(messages), len(traffic.out))
 

@@ -19,6 +19,7 @@ from cocotb.utils import get_sim_time  # noqa: E402
 from model import channel  # noqa: E402
 from model import extrinsic as ext  # noqa: E402
 from model import soft_pass as sp  # noqa: E402
+from sizes import scaled  # noqa: E402
 from unit.factor import rule_a  # noqa: E402
 
 CLOCK_NS = 10
@@ -354,7 +355,9 @@ async def test_rs40_hard_failures(dut):
     rng = numpy_rng()
     code = sp.Code(0x11D, 1, 40, 32)
     rescued = 0
-    for word in range(8):
+    # 4 words in CI, one for each rule and list size, and 8 in make regress
+    words = scaled(8, 4)
+    for word in range(words):
         rule = ("A", "B")[word % 2]
         max_list = (1, 4)[(word // 2) % 2]
         prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=max_list,
@@ -363,7 +366,7 @@ async def test_rs40_hard_failures(dut):
         got = await bench.run(prof, llr)
         model = compare(dut, prof, llr, got, f"RS(40,32) word {word} rule {rule} max L {max_list}")
         rescued += model.status == "OK"
-    dut._log.info(f"{rescued} of 8 hard failures rescued")
+    dut._log.info(f"{rescued} of {words} hard failures rescued")
 
 
 @cocotb.test()
@@ -373,7 +376,8 @@ async def test_rs40_rescued(dut):
     await bench.start()
     rng = numpy_rng()
     code = sp.Code(0x11D, 1, 40, 32)
-    for word in range(4):
+    # 2 words in CI, one for each rule, and 4 in make regress
+    for word in range(scaled(4, 2)):
         prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4,
                           stop_rule=("A", "B")[word % 2])
         for _ in range(300):
@@ -392,7 +396,8 @@ async def test_random_short(dut):
     bench = Bench(dut, dma_rate=0.7, done_rate=0.6)
     await bench.start()
     rng = numpy_rng()
-    for word in range(12):
+    # 5 words in CI, 12 in make regress
+    for word in range(scaled(12, 5)):
         prof = random_profile(rng)
         code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
         sigma = float(rng.uniform(0.45, 0.7))
@@ -975,7 +980,8 @@ async def test_ext_mixed(dut):
     rng = numpy_rng()
     code = sp.Code(0x11D, 1, 40, 32)
     seen = {"OK": 0, "FAILED": 0}
-    for word in range(10):
+    # 4 words in CI, every list size and both rules, and 10 in make regress
+    for word in range(scaled(10, 4)):
         prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=1 + word % 4,
                           stop_rule="AB"[word % 2])
         llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)

@@ -16,6 +16,7 @@ from cocotb.clock import Clock  # noqa: E402
 from cocotb.triggers import FallingEdge, Timer  # noqa: E402
 
 from model import soft_pass as sp  # noqa: E402
+from sizes import scaled  # noqa: E402
 
 import factor_env as env  # noqa: E402
 
@@ -153,7 +154,9 @@ async def test_model_short_words(dut):
     await bench.start()
     rng = numpy_rng()
     found = 0
-    for word in range(24):
+    # 10 words in CI, 24 in make regress
+    words = scaled(24, 10)
+    for word in range(words):
         code = random_code(rng)
         list_size = 1 + word % 4
         budget = int(rng.choice([code.k + 8, 256, 640, 2047]))
@@ -161,7 +164,7 @@ async def test_model_short_words(dut):
         count, _ = await model_word(bench, rng, code, list_size, budget, sigma,
                                     f"word {word} RS({code.n},{code.k}) L {list_size} B {budget}")
         found += count
-    dut._log.info(f"{found} series over 24 words")
+    dut._log.info(f"{found} series over {words} words")
 
 
 @cocotb.test()

@@ -9,6 +9,8 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from sizes import scaled
+
 SYM_W = 8
 RED_CONSTS = 7
 INV_LATENCY = 11
@@ -17,6 +19,11 @@ INV_LATENCY = 11
 PRIMITIVE_POLYS = [int(p) for p in galois.primitive_polys(2, SYM_W)]
 EXHAUSTIVE_POLYS = [0x11D, 0x12B, 0x163, 0x187, 0x1F5]
 RANDOM_SAMPLES = 4096
+# Every 17th product in CI, every product in make regress. 17 is prime to 256, so
+# the subset still takes every value of a and of b.
+EXHAUSTIVE_STRIDE = scaled(1, 17)
+# Random products per polynomial: 1,024 in CI, 4,096 in make regress
+RANDOM_KEPT = scaled(RANDOM_SAMPLES, 1024)
 
 _fields = {}
 _reds = {}
@@ -113,11 +120,13 @@ async def test_red_constants(dut):
 
 @cocotb.test()
 async def test_mul_exhaustive(dut):
-    """All 65,536 products for five polynomials."""
+    """All 65,536 products for five polynomials, every 17th of them in CI."""
     await start(dut)
     grid = np.arange(256 * 256)
-    for poly in EXHAUSTIVE_POLYS:
-        await check_products(dut, poly, grid >> 8, grid & 0xFF)
+    for number, poly in enumerate(EXHAUSTIVE_POLYS):
+        # each polynomial takes another offset, so CI meets other pairs in each
+        pairs = grid[number % EXHAUSTIVE_STRIDE::EXHAUSTIVE_STRIDE]
+        await check_products(dut, poly, pairs >> 8, pairs & 0xFF)
 
 
 @cocotb.test()
@@ -131,7 +140,7 @@ async def test_mul_random(dut):
         b = rng.integers(0, 256, RANDOM_SAMPLES)
         a[: len(edges)] = edges
         b[len(edges) : 2 * len(edges)] = edges
-        await check_products(dut, poly, a, b)
+        await check_products(dut, poly, a[:RANDOM_KEPT], b[:RANDOM_KEPT])
 
 
 async def run_inverter(dut, operands, gap_rate, reset_at=None):

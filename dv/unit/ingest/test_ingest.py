@@ -6,6 +6,7 @@ from cocotb.types import LogicArray
 
 from ingest_env import (HDR_INCOMPLETE_LSB, HDR_LOW_W, PROF_COMPILING, PROF_INVALID, PROF_VALID,
                         Beat, Env, Profile, frame_beats, make_snap, random_llrs)
+from sizes import scaled
 
 RAM_WORDS = 512  # words per sub-bank at the default four sub-banks
 
@@ -480,7 +481,8 @@ async def test_flush_closes_frames(dut):
     profiles = [env.add_profile(i, *code) for i, code in enumerate(codes)]
     env.add_profile(len(codes), 20, 10, 2, state=PROF_INVALID)
     rng = env.rng
-    for tag in range(30):
+    # 12 frames in CI, 30 in make regress
+    for tag in range(scaled(30, 12)):
         index = rng.randrange(len(codes) + 1)
         profile = profiles[index] if index < len(codes) else env.table[index]
         full = profile.depth * profile.n

@@ -10,6 +10,7 @@ from cocotb.utils import get_sim_time
 
 from model import channel
 from model import soft_pass as sp
+from sizes import scaled
 
 CLOCK_NS = 10
 CYCLE_LIMIT = 40000
@@ -304,7 +305,8 @@ async def test_random_short(dut):
     await bench.start()
     rng = numpy_rng()
     seen = set()
-    for _ in range(40):
+    # 15 passes in CI, 40 in make regress
+    for _ in range(scaled(40, 15)):
         job = random_pass(rng)
         await check(bench, job)
         seen.add(job.assignment.m_r)

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 import kes_ref as ref
+from sizes import scaled
 
 CLOCK_NS = 10
 LATENCY_EXTRA_MAX = 4
@@ -303,7 +304,8 @@ async def test_correctable(dut):
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     words = []
-    for _ in range(1500):
+    # 500 words in CI, 1,500 in make regress
+    for _ in range(scaled(1500, 500)):
         profile = ref.random_profile(rng)
         words.append(error_word(rng, rng.randint(0, profile[2] // 2), profile))
     done = await run_words(dut, words, in_gap=0.2, out_ready_rate=0.7)
@@ -350,7 +352,8 @@ async def test_beyond_t(dut):
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     words = []
-    for _ in range(600):
+    # 200 words in CI, 600 in make regress
+    for _ in range(scaled(600, 200)):
         profile = ref.random_profile(rng)
         nk = profile[2]
         words.append(error_word(rng, rng.randint(nk // 2 + 1, nk + 6), profile))
@@ -491,6 +494,11 @@ async def test_erasures_every_pair(dut):
         profile = (poly, fcr, nk, shortened_n(rng, nk + 1))
         words.append(erased_codeword_word(rng, errors, erasures, profile))
         words.append(errata_word(rng, errors, erasures, profile))
+    assert sum(1 for e, f in pairs if 2 * e + f <= nk) == 289 and len(pairs) == 289 + 33
+    # Every third pair in CI, both of its words, and every pair in make regress
+    kept = range(0, len(pairs), scaled(1, 3))
+    pairs = [pairs[index] for index in kept]
+    words = [word for index in kept for word in words[2 * index:2 * index + 2]]
     done = await run_words(dut, words, in_gap=0.1, out_ready_rate=0.8)
     assert len(done) == len(words)
     within = sum(1 for e, f in pairs if 2 * e + f <= nk)
@@ -498,7 +506,7 @@ async def test_erasures_every_pair(dut):
     dut._log.info(f"checked {len(done)} words over {len(pairs)} pairs, {within} of them within reach, "
                   f"{decoded} codewords corrected and compared with reedsolo; "
                   f"cycles from accept to valid: {latency_summary(done)}")
-    assert within == 289 and len(pairs) == within + 33 and decoded == within
+    assert within < len(pairs) and decoded == within
 
 
 @cocotb.test()
@@ -509,7 +517,8 @@ async def test_erasures_small_odd_n(dut):
     rng = random.Random(random.getrandbits(32))
     words = []
     k_one = 0
-    for _ in range(400):
+    # 150 words in CI, 400 in make regress
+    for _ in range(scaled(400, 150)):
         n = rng.choice([3, 5, 7, 9, 15, 17, 31, 33, 35, 41, 63, rng.randrange(3, 80, 2)])
         nk = rng.randint(2, min(ref.NK_MAX, n - 1))
         if rng.random() < 0.3:
@@ -576,7 +585,8 @@ async def test_erasures_backpressure(dut):
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     words = []
-    for _ in range(300):
+    # 100 words in CI, 300 in make regress
+    for _ in range(scaled(300, 100)):
         nk = rng.randint(2, ref.NK_MAX)
         profile = (rng.choice(ref.EXHAUSTIVE_POLYS), rng.randrange(256), nk, shortened_n(rng, nk + 1))
         erasures = rng.randint(0, nk)

@@ -9,6 +9,7 @@ import rob_env
 from rob_env import (ABORTED, EXT_BASE, EXT_SLOT_BYTES, FAILED, OK, PATH_HARD, PATH_SOFT,
                      RESP_DECERR, RESP_OKAY, RESP_SLVERR, ROB_DEPTH, Env, Result, add_extrinsic, check,
                      make_word, record_status)
+from sizes import scaled
 
 
 def new_env(dut, ring_log2=6, salt=0):
@@ -43,26 +44,29 @@ def soft_word(env, k, status=OK, n=None):
 async def test_random_out_of_order(dut):
     """Random words, results and data in any order, some rewritten by a soft source, ring of 64."""
     env = await started(dut)
-    env.add_words(400)
+    # 200 words in CI, 400 in make regress, and the second writes they need scale with them
+    env.add_words(scaled(400, 200))
     await env.run_to_end()
     soft = sum(1 for w in env.words if len(w.writes) == 2)
     dut._log.info(f"{len(env.words)} words, {soft} written twice, {env.cycle} cycles, "
                   f"at most {env.max_outstanding} bursts outstanding")
-    check(soft > 50, "too few words with a second data write")
+    check(soft > scaled(50, 25), "too few words with a second data write")
 
 
 @cocotb.test()
 async def test_ring_sizes_wrap(dut):
     """Rings of 128 and 512 entries, each wrapped, with the consumer close behind."""
     env = await started(dut, ring_log2=7)
-    env.add_words(300)
+    # 150 and 530 words in CI, 300 and 700 in make regress: each ring still wraps
+    small = scaled(300, 150)
+    env.add_words(small)
     await env.run_to_end()
     # Ring size changes only with nothing in flight
     env.ring_log2 = 9
     env.ring_log2_port.set(9)
-    env.add_words(700, soft_rate=0.1)
+    env.add_words(scaled(700, 530), soft_rate=0.1)
     await env.run_to_end()
-    check(env.next_seq - 300 > 512, "the larger ring did not wrap")
+    check(env.next_seq - small > 512, "the larger ring did not wrap")
 
 
 @cocotb.test()
@@ -76,7 +80,8 @@ async def test_address_carry(dut):
     rob_env.RING_BASE = 0x0000_0034_FFFF_FF80
     try:
         env = await started(dut)
-        env.add_words(200, soft_rate=0.1)
+        # 100 words in CI, 200 in make regress
+        env.add_words(scaled(200, 100), soft_rate=0.1)
         await env.run_to_end()
         check(env.next_seq > 64, "the ring did not wrap")
     finally:
@@ -87,7 +92,8 @@ async def test_address_carry(dut):
 async def test_slow_consumer(dut):
     """CONS_IDX held and then advanced slowly, so the window closes under traffic."""
     env = await started(dut)
-    env.add_words(500)
+    # 250 words in CI, 500 in make regress
+    env.add_words(scaled(500, 250))
     env.consumer_rate = 0.02
     env.alloc_rate = 0.9
 
@@ -129,7 +135,8 @@ async def test_long_stalls(dut):
 async def test_data_slverr(dut):
     """SLVERR and DECERR on data writes: those words FAILED with bus error, the rest unaffected."""
     env = await started(dut)
-    env.add_words(300)
+    # 150 words in CI, 300 in make regress; the errors injected scale with them
+    env.add_words(scaled(300, 150))
     hit = set()
 
     def rule(burst):
@@ -140,7 +147,7 @@ async def test_data_slverr(dut):
 
     env.error_rule = rule
     await env.run_to_end()
-    check(len(hit) >= 10, "too few data errors injected")
+    check(len(hit) >= scaled(10, 5), "too few data errors injected")
     for word in env.words:
         expect_error = word.seq in hit
         check(word.bus_error == expect_error, f"seq {word.seq} bus error {word.bus_error}")
@@ -183,7 +190,8 @@ async def test_record_slverr(dut):
 async def test_record_slverr_restart(dut):
     """A restart after a failed record writes that record again first, then carries on."""
     env = await started(dut)
-    env.add_words(200)
+    # 100 words in CI, 200 in make regress
+    env.add_words(scaled(200, 100))
     bad_seq = 41
     failures = []
 
@@ -361,7 +369,8 @@ async def test_reset_mid_traffic(dut):
     # The interconnect is reset with the block, so the subordinate starts afresh too
     env = new_env(dut, salt=1)
     await env.reset(start_clock=False)
-    env.add_words(150)
+    # 60 words after the reset in CI, 150 in make regress
+    env.add_words(scaled(150, 60))
     await env.run_to_end()
 
 
@@ -378,7 +387,8 @@ async def test_flush_under_traffic(dut):
     """Flushes under traffic: words without a result at the mark and words allocated during the
     flush complete ABORTED, final words keep their outcome, a bus error still makes a word FAILED."""
     env = await started(dut)
-    env.add_words(600)
+    # 300 words in CI, 600 in make regress
+    env.add_words(scaled(600, 300))
 
     def rule(burst):
         if burst["kind"] == "data" and env.rng.random() < 0.03:
@@ -404,7 +414,8 @@ async def test_erasure_fields(dut):
     """ERASED and ERASE_LIMIT follow each word's result, and are 0 on ABORTED records and on
     words that a flush aborted before a bus error made them FAILED, whatever the result said."""
     env = await started(dut)
-    env.add_words(600)
+    # 300 words in CI, 600 in make regress
+    env.add_words(scaled(600, 300))
 
     def rule(burst):
         if burst["kind"] == "data" and env.rng.random() < 0.05:
@@ -426,8 +437,9 @@ async def test_erasure_fields(dut):
     dut._log.info(f"{carried} records with ERASED, {limited} with ERASE_LIMIT, {dropped} ABORTED "
                   f"records whose result had erasures, {failed_after_flush} flushed words FAILED by a "
                   f"bus error")
-    check(carried > 50 and limited > 10, "too few records with erasure fields")
-    check(dropped > 5, "too few ABORTED records whose result carried erasures")
+    # the counts scale with the words: half of them in CI
+    check(carried > scaled(50, 25) and limited > scaled(10, 5), "too few records with erasure fields")
+    check(dropped > scaled(5, 2), "too few ABORTED records whose result carried erasures")
     check(failed_after_flush > 0, "no flushed word made FAILED by a bus error")
 
 
@@ -436,7 +448,8 @@ async def test_flush_halted_output(dut):
     """A flush of a halted output: the restart writes the failed record again first, and the words
     still without a result complete ABORTED."""
     env = await started(dut)
-    env.add_words(300)
+    # 150 words in CI, 300 in make regress
+    env.add_words(scaled(300, 150))
     bad_seq = 57
     failures = []
 
@@ -485,7 +498,8 @@ async def test_ext_random(dut):
     strobes and symbols, production order per class, records after every response, EXT_VALID."""
     env = await started(dut)
     env.ext_rate = 0.8
-    env.add_words(300, soft_rate=0.35)
+    # 120 words in CI, 300 in make regress
+    env.add_words(scaled(300, 120), soft_rate=0.35)
     await env.run_to_end()
     dut._log.info(ext_summary(env))
     twice = sum(1 for w in env.words if len(w.ext_writes) == 2)
@@ -501,7 +515,8 @@ async def test_ext_address_carry(dut):
     try:
         env = await started(dut)
         env.ext_rate = 1.0
-        env.add_words(150, soft_rate=0.1)
+        # 90 words in CI, 150 in make regress
+        env.add_words(scaled(150, 90), soft_rate=0.1)
         await env.run_to_end()
         check(env.next_seq > 64, "the ring did not wrap")
     finally:
@@ -545,7 +560,8 @@ async def test_ext_slverr(dut):
     """SLVERR and DECERR on extrinsic bursts: those words FAILED with bus error and EXT_VALID 0."""
     env = await started(dut)
     env.ext_rate = 0.7
-    env.add_words(300)
+    # 150 words in CI, 300 in make regress
+    env.add_words(scaled(300, 150))
     hit = set()
 
     def rule(burst):
@@ -570,7 +586,8 @@ async def test_ext_record_slverr_restart(dut):
     writes it again first, then carries on."""
     env = await started(dut)
     env.ext_rate = 1.0
-    env.add_words(150)
+    # 70 words in CI, 150 in make regress
+    env.add_words(scaled(150, 70))
     bad_seq = 33
     failures = []
 
@@ -633,7 +650,8 @@ async def test_ext_backpressure(dut):
     env.ext_rate = 0.8
     env.w_ready_rate = 0.3
     env.b_delay = (100, 300)
-    env.add_words(200, soft_rate=0.3)
+    # 100 words in CI, 200 in make regress
+    env.add_words(scaled(200, 100), soft_rate=0.3)
     await env.run_to_end(limit=800000)
     dut._log.info(f"{ext_summary(env)}, at most {env.max_outstanding} bursts outstanding")
     check(env.max_outstanding == 8, f"at most {env.max_outstanding} bursts outstanding, expected 8")

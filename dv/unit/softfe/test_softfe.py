@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from model import channel, encoder, profiles
 from model import soft_pass as sp
+from sizes import scaled
 
 CLOCK_NS = 10
 CANDIDATES = 4
@@ -298,7 +299,8 @@ async def test_random_short_words(dut):
     bench = Bench(dut, ready_rate=0.7)
     await bench.start()
     rng = numpy_rng()
-    for word in range(24):
+    # 10 words in CI, 24 in make regress
+    for word in range(scaled(24, 10)):
         n, k = random_code(rng)
         style = ("wide", "narrow", "awgn", "mixed")[word % 4]
         llr = random_llrs(rng, n, style)

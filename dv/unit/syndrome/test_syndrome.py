@@ -14,6 +14,7 @@ from cocotb.triggers import FallingEdge, Timer
 # Fields, codewords and syndromes come from the solver suite's reference
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "kes"))
 import kes_ref as ref  # noqa: E402
+from sizes import FULL, scaled  # noqa: E402
 
 CLOCK_NS = 10
 ERASE_POINTS = 32
@@ -331,7 +332,8 @@ async def test_input_gaps(dut):
     words += [random_word(rng, ref.random_profile(rng, n=rng.randint(3, 40)), 0.01)
               for _ in range(30)]
     rng.shuffle(words)
-    await run_words(dut, words, in_gap=0.3, out_ready_rate=0.6)
+    # the first 30 words in CI, all 60 in make regress
+    await run_words(dut, words[:scaled(60, 30)], in_gap=0.3, out_ready_rate=0.6)
 
 
 @cocotb.test()
@@ -372,14 +374,22 @@ async def test_erasure_points(dut):
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     words = []
-    for poly in ref.PRIMITIVE_POLYS:
-        for n in (255, rng.randint(40, 254), 33):
+    # Every set in CI too, but only one of the three lengths of each polynomial,
+    # taken in turn, so n = 255 and 33 both stay
+    kept = []
+    for number, poly in enumerate(ref.PRIMITIVE_POLYS):
+        for choice, n in enumerate((255, rng.randint(40, 254), 33)):
             profile = (poly, rng.choice([0, 1, 120]), 2 * rng.randint(1, 16), n)
             sets = [[], [0], [n - 1], [0, n - 1], list(range(n)),
                     sorted(rng.sample(range(n), 32)), sorted(rng.sample(range(n), 33)),
                     sorted(rng.sample(range(n), rng.randint(1, n)))]
-            words += [marked_word(rng, profile, indices) for indices in sets]
+            marked = [marked_word(rng, profile, indices) for indices in sets]
+            words += marked
+            if FULL or choice == number % 3:
+                kept += marked
     rng.shuffle(words)
+    kept = {id(word) for word in kept}
+    words = [word for word in words if id(word) in kept]
     counts = {word.expected_erasures[0] for word in words}
     assert {0, 1, 2, 32, 33, 255} <= counts
     await run_words(dut, words, out_ready_rate=0.7, stall_burst=5)
@@ -392,11 +402,13 @@ async def test_erasures_back_to_back(dut):
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     profiles = profile_set(rng, 8, short_only=True)
+    # the first 50 words of each run in CI, all 150 in make regress
+    kept = scaled(150, 50)
     words = [make_word(rng, profile, [rng.randrange(256) for _ in range(profile[3])], 0.0,
                        rng.choice([0.0, 0.3, 1.0]))
              for profile in (rng.choice(profiles) for _ in range(150))]
-    await run_words(dut, words)
+    await run_words(dut, words[:kept])
     words = [make_word(rng, profile, [rng.randrange(256) for _ in range(profile[3])], 0.0,
                        rng.choice([0.0, 0.3, 1.0]))
              for profile in (rng.choice(profiles) for _ in range(150))]
-    await run_words(dut, words, out_ready_rate=0.2, stall_burst=10)
+    await run_words(dut, words[:kept], out_ready_rate=0.2, stall_burst=10)
