@@ -6,6 +6,7 @@ from model.combining import ADDED, DUPLICATE, MISMATCH, OPENED, RELEASED, SINGLE
 from model.profiles import ProfileFields
 
 from combine_bench import copy_beats, planted_copy, random_codewords, set_comb_timeout
+from sizes import scaled
 from tb import start_bench, standard_setup
 
 # max list size 0 keeps every word on the hard path
@@ -202,7 +203,8 @@ async def test_recommit_random_copies(dut):
             codewords[key] = random_codewords(rng, fields)
         bench.send_beats(copy_beats(planted_copy(rng, fields, codewords[key]), tag, copy, last_copy, index))
 
-    while frames < 90:
+    # 40 frames in CI, 90 in make regress
+    while frames < scaled(90, 40):
         if rng.random() < 0.15:
             index = rng.choice((INDEX, SECOND))
             fields = rng.choice(VARIANTS)

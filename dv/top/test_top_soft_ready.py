@@ -10,6 +10,7 @@ from model.profiles import ProfileFields
 from model.top_model import SOF, frame_beats, soft_tuser
 
 from codes import encode
+from sizes import scaled
 from tb import CTRL, CTRL_IN_EN, CheckError, random_message, start_bench, word_llrs
 
 SMALL = ProfileFields(poly=0x2B, fcr=1, n=32, k=24, depth=3)
@@ -165,9 +166,11 @@ async def scenario(bench, driver, trace):
     await bench.wait_for(lambda: not driver.busy, "the invalid frame")
 
     # output held, so the frame buffer fills and an SOF would find no bank
+    # The buffer is full after five frames, about 1,250 cycles into the hold. CI
+    # runs the first 12 of the 32 frames against a hold of 3,000 cycles, not 9,000.
     trace.phase = "block full"
-    bench.monitor.w_stall.hold(bench.cycle, 9000)
-    for tag in range(0x20, 0x40):
+    bench.monitor.w_stall.hold(bench.cycle, scaled(9000, 3000))
+    for tag in range(0x20, 0x20 + scaled(32, 12)):
         driver.frame(frame_of(bench, SMALL, VALID, tag), gaps={0: 1 + tag % 4, 50: 2})
         driver.idle(150)
     await bench.wait_for(lambda: not driver.busy, "frames against the held output", bound=8000)
