@@ -209,9 +209,12 @@ rescue-block: venv
 # Line and branch coverage of the shipped RTL over the Verilator suites that
 # compile part of it, scored against dv/rtl_coverage/exclusions.txt, and the
 # cover points of the top-level suites, every bin to be hit. Reports go to
-# COV_DIR. The long top-level suites of LEFT_OUT in dv/rtl_coverage/report.py
-# are left out unless COV_ALL=1, which runs every suite and fails if one of
-# those reaches a point or bin that the others miss.
+# COV_DIR. The run takes only the suites and tests that reach something no
+# other one does: LEFT_OUT in dv/rtl_coverage/report.py lists the suites it
+# leaves out, and FILTERED the suites it cuts to one test, which run in a
+# second pass. COV_ALL=1 then runs the left-out suites and the other tests of
+# the filtered ones, and fails if any of them reaches a point or bin that the
+# run missed.
 COV_DIR ?= build/coverage
 COV_ALL ?=
 
@@ -220,11 +223,21 @@ COV_ALL ?=
 # cocotb reads COVERAGE from the environment as its own switch for Python
 # coverage, so COCOTB_USER_COVERAGE=0 turns that off for the suites. The
 # report runs even after a failed test, so the figures are always printed.
+# The filtered runs are copied aside before COV_ALL runs those suites again.
 coverage: venv
 	@mkdir -p $(COV_DIR) && touch $(COV_DIR)/run.stamp
-	@suites=$$($(PYTHON) dv/rtl_coverage/report.py --list-suites $(if $(COV_ALL),--all)) || exit 1; \
-	COCOTB_USER_COVERAGE=0 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 SUITE=$$suites TESTS=; \
-	status=$$?; \
+	@suites=$$($(PYTHON) dv/rtl_coverage/report.py --list suites) && filtered=$$($(PYTHON) dv/rtl_coverage/report.py --list filtered) && \
+	tests=$$($(PYTHON) dv/rtl_coverage/report.py --list tests) && rest=$$($(PYTHON) dv/rtl_coverage/report.py --list rest) && \
+	rest_tests=$$($(PYTHON) dv/rtl_coverage/report.py --list rest-tests) || exit 1; \
+	status=0; \
+	COCOTB_USER_COVERAGE=0 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 SUITE=$$suites TESTS= || status=1; \
+	if [ -n "$$filtered" ]; then \
+	  COCOTB_USER_COVERAGE=0 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 SUITE=$$filtered TESTS="$$tests" || status=1; \
+	fi; \
+	if [ -n "$(COV_ALL)" ]; then \
+	  $(PYTHON) dv/rtl_coverage/report.py --keep-selection --out $(COV_DIR) --since $(COV_DIR)/run.stamp || status=1; \
+	  COCOTB_USER_COVERAGE=0 $(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 SUITE=$$rest TESTS="$$rest_tests" || status=1; \
+	fi; \
 	$(PYTHON) dv/rtl_coverage/report.py --out $(COV_DIR) --since $(COV_DIR)/run.stamp $(if $(COV_ALL),--all) || status=1; \
 	exit $$status
 

@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 import yaml
+from xml.etree import ElementTree
 
 ROOT = Path(__file__).absolute().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
@@ -21,12 +22,28 @@ TARGET = 90.0
 TOP_MODULE = "cbt_top"
 COVER_FILE = "coverage_top.yml"
 
-# Long top-level suites, most of them random traffic, that the CI coverage
-# run leaves out. Each still runs in make test on the simulator, where its
-# checks count. In a run of every Verilator suite none of them reached a line
-# point, branch arm or cover bin that the other suites missed, and --all
-# fails if one ever does.
+# Suites that the CI coverage run leaves out, because the suites and tests it
+# runs reach every line point, branch arm and cover bin that these reach.
+# Each still runs in make test on the simulator, where its checks count, and
+# --all fails if one of them ever reaches something that the run misses.
 LEFT_OUT = (
+    # unit suites
+    "correct",
+    "entry",
+    "ext",
+    "gf",
+    "interp",
+    "kes",
+    "ram",
+    "rob",
+    "rob_ext",
+    "rob_flush",
+    "sched",
+    "syndrome",
+    # top-level suites
+    "top_combine",
+    "top_ext_faults",
+    "top_soft_corners",
     "top_random_bus",
     "top_random_frames",
     "top_random_timeout",
@@ -36,6 +53,16 @@ LEFT_OUT = (
     "top_soft_wrong_word",
     "top_soft",
 )
+
+# Suites that the CI coverage run cuts to one test, the one that reaches what
+# no other suite of the run reaches. --all runs their other tests as well and
+# fails if those reach anything more.
+FILTERED = {
+    "engine_faults": ("test_parity_word_ram",),
+    "top_flush": ("test_flush_slots_resident",),
+    "top_parity": ("test_parity_engine0_node_ram_once",),
+}
+SELECTION_DIR = "selection"
 
 # Verilator files the arms ahead of the last in an if/else-if chain, every
 # case item and some arms inside loops as line points, so those comments are
@@ -102,16 +129,44 @@ def shipped_files():
     return [path for path in files if not is_package(path)], [path for path in files if is_package(path)]
 
 
-def coverage_suites(scored, everything=False):
-    """Suites that compile scored files, and those of them that run the shipped top."""
+@dataclass
+class Plan:
+    compiled: dict
+    tops: list
+    whole: list
+    filtered: dict
+    left_out: list
+
+    def tests_pattern(self):
+        """The tests of FILTERED, as a filter on cocotb's module.test names."""
+        return r"\.(" + "|".join(name for names in self.filtered.values() for name in names) + r")\b"
+
+    def other_tests_pattern(self):
+        return r"^(?!.*" + self.tests_pattern() + ")"
+
+
+@dataclass
+class Run:
+    """The coverage files of one suite, or of the tests of a suite on one side of FILTERED."""
+    suite: str
+    folder: Path
+    label: str
+    top: bool
+
+    @property
+    def data(self):
+        return self.folder / "coverage.dat"
+
+    @property
+    def cover(self):
+        return self.folder / COVER_FILE
+
+
+def coverage_plan(scored):
+    """Suites that compile scored files, and how the CI coverage run takes each of them."""
     suites, errors = run.discover(ROOT)
-    unknown = [name for name in LEFT_OUT if name not in suites]
-    if unknown:
-        errors.append(f"LEFT_OUT names {', '.join(unknown)}, which are not suites")
-    chosen, tops = {}, []
+    compiled, tops, groups = {}, [], {}
     for suite in suites.values():
-        if suite.name in LEFT_OUT and not everything:
-            continue
         if suite.pytest is not None or not suite.toplevel or suite.on_request:
             continue
         if suite.sims is not None and "verilator" not in suite.sims:
@@ -121,16 +176,100 @@ def coverage_suites(scored, everything=False):
         except run.SuiteError as error:
             errors.append(str(error))
             continue
-        compiled = set(sources) & set(scored)
-        if compiled:
-            chosen[suite.name] = compiled
+        files = set(sources) & set(scored)
+        if files:
+            compiled[suite.name] = files
             if suite.toplevel == TOP_MODULE:
                 tops.append(suite.name)
+                groups.setdefault(run.build_group(suite), []).append(suite.name)
+
+    for table, names in (("LEFT_OUT", LEFT_OUT), ("FILTERED", FILTERED)):
+        unknown = [name for name in names if name not in compiled]
+        if unknown:
+            errors.append(f"{table} names {', '.join(unknown)}, which are not Verilator suites of scored files")
+    both = sorted(set(LEFT_OUT) & set(FILTERED))
+    if both:
+        errors.append(f"{', '.join(both)} both left out and filtered")
+    for name, tests in FILTERED.items():
+        if not tests or not all(re.fullmatch(r"\w+", test) for test in tests):
+            errors.append(f"FILTERED gives {name} no test names")
+
+    # One cbt_top model serves every top-level suite only if they agree on
+    # toplevel, sources and parameters. A second group costs a second build.
+    if len(groups) > 1:
+        split = "; ".join(", ".join(sorted(names)) for names in groups.values())
+        errors.append(f"the {TOP_MODULE} suites fall into {len(groups)} builds ({split}), so the run would "
+                      f"build {TOP_MODULE} {len(groups)} times")
     if errors:
         raise ReportError("; ".join(errors))
-    if not tops:
-        raise ReportError(f"no Verilator suite runs {TOP_MODULE}, so no cover points are sampled")
-    return chosen, sorted(tops)
+
+    whole = sorted(name for name in compiled if name not in LEFT_OUT and name not in FILTERED)
+    plan = Plan(compiled=compiled, tops=sorted(tops), whole=whole,
+                filtered={name: FILTERED[name] for name in sorted(FILTERED)},
+                left_out=[name for name in LEFT_OUT])
+    if not [name for name in plan.tops if name not in LEFT_OUT]:
+        raise ReportError(f"no Verilator suite of the run has {TOP_MODULE} as its top, so no cover points are sampled")
+    return plan
+
+
+def coverage_runs(plan, sim_dir, out_dir, everything):
+    """The runs that the report counts, and those that --all checks against them."""
+    kept = [Run(name, sim_dir / name, name, name in plan.tops) for name in plan.whole]
+    left = []
+    for name, tests in plan.filtered.items():
+        folder = out_dir / SELECTION_DIR / name if everything else sim_dir / name
+        kept.append(Run(name, folder, f"{name} ({', '.join(tests)})", name in plan.tops))
+    if everything:
+        left = [Run(name, sim_dir / name, name, name in plan.tops) for name in plan.left_out]
+        left += [Run(name, sim_dir / name, f"{name} (its other tests)", name in plan.tops) for name in plan.filtered]
+    return kept, left
+
+
+def keep_selection(plan, sim_dir, out_dir, since):
+    """Copy the files of the filtered runs aside, before --all runs those suites again."""
+    errors = []
+    for name in plan.filtered:
+        target = out_dir / SELECTION_DIR / name
+        shutil.rmtree(target, ignore_errors=True)
+        target.mkdir(parents=True)
+        wanted = ["coverage.dat", "results.xml"] + ([COVER_FILE] if name in plan.tops else [])
+        for file_name in wanted:
+            source = sim_dir / name / file_name
+            if not source.is_file():
+                errors.append(f"{relative(source)} is missing")
+            elif since is not None and source.stat().st_mtime < since.stat().st_mtime:
+                errors.append(f"{relative(source)} is older than this run")
+            else:
+                shutil.copy2(source, target / file_name)
+    return errors
+
+
+def tests_run(folder):
+    try:
+        return [test.name for test in run.read_results(folder / "results.xml")]
+    except (OSError, ElementTree.ParseError) as error:
+        raise ReportError(f"{relative(folder / 'results.xml')} is not readable: {error}") from error
+
+
+def check_tests(plan, kept, left):
+    """A filtered run holds exactly the tests of FILTERED, and its other side none of them."""
+    errors = []
+    for side, runs in (("kept", kept), ("left", left)):
+        for item in runs:
+            if item.suite not in plan.filtered:
+                continue
+            wanted = set(plan.filtered[item.suite])
+            try:
+                names = set(tests_run(item.folder))
+            except ReportError as error:
+                errors.append(str(error))
+                continue
+            if side == "kept" and names != wanted:
+                errors.append(f"{item.suite} ran {', '.join(sorted(names)) or 'no test'} instead of "
+                              f"{', '.join(sorted(wanted))}")
+            if side == "left" and (not names or names & wanted):
+                errors.append(f"{item.suite}, run for its other tests, ran {', '.join(sorted(names)) or 'no test'}")
+    return errors
 
 
 # Coverage data
@@ -379,11 +518,11 @@ def bins_hit(merged):
     return {(name, value) for name, (least, bins) in merged.items() for value, hits in bins.items() if hits >= least}
 
 
-def cover_report(paths, out):
-    """Sum the bins over the top-level suites and return the bins not hit."""
-    merged = sum_bins(paths)
+def cover_report(runs, out):
+    """Sum the bins over the top-level runs and return the bins not hit."""
+    merged = sum_bins([item.cover for item in runs])
     out("")
-    out(f"Cover points of the top-level suites ({', '.join(path.parent.name for path in paths)})")
+    out(f"Cover points of the top-level suites ({', '.join(item.label for item in runs)})")
     out(f"{'cover point':28} {'bins hit':>9}  bins missed")
     hit_total = bins_total = 0
     missed_all = []
@@ -400,25 +539,49 @@ def cover_report(paths, out):
 
 # Report
 
+LISTS = {
+    "suites": "the suites that the CI run runs whole",
+    "filtered": "the suites that it cuts to the tests of FILTERED",
+    "tests": "those tests, as a filter for TESTS",
+    "rest": "the suites that --all runs after the CI run",
+    "rest-tests": "a filter for TESTS that leaves out the tests of FILTERED",
+}
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list-suites", action="store_true", help="print the suites to run, comma-separated, and stop")
+    parser.add_argument("--list", choices=LISTS,
+                        help="print one list for the Makefile and stop: " + ", ".join(
+                            f"{name} ({text})" for name, text in LISTS.items()))
+    parser.add_argument("--keep-selection", action="store_true",
+                        help=f"copy the filtered runs' files to OUT/{SELECTION_DIR} and stop")
     parser.add_argument("--sim-dir", type=Path, default=ROOT / "build" / "verilator", help="the runner's build folder")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage", help="report folder")
     parser.add_argument("--since", type=Path, help="stamp file that every coverage file must be newer than")
     parser.add_argument("--all", action="store_true",
-                        help="every suite, LEFT_OUT too, and check that those add nothing to the rest")
+                        help="count every suite and test, and check that those outside the CI run add nothing to it")
     args = parser.parse_args()
 
     try:
         scored, packages = shipped_files()
-        suites, tops = coverage_suites(scored, everything=args.all)
+        plan = coverage_plan(scored)
     except ReportError as error:
         print(f"coverage: {error}", file=sys.stderr)
         return 1
-    if args.list_suites:
-        print(",".join(sorted(suites)))
+    if args.list:
+        print({
+            "suites": ",".join(plan.whole),
+            "filtered": ",".join(plan.filtered),
+            "tests": plan.tests_pattern() if plan.filtered else "",
+            "rest": ",".join(plan.left_out + list(plan.filtered)),
+            "rest-tests": plan.other_tests_pattern() if plan.filtered else "",
+        }[args.list])
         return 0
+    if args.keep_selection:
+        errors = keep_selection(plan, args.sim_dir, args.out, args.since)
+        for line in errors:
+            print(f"coverage: {line}", file=sys.stderr)
+        return 1 if errors else 0
 
     args.out.mkdir(parents=True, exist_ok=True)
     report_lines = []
@@ -427,16 +590,19 @@ def main():
         print(text)
         report_lines.append(text)
 
+    kept, left = coverage_runs(plan, args.sim_dir, args.out, args.all)
+    runs = kept + left
     errors = []
     try:
-        errors += check_inputs(args, scored, suites, tops)
+        errors += check_inputs(args, scored, plan, runs)
         if errors:
             raise ReportError("coverage data incomplete")
+        errors += check_tests(plan, kept, left)
+        filtered_tests = [(item, tests_run(item.folder)) for item in runs if item.suite in plan.filtered]
         log = args.out / "verilator_coverage.log"
         log.unlink(missing_ok=True)
-        data = [args.sim_dir / name / "coverage.dat" for name in sorted(suites)]
         merged = args.out / "merged.dat"
-        verilator_coverage(["--write", merged] + data, log)
+        verilator_coverage(["--write", merged] + [item.data for item in runs], log)
         verilator_coverage(["--write-info", args.out / "merged.info", merged], log)
         annotate = args.out / "annotate"
         shutil.rmtree(annotate, ignore_errors=True)
@@ -453,9 +619,14 @@ def main():
     exclusions = read_exclusions(EXCLUSIONS, set(scored), errors)
     apply_exclusions(exclusions, points, sources, errors)
 
-    out(f"Line and branch coverage of {relative(SHIPPED)} from suites {', '.join(sorted(suites))}")
+    whole = [item.label for item in runs if item.suite not in plan.filtered]
+    out(f"Line and branch coverage of {relative(SHIPPED)} from suites {', '.join(whole)}")
+    for item, names in filtered_tests:
+        side = "its other tests" if item in left else "cut to FILTERED"
+        out(f"  {item.suite} ({side}), tests run: {', '.join(names)}")
     if not args.all:
-        out(f"Left out of this run and run only by make test: {', '.join(LEFT_OUT)}")
+        out(f"Left out of this run and run only by make test: {', '.join(plan.left_out)}, "
+            f"and the other tests of {', '.join(plan.filtered)}")
     out("")
     out(f"{'module':22} {'lines':>18}   {'branches':>18}")
     total = Score()
@@ -504,13 +675,13 @@ def main():
         out(f"Points of other kinds in the scored files, not counted: {kinds}")
 
     try:
-        missed = cover_report([args.sim_dir / name / COVER_FILE for name in tops], out)
+        missed = cover_report([item for item in runs if item.top], out)
         errors += [f"cover bin not hit: {bin_name}" for bin_name in missed]
     except ReportError as error:
         errors.append(str(error))
 
     if args.all:
-        errors += check_left_out(args.sim_dir, suites, tops, set(scored), out)
+        errors += check_left_out(kept, left, set(scored), out)
 
     line_percent = percent(total.lines_hit, total.lines)
     arm_percent = percent(total.arms_hit, total.arms)
@@ -526,53 +697,56 @@ def main():
     return 1 if errors else 0
 
 
-def check_left_out(sim_dir, suites, tops, scored, out):
-    """Points and bins that only the suites of LEFT_OUT reach."""
-    kept_points, left_points = set(), {}
-    for name in sorted(suites):
-        try:
-            points, _ = merge_points(read_points(sim_dir / name / "coverage.dat"), scored)
-        except ReportError as error:
-            return [str(error)]
-        reached = {(point.path, point.line, point.column, point.kind, point.comment)
-                   for point in points if point.count}
-        if name in LEFT_OUT:
-            left_points[name] = reached
-        else:
-            kept_points |= reached
-    kept_tops = [sim_dir / name / COVER_FILE for name in tops if name not in LEFT_OUT]
+def reached_points(path, scored):
+    points, _ = merge_points(read_points(path), scored)
+    return {(point.path, point.line, point.column, point.kind, point.comment) for point in points if point.count}
+
+
+def check_left_out(kept, left, scored, out):
+    """Line points, branch arms and cover bins that only the runs outside the CI selection reach."""
     try:
-        kept_bins = bins_hit(sum_bins(kept_tops)) if kept_tops else set()
-        all_bins = bins_hit(sum_bins([sim_dir / name / COVER_FILE for name in tops]))
+        kept_points = set().union(*(reached_points(item.data, scored) for item in kept))
+        kept_bins = bins_hit(sum_bins([item.cover for item in kept if item.top]))
     except ReportError as error:
         return [str(error)]
 
     errors = []
     out("")
-    out("Suites left out of the CI coverage run, and what only they reach")
-    for name in LEFT_OUT:
-        extra = sorted(left_points.get(name, set()) - kept_points)
+    out("Suites and tests outside the CI coverage run, and what only they reach")
+    out(f"{'':40} {'line points':>11} {'branch arms':>11} {'cover bins':>10}")
+    for item in left:
+        try:
+            extra = sorted(reached_points(item.data, scored) - kept_points, key=lambda place: place[:3])
+            bins = sorted(bins_hit(sum_bins([item.cover])) - kept_bins, key=str) if item.top else []
+        except ReportError as error:
+            errors.append(str(error))
+            continue
+        arms = [place for place in extra if place[3] == "branch" or place[4] in ARM_COMMENTS]
+        out(f"  {item.label:38} {len(extra) - len(arms):>11} {len(arms):>11} {len(bins) if item.top else '-':>10}")
         places = [f"{relative(path)}:{line} {kind}{f' {comment}' if comment else ''}"
                   for path, line, _, kind, comment in extra]
-        out(f"  {name}: {len(places)} point{'s' if len(places) != 1 else ''}{': ' if places else ''}{', '.join(places[:10])}")
-        errors += [f"{name}, left out of the CI coverage run, reaches {place}, which that run misses"
+        for place in places[:10]:
+            out(f"      {place}")
+        if len(places) > 10:
+            out(f"      and {len(places) - 10} more")
+        for name, value in bins:
+            out(f"      bin {name} {value}")
+        errors += [f"{item.label}, outside the CI coverage run, reaches {place}, which that run misses"
                    for place in places]
-    missed = sorted(all_bins - kept_bins, key=str)
-    out(f"  cover bins hit only with them: {', '.join(f'{item} {value}' for item, value in missed) or 'none'}")
-    errors += [f"cover bin {item} {value} is hit only with the suites left out of the CI coverage run"
-               for item, value in missed]
+        errors += [f"{item.label}, outside the CI coverage run, hits cover bin {name} {value}, which that run misses"
+                   for name, value in bins]
     return errors
 
 
-def check_inputs(args, scored, suites, tops):
+def check_inputs(args, scored, plan, runs):
     errors = []
-    compiled = set().union(*suites.values()) if suites else set()
+    compiled = set().union(*(plan.compiled[item.suite] for item in runs))
     for path in scored:
         if path not in compiled:
-            errors.append(f"{relative(path)} is compiled by no Verilator suite")
+            errors.append(f"{relative(path)} is compiled by no Verilator suite of this run")
     since = args.since.stat().st_mtime if args.since else None
-    wanted = [args.sim_dir / name / "coverage.dat" for name in sorted(suites)]
-    wanted += [args.sim_dir / name / COVER_FILE for name in tops]
+    wanted = [item.data for item in runs] + [item.cover for item in runs if item.top]
+    wanted += [item.folder / "results.xml" for item in runs if item.suite in plan.filtered]
     for path in wanted:
         if not path.is_file():
             errors.append(f"{relative(path)} is missing")
