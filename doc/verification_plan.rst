@@ -484,15 +484,109 @@ Coverage
 
 ``make coverage`` measures line and branch coverage of the shipped RTL, the
 files of ``rtl/cbt_top.f``, and checks the cover points of the top-level
-suites. It runs ``make test SIM=verilator COVERAGE=1`` on the Verilator
-suites that compile at least one of those files, so the unit suites count
-alongside the top-level ones. Eight long top-level suites, most of them
-random traffic, are left out (``LEFT_OUT`` in
-``dv/rtl_coverage/report.py``, listed at the head of the report), because
-none of them reaches a point or a bin that the other suites miss. They still
-run in ``make test``. ``make coverage COV_ALL=1`` runs every suite and also
-fails when one of the left-out suites reaches a line point, branch arm or
-cover bin that the others do not, which means that the list must shrink.
+suites. Of the Verilator suites that compile at least one of those files, it
+runs with ``make test SIM=verilator COVERAGE=1`` only those that reach a line
+point, branch arm or cover bin that no other suite of the run reaches, unit
+and top-level suites alike. Three of them are cut to the one test that
+reaches what the rest miss (``FILTERED`` in ``dv/rtl_coverage/report.py``)
+and run in a second pass with that test alone. The other 23 suites are left
+out (``LEFT_OUT`` in the same file). They still run in ``make test``, and the
+head of the report lists them beside the tests that the cut suites ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - tests run
+     - what no other suite or test of the run reaches
+   * - ``combine``
+     - all
+     - 11 arms of ``cbt_combine``
+   * - ``encoder``
+     - all
+     - 1 arm of ``cbt_encoder``
+   * - ``engine``
+     - all
+     - 2 arms of ``cbt_soft_engine`` and ``cbt_soft_rows``
+   * - ``engine_faults``
+     - ``test_parity_word_ram``
+     - 16 arms of ``cbt_soft_engine``
+   * - ``factor``
+     - all
+     - 7 arms of ``cbt_factor`` and ``cbt_select``
+   * - ``fifo``
+     - all
+     - 1 arm of ``cbt_fifo``
+   * - ``ingest``
+     - all
+     - 6 arms of ``cbt_ingest`` and ``cbt_deinterleave``
+   * - ``reenc``
+     - all
+     - 2 arms of ``cbt_reencode``
+   * - ``regs``
+     - all
+     - 5 arms of ``cbt_stats``
+   * - ``softfe``
+     - all
+     - 3 arms of ``cbt_mult_assign`` and ``cbt_rel_sort``
+   * - ``top``
+     - all
+     - 27 bins (compile reasons, stall kinds, shapes) and 5 arms of
+       ``cbt_out_dma`` and ``cbt_rob``
+   * - ``top_erase``
+     - all
+     - 15 bins of the erasure points and 5 arms of ``cbt_kes``,
+       ``cbt_kes_pe`` and ``cbt_correct``
+   * - ``top_ext``
+     - all
+     - 11 bins of the extrinsic points and 1 arm of ``cbt_soft_feed``
+   * - ``top_flush``
+     - ``test_flush_slots_resident``
+     - 1 arm of ``cbt_flush`` and the bin ``('full', 2)`` of
+       ``top.word.n_x_status``
+   * - ``top_parity``
+     - ``test_parity_engine0_node_ram_once``
+     - 1 arm of ``cbt_factor`` (a parity error of its RAM)
+   * - ``top_soft_faults``
+     - all (one test)
+     - the bins ``timeout`` of ``top.word.flag`` and 2 of ``top.word.path``,
+       and 2 arms of ``cbt_esc_sched``
+
+The counts are from the run of ``make coverage JOBS=3`` below. We picked the
+set from the per-suite coverage files of a full-size run of the 31 suites that
+the target ran before, and from every test of ``top``, ``top_erase``,
+``top_ext``, ``top_flush``, ``top_parity``, ``top_combine``,
+``top_ext_faults``, ``top_soft_corners``, ``engine``, ``engine_faults`` and
+``combine`` run alone with coverage at the CI size. The chosen suites and
+tests reach exactly the points and bins of all 31, and each reaches something
+that the others miss, so none can go without a loss. A suite is cut only
+where one test reaches all that it adds. ``engine``, ``top``, ``top_erase``
+and ``top_ext`` need two tests or more, so they run whole.
+
+``make coverage JOBS=3`` at the CI size with seed 1 ran these suites and
+tests in 11 min 17 s of wall time and 2,094 CPU seconds (user and system),
+with every Verilator model built from scratch, the ``cbt_top`` one included.
+It gave 99.7% of lines (5,190 of 5,206), 99.5% of branches (2,583 of 2,596)
+and 120 of 120 bins, the figures of the 31 suites at the full size. Every
+top-level suite shares one build group (toplevel, sources and parameters),
+so ``cbt_top`` is built once, and the report fails if a top-level suite ever
+needs a build of its own.
+
+``make coverage COV_ALL=1`` runs the same selection, copies the files of the
+cut suites to ``build/coverage/selection``, and then runs the left-out suites
+and the other tests of the cut suites. It fails when any of them reaches a
+line point, branch arm or cover bin that the selection missed, and the report
+gives for each of them the count of each kind. Such a suite or test must go
+back into the run. This is the check that ``COV_ALL=1`` made before, now
+over the tests that the run cuts as well. Its figures count every suite and
+test. We ran its second pass (the ``make test`` of the rest and
+``report.py --all``) on the files of the run above. None of the 23 left-out
+suites and none of the other tests of ``engine_faults``, ``top_flush`` and
+``top_parity`` reached a line point, branch arm or bin that the selection
+missed, and all of them together gave the same three figures. That pass took
+2,459 CPU seconds with the ``cbt_top`` build reused, so a whole ``COV_ALL=1``
+run costs about 4,550.
+
 Each suite writes ``coverage.dat`` into its build folder under
 ``build/verilator``. ``dv/rtl_coverage/report.py`` merges
 them with ``verilator_coverage``, scores each file, applies
@@ -507,10 +601,13 @@ The target fails when any of these holds:
 * a suite's coverage file or a top-level suite's cover point database is
   missing, unreadable or older than the run,
 * a cover point bin is not hit in the sum over the top-level suites,
+* a cut suite ran other tests than ``FILTERED`` gives, or, under
+  ``COV_ALL=1``, its second pass ran one of them or none,
 * a test failed (the report is printed first).
 
 CI runs ``make coverage`` beside the other targets, and its test results
-stand as CI's Verilator run of the suites it includes (see Time in CI below).
+stand as CI's Verilator run of the suites and tests it includes (see Time in
+CI below). The left-out suites and tests run in CI on the simulator only.
 
 The packages (``cbt_pkg``, ``cbt_gf_pkg`` and the soft packages), the
 testbench tops and the bound checkers under ``rtl/sva`` are not scored. The
