@@ -60,7 +60,8 @@ with ``make test SUITE=<name>``. The soft-pass model tests run with
        ``model::test_stopping_rules_and_release_on_hard_failures`` cover
        both rules, ``make rescue`` measures the model's rescue fraction, and
        ``top_soft::test_rescue_rs40_32`` runs the block against the model
-       (480 words by default, 4,000 with ``make rescue-block``).
+       (480 words in ``make regress``, the first 168 in ``make test``,
+       4,000 with ``make rescue-block``).
    * - DR-4
      - One uniform multiplicity over R never raises R above 1 at cost 640 and
        k = 223, and skipping that step overflows two 256-coefficient

@@ -628,8 +628,9 @@ The figures below come from ``make rescue``, which runs
 RS(40,32) with field polynomial 0x11D and fcr 1, budget 640, rule A, Eb/N0
 6.2 dB (rate 0.8), where the galois hard decoder fails on 2.2% of the words.
 They are the model's figures. The block's own rescue run is the
-``test_rescue_rs40_32`` test of ``make test SUITE=top_soft`` on 480 words,
-and ``make rescue-block`` runs it on the same 4,000 words. There the block
+``test_rescue_rs40_32`` test of ``make regress SUITE=top_soft`` on 480 words
+(``make test`` runs the first 168 of them), and ``make rescue-block`` runs it
+on the same 4,000 words. There the block
 rescued 59 of the 87 hard failures at maximum list size 4 and 11 at list
 size 1, with every record and data slot equal to the model's. The
 requirement's target is that at least a third of the hard failures are

@@ -1117,18 +1117,190 @@ Time in CI
 ~~~~~~~~~~
 
 CI aims at half an hour on 8 cores for lint, test, elab, coverage, formal
-and mutants. Every suite runs in ``make test`` on the simulator, and the
-coverage run repeats under Verilator the suites that the coverage report
-needs (see Coverage). ``.ci/run`` starts ``make coverage`` in the background
-as soon as the Python environment is in place, with three eighths of the
-cores (``JOBS`` of 3 on 8 cores), and ``make test`` beside it with the rest.
-``make mutants`` follows ``make test`` with the same job count, or with every
-core when coverage has already ended. Both runners read their job count
-from a file in ``build/ci`` (``coverage.jobs`` and ``test.jobs``), and
-whichever side ends first writes the core count into the other's file, so
-the remaining side takes the freed cores as its suites end. Lint, elab and
-formal need no Python environment and together keep about one core busy for
-seven minutes, so they run one after another from the start of the run.
+and mutants, and at 9,000 CPU-seconds in all, so that it also fits a
+two-core machine inside CI's two hours. It runs every suite at its CI size,
+and ``make regress`` runs the same suites at their full size as the release
+run (see Test sizes below). The coverage run takes under Verilator only the
+suites and tests that the coverage report needs (see Coverage). ``.ci/run``
+starts ``make coverage`` in the background as soon as the Python
+environment is in place, with three eighths of the cores (``JOBS`` of 3 on 8
+cores, 1 on 2), and ``make test`` beside it with the rest. ``make mutants``
+follows ``make test`` with the same job count, or with every core when
+coverage has already ended. Both runners read their job count from a file
+in ``build/ci`` (``coverage.jobs`` and ``test.jobs``), and whichever side
+ends first writes the core count into the other's file, so the remaining
+side takes the freed cores as its suites end. Lint, elab and formal need no
+Python environment and together keep one core busy for about four minutes,
+so they run one after another from the start of the run.
+
+Test sizes
+^^^^^^^^^^
+
+``dv/sizes.py`` gives every test two sizes. ``make test`` runs the CI size
+(``SIZE=ci``, the default) and ``make regress`` the full size (``make test
+SIZE=full``), which is every count the tests had before the split. The
+runner passes the size to each suite as ``CBT_TEST_SIZE``, and a test picks
+its counts with ``scaled(full, ci)``. Every test runs at both sizes, and no
+check, assertion, cover point or watchdog depends on the size. A random test
+at the CI size sends a prefix of its full stimulus (the same random stream,
+fewer items), with the two exceptions named in the table. A threshold that
+counts stimulus (for example "at least 10 OK words with erasures") scales
+with the stimulus, and the table says where. Mutants run their catching
+tests at the CI size, and each catching test was checked to kill its rows
+there. ``make gls`` and ``make rescue-block`` run at the full size.
+
+.. list-table:: Tests whose CI size is smaller
+   :header-rows: 1
+
+   * - suite
+     - test
+     - full size (``make regress``)
+     - CI size (``make test``)
+   * - ``top_random``
+     - ``test_random_mixed_profiles``
+     - 6 phases of 3,300 beats
+     - 6 phases of 400 beats
+   * - ``top_random_frames``
+     - ``test_random_frame_errors``
+     - 5 phases of 4,000 beats
+     - 5 phases of 1,000 beats, 12 of the 13 fault kinds
+   * - ``top_random_bus``
+     - ``test_random_bus_errors``
+     - 10,000 beats, drain after 4,000
+     - 2,500 beats, drain after 1,000
+   * - ``top_random_timeout``
+     - ``test_random_timeout_between_copies``
+     - 8 rounds from seed 20261
+     - 3 rounds from seed 11, because seed 20261 takes its only short gap
+       in round 7
+   * - ``top_ext_random``
+     - the three seeds
+     - 40 frames each
+     - 10 frames each
+   * - ``top_erase_random``
+     - the three seeds
+     - 40 frames each, at least 10 OK words with erasures
+     - 16 frames each, at least 4
+   * - ``top_soft``
+     - ``test_rescue_rs40_32``, ``test_rescue_rs40_32_list_size_1``,
+       ``test_rescue_rs40_32_lock_loss``
+     - 480 words (``CBT_RESCUE_WORDS`` overrides both sizes)
+     - the first 168 of the same words, two hard failures among them
+   * - ``top_soft``
+     - ``test_line_rate_with_escalations``
+     - 8 frames evenly spaced (asserted) and 8 randomly placed (logged)
+     - the same 8 evenly spaced frames and 2 randomly placed
+   * - ``top_soft``
+     - ``test_slow_consumer_screened_escalations``
+     - 112 words
+     - 64 words
+   * - ``top_soft_corners``
+     - ``test_k1_hard_and_soft``
+     - 16 words per profile
+     - 8, 12 and 8
+   * - ``top_soft_wrong_word``
+     - ``test_erase_wrong_word_two_unflagged``
+     - 12 repeats
+     - repeats 0 and 7, which hold both words it releases wrong (a known
+       issue at both sizes)
+   * - ``top_erase``
+     - ``test_erase_soft_rules``, ``test_erase_extrinsic``
+     - 3 words per profile, 8 frames
+     - 2 words per profile, 4 frames
+   * - ``top_ext``
+     - ``test_ext_soft_list_sizes_and_rules``,
+       ``test_ext_soft_ties_and_far_competitors``,
+       ``test_ext_soft_competitor_counts``,
+       ``test_ext_speculative_slot_rewritten``
+     - 2 words a case, 4 far and 4 extreme competitors, 2 words a count, 4
+       screened and 6 failing words a shape
+     - 1 word a case, 2 and 2, 1 word a count, 2 and 3
+   * - ``top_ext_faults``
+     - ``test_ext_wready_backpressure``, ``test_ext_long_write_response``
+     - 10 frames
+     - the first 5, one per profile
+   * - ``top``
+     - ``test_soft_ready_ignores_idle_inputs``
+     - 32 frames held 9,000 cycles
+     - 12 frames held 3,000 cycles
+   * - ``top_combine``
+     - ``test_recommit_random_copies``
+     - 90 frames
+     - 40 frames
+   * - ``gf``
+     - ``test_mul_exhaustive``, ``test_mul_random``
+     - every product, 4,096 random products a polynomial
+     - every 17th product (every a and b still taken), 1,024
+   * - ``kes``
+     - ``test_correctable``, ``test_beyond_t``,
+       ``test_erasures_small_odd_n``, ``test_erasures_backpressure``,
+       ``test_erasures_every_pair``
+     - 1,500, 600, 400 and 300 words, 322 pairs
+     - 500, 200, 150 and 100 words, every third pair
+   * - ``syndrome``
+     - ``test_erasure_points``, ``test_input_gaps``,
+       ``test_erasures_back_to_back``
+     - 48 polynomial and length pairs, 60 and 2 x 150 words
+     - 16 pairs (every polynomial), 30 and 2 x 50
+   * - ``interp``
+     - ``test_random_short``
+     - 40 passes
+     - 15
+   * - ``rob``
+     - ``test_random_out_of_order``, ``test_ring_sizes_wrap``,
+       ``test_erasure_fields``, ``test_slow_consumer``, ``test_data_slverr``,
+       ``test_address_carry``, ``test_record_slverr_restart``,
+       ``test_reset_mid_traffic``
+     - 400, 300 + 700, 600, 500, 300, 200, 200 and 150 words
+     - 200, 150 + 530 (both rings still wrap), 300, 250, 150, 100, 100 and
+       60, with the stimulus thresholds halved
+   * - ``rob_ext``
+     - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
+       ``test_ext_record_slverr_restart``, ``test_ext_backpressure``
+     - 300, 150, 300, 150 and 200 words
+     - 120, 90, 150, 70 and 100
+   * - ``rob_flush``
+     - ``test_flush_under_traffic``, ``test_flush_halted_output``
+     - 600 and 300 words
+     - 300 and 150
+   * - ``engine``
+     - ``test_rs40_hard_failures``, ``test_rs40_rescued``,
+       ``test_random_short``, ``test_ext_mixed``
+     - 8, 4, 12 and 10 words
+     - 4, 2, 5 and 4
+   * - ``combine``
+     - ``test_random_copies``, ``test_random_copies_with_timeouts``
+     - 200 frames
+     - 100 frames, every event kind still seen
+   * - ``ingest``
+     - ``test_flush_closes_frames``
+     - 30 frames
+     - 12
+   * - ``encoder``
+     - ``test_codewords_all_profiles``
+     - 16 + 40 messages
+     - 16 + 16 (one a profile kept)
+   * - ``softfe``, ``factor``
+     - ``test_random_short_words``, ``test_model_short_words``
+     - 24 words
+     - 10
+
+Every other test runs its full size in CI. That includes every test that
+measures a stated target: line rate and frame latency at RS(255,223) depth 8
+with one word in 16 escalating (``top::test_line_rate_255_223_depth8``,
+``top_soft::test_line_rate_with_escalations`` whose asserted part is
+unchanged, ``top_ext_faults::test_ext_line_rate_255_223_depth8`` and the two
+``top_erase`` line-rate tests with lock-loss bursts), the soft-pass cycle
+limits (``engine::test_rs255_cycles``, ``test_rs255_list1_occupancy``,
+``test_erasures_rs255_cycles`` and ``top_soft::test_faded_word_pass_time``),
+and every other test whose figure a document quotes. It also includes
+``top_soft_faults::test_soft_engine_faults``, whose stall phase needs its 32
+words to back up the input, the directed lists of
+``test_never_pass_wrong_word`` and ``test_equal_reliabilities``, and
+``syndrome::test_mixed_profiles``, whose 90 words are kept because mutant m17
+is caught only by an assertion in the tail after its last word. The
+correction suite's reference decoder now runs galois in pure Python at both
+sizes, which gives the same words and saves about 90 s of field compiles.
 
 The runner (``dv/run.py``) starts the suites of one simulator as follows:
 
@@ -1271,7 +1443,8 @@ on the shared machine, whose load differed between them.
 Shortened tests
 ^^^^^^^^^^^^^^^
 
-We shortened three top-level tests and kept every check they make. Each was
+Before the CI size existed, we shortened three top-level tests and kept
+every check they make. Each was
 run on both simulators before and after the change.
 
 .. list-table::
@@ -1319,7 +1492,7 @@ the word count. ``OPT_FAST=-O2`` gave no faster Verilator runs.
 Estimate
 ^^^^^^^^
 
-We list-scheduled the suite times of ``dv/suite_times.txt`` as ``.ci/run``
+Before the CI size existed, we list-scheduled the suite times of ``dv/suite_times.txt`` as ``.ci/run``
 runs them: ``make test`` on four slots and then ``make mutants``, and coverage
 beside them on four slots and then on eight, with the first top-level suite
 holding its slot for the ``cbt_top`` build. The old table with a 547 s build
@@ -1883,15 +2056,17 @@ ones wait for those parts, whose rules are already in the specification.
      - ``top_soft::test_slow_consumer_screened_escalations``
    * - DR-3, use case 1: RS(40,32), fixed-seed BPSK words, every word, status
        and list size equal to the model, rescue fraction reported (480 words
-       by default, 4,000 with ``make rescue-block``)
+       in ``make regress``, the first 168 in ``make test``, 4,000 with
+       ``make rescue-block``)
      - ``top_soft::test_rescue_rs40_32`` (maximum list size 4, one third
        asserted) and ``top_soft::test_rescue_rs40_32_list_size_1`` (figure
        only)
    * - Use case 1 with lock-loss bursts on an ERASE_EN profile, every
        record and slot equal to the model, the words that the flags save
        on the hard path reported (see Erasure flags)
-     - ``top_soft::test_rescue_rs40_32_lock_loss`` (480 words by default,
-       4,000 with ``make rescue-block RESCUE_LOCK_LOSS=1``)
+     - ``top_soft::test_rescue_rs40_32_lock_loss`` (480 words in ``make
+       regress``, 168 in ``make test``, 4,000 with ``make rescue-block
+       RESCUE_LOCK_LOSS=1``)
    * - DR-11 and DR-12: one word in 16 escalating at list size 1 and cost
        256 with ``tready`` never dropping, and a random-placement figure
      - ``top_soft::test_line_rate_with_escalations``, and ``make placement``
@@ -1948,8 +2123,9 @@ escalated word. ``test_soft_engine_faults`` and
 ``dv/top_soft_faults`` and ``dv/top_soft_wrong_word``, so that they run
 beside the others (the split is listed in ``dv/split_suites.py``). The
 corner cases of the decode paths are in ``dv/top_soft_corners``.
-``CBT_RESCUE_WORDS`` sets the word count of the rescue runs (480 by default,
-4,000 for the full run, which ``make rescue-block`` sets through
+``CBT_RESCUE_WORDS`` sets the word count of the rescue runs (480 at the full
+size and the first 168 of those 480 at the CI size when it is unset, 4,000
+for the full run, which ``make rescue-block`` sets through
 ``RESCUE_WORDS``).
 
 ``dv/top_soft/test_corner_cases.py`` holds the decode corners. At k = 1 tau
