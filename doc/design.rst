@@ -992,6 +992,119 @@ rewinds a halted output to the failed record. A CTRL write during a flush is
 passed on by the register block only while the output is halted, and it
 restarts the output again.
 
+Test-pattern decoder
+--------------------
+
+The test-pattern decoder (``cbt_tp``) is one instance beside the two soft
+engines. It takes words from a queue of four in the escalation scheduler,
+decodes up to 16 patterns of each and releases the winner to the output DMA
+and the reorder buffer as an engine does. Its interface follows the engine's
+start, release and done handshakes, so the scheduler, the output DMA and the
+reorder buffer see a third soft source. It is built from five modules, each
+with a bound checker, and reuses the hard path's solver and Chien search as
+instances of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``cbt_tp_load``
+     - reads the word's retention slot once, n cycles, and writes the
+       fallback's own parity-protected copy of the LLR sums. On the way it
+       rebuilds h, r, the erasure mark and the second-choice bit of every
+       position, counts f, gathers the points of the first 32 erased
+       positions, and keeps the eta least reliable positions that are not
+       erased in a sorted register of four entries
+   * - ``cbt_tp_delta``
+     - for each test position t with point X_t and flipped bit value
+       delta_t, the syndrome change D_t,i = delta_t X_t^(FCR+i) for i < n -
+       k. X_t^FCR comes from square-and-multiply over the eight bits of FCR,
+       and the terms by stepping with X_t, one multiplier per test position
+       and the four positions in parallel
+   * - ``cbt_tp_patterns``
+     - the pattern counter, the syndromes S + the sum of D_t over the set
+       bits of p, and the hand-off to its own ``cbt_kes`` and ``cbt_chien``
+       instances, one pattern every max(n - k + 2, ceil(n/8) + 4) cycles
+   * - ``cbt_tp_collect``
+     - takes each pattern's roots and values in stream order, merges in
+       the flips at the test positions, and writes the pattern's
+       difference list (stream index and c(j) XOR h(j), in stream order).
+       It reads the copy at each listed position for the metric, compares
+       the codeword's symbols at the test positions with those of the
+       codewords found before, and keeps the best five distinct codewords
+       in five list buffers
+   * - ``cbt_tp_release``
+     - the screen on the winner, the release check, and the release stream:
+       for each j < n it merges the five list buffers into the symbols of
+       the five candidates, sends the k message bytes, recomputes the n - k
+       syndromes of d by Horner's rule, and feeds its own
+       ``cbt_extrinsic`` instance on an extrinsic profile
+
+Distinct codewords
+~~~~~~~~~~~~~~~~~~
+
+Two accepted decodes of patterns of the same word are equal exactly when
+their symbols at the eta test positions are equal, so the collector keeps a
+32-bit signature per codeword found instead of the words. The argument is
+the code's distance. Let c_p and c_q be accepted decodes, E the erased
+positions (f of them) and T the test positions. c_p differs from h only at
+E, at its e_p error positions and at T, and 2e_p + f <= n - k, likewise for
+c_q. So c_p - c_q, a codeword, is 0 outside a set of at most f + e_p + e_q +
+eta <= n - k + eta positions, that is at k - eta positions or more. When
+c_p and c_q also agree at the eta test positions, c_p - c_q is 0 at k
+positions or more, and a codeword of an MDS code that vanishes at k
+positions is 0. The model checks the signature rule against full word
+comparison.
+
+Timing
+~~~~~~
+
+At RS(255,223) with eta 4 the load takes 255 cycles plus a few, the deltas
+about 40, the 16 patterns about 16 x 36 = 576 through the solver and the
+Chien search, and the last pattern's roots drain in about 40 more, so
+selection comes about 920 cycles after the take, inside the 1,200 of the
+specification. The load of the next word and the release stream of the
+previous one (n cycles each) run beside the patterns, so the fallback takes
+a new word about every 660 cycles, inside the required 680.
+
+Load and deltas
+~~~~~~~~~~~~~~~
+
+Both modules take a synchronous ``clear`` from the flush, which drops the
+word in hand, and use ``cbt_tp_pkg``'s structs. A word moves on by
+valid-and-ready handshakes, and the request travels with it.
+
+``cbt_tp_load`` starts a word on ``sched_load_valid`` and
+``sched_load_ready`` with ``sched_load_req`` (``tp_req_t``). It reads
+stream indices 0 to n - 1 of retention slot ``esc.ctx.ret_slot`` in order,
+one address per cycle on ``load_ret_rd_en``, ``load_ret_rd_slot`` and
+``load_ret_rd_addr``, and takes the data one cycle later on
+``ret_load_rd_valid``, ``ret_load_rd_data`` (``sym_llr_t``) and
+``ret_load_rd_parity_error``. Every symbol it receives is written on
+``load_copy_wr_en``, ``load_copy_wr_addr`` (the stream index) and
+``load_copy_wr_data`` in the cycle after it arrives. When the last symbol is
+in, it offers ``load_patterns_valid`` with ``load_patterns_req``,
+``load_patterns_word`` (``tp_word_t``) and ``load_patterns_parity_error``,
+which is set when any read of the word returned a parity error, and holds
+them until ``load_patterns_ready``. It takes the next word only after that.
+
+In ``tp_word_t``, ``eta`` is the request's ``eta`` (the profile's TP_ETA,
+which the scheduler copies from the snapshot), ``test[i]`` is test
+position i for i < eta and zero above, and ``erasures`` counts f over the n
+positions and holds the points of the first 32 erased positions in stream
+order, zero past the last, as the syndrome unit gives them to the solver. A
+position is erased only on an ERASE_EN profile, when its eight sums are 0.
+
+``cbt_tp_delta`` takes ``load_delta_valid``, ``load_delta_ready``,
+``load_delta_req`` and ``load_delta_word``, and offers
+``delta_patterns_valid`` with the same request and word and
+``delta_patterns_deltas`` (``tp_deltas_t``), held until
+``delta_patterns_ready``. Entry i of ``delta_patterns_deltas[t]`` is
+flip_t X_t^(FCR+i) in the profile's field for t < eta and i < n - k, and 0
+elsewhere. The syndromes of pattern p are then the hard syndromes plus the
+sum of ``delta_patterns_deltas[t]`` over the set bits t of p.
+
 Escalation scheduler
 --------------------
 

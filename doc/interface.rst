@@ -316,7 +316,8 @@ syndromes are zero has no corrections and is never screened.
 
 A word that is not final as OK escalates to a soft-decision engine when its
 profile's maximum list size is at least 1. A word whose profile has maximum
-list size 0 completes FAILED with path hard. A word with more erased
+list size 0 completes FAILED with path hard, unless the profile turns on the
+test-pattern fallback (see Test-pattern fallback). A word with more erased
 positions than its profile's ERASE_MAX never escalates (see Erasures).
 
 A word that was poisoned by a memory parity error, or is incomplete, completes
@@ -473,6 +474,215 @@ symbols are counted there: ``ERASED_SYMBOLS`` counts each of them,
 ``WORDS_ERASED`` counts words with f >= 1, and ``WORDS_ERASE_LIMIT`` counts
 words with ERASE_EN and f > ERASE_MAX.
 
+Test-pattern fallback
+---------------------
+
+The two soft engines decode well but slowly. The test-pattern decoder gives
+three kinds of words a cheap second chance: words that a bypass profile would
+complete FAILED because the engine queue is full, the escalations of a
+profile with MAX_LIST 0, and words that an engine ends without a candidate.
+It is a Chase decoder. It builds 2^eta variants of the hard word, each with a
+different choice at the eta least reliable positions, decodes every variant
+with the hard decoder's errors-and-erasures algorithm and keeps the most
+reliable codeword found. A per-profile field, ``PTP.TP_ETA``, turns it on (0
+off, 1 to 4 test positions).
+
+This section specifies release 1.3. The decoder is being built and is not yet
+connected in ``cbt_top``, so in the current RTL ``PTP`` is not in the
+register map and no word reaches the fallback (see the README's known
+issues).
+
+Routes
+~~~~~~
+
+A word reaches the fallback by one of three routes, and only when the
+fallback queue (four words) has room. The route is written in the record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - route
+     - TP_ROUTE
+     - when
+     - if the fallback queue is full
+   * - bypass
+     - 1
+     - an escalation of a profile with MAX_LIST >= 1, OVERLOAD bypass and
+       TP_ETA >= 1 meets a full engine queue
+     - FAILED with path bypass, as without the fallback
+   * - list size 0
+     - 2
+     - every escalation of a profile with MAX_LIST 0 and TP_ETA >= 1
+     - OVERLOAD stall: the correction stream waits until the queue has
+       room. OVERLOAD bypass: FAILED with path bypass
+   * - engine failure
+     - 3
+     - an engine ends a word of a profile with TP_ETA >= 1 without a
+       candidate at the profile's MAX_LIST, or the watchdog aborts it
+     - FAILED with path soft (and the timeout flag after a watchdog abort),
+       as without the fallback
+
+An escalation is a word that is not final as OK on the hard path, with the
+exceptions of Decoding and outcome of a word: poisoned words, incomplete
+words and words over ERASE_MAX never escalate, so they never reach the
+fallback. Neither does a word that a flush aborts. On a profile with
+MAX_LIST 0 and TP_ETA 0 a hard failure completes FAILED with path hard, as
+before.
+
+On the engine-failure route the engine asks the scheduler before it sends its
+failure data. When the fallback queue takes the word, the engine sends
+nothing and completes nothing, and the word moves to the fallback with its
+retention slot and its retried flag. Otherwise the engine sends the hard
+decisions and the word completes as before. After a watchdog abort the
+scheduler makes the same request on the engine's behalf.
+
+The fallback takes words from its queue in the order they entered it and
+completes each word once, in sequence order through the reorder buffer like
+every other word. Which decoder a word reaches depends on load, so the
+record's route and path tell which result the word carries.
+
+Test positions and patterns
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fallback works from the word's retention slot, the LLR sums lambda(j, b)
+that decoding used. For every stream index j < n it rebuilds the hard
+decision h(j) (bit b is 1 when lambda(j, b) < 0), the reliability r(j), the
+smallest ``|lambda(j, b)|`` over the eight bits (0 to 128), and the erasure
+mark, exactly as word entry does. The second choice of position j is h(j)
+with its least reliable bit inverted: the bit b with the smallest
+``|lambda(j, b)|``, the lowest b on a tie.
+
+The test positions are the eta positions that are not erased and have the
+smallest r(j), the lower stream index on a tie, numbered 0 to eta - 1 in
+that order (test position 0 is the least reliable). TP_ETA <= n - ERASE_MAX
+is checked at commit, so every word that reaches the fallback has at least
+eta positions that are not erased. Erased positions stay erasures in every
+pattern.
+
+Pattern p, for p = 0 to 2^eta - 1, is the word that takes the second choice
+at test position i when bit i of p is 1 and the hard decision everywhere
+else. Pattern 0 is the hard word. For example, with eta 2, test positions 17
+and 4, and second choices differing from h in bits 5 and 0, pattern 3 is h
+with bit 5 of symbol 17 and bit 0 of symbol 4 inverted.
+
+Decoding of a pattern
+~~~~~~~~~~~~~~~~~~~~~
+
+Each pattern is decoded by the errors-and-erasures algorithm of Erasures,
+with the word's erased positions and the syndromes of the pattern. The
+locator is accepted under the same rules (deg Psi = L and 2L - f <= n - k;
+f <= ERASE_MAX holds for every word here), and the pattern is decoded when
+the number of distinct roots below n equals L. Its codeword c is the pattern
+with the value Y_s added at every root s. A pattern whose locator is
+rejected or whose root count differs from L gives no codeword.
+
+The metric of a codeword is M(c) of Extrinsic output, the sum of
+``|lambda(j, b)|`` over every j < n and bit b in which c(j) differs from
+h(j). Erased positions add nothing, since their sums are 0.
+
+The codewords found are distinct when they differ as words. A codeword that
+several patterns give counts once and takes the lowest of their pattern
+numbers. TP_FOUND, the number of distinct codewords found, is 0 to 2^eta.
+The winner is the codeword with the smallest M, the lower pattern number on
+a tie. Candidate set C is the winner with the four best other distinct
+codewords, ordered by M and then by pattern number (fewer when fewer were
+found).
+
+For example, an RS(255,223) word with 17 symbol errors, one of them at the
+least reliable position, fails on the hard path. Pattern 1 inverts one bit
+of that position's symbol. When that bit was the one in error, pattern 1
+carries 16 errors and decodes to the sent codeword.
+
+Screen, release and outcome
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The winner meets the miscorrection screen of the hard path: when it differs
+from h at one or more positions that are not erased, and every one of them
+has r(j) >= ``SCREEN_THR``, the word completes FAILED with the screened flag.
+Without this, pattern 0 would release the very correction that the screen
+escalated.
+
+Otherwise the winner d is released. The fallback sends its k message bytes to
+the data slot, recomputes the n - k syndromes of d as it streams all n
+symbols, and on a profile with EXT_EN writes the extrinsic slot with the
+values of Extrinsic output for d and C. A word whose recomputed syndromes
+are not all zero completes FAILED (the data slot then holds the bytes sent).
+A word with no decoded pattern, or one that the screen refuses, sends its
+hard decisions to the data slot, as an engine failure does, and writes no
+extrinsic.
+
+.. list-table:: Record of a word completed by the fallback
+   :header-rows: 1
+
+   * - case
+     - STATUS
+     - PATH
+     - flags and fields
+   * - winner released
+     - OK
+     - test-pattern
+     - CORRECTED: symbols in which d differs from h. EXT_VALID as for any
+       OK word. Screened if the hard path's screen had fired
+   * - no pattern decoded
+     - FAILED
+     - test-pattern
+     - TP_FOUND 0
+   * - winner refused by the screen
+     - FAILED
+     - test-pattern
+     - screened
+   * - recomputed syndromes not zero
+     - FAILED
+     - test-pattern
+     -
+   * - second parity error
+     - FAILED
+     - test-pattern
+     - poisoned and retried
+   * - aborted by a flush
+     - ABORTED
+     - none
+     - as for every ABORTED record
+
+Path test-pattern is written as PATH 1 (soft) with TP_ROUTE not 0 (record
+bits [106:105]). TP_FOUND is in bits [111:107]. LIST and PASSES hold the
+engine's list size reached and passes run on the engine-failure route and 0
+on the other two. The timeout flag of a watchdog abort is not carried into
+the fallback's record, so a fallback record has no timeout flag. ERASED and
+ERASE_LIMIT are as for every OK or FAILED record. A word that the fallback
+did not take has TP_ROUTE 0 and TP_FOUND 0.
+
+Parity, flush and timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A word has one retry in its whole life. The fallback keeps its own
+parity-protected copy of the word. A parity error in that copy or in its
+reads of the retention slot restarts the word from the retention slot,
+unless the word was already retried (by the correction stream or an engine,
+which the word's retried flag tells), and then it completes FAILED with
+path test-pattern and the poisoned and retried flags. Before the release
+stream starts, a release check reads everything the stream will read. An
+error there restarts or poisons the word by the same rule. An error in the
+release stream itself poisons the word (FAILED, poisoned, not retried), and
+the stream still sends every byte and extrinsic symbol, computed from the
+data as read.
+
+A flush aborts the fallback's words as it aborts the engines', and each
+completes ABORTED in sequence order.
+
+The time from the fallback taking a word to its choice of winner depends
+only on n, k and eta, so the fallback has no watchdog. At RS(255,223) with
+eta 4 it is at most 1,200 cycles, and the fallback takes a new word at least
+every 680 cycles, because it loads the next word and streams out the last
+one while it decodes the patterns of the current one. A restart after a
+parity error at most doubles the time to selection. The release stream can
+wait on the output and is outside that bound.
+
+Statistics count the words that the fallback takes (``TP_TAKEN``), releases
+OK (``TP_OK``), refuses by the screen (``TP_SCREENED``) and completes FAILED
+for any other reason (``TP_FAILED``), and the words turned away by a full
+fallback queue (``TP_TURNED_AWAY``).
+
 Record fields
 -------------
 
@@ -526,6 +736,14 @@ Record fields
    * - [104]
      - ERASE_LIMIT
      - f was over the profile's ERASE_MAX, so the word was not decoded
+   * - [106:105]
+     - TP_ROUTE
+     - 0 the test-pattern decoder did not produce the result, else the route
+       that brought the word there: 1 bypass, 2 list size 0, 3 engine
+       failure (see Test-pattern fallback)
+   * - [111:107]
+     - TP_FOUND
+     - distinct codewords that the test-pattern decoder found, 0 to 16
 
 Every other bit is 0. The record is written as one 16-byte beat, with byte 0
 of the record (SEQ[7:0]) on ``wdata[7:0]``.
@@ -896,6 +1114,9 @@ invalid until a later commit succeeds. A compile takes at most 300 cycles.
      - MAX_LIST <= 4
    * - 8
      - ERASE_MAX <= N - K - 2
+   * - 9
+     - TP_ETA <= 4, and TP_ETA <= N - ERASE_MAX when ERASE_EN is set,
+       TP_ETA <= N otherwise
 
 Reason 0 means the last commit succeeded. N is an 8-bit field, so N <= 255
 always holds. ``PEXT`` adds no rule: every value of EXT_EN and BETA is legal,
@@ -904,6 +1125,9 @@ a frame snapshots them at SOF like the code parameters. ``PERASE`` adds rule
 8, which is checked whatever ERASE_EN is, and a commit copies ERASE_EN and
 ERASE_MAX in the same way. A frame of a profile recommitted with another
 ERASE_MAX keeps the limit of its own snapshot.
+``PTP`` adds rule 9, and a commit copies TP_ETA into the compiled profile
+in the same way. For example, RS(3,1) takes TP_ETA 3 but not 4, and RS(33,1)
+with ERASE_EN and ERASE_MAX 30 takes TP_ETA 3 at most.
 
 Register map
 ------------
@@ -1039,7 +1263,7 @@ returns the register's value in the cycle of its access phase.
      - WO
      - 
      - write 1 to bit 0 clears every statistics counter
-   * - 0x080 to 0x0DC
+   * - 0x080 to 0x0F0
      - statistics
      - RO
      - 0
@@ -1071,6 +1295,11 @@ returns the register's value in the cycle of its access phase.
      - RW
      - 0
      - [0] ERASE_EN (erasure flags), [13:8] ERASE_MAX (0 to N - K - 2)
+   * - 0x414 + 0x20 p
+     - PTP p
+     - RW
+     - 0
+     - [2:0] TP_ETA (test positions of the test-pattern fallback, 0 off)
 
 Statistics counters are 32 bits and wrap. Each counts one event per cycle at
 most.
@@ -1153,6 +1382,21 @@ most.
    * - 0x0DC
      - WORDS_ERASE_LIMIT
      - words entered with more erased symbols than ERASE_MAX
+   * - 0x0E0
+     - TP_TAKEN
+     - words the test-pattern decoder took
+   * - 0x0E4
+     - TP_OK
+     - words the test-pattern decoder released OK
+   * - 0x0E8
+     - TP_SCREENED
+     - words whose test-pattern winner the screen refused
+   * - 0x0EC
+     - TP_FAILED
+     - words the test-pattern decoder completed FAILED for another reason
+   * - 0x0F0
+     - TP_TURNED_AWAY
+     - words that found the test-pattern queue full
 
 Interrupts
 ----------
