@@ -548,7 +548,8 @@ The fallback works from the word's retention slot, the LLR sums lambda(j, b)
 that decoding used. For every stream index j < n it rebuilds the hard
 decision h(j) (bit b is 1 when lambda(j, b) < 0), the reliability r(j), the
 smallest ``|lambda(j, b)|`` over the eight bits (0 to 128), and the erasure
-mark, exactly as word entry does. The second choice of position j is h(j)
+mark, exactly as word entry does. Without ERASE_EN no position is erased, so
+a position whose sums are all 0 has r(j) = 0 and can be a test position. The second choice of position j is h(j)
 with its least reliable bit inverted: the bit b with the smallest
 ``|lambda(j, b)|``, the lowest b on a tie.
 
@@ -607,6 +608,8 @@ the data slot, recomputes the n - k syndromes of d as it streams all n
 symbols, and on a profile with EXT_EN writes the extrinsic slot with the
 values of Extrinsic output for d and C. A word whose recomputed syndromes
 are not all zero completes FAILED (the data slot then holds the bytes sent).
+An accepted decode is always a codeword, so only a fault after the release
+check can lead there.
 A word with no decoded pattern, or one that the screen refuses, sends its
 hard decisions to the data slot, as an engine failure does, and writes no
 extrinsic.
@@ -621,8 +624,8 @@ extrinsic.
    * - winner released
      - OK
      - test-pattern
-     - CORRECTED: symbols in which d differs from h. EXT_VALID as for any
-       OK word. Screened if the hard path's screen had fired
+     - CORRECTED: symbols in which d differs from h, erased positions
+       included, as on the hard path. EXT_VALID as for any OK word
    * - no pattern decoded
      - FAILED
      - test-pattern
@@ -645,7 +648,10 @@ extrinsic.
      - as for every ABORTED record
 
 Path test-pattern is written as PATH 1 (soft) with TP_ROUTE not 0 (record
-bits [106:105]). TP_FOUND is in bits [111:107]. LIST and PASSES hold the
+bits [106:105]). TP_FOUND is in bits [111:107], and it is 0 on a word
+poisoned before its selection. The screened flag is set on every fallback
+record whose word the hard path's screen escalated, as well as on a word
+whose winner the fallback's screen refused. LIST and PASSES hold the
 engine's list size reached and passes run on the engine-failure route and 0
 on the other two. The timeout flag of a watchdog abort is not carried into
 the fallback's record, so a fallback record has no timeout flag. ERASED and
