@@ -7,6 +7,7 @@ which runs the bit-exact soft pass model, and from galois and reedsolo.
 
 import math
 import os
+from dataclasses import dataclass
 
 import cocotb
 import numpy as np
@@ -22,7 +23,7 @@ from sizes import scaled
 from soft_bench import (GALOIS_COMPILE, WATCHDOG, escalated, reference_code, soft_path, start_soft_bench,
                         timed_out, wait_cycles)
 from stimulus import faded, miscorrection, planted, reliability_metric
-from tb import CONS_IDX, standard_setup
+from tb import CONS_IDX, burst_message, standard_setup
 
 # use case 1: RS(40,32) with x^8 + x^4 + x^3 + x^2 + 1 and fcr 1, as doc/soft_pass.rst, Measured rescue
 RESCUE_WORDS = int(os.environ.get("CBT_RESCUE_WORDS", "480"))    # 4000 from make rescue-block
@@ -310,44 +311,159 @@ async def test_faded_word_pass_time(dut):
     await bench.finish()
 
 
+# DR-1 window: 64 ring entries, released 16 records at a time once every record
+# of the window is answered
+RING_LOG2 = 6
+RELEASE_STEP = 16
+
+
+@dataclass
+class Closure:
+    cons: int
+    closed: int
+    input_waiting: bool
+    stalled: int = 0
+    release: int = 0
+
+
+def answered_records(bench):
+    return sum(1 for burst in bench.record_bursts if burst.b_cycle >= 0)
+
+
+def window_depth(bench):
+    """Most records and most data slots issued ahead of CONS_IDX at their AW handshake."""
+    records = max((seq + 1 - burst.cons_at_issue for seq, burst in enumerate(bench.record_bursts)), default=0)
+    data = max((burst.seq + 1 - burst.cons_at_issue for burst in bench.data_bursts), default=0)
+    return records, data
+
+
+async def stalled_input(bench, cycles):
+    """Cycles out of the next ``cycles`` with tvalid high and tready low on the soft input."""
+    dut = bench.dut
+    stalled = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        if int(dut.s_axis_soft_tvalid.value) and not int(dut.s_axis_soft_tready.value):
+            stalled += 1
+    return stalled
+
+
+async def slow_consumer(bench, words, hold):
+    """Hold CONS_IDX until every record of the window is answered, keep the full window
+    closed for ``hold`` cycles, then release RELEASE_STEP records."""
+    size = 1 << RING_LOG2
+    closures = []
+    cons = 0
+    while cons < words:
+        target = min(cons + size, words)
+        await bench.wait_for(lambda: answered_records(bench) >= target, f"records {cons} to {target - 1}",
+                             bound=20000)
+        outstanding = len(bench.record_bursts) - bench.cons_idx
+        bench.check(outstanding <= size, f"{outstanding} records ahead of CONS_IDX")
+        if target < words:
+            closure = Closure(cons, bench.cycle, input_waiting=not bench.soft.empty() or bench.soft.active)
+            closure.stalled = await stalled_input(bench, hold)
+            closure.release = bench.cycle
+            closures.append(closure)
+            cons += RELEASE_STEP
+        else:
+            cons = words
+        await bench.write(CONS_IDX, cons)
+    return closures
+
+
+def held_words(bench, closure):
+    """Escalated words past the closed window whose last beat the input took before the release."""
+    cycles = bench.monitor.soft_cycles
+    return [w for w in bench.model.words[closure.cons + (1 << RING_LOG2):]
+            if w.escalated and 0 <= w.last_beat < len(cycles) and cycles[w.last_beat] < closure.release]
+
+
+def in_flight(bench, closure):
+    """Escalated words of the closed window whose engine write was issued after the hard write
+    of the window's last word, when no further word could enter."""
+    size = 1 << RING_LOG2
+    last = bench.writes.get(closure.cons + size - 1, [])
+    if not last:
+        return []
+    return [w for w in bench.model.words[closure.cons:closure.cons + size]
+            if w.escalated and len(bench.writes.get(w.seq, [])) == 2
+            and bench.writes[w.seq][1].aw_cycle > last[0].aw_cycle]
+
+
 @cocotb.test()
 async def test_slow_consumer_screened_escalations(dut):
-    # DR-1: a closed ring window holds both writes of a screened escalation
+    # DR-1 under a closed 64-entry window. Every fourth word is a planted
+    # miscorrection, so its hard write and the engine's write differ and only hard
+    # then soft leaves the soft result in the slot. The consumer holds CONS_IDX
+    # until all 64 records of the window are answered, keeps it there, then
+    # releases 16. Words past the window do not enter decoding, so the escalated
+    # ones whose data the input already took wait with both writes until the
+    # release. Escalations in the window are still in flight when its last word
+    # enters.
     fields = ProfileFields(poly=0x1D, fcr=0, n=24, k=16, depth=8, budget=300, max_list=2, stop_rule=0)
+    size = 1 << RING_LOG2
     bench = await start_soft_bench(dut, stall=0.1)
-    await standard_setup(bench, {1: fields}, ring_log2=6, consumer=False)
+    await standard_setup(bench, {1: fields}, ring_log2=RING_LOG2, consumer=False)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     t = (fields.n - fields.k) // 2
-    # 64 words with 32 screened in CI, 112 in make regress
-    words = scaled(112, 64)
-    llrs = []
+    # 96 words with 24 screened in CI, 160 with 40 in make regress
+    words = scaled(160, 96)
+    llrs, others = [], []
     for i in range(words):
-        if i % 2:
-            # 1 to t errors on reliable positions: corrected, then screened
-            llrs.append(planted(fields, rng, reliable=int(rng.integers(1, t + 1)))[1])
+        if i % 4 == 3:
+            _, other, llr = miscorrection(fields, rng)
         else:
-            llrs.append(planted(fields, rng, weak=int(rng.integers(0, t + 1)))[1])
+            other, llr = None, planted(fields, rng, weak=int(rng.integers(0, t + 1)))[1]
+        llrs.append(llr)
+        others.append(other)
     send_words(bench, 1, fields, llrs, tag=0x300)
 
-    stalled_input = 0
-    while len(bench.model.words) < words or bench.cons_idx < words:
-        for _ in range(600):
-            await RisingEdge(dut.clk)
-            if int(dut.s_axis_soft_tvalid.value) and not int(dut.s_axis_soft_tready.value):
-                stalled_input += 1
-        answered = sum(1 for b in bench.record_bursts if b.b_cycle >= 0)
-        outstanding = len(bench.record_bursts) - bench.cons_idx
-        bench.check(outstanding <= 64, f"{outstanding} records ahead of CONS_IDX")
-        await bench.write(CONS_IDX, min(answered, bench.cons_idx + 8))
-        if bench.cycle - bench.monitor.last_progress > 20000:
-            break
+    # An engine takes about 1,250 cycles from hard write to soft write here, so a
+    # word that entered past the window would have both writes waiting by the release
+    hold = 2500
+    closures = await slow_consumer(bench, words, hold)
     await bench.drain(bound=20000)
+
     screened = [w for w in escalated(bench) if w.record.flags & FLAG_SCREENED]
-    dut._log.info("SLOW_CONSUMER %d screened escalations, input held for %d cycles", len(screened), stalled_input)
+    record_depth, data_depth = window_depth(bench)
+    held = {c.cons: held_words(bench, c) for c in closures}
+    flight = {c.cons: in_flight(bench, c) for c in closures}
+    stalled = sum(c.stalled for c in closures)
+    dut._log.info("SLOW_CONSUMER %d words, %d screened escalations, %d closures of %d cycles, at most %d records "
+                  "and %d data slots ahead of CONS_IDX, input held for %d closed cycles, %d escalated words held "
+                  "past the window, %d in flight when it closed", words, len(screened), len(closures), hold,
+                  record_depth, data_depth, stalled, sum(map(len, held.values())), sum(map(len, flight.values())))
+    for c in closures:
+        dut._log.info("SLOW_CONSUMER CONS_IDX %d closed at cycle %d: input held %d cycles, held %s, in flight %s",
+                      c.cons, c.closed, c.stalled, [w.seq for w in held[c.cons]], [w.seq for w in flight[c.cons]])
+
     bench.check(len(screened) >= 20, f"only {len(screened)} screened escalations")
-    bench.check(stalled_input > 0, "the window never backed up the input")
+    bench.check(stalled > 0, "the window never backed up the input")
+    bench.check(record_depth == size and data_depth == size,
+                f"at most {record_depth} records and {data_depth} data slots ahead of CONS_IDX, "
+                "the window never closed")
     for word in screened:
         bench.check(len(bench.writes.get(word.seq, [])) == 2, f"word {word.seq}: not written twice")
+    for c in closures:
+        # every word of the window is answered, so only the window holds the input
+        bench.check(c.stalled > 0 or not c.input_waiting, f"CONS_IDX {c.cons}: input never held by the closed window")
+        bench.check(held[c.cons], f"CONS_IDX {c.cons}: no escalated word held past the closed window")
+        bench.check(flight[c.cons], f"CONS_IDX {c.cons}: no escalation in flight when the window closed")
+        bench.check(any(w.record.status == STATUS_OK and soft_path(w) for w in held[c.cons]),
+                    f"CONS_IDX {c.cons}: no held word released OK on the soft path")
+        for word in held[c.cons]:
+            writes = bench.writes.get(word.seq, [])
+            if len(writes) != 2:
+                continue
+            bench.check(writes[0].aw_cycle >= c.release,
+                        f"word {word.seq}: hard write at cycle {writes[0].aw_cycle}, the window opened at {c.release}")
+            contents = [burst_message(b, fields.k) for b in writes]
+            if others[word.seq] is not None:
+                bench.check(contents[0] == others[word.seq][:fields.k] and contents[1] == list(word.slot)
+                            and contents[0] != contents[1],
+                            f"word {word.seq}: writes {[bytes(m).hex() for m in contents]}, expected the "
+                            f"miscorrection then {bytes(word.slot).hex()}")
     await bench.finish()
 
 
