@@ -4,9 +4,12 @@ include tools/tools.mk
 
 SHELL := /bin/bash
 
-# Shipped builds, each rtl/NAME.f with top module NAME
-BUILDS     ?= cbt_top
+# Shipped builds, each rtl/NAME.f with top module NAME. The test-pattern
+# modules are builds of their own until cbt_top instantiates them.
+BUILDS     ?= cbt_top cbt_tp_load cbt_tp_delta
+# Bound checkers of a build: rtl/NAME_sva.f where it exists, else rtl/sva.f
 ASSERTIONS := rtl/sva.f
+build_sva   = $$(if [ -f rtl/$$build\_sva.f ]; then echo rtl/$$build\_sva.f; else echo $(ASSERTIONS); fi)
 WAIVERS    := $(wildcard rtl/lint.vlt)
 
 # Clock gate wrappers hold an intended latch, so elab keeps them as black boxes
@@ -84,13 +87,13 @@ lint-verilator: $(addprefix rtl/,$(addsuffix .f,$(BUILDS))) $(ASSERTIONS)
 	  echo "verilator lint: $$build"; \
 	  verilator --lint-only --quiet -Wall --top-module $$build $(WAIVERS) -f rtl/$$build.f; \
 	  echo "verilator lint: $$build with assertions"; \
-	  verilator --lint-only --quiet -Wall --top-module $$build $(WAIVERS) -f rtl/$$build.f -f $(ASSERTIONS); \
+	  verilator --lint-only --quiet -Wall --top-module $$build $(WAIVERS) -f rtl/$$build.f -f $(build_sva); \
 	done
 
 lint-slang: $(addprefix rtl/,$(addsuffix .f,$(BUILDS))) $(ASSERTIONS)
 	@set -e; for build in $(BUILDS); do \
 	  echo "slang: $$build with assertions"; \
-	  slang --top $$build $(SLANG_OPTS) -f rtl/$$build.f -f $(ASSERTIONS); \
+	  slang --top $$build $(SLANG_OPTS) -f rtl/$$build.f -f $(build_sva); \
 	done
 
 elab: $(addprefix rtl/,$(addsuffix .f,$(BUILDS)))

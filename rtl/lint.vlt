@@ -16,3 +16,8 @@ lint_off -rule SYNCASYNCNET -file "*/cbt_reset_sync.sv"
 // The package also serves units that are not in every build, such as the
 // flush and the soft engines, so some of its constants have no reader yet.
 lint_off -rule UNUSEDPARAM -file "*/cbt_pkg.sv"
+
+// The test-pattern package and the field package serve several builds, and
+// the unit builds of the test-pattern modules read only part of them.
+lint_off -rule UNUSEDPARAM -file "*/cbt_tp_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/cbt_gf_pkg.sv"

@@ -1,0 +1,5 @@
+rtl/cbt_pkg.sv
+rtl/cbt_gf_pkg.sv
+rtl/cbt_tp_pkg.sv
+rtl/cbt_gf_mul.sv
+rtl/cbt_tp_delta.sv
