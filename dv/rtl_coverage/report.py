@@ -40,6 +40,9 @@ LEFT_OUT = (
     "rob_flush",
     "sched",
     "syndrome",
+    # the test-pattern modules are not in cbt_top yet, and of the scored
+    # files this suite compiles only cbt_gf_mul, which has no points
+    "tp_front",
     # top-level suites
     "top_combine",
     "top_ext_faults",
