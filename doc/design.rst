@@ -1057,17 +1057,6 @@ positions or more, and a codeword of an MDS code that vanishes at k
 positions is 0. The model checks the signature rule against full word
 comparison.
 
-Timing
-~~~~~~
-
-At RS(255,223) with eta 4 the load takes 255 cycles plus a few, the deltas
-about 40, the 16 patterns about 16 x 36 = 576 through the solver and the
-Chien search, and the last pattern's roots drain in about 40 more, so
-selection comes about 920 cycles after the take, inside the 1,200 of the
-specification. The load of the next word and the release stream of the
-previous one (n cycles each) run beside the patterns, so the fallback takes
-a new word about every 660 cycles, inside the required 680.
-
 Load and deltas
 ~~~~~~~~~~~~~~~
 
@@ -1098,12 +1087,94 @@ position is erased only on an ERASE_EN profile, when its eight sums are 0.
 
 ``cbt_tp_delta`` takes ``load_delta_valid``, ``load_delta_ready``,
 ``load_delta_req`` and ``load_delta_word``, and offers
-``delta_patterns_valid`` with the same request and word and
-``delta_patterns_deltas`` (``tp_deltas_t``), held until
+``delta_patterns_valid`` with the same request and word,
+``delta_patterns_deltas`` (``tp_deltas_t``) and ``delta_patterns_parity_error``
+(the load's flag, which it takes on ``load_delta_parity_error``), held until
 ``delta_patterns_ready``. Entry i of ``delta_patterns_deltas[t]`` is
 flip_t X_t^(FCR+i) in the profile's field for t < eta and i < n - k, and 0
 elsewhere. The syndromes of pattern p are then the hard syndromes plus the
 sum of ``delta_patterns_deltas[t]`` over the set bits t of p.
+
+Patterns and collection
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``cbt_tp_patterns`` takes a word from ``cbt_tp_delta`` (``delta_patterns_valid``,
+``delta_patterns_ready``, ``delta_patterns_req``, ``delta_patterns_word``,
+``delta_patterns_deltas`` and ``delta_patterns_parity_error``, the load's
+flag passed on) and runs patterns 0 to 2^eta - 1 in order through its own
+``cbt_kes`` (with erasures) and ``cbt_chien`` instances. The solver of pattern
+p + 1 runs while the Chien search and the root stream of pattern p go on, so
+a pattern leaves every max(n - k + 2, ceil(n/8) + 4) cycles or so. The
+module holds two root banks of 32 entries (stream index and Forney value) like
+the correction stream, writes each root's index and value as the Chien stage
+gives them, and releases a bank once its roots have left.
+
+Toward the collector it offers one word at a time: ``patterns_collect_req``,
+``patterns_collect_word`` and ``patterns_collect_parity_error`` are stable from
+the first beat of pattern 0 until the beat with ``word_last`` is taken. The
+beats (``tp_root_beat_t``) leave on ``patterns_collect_valid`` and
+``patterns_collect_ready``, pattern after pattern in order, each pattern's
+roots in ascending stream index, every beat of a pattern carrying its
+``decoded`` flag (the Chien stage's accepted flag: locator accepted and
+distinct roots below n equal to L). A pattern without roots gives one beat
+with ``root_valid`` low. A root beat waits until the root's value is known.
+
+``cbt_tp_collect`` takes those beats and the word, and reads the fallback's
+copy of the word on ``collect_copy_rd_en`` and ``collect_copy_rd_addr``,
+with ``copy_collect_rd_data`` and ``copy_collect_rd_parity_error`` one cycle
+later. For each pattern it merges the flipped test positions of p (sorted by
+stream index once per word) into the root beats and forms the differences
+c(j) XOR h(j): the value at a root, the flip at a flipped test position, both
+XORed where they meet, and an entry only where the difference is not 0. It
+reads the copy at each entry's position and adds the ``|lambda(j, b)|`` of
+the bits that differ, so M(c) is known at the pattern's last beat. The
+codeword's symbols at the test positions form its signature. A decoded
+pattern whose signature equals that of a codeword found before counts once
+(its lowest pattern is already kept), and a new one raises TP_FOUND and
+enters the sorted list of the best five by (M, pattern) if it ranks there.
+
+The difference entries of a pattern go into a scratch list buffer as they
+are formed, and a codeword that enters the best five takes the scratch buffer
+while the one it pushes out becomes the next scratch. Six list buffers of 36
+entries per bank therefore hold the five kept codewords and the scratch, and
+no entry is ever copied. The collector has two banks, so the release stage
+reads one word's lists while the next word is collected.
+
+When the word's last beat is in, the collector offers ``collect_release_valid``
+with ``collect_release_req``, ``collect_release_word`` and
+``collect_release_select`` (``tp_select_t``: TP_FOUND, the number kept and,
+for C in order with the winner first, each codeword's metric, lowest pattern
+and number of entries, and the parity flag of the load, the deltas and its own
+copy reads), held until ``collect_release_ready``. The release stage reads
+the lists of that bank with ``release_collect_rd_en``,
+``release_collect_rd_cand`` (0 to 4, in C's order) and
+``release_collect_rd_addr`` (entry 0 to 35), and gets ``collect_release_rd_data``
+(``tp_diff_t``) one cycle later. It frees the bank with
+``release_collect_done``. The collector takes a new word only while it has a
+free bank.
+
+Timing
+~~~~~~
+
+At RS(255,223) with eta 4 the load takes 255 cycles plus a few, the deltas
+about 40, the 16 patterns about 16 x 36 = 576 through the solver and the
+Chien search, and the last pattern's roots drain in about 40 more, so
+selection comes about 920 cycles after the take, inside the 1,200 of the
+specification. The load of the next word and the release stream of the
+previous one (n cycles each) run beside the patterns, so the fallback takes
+a new word about every 660 cycles, inside the required 680.
+
+That plan assumed the Chien stage takes a pattern every ceil(n/8) + 4
+cycles. ``cbt_chien`` as the hard path uses it takes 41 cycles per word at
+n = 255 (load, six set-up steps, 32 scan steps and two tail cycles) and
+accepts the next word only after its Forney pipeline has drained, about 34
+cycles more whenever the word has a root. With one instance the 16 patterns
+of an RS(255,223) word take 690 cycles when no pattern has a root and up to
+1,194 when every pattern has some, so neither the 1,200-cycle selection
+bound nor the 680-cycle take interval holds. Two Chien instances, taking
+patterns in turn, bring the pattern interval back to the solver's 34 cycles.
+That change is the next step of the pattern stage.
+
 
 Escalation scheduler
 --------------------
