@@ -1024,8 +1024,8 @@ instances of its own.
        and the four positions in parallel
    * - ``cbt_tp_patterns``
      - the pattern counter, the syndromes S + the sum of D_t over the set
-       bits of p, and the hand-off to its own ``cbt_kes`` and ``cbt_chien``
-       instances, one pattern every max(n - k + 2, ceil(n/8) + 4) cycles
+       bits of p, and the hand-off to its own ``cbt_kes`` instance and two
+       ``cbt_chien`` instances that take the patterns in turn
    * - ``cbt_tp_collect``
      - takes each pattern's roots and values in stream order, merges in
        the flips at the test positions, and writes the pattern's
@@ -1102,12 +1102,12 @@ Patterns and collection
 ``delta_patterns_ready``, ``delta_patterns_req``, ``delta_patterns_word``,
 ``delta_patterns_deltas`` and ``delta_patterns_parity_error``, the load's
 flag passed on) and runs patterns 0 to 2^eta - 1 in order through its own
-``cbt_kes`` (with erasures) and ``cbt_chien`` instances. The solver of pattern
-p + 1 runs while the Chien search and the root stream of pattern p go on, so
-a pattern leaves every max(n - k + 2, ceil(n/8) + 4) cycles or so. The
-module holds two root banks of 32 entries (stream index and Forney value) like
-the correction stream, writes each root's index and value as the Chien stage
-gives them, and releases a bank once its roots have left.
+``cbt_kes`` (with erasures) and two ``cbt_chien`` instances that take the
+patterns in turn. The solver of pattern p + 1 runs while the Chien search and
+the root stream of pattern p go on. Each Chien instance has two root banks of
+32 entries (stream index and Forney value) like the correction stream, the
+module writes each root's index and value as the Chien stage gives them, and
+it releases a bank once its roots have left.
 
 Toward the collector it offers one word at a time: ``patterns_collect_req``,
 ``patterns_collect_word`` and ``patterns_collect_parity_error`` are stable from
@@ -1169,11 +1169,18 @@ cycles. ``cbt_chien`` as the hard path uses it takes 41 cycles per word at
 n = 255 (load, six set-up steps, 32 scan steps and two tail cycles) and
 accepts the next word only after its Forney pipeline has drained, about 34
 cycles more whenever the word has a root. With one instance the 16 patterns
-of an RS(255,223) word take 690 cycles when no pattern has a root and up to
-1,194 when every pattern has some, so neither the 1,200-cycle selection
-bound nor the 680-cycle take interval holds. Two Chien instances, taking
-patterns in turn, bring the pattern interval back to the solver's 34 cycles.
-That change is the next step of the pattern stage.
+of an RS(255,223) word took 690 cycles when no pattern had a root and up to
+1,194 when every pattern had some. The pattern stage therefore has two Chien
+instances that take the patterns in turn, even patterns to one and odd
+patterns to the other, each with its own two root banks, and the beats still
+leave in pattern order. A pattern then leaves every 34 to 43 cycles. The
+unit bench of the decoding core (``make test SUITE=tp_core``) measures 897
+to 967 cycles from take to the collector's offer with the decoder idle, and
+a take every 556 to 592 cycles with words back to back. A bench of the
+pattern stage alone gave 683 to 684 cycles between takes on its harshest
+stimulus (every pattern with 16 roots, all in the last 16 positions), just
+over the 680 required. A third instance, or a Chien stage that takes a word
+while its Forney pipeline drains, would remove that case.
 
 
 Escalation scheduler

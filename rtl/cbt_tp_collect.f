@@ -1,0 +1,3 @@
+rtl/cbt_pkg.sv
+rtl/cbt_tp_pkg.sv
+rtl/cbt_tp_collect.sv

@@ -1,0 +1,1 @@
+rtl/sva/cbt_tp_collect_sva.sv
