@@ -2727,3 +2727,63 @@ in 16. C clears S1 only because the test's clean symbols sit at 20 or 31.
 On the lock-loss stream, whose wrong words move noise symbols of low
 reliability, it keeps 10 of the 11. None of the three was taken into the
 specification, and the case stays a known issue (README).
+
+Test-pattern decoder
+--------------------
+
+The test-pattern fallback (``doc/interface.rst``, Test-pattern fallback) is
+being built from its decoding core outward, and what exists so far is
+checked against the model below. The block does not route words to it yet,
+so no top-level test covers it.
+
+The model (``dv/model/test_pattern.py``) decodes every pattern with the
+model's own errors-and-erasures decoder. Its tests
+(``dv/model/tests/test_test_pattern.py``, in the ``model`` suite) compare
+every pattern of every word with reedsolo's errors-and-erasures decoding
+over nine code shapes with and without erasures. They agree wherever both
+are defined (1,146 codewords and 5,372 failures at the CI size, 5,086 and
+20,817 at the full size). Where only reedsolo decodes, 2 and 17 times, the
+word is out of reach by 2e + f <= n - k, because reedsolo bounds its
+locator by 2e - f. The tests also check the rule that two decoded patterns
+of a word are equal exactly when their symbols at the test positions agree
+(1,918 pairs at the CI size, 8,658 at the full size), and the directed
+cases of the specification.
+
+Two unit suites drive the RTL. ``tp_front`` chains ``cbt_tp_load`` and
+``cbt_tp_delta`` and checks the copy, the test positions, the erasure
+points, the deltas and the parity flag word by word. ``tp_core`` chains all
+four modules of the decoding core and checks every pattern's roots, TP_FOUND
+and C in order with metrics, patterns and difference lists. Both run on the
+simulator and under Verilator, with backpressure, parity errors and clear in
+every stage. Their random tests run about a third of their full words at the
+CI size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure at RS(255,223), eta 4
+     - required
+     - measured
+     - target
+   * - load, take to offer
+     -
+     - 260 cycles (n + 5)
+     - ``make test SUITE=tp_front``
+   * - deltas, take to offer
+     -
+     - 42 cycles (n - k + 10)
+     - ``make test SUITE=tp_front``
+   * - take to the collector's offer, decoder idle
+     - at most 1,200 to selection
+     - 897 to 967 cycles (asserted)
+     - ``make test SUITE=tp_core``
+   * - take to take, words back to back
+     - at most 680
+     - 556 to 592 cycles (asserted)
+     - ``make test SUITE=tp_core``
+
+With words back to back, the time from a word's take to its offer reached
+1,859 cycles in ``tp_core``, because the load takes the next word while the
+previous one still decodes. The bench logs that figure and does not assert
+it. Whether the specification's bound is read from the take or from the
+start of the word's patterns is open (README, known issues).
