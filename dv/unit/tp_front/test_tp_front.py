@@ -1,7 +1,6 @@
 """Test-pattern load and deltas against the model: test positions, erasures, the
 copy, the parity flag and the syndrome changes, under backpressure and clear."""
 
-import random
 import re
 from collections import deque
 from dataclasses import dataclass, field
@@ -14,6 +13,7 @@ from cocotb.triggers import FallingEdge, Timer
 from model import profiles
 from model.test_pattern import tp_rebuild, tp_syndrome_deltas, tp_test_positions
 from sizes import scaled
+from unit.tp_common import code, label, pack, red_constants, seeded, unpack
 
 CLOCK_NS = 10
 BITS = 8
@@ -22,7 +22,6 @@ NK_MAX = 32
 ERASE_POINTS = 32
 RET_SLOTS = 16
 RET_SLOT_DEPTH = 256
-RED_CONSTS = 7
 
 # Budgets of the design's Timing section at RS(255,223) with eta 4: the load
 # takes n cycles "plus a few", read here as at most 8, and the deltas "about
@@ -31,39 +30,6 @@ LOAD_EXTRA_MAX = 8
 DELTA_CYCLES_MAX = 44
 
 FIELD_POLYS = [poly for poly in range(0x100, 0x200) if profiles.is_primitive(poly)]
-
-
-def red_constants(poly):
-    """x^(8+i) mod p(x) for i < 7, the multipliers' reduction inputs."""
-    full = 0x100 | (poly & 0xFF)
-    value = poly & 0xFF
-    out = []
-    for _ in range(RED_CONSTS):
-        out.append(value)
-        value <<= 1
-        if value & 0x100:
-            value ^= full
-    return out
-
-
-def pack(values, width=8):
-    return sum((int(value) & ((1 << width) - 1)) << (width * index) for index, value in enumerate(values))
-
-
-def unpack(value, count, width=8):
-    mask = (1 << width) - 1
-    return [(value >> (width * index)) & mask for index in range(count)]
-
-
-def code(poly, fcr, n, k, erase_en=0, erase_max=0):
-    fields = profiles.ProfileFields(poly=poly & 0xFF, fcr=fcr, n=n, k=k, depth=1,
-                                    erase_en=erase_en, erase_max=erase_max)
-    return profiles.CompiledProfile(fields)
-
-
-def label(profile):
-    return (f"RS({profile.n},{profile.k}) poly {0x100 | profile.poly:#x} fcr {profile.fcr}"
-            f"{' erase_en' if profile.erase_en else ''}")
 
 
 @dataclass
@@ -472,10 +438,6 @@ async def start(dut):
     await Timer(3 * CLOCK_NS, unit="ns")
     dut.rst_n.value = 1
     await FallingEdge(dut.clk)
-
-
-def seeded(name):
-    return random.Random(f"{random.getrandbits(32)}-{name}")
 
 
 def cycle_log(dut, words, title):
