@@ -64,4 +64,31 @@ package cbt_tp_pkg;
   // patterns of one word apart
   typedef logic [TP_ETA_MAX-1:0][SYM_W-1:0] tp_sig_t;
 
+  // One beat of a pattern's decode, roots in stream order. Every pattern
+  // gives at least one beat, and a pattern without roots gives one beat with
+  // root_valid low and first and last set. decoded is the same on every beat
+  // of a pattern: locator accepted and distinct roots below n equal to L.
+  typedef struct packed {
+    logic                word_last;
+    logic                first;
+    logic                last;
+    logic [TP_PAT_W-1:0] pattern;
+    logic                decoded;
+    logic                root_valid;
+    logic [POS_W-1:0]    index;
+    gf_t                 value;
+  } tp_root_beat_t;
+
+  // What the collector hands the release stage for one word: C in order,
+  // winner first, with each codeword's metric, lowest pattern and number of
+  // difference entries, and TP_FOUND
+  typedef struct packed {
+    logic [TP_FOUND_W-1:0]                  found;
+    logic [EXT_CAND_W-1:0]                  kept;
+    logic [TP_KEEP-1:0][EXT_METRIC_W-1:0]   metric;
+    logic [TP_KEEP-1:0][TP_PAT_W-1:0]       pattern;
+    logic [TP_KEEP-1:0][TP_DIFF_W-1:0]      length;
+    logic                                   parity_error;
+  } tp_select_t;
+
 endpackage
