@@ -40,9 +40,13 @@ LEFT_OUT = (
     "rob_flush",
     "sched",
     "syndrome",
-    # the test-pattern modules are not in cbt_top yet, and of the scored
-    # files this suite compiles only cbt_gf_mul, which has no points
+    # the test-pattern modules are not in cbt_top yet. Of the scored files
+    # tp_front compiles only cbt_gf_mul, which has no points, and tp_core's
+    # solver and Chien instances reached nothing the run below missed: the
+    # CI run with it gave the same 5,190 lines and 2,583 branches as the run
+    # before it existed
     "tp_front",
+    "tp_core",
     # top-level suites
     "top_combine",
     "top_ext_faults",
