@@ -1302,6 +1302,62 @@ is caught only by an assertion in the tail after its last word. The
 correction suite's reference decoder now runs galois in pure Python at both
 sizes, which gives the same words and saves about 90 s of field compiles.
 
+Runs at the CI size
+^^^^^^^^^^^^^^^^^^^
+
+Each run below is ``.ci/run`` in a fresh clone with an empty HOME, and each
+passed every target with 99.7% of lines (5,190 of 5,206), 99.5% of branches
+(2,583 of 2,596) and 120 of 120 cover point bins, nine formal tasks, and 54
+mutant rows (51 killed, m14 proved, m12 and m25 waived). CPU time is user
+plus system of the whole run from ``/usr/bin/time``. It grows with the
+machine's load, because two simulations that share a core both run slower
+and both count their time, so the same targets gave 6,800 s in one run and
+9,475 s in another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - cores
+     - wall time
+     - CPU time
+     - make test
+     - other work on the machine
+   * - the CI size and the coverage selection
+     - 8
+     - 1,410 s (23.5 minutes): test 801 s, coverage 1,381 s, mutants
+       304 s, formal 427 s
+     - 6,800 s
+     - 683 passed, one known issue
+     - six helpers' simulations and builds, load 16 to 21
+   * - with the slow-consumer test and the model of the test-pattern
+       decoder
+     - 2 (``taskset -c 0,1``)
+     - 3,505 s (58.4 minutes): test 3,059 s, coverage 2,878 s, mutants
+       350 s, formal 871 s
+     - 6,648 s
+     - 746 passed, one known issue
+     - ``make regress`` on the other six cores and up to four helpers'
+       simulations
+   * - with the test-pattern decoding core and its two unit suites
+     - 8
+     - 1,414 s (23.6 minutes): test 1,030 s, coverage 1,365 s, mutants
+       193 s, formal 471 s
+     - 9,475 s
+     - 771 passed, one known issue
+     - none
+   * - the same with the core suite left out of the coverage run
+     - 8
+     - 1,310 s (21.8 minutes): test 918 s, coverage 1273 s,
+       mutants 213 s, formal 422 s
+     - 8,512 s
+     - 771 passed, one known issue
+     - none
+
+``make regress`` on the second run's commit took 20.6 minutes on six cores
+beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
+one listed known issue failed as expected.
+
 The runner (``dv/run.py``) starts the suites of one simulator as follows:
 
 * The longest suites start first. The times come from the last run in
