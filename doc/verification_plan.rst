@@ -1356,7 +1356,8 @@ and both count their time, so the same targets gave 6,800 s in one run and
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
 beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
-one listed known issue failed as expected.
+one listed known issue failed as expected. On the final tree ``make regress
+SUITE=tp_front,tp_core,model`` passed 353 tests and failed none.
 
 The runner (``dv/run.py``) starts the suites of one simulator as follows:
 
