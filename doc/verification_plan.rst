@@ -1329,7 +1329,7 @@ and both count their time, so the same targets gave 6,800 s in one run and
        304 s, formal 427 s
      - 6,800 s
      - 683 passed, one known issue
-     - six helpers' simulations and builds, load 16 to 21
+     - other simulations and builds, load 16 to 21
    * - with the slow-consumer test and the model of the test-pattern
        decoder
      - 2 (``taskset -c 0,1``)
@@ -1337,7 +1337,7 @@ and both count their time, so the same targets gave 6,800 s in one run and
        350 s, formal 871 s
      - 6,648 s
      - 746 passed, one known issue
-     - ``make regress`` on the other six cores and up to four helpers'
+     - ``make regress`` on the other six cores and up to four other
        simulations
    * - with the test-pattern decoding core and its two unit suites
      - 8
