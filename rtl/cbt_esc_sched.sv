@@ -336,6 +336,8 @@ module cbt_esc_sched
         comp_timeout_q[e] <= 1'b0;
       end else if (done_fire[e]) begin
         comp_result_q[e] <= '{
+            tp_route: TP_ROUTE_NONE,
+            tp_found: '0,
             rob_idx: eng_ctx_q[e].rob_idx,
             ret_slot: eng_ctx_q[e].ret_slot,
             status: engine_sched_done_result[e].status,
@@ -350,6 +352,8 @@ module cbt_esc_sched
         comp_timeout_q[e] <= 1'b0;
       end else if (timeout_fire[e] && flushed_q[e]) begin
         comp_result_q[e] <= '{
+            tp_route: TP_ROUTE_NONE,
+            tp_found: '0,
             rob_idx: eng_ctx_q[e].rob_idx,
             ret_slot: eng_ctx_q[e].ret_slot,
             status: STATUS_ABORTED,
@@ -364,6 +368,8 @@ module cbt_esc_sched
         comp_timeout_q[e] <= 1'b0;
       end else if (timeout_fire[e]) begin
         comp_result_q[e] <= '{
+            tp_route: TP_ROUTE_NONE,
+            tp_found: '0,
             rob_idx: eng_ctx_q[e].rob_idx,
             ret_slot: eng_ctx_q[e].ret_slot,
             status: STATUS_FAILED,
@@ -397,6 +403,8 @@ module cbt_esc_sched
       comp_timeout_q[BYPASS_SRC] <= 1'b0;
     end else if (req_bypass) begin
       comp_result_q[BYPASS_SRC] <= '{
+          tp_route: TP_ROUTE_NONE,
+          tp_found: '0,
           rob_idx: correct_esc_req.ctx.rob_idx,
           ret_slot: correct_esc_req.ctx.ret_slot,
           status: STATUS_FAILED,
@@ -411,6 +419,8 @@ module cbt_esc_sched
       comp_timeout_q[BYPASS_SRC] <= 1'b0;
     end else if (flush_pop) begin
       comp_result_q[BYPASS_SRC] <= '{
+          tp_route: TP_ROUTE_NONE,
+          tp_found: '0,
           rob_idx: queue_head.ctx.rob_idx,
           ret_slot: queue_head.ctx.ret_slot,
           status: STATUS_ABORTED,

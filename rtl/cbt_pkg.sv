@@ -43,8 +43,8 @@ package cbt_pkg;
   localparam int unsigned SEQ_W        = 32;
   localparam int unsigned ROB_DEPTH    = 64;
   localparam int unsigned ROB_IDX_W    = 6;
-  localparam int unsigned RET_SLOTS    = 16;
-  localparam int unsigned RET_SLOT_W   = 4;
+  localparam int unsigned RET_SLOTS    = 22;
+  localparam int unsigned RET_SLOT_W   = 5;
   localparam int unsigned HARD_SLOTS   = 4;
   localparam int unsigned HARD_SLOT_W  = 2;
   localparam int unsigned HARD_BUF_W   = SYM_W + REL_W + 1;
@@ -80,6 +80,11 @@ package cbt_pkg;
   localparam int unsigned ERASE_CNT_W     = 8;
   localparam int unsigned ERASE_MAX_W     = 6;
   localparam int unsigned ERASE_POINTS    = NK_MAX;
+
+  // Test-pattern fallback: up to four test positions, so up to 16 distinct
+  // codewords per word
+  localparam int unsigned TP_ETA_W        = 3;
+  localparam int unsigned TP_FOUND_W      = 5;
 
   // Soft input tuser fields
   localparam int unsigned TUSER_TAG_LSB     = 0;
@@ -117,7 +122,8 @@ package cbt_pkg;
     REJECT_DEPTH      = 4'd5,
     REJECT_POLY       = 4'd6,
     REJECT_LIST       = 4'd7,
-    REJECT_ERASE_MAX  = 4'd8
+    REJECT_ERASE_MAX  = 4'd8,
+    REJECT_TP_ETA     = 4'd9
   } reject_e;
 
   typedef enum logic [1:0] {
@@ -132,8 +138,16 @@ package cbt_pkg;
     ESC_SCREEN  = 2'd2
   } esc_reason_e;
 
+  typedef enum logic [1:0] {
+    TP_ROUTE_NONE   = 2'd0,
+    TP_ROUTE_BYPASS = 2'd1,
+    TP_ROUTE_LIST0  = 2'd2,
+    TP_ROUTE_ENGINE = 2'd3
+  } tp_route_e;
+
   // Profile fields as software writes them
   typedef struct packed {
+    logic [TP_ETA_W-1:0] tp_eta;
     logic [SYM_W-1:0]    poly;
     logic [SYM_W-1:0]    fcr;
     logic [POS_W-1:0]    n;
@@ -224,8 +238,11 @@ package cbt_pkg;
   typedef logic [NK_MAX:0][SYM_W-1:0]   errata_t;
   typedef logic [NK_MAX-1:0][SYM_W-1:0] errata_eval_t;
 
-  // Final or escalating outcome of a word
+  // Final or escalating outcome of a word. The test-pattern fields lead, so
+  // the fields below keep their bit positions.
   typedef struct packed {
+    tp_route_e             tp_route;
+    logic [TP_FOUND_W-1:0] tp_found;
     logic [ROB_IDX_W-1:0]  rob_idx;
     logic [RET_SLOT_W-1:0] ret_slot;
     status_e               status;
@@ -249,7 +266,9 @@ package cbt_pkg;
 
   // Completion record, one 128-bit beat
   typedef struct packed {
-    logic [22:0]           reserved4;
+    logic [15:0]           reserved4;
+    logic [TP_FOUND_W-1:0] tp_found;
+    tp_route_e             tp_route;
     logic                  erase_limit;
     logic [ERASE_CNT_W-1:0] erasures;
     logic [SYM_W-1:0]      k;
@@ -291,6 +310,11 @@ package cbt_pkg;
   // One-cycle event pulses counted by the statistics block, and the number of
   // parity errors in the cycle
   typedef struct packed {
+    logic tp_taken;
+    logic tp_ok;
+    logic tp_screened;
+    logic tp_failed;
+    logic tp_turned_away;
     logic frame_accepted;
     logic frame_invalid_profile;
     logic frame_short;

@@ -87,6 +87,8 @@ module cbt_rob
     logic [PASS_W-1:0] passes;
     logic [ERASE_CNT_W-1:0] erasures;
     logic              erase_limit;
+    tp_route_e         tp_route;
+    logic [TP_FOUND_W-1:0] tp_found;
   } entry_result_t;
 
   entry_info_t                   info_q         [ROB_DEPTH];
@@ -235,7 +237,9 @@ module cbt_rob
             list_size: hard_rob_result.list_size,
             passes: hard_rob_result.passes,
             erasures: hard_rob_result.erasures,
-            erase_limit: hard_rob_result.erase_limit
+            erase_limit: hard_rob_result.erase_limit,
+            tp_route: hard_rob_result.tp_route,
+            tp_found: hard_rob_result.tp_found
         };
       end else if (soft_hit) begin
         result_q[e] <= '{
@@ -246,7 +250,9 @@ module cbt_rob
             list_size: soft_rob_result.list_size,
             passes: soft_rob_result.passes,
             erasures: soft_rob_result.erasures,
-            erase_limit: soft_rob_result.erase_limit
+            erase_limit: soft_rob_result.erase_limit,
+            tp_route: soft_rob_result.tp_route,
+            tp_found: soft_rob_result.tp_found
         };
       end
     end
@@ -308,6 +314,8 @@ module cbt_rob
     if (!head_abort_seen) begin
       head_record.erasures    = head_result.erasures;
       head_record.erase_limit = head_result.erase_limit;
+      head_record.tp_route    = head_result.tp_route;
+      head_record.tp_found    = head_result.tp_found;
     end
     if (head_aborted) begin
       head_record.path      = PATH_NONE;

@@ -26,6 +26,11 @@ module cbt_stats
   logic [STAT_EVENTS-1:0][31:0] counters;
 
   assign count_events = {
+    stat_events.tp_turned_away,
+    stat_events.tp_failed,
+    stat_events.tp_screened,
+    stat_events.tp_ok,
+    stat_events.tp_taken,
     stat_events.word_erase_limit,
     stat_events.word_erased,
     stat_events.erased_symbol,

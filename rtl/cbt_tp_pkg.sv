@@ -4,10 +4,8 @@ package cbt_tp_pkg;
 
   // Patterns and candidates
   localparam int unsigned TP_ETA_MAX     = 4;
-  localparam int unsigned TP_ETA_W       = 3;
   localparam int unsigned TP_PATTERNS    = 1 << TP_ETA_MAX;
   localparam int unsigned TP_PAT_W       = TP_ETA_MAX;
-  localparam int unsigned TP_FOUND_W     = 5;
   localparam int unsigned TP_KEEP        = EXT_CANDS;
   localparam int unsigned TP_QUEUE_DEPTH = 4;
 
@@ -15,13 +13,6 @@ package cbt_tp_pkg;
   // errors and the test positions, at most NK_MAX + TP_ETA_MAX positions
   localparam int unsigned TP_DIFF_MAX    = NK_MAX + TP_ETA_MAX;
   localparam int unsigned TP_DIFF_W      = $clog2(TP_DIFF_MAX + 1);
-
-  typedef enum logic [1:0] {
-    TP_ROUTE_NONE   = 2'd0,
-    TP_ROUTE_BYPASS = 2'd1,
-    TP_ROUTE_LIST0  = 2'd2,
-    TP_ROUTE_ENGINE = 2'd3
-  } tp_route_e;
 
   // A word handed to the fallback: the escalation request (profile
   // snapshot, retention slot, hard syndromes, flags with retried, f), the

@@ -344,6 +344,11 @@ module cbt_esc_sched_sva
   a_result_once :
   assert property (soft_rob_valid |-> in_flight_q[soft_rob_result.rob_idx]);
 
+  // no test-pattern decoder behind this scheduler yet
+  a_result_no_fallback :
+  assert property (soft_rob_valid |->
+    (soft_rob_result.tp_route == TP_ROUTE_NONE) && (soft_rob_result.tp_found == '0));
+
   // Retention: one release with every result, of a slot held here
   a_accept_slot_new :
   assert property (accept |-> !slot_held_q[correct_esc_req.ctx.ret_slot]);

@@ -36,7 +36,7 @@ module cbt_rob_sva
     input logic    [    SEQ_W-1:0]                rob_dma_rec_seq,
     input logic    [    SYM_W-1:0]                rob_dma_rec_corrected,
     input status_e                                rob_dma_rec_status,
-    input logic    [         22:0]                rob_dma_rec_reserved4,
+    input logic    [         15:0]                rob_dma_rec_reserved4,
     input logic    [ERASE_CNT_W-1:0]              rob_dma_rec_erasures,
     input logic                                   rob_dma_rec_erase_limit,
     input logic                                   rob_dma_rec_reserved_copies,

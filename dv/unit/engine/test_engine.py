@@ -30,7 +30,7 @@ PATH_SOFT = 1
 FLAG_SCREENED = 1
 FLAG_RETRIED = 2
 FLAG_POISONED = 4
-RESULT = [("rob_idx", 6), ("ret_slot", 4), ("status", 2), ("path", 2), ("flags", 7),
+RESULT = [("tp_route", 2), ("tp_found", 5), ("rob_idx", 6), ("ret_slot", 5), ("status", 2), ("path", 2), ("flags", 7),
           ("corrected", 8), ("list_size", 3), ("passes", 4), ("erasures", 8), ("erase_limit", 1)]
 STATES = {2: "front end", 3: "sort", 4: "re-encode", 5: "assign", 6: "assign", 7: "rows",
           8: "interpolate", 9: "chunks", 10: "factor and select", 11: "reused pass"}

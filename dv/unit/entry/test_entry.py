@@ -14,7 +14,7 @@ BITS_PER_SYM = 8
 HARD_SLOTS = 4
 SEQ_MASK = (1 << 32) - 1
 ROB_ENTRIES = 64
-RET_SLOTS = 16
+RET_SLOTS = 22
 MAX_LENGTH = 255
 
 # Record flag bits that word entry sets, numbered as in the completion record

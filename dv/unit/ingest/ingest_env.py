@@ -20,7 +20,7 @@ PROF_VALID = 1
 PROF_COMPILING = 2
 
 # prof_snap_t fields, most significant first
-USER_FIELDS = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
+USER_FIELDS = [("tp_eta", 3), ("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
                ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
                ("erase_en", 1), ("erase_max", 6)]
 USER_W = sum(width for _, width in USER_FIELDS)

@@ -239,7 +239,7 @@ def perase_value(erase_en=0, erase_max=0):
 
 # Compiled entry layout (prof_snap_t, packed, first field most significant)
 SNAP_FIELDS = [
-    ("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
+    ("tp_eta", 3), ("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
     ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
     ("erase_en", 1), ("erase_max", 6),
     ("index", 4),

@@ -78,6 +78,8 @@ class Result:
     passes: int = 0
     erasures: int = 0
     erase_limit: int = 0
+    tp_route: int = 0
+    tp_found: int = 0
 
 
 @dataclass
@@ -162,6 +164,8 @@ def expected_record(word):
     if not word.flush_aborted and word.result.status != ABORTED:
         value |= word.result.erasures << 96
         value |= word.result.erase_limit << 104
+        value |= word.result.tp_route << 105
+        value |= word.result.tp_found << 107
     return value
 
 
@@ -227,6 +231,9 @@ def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None, ext_rate=0
                              corrected=rng.randint(1, 40), list_size=rng.randint(1, 4),
                              passes=rng.randint(1, 15),
                              erasures=side.choice([0, 0, side.randint(1, 30)]))
+        if side.random() < 0.3:
+            word.result.tp_route = side.randint(1, 3)
+            word.result.tp_found = side.randint(0, 16)
         word.result_port = "soft"
     else:
         word.hard_data = bytes(rng.getrandbits(8) for _ in range(k))
@@ -315,6 +322,8 @@ class Env:
                 "passes": Port(getattr(dut, f"{name}_rob_passes")),
                 "erasures": Port(getattr(dut, f"{name}_rob_erasures")),
                 "erase_limit": Port(getattr(dut, f"{name}_rob_erase_limit")),
+                "tp_route": Port(getattr(dut, f"{name}_rob_tp_route")),
+                "tp_found": Port(getattr(dut, f"{name}_rob_tp_found")),
             }
         self.src_valid = Port(dut.src_dma_valid)
         self.src_byte = Port(dut.src_dma_byte)
@@ -568,6 +577,8 @@ class Env:
                 ports["passes"].set(result.passes)
                 ports["erasures"].set(result.erasures)
                 ports["erase_limit"].set(result.erase_limit)
+                ports["tp_route"].set(result.tp_route)
+                ports["tp_found"].set(result.tp_found)
                 word.result_sent = True
                 self.result_driven[name] = word
             else:

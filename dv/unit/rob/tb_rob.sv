@@ -32,6 +32,8 @@ module tb_rob
     input  logic [           PASS_W-1:0] hard_rob_passes,
     input  logic [      ERASE_CNT_W-1:0] hard_rob_erasures,
     input  logic                         hard_rob_erase_limit,
+    input  logic [                  1:0] hard_rob_tp_route,
+    input  logic [       TP_FOUND_W-1:0] hard_rob_tp_found,
     // Soft result
     input  logic                         soft_rob_valid,
     input  logic [        ROB_IDX_W-1:0] soft_rob_idx,
@@ -43,6 +45,8 @@ module tb_rob
     input  logic [           PASS_W-1:0] soft_rob_passes,
     input  logic [      ERASE_CNT_W-1:0] soft_rob_erasures,
     input  logic                         soft_rob_erase_limit,
+    input  logic [                  1:0] soft_rob_tp_route,
+    input  logic [       TP_FOUND_W-1:0] soft_rob_tp_found,
     // Events
     output logic                         word_ok,
     output logic                         word_failed,
@@ -126,6 +130,8 @@ module tb_rob
   logic                                        dma_rob_rewind;
 
   assign hard_result = '{
+          tp_route: tp_route_e'(hard_rob_tp_route),
+          tp_found: hard_rob_tp_found,
           rob_idx: hard_rob_idx,
           ret_slot: '0,
           status: status_e'(hard_rob_status),
@@ -139,6 +145,8 @@ module tb_rob
       };
 
   assign soft_result = '{
+          tp_route: tp_route_e'(soft_rob_tp_route),
+          tp_found: soft_rob_tp_found,
           rob_idx: soft_rob_idx,
           ret_slot: '0,
           status: status_e'(soft_rob_status),

@@ -16,7 +16,7 @@ CLOCK_NS = 10
 ENGINES = 2
 QUEUE_DEPTH = 8
 ROB_DEPTH = 64
-RET_SLOTS = 16
+RET_SLOTS = 22
 # The engine is idle within this many cycles of an abort pulse
 ENGINE_ABORT_CYCLES = 16
 # Completion sources: two engines and the bypass register
@@ -36,17 +36,17 @@ FLAG_COMBINED = 1 << 6
 
 
 # Packed struct layouts of cbt_pkg, first field at the top
-PROF_USER = [("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
+PROF_USER = [("tp_eta", 3), ("poly", 8), ("fcr", 8), ("n", 8), ("k", 8), ("depth", 4), ("budget", 11),
              ("max_list", 3), ("stop_rule", 1), ("overload", 1), ("ext_en", 1), ("beta", 7),
              ("erase_en", 1), ("erase_max", 6)]
 PROF_SNAP = [("user", PROF_USER), ("index", 4), ("red", 56), ("alpha_fcr", 8),
              ("alpha_1mfcr", 8), ("alpha_top", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 WORD_HDR = [("prof", PROF_SNAP), ("tag", 16), ("cw_index", 3), ("copies", 2),
             ("length_error", 1), ("incomplete", 1), ("poisoned", 1)]
-WORD_CTX = [("hdr", WORD_HDR), ("seq", 32), ("rob_idx", 6), ("ret_slot", 4), ("hard_slot", 2)]
+WORD_CTX = [("hdr", WORD_HDR), ("seq", 32), ("rob_idx", 6), ("ret_slot", 5), ("hard_slot", 2)]
 ESC_REQ = [("ctx", WORD_CTX), ("syndromes", 256), ("reason", 2), ("flags", 7), ("corrected", 8),
            ("erasures", 8)]
-WORD_RESULT = [("rob_idx", 6), ("ret_slot", 4), ("status", 2), ("path", 2), ("flags", 7),
+WORD_RESULT = [("tp_route", 2), ("tp_found", 5), ("rob_idx", 6), ("ret_slot", 5), ("status", 2), ("path", 2), ("flags", 7),
                ("corrected", 8), ("list_size", 3), ("passes", 4), ("erasures", 8), ("erase_limit", 1)]
 
 
@@ -597,8 +597,9 @@ class Env:
         word = self.awaiting.pop(rob_idx, None)
         check(word is not None, f"cycle {cycle}: result for rob_idx {rob_idx}, which has no word waiting")
         check(word.expected is not None, f"cycle {cycle}: result for word {word.number} before it ended")
-        check(fields == word.expected, f"cycle {cycle}: word {word.number} ({word.route}) result {fields}, "
-              f"expected {word.expected}")
+        expected = {"tp_route": 0, "tp_found": 0, **word.expected}
+        check(fields == expected, f"cycle {cycle}: word {word.number} ({word.route}) result {fields}, "
+              f"expected {expected}")
         check(timeout == int(word.timed_out), f"cycle {cycle}: word_timeout {timeout} for word {word.number}")
         self.timeout_pulses += timeout
         latency = cycle - word.final_cycle

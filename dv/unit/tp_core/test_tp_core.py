@@ -275,7 +275,7 @@ class Bench:
                             ("prof_erase_en", 1), ("prof_erase_max", 6), ("prof_red", 56),
                             ("prof_alpha_fcr", 8), ("prof_alpha_1mfcr", 8), ("prof_alpha_top", 8),
                             ("prof_nk", 6), ("prof_t", 5), ("prof_roots", 256),
-                            ("word_ret_slot", 4), ("word_syndromes", 256), ("word_erasures", 8),
+                            ("word_ret_slot", 5), ("word_syndromes", 256), ("word_erasures", 8),
                             ("word_eta", 3)):
             getattr(dut, name).value = rng.getrandbits(width)
 

@@ -20,7 +20,7 @@ BITS = 8
 ETA_MAX = 4
 NK_MAX = 32
 ERASE_POINTS = 32
-RET_SLOTS = 16
+RET_SLOTS = 22
 RET_SLOT_DEPTH = 256
 
 # Budgets of the design's Timing section at RS(255,223) with eta 4: the load
@@ -146,7 +146,7 @@ class Bench:
                             ("prof_erase_en", 1), ("prof_erase_max", 6), ("prof_red", 56),
                             ("prof_alpha_fcr", 8), ("prof_alpha_1mfcr", 8), ("prof_alpha_top", 8),
                             ("prof_nk", 6), ("prof_t", 5), ("prof_roots", 256),
-                            ("word_ret_slot", 4), ("word_eta", 3)):
+                            ("word_ret_slot", 5), ("word_eta", 3)):
             getattr(dut, name).value = rng.getrandbits(width)
 
     def drive_request(self, word):
