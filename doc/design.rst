@@ -1183,6 +1183,72 @@ over the 680 required. A third instance, or a Chien stage that takes a word
 while its Forney pipeline drains, would remove that case.
 
 
+Connection to the block
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``cbt_tp`` holds the five stages, the fallback's copy of the words in
+flight, and the restart path. It sits on retention reader 3 and output
+source 3 (after the correction stream and the two engines), and it talks to
+the scheduler through a start and a done handshake like an engine. Its
+ports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``sched_tp_start_valid``, ``tp_sched_start_ready``,
+       ``sched_tp_start_req`` (``tp_req_t``)
+     - the next word of the fallback queue. The fallback takes a word when
+       its load stage is free, and this handshake is the take from which the
+       selection bound counts
+   * - ``tp_ret_rd_en``, ``tp_ret_rd_slot``, ``tp_ret_rd_addr``,
+       ``ret_tp_rd_valid``, ``ret_tp_rd_data``, ``ret_tp_rd_parity_error``
+     - reads of the word's retention slot, by the load and by a restart
+   * - ``tp_dma_*`` and ``tp_ext_*``
+     - the release stream, with the engine's byte and extrinsic signals
+       (``valid``, ``ready``, ``byte`` or ``data``, ``last``, ``seq``,
+       ``rob_idx``)
+   * - ``tp_sched_done_valid``, ``tp_sched_done_ready``,
+       ``tp_sched_done_result`` (``word_result_t``)
+     - one result per word taken, in any order. ``rob_idx``, ``ret_slot``
+       and ``erasures`` come from the request, ``path`` is soft,
+       ``tp_route`` is the request's route, ``list_size`` and ``passes`` are
+       the request's, and ``flags`` are the request's flags with the
+       fallback's screened, retried and poisoned added
+   * - ``screen_thr``
+     - the screen threshold register
+   * - ``flush_abort``
+     - the flush's abort phase, a level
+   * - ``word_ok``, ``word_screened``, ``word_failed``
+     - one-cycle pulses with the done handshake of a word released OK,
+       refused by the screen, or FAILED for another reason. An aborted word
+       pulses none
+   * - ``parity_errors``
+     - parity errors of the cycle's reads, for ``PARITY_ERRORS``
+
+A parity error anywhere before the release stream (the load's retention
+reads, the copy reads of the collector and of the release check) reaches the
+release stage with the word. There the word is restarted once: it goes back
+to the load stage ahead of the queue with the retried flag set, and reloads
+its copy from the retention slot. A word whose request already carries the
+retried flag completes FAILED with poisoned and retried instead, and streams
+its hard decisions as read. A restarted word keeps its place in no order,
+since the reorder buffer orders every result.
+
+During ``flush_abort`` the fallback takes no word. Every word it holds that
+has not started its release stream completes ABORTED (path soft, its route
+kept, TP_FOUND 0), oldest first, and a stream that has started runs to its
+end before its word completes ABORTED. The stages then drop their state with
+a synchronous clear. The fallback holds at most three words, one in the load
+and deltas, one in the patterns and collection, and one in the release stage.
+
+Its memories are a copy of up to three words' LLR sums (each 256 x 64 bits
+with parity, written by the load and read by the collector and the release
+stage) and the collector's two banks of list buffers. The storage arrays
+that tests deposit flips into are named in the table of Memories.
+
+
 Escalation scheduler
 --------------------
 
@@ -1259,3 +1325,67 @@ data write of it fails, because the record then shows FAILED with the path
 reached. The retention store has one release port, which the hard path uses
 today, so the top level has to merge the two release streams, since both
 can release in the same cycle.
+
+Fallback queue and hand-over
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scheduler also holds the fallback queue, four ``tp_req_t`` in flops,
+which it hands to ``cbt_tp`` strictly in order, one per start handshake.
+``eta`` is the snapshot's TP_ETA. A word enters the fallback queue by one of
+three routes, at most one word per cycle. When two meet in one cycle a
+watchdog hand-over goes first, then an engine's request (lower engine
+first), then the correction stream, and the others wait a cycle. A
+correction-stream request that waits this way is not bypassed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - route
+     - request
+     - fallback queue has room
+     - fallback queue full
+   * - bypass (1)
+     - correction stream, MAX_LIST >= 1, OVERLOAD 1, TP_ETA >= 1, engine
+       queue full
+     - enters with list size and passes 0
+     - FAILED with path bypass, ``tp_turned_away``
+   * - list size 0 (2)
+     - correction stream, MAX_LIST 0 (the correction stream escalates such a
+       word only when TP_ETA >= 1)
+     - enters with list size and passes 0
+     - OVERLOAD 0: ``correct_esc_ready`` low. OVERLOAD 1: FAILED with path
+       bypass, ``tp_turned_away``
+   * - engine failure (3)
+     - an engine's ask (no candidate at MAX_LIST, not poisoned), or the
+       first ``start_ready`` of an engine after its abort pulse, when the
+       word's TP_ETA >= 1
+     - enters with the engine's list size and passes (after an abort, list
+       size 0 and the pass starts seen) and its flags without timeout
+     - the engine streams its hard decisions and completes as before, or
+       the timeout completion as before, ``tp_turned_away``
+
+``tp_taken`` pulses when a word enters the fallback queue.
+``word_escalated`` still counts only dispatches to an engine, so a word of
+the list-size-0 route is not counted there.
+
+An engine that ends a word without a candidate and without a poison asks
+before it sends anything. It raises ``engine_sched_ask_valid`` and holds it
+with ``engine_sched_ask_result`` (``word_result_t``, the FAILED result it
+would complete with: flags, list size and passes) until the scheduler
+answers with a one-cycle ``sched_engine_ask_done``, with
+``sched_engine_ask_taken`` beside it. Taken means the word moved to the
+fallback queue: the engine sends no byte and no done beat and shows
+``start_ready`` again. Not taken means the engine streams its hard decisions
+and completes as before. The scheduler answers not taken at once when the
+word's TP_ETA is 0 or during ``flush_abort``, and answers within a cycle of
+the request otherwise, unless a hand-over of higher priority fills the last
+place of the queue. The engine shows the request of its word on
+``engine_sched_word_req`` (``esc_req_t``) from its start handshake until its
+next one, with the retried flag set once the engine has restarted the word,
+and the scheduler builds the ``tp_req_t`` of both hand-overs from it.
+
+The fallback's done results go to the reorder buffer as a fourth source of
+the round-robin, after the engines and before the bypass register, each
+with the release of the word's retention slot. On a flush the fallback queue
+empties through the bypass register after the engine queue, as ABORTED with
+path hard, and ``cbt_tp`` completes its own words ABORTED.
