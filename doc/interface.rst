@@ -652,8 +652,9 @@ bits [106:105]). TP_FOUND is in bits [111:107], and it is 0 on a word
 poisoned before its selection. The screened flag is set on every fallback
 record whose word the hard path's screen escalated, as well as on a word
 whose winner the fallback's screen refused. LIST and PASSES hold the
-engine's list size reached and passes run on the engine-failure route and 0
-on the other two. The timeout flag of a watchdog abort is not carried into
+engine's list size reached and passes run on the engine-failure route (after
+a watchdog abort, LIST 0 and PASSES the passes started, as in the timeout
+record) and 0 on the other two. The timeout flag of a watchdog abort is not carried into
 the fallback's record, so a fallback record has no timeout flag. ERASED and
 ERASE_LIMIT are as for every OK or FAILED record. A word that the fallback
 did not take has TP_ROUTE 0 and TP_FOUND 0.
@@ -684,10 +685,16 @@ one while it decodes the patterns of the current one. A restart after a
 parity error at most doubles the time to selection. The release stream can
 wait on the output and is outside that bound.
 
-Statistics count the words that the fallback takes (``TP_TAKEN``), releases
-OK (``TP_OK``), refuses by the screen (``TP_SCREENED``) and completes FAILED
-for any other reason (``TP_FAILED``), and the words turned away by a full
-fallback queue (``TP_TURNED_AWAY``).
+Statistics count the words that enter the fallback queue (``TP_TAKEN``), the
+fallback's results released OK (``TP_OK``), refused by the screen
+(``TP_SCREENED``) and FAILED for any other reason (``TP_FAILED``), and the
+words of a profile with TP_ETA >= 1 that complete without the fallback
+because its queue was full (``TP_TURNED_AWAY``). A word that waits for room
+on a stall profile is not turned away. TP_OK, TP_SCREENED and TP_FAILED count
+the fallback's result before the output, so a later bus error does not move
+a word between them, and an aborted word counts in none. A restart counts
+nothing again. ``WORDS_ESCALATED`` still counts the words handed to an engine,
+so a word of the list-size-0 route does not count there.
 
 Record fields
 -------------
