@@ -51,7 +51,12 @@
 #define CBT_REG_ERASED_SYMBOLS     0x0D4u
 #define CBT_REG_WORDS_ERASED       0x0D8u
 #define CBT_REG_WORDS_ERASE_LIMIT  0x0DCu
-#define CBT_STAT_COUNT             24u
+#define CBT_REG_TP_TAKEN           0x0E0u
+#define CBT_REG_TP_OK              0x0E4u
+#define CBT_REG_TP_SCREENED        0x0E8u
+#define CBT_REG_TP_FAILED          0x0ECu
+#define CBT_REG_TP_TURNED_AWAY     0x0F0u
+#define CBT_STAT_COUNT             29u
 
 /* Profile p, 0 to 15 */
 #define CBT_PROFILES               16u
@@ -60,6 +65,7 @@
 #define CBT_REG_PSTATE(p)          (0x408u + 0x20u * (unsigned)(p))
 #define CBT_REG_PEXT(p)            (0x40Cu + 0x20u * (unsigned)(p))
 #define CBT_REG_PERASE(p)          (0x410u + 0x20u * (unsigned)(p))
+#define CBT_REG_PTP(p)             (0x414u + 0x20u * (unsigned)(p))
 
 /* Reset values */
 #define CBT_RESET_ID               0x43520100u
@@ -164,6 +170,13 @@
   ((((unsigned)(erase_en) & CBT_PERASE_ERASE_EN_MASK) << CBT_PERASE_ERASE_EN_SHIFT) | \
    (((unsigned)(erase_max) & CBT_PERASE_ERASE_MAX_MASK) << CBT_PERASE_ERASE_MAX_SHIFT))
 
+/* PTP: 0 turns the test-pattern fallback off */
+#define CBT_PTP_TP_ETA_SHIFT       0
+#define CBT_PTP_TP_ETA_MASK        0x7u
+#define CBT_PTP_TP_ETA_MAX         4u
+#define CBT_PTP(tp_eta) \
+  (((unsigned)(tp_eta) & CBT_PTP_TP_ETA_MASK) << CBT_PTP_TP_ETA_SHIFT)
+
 /* PSTATE */
 #define CBT_PSTATE_STATE_SHIFT     0
 #define CBT_PSTATE_STATE_MASK      0x3u
@@ -185,6 +198,7 @@
 #define CBT_REJECT_POLY            6u
 #define CBT_REJECT_LIST            7u
 #define CBT_REJECT_ERASE_MAX       8u
+#define CBT_REJECT_TP_ETA          9u
 
 /*
  * Completion record, 16 bytes in the ring, read as two little-endian 64-bit
@@ -240,6 +254,12 @@
 #define CBT_REC_ERASE_LIMIT_WORD   1
 #define CBT_REC_ERASE_LIMIT_SHIFT  40
 #define CBT_REC_ERASE_LIMIT_MASK   0x1ull
+#define CBT_REC_TP_ROUTE_WORD      1
+#define CBT_REC_TP_ROUTE_SHIFT     41
+#define CBT_REC_TP_ROUTE_MASK      0x3ull
+#define CBT_REC_TP_FOUND_WORD      1
+#define CBT_REC_TP_FOUND_SHIFT     43
+#define CBT_REC_TP_FOUND_MASK      0x1Full
 
 /* Field of a record word, w being the word the field names */
 #define CBT_REC_FIELD(w, shift, mask) (((unsigned long long)(w) >> (shift)) & (mask))
@@ -256,6 +276,8 @@
 #define CBT_REC_K(w1)              CBT_REC_FIELD(w1, CBT_REC_K_SHIFT, CBT_REC_K_MASK)
 #define CBT_REC_ERASED(w1)         CBT_REC_FIELD(w1, CBT_REC_ERASED_SHIFT, CBT_REC_ERASED_MASK)
 #define CBT_REC_ERASE_LIMIT(w1)    CBT_REC_FIELD(w1, CBT_REC_ERASE_LIMIT_SHIFT, CBT_REC_ERASE_LIMIT_MASK)
+#define CBT_REC_TP_ROUTE(w1)       CBT_REC_FIELD(w1, CBT_REC_TP_ROUTE_SHIFT, CBT_REC_TP_ROUTE_MASK)
+#define CBT_REC_TP_FOUND(w1)       CBT_REC_FIELD(w1, CBT_REC_TP_FOUND_SHIFT, CBT_REC_TP_FOUND_MASK)
 
 /* STATUS field of a record */
 #define CBT_STATUS_OK              0u
@@ -267,6 +289,12 @@
 #define CBT_PATH_SOFT              1u
 #define CBT_PATH_BYPASS            2u
 #define CBT_PATH_NONE              3u
+
+/* TP_ROUTE field of a record */
+#define CBT_TP_ROUTE_NONE          0u
+#define CBT_TP_ROUTE_BYPASS        1u
+#define CBT_TP_ROUTE_LIST0         2u
+#define CBT_TP_ROUTE_ENGINE        3u
 
 /* Bits of the FLAGS field */
 #define CBT_FLAG_SCREENED          (1u << 0)

@@ -2,8 +2,10 @@
 // the length and depth rules in one cycle. It then walks x^0 .. x^255 with one
 // shift-and-reduce per cycle, which proves the field polynomial primitive and
 // picks up the reduction constants, alpha^FCR, alpha^(1-FCR) and alpha^(N-1).
-// An accepted profile gets its generator one root per cycle, and the whole
-// entry is handed to the register block in one pulse.
+// Rules 7 to 9 are decided in the walk's last cycle, rule 9 from an
+// N - ERASE_MAX that the check cycle registers. An accepted profile gets its
+// generator one root per cycle, and the whole entry is handed to the register
+// block in one pulse.
 module cbt_profile_compile
   import cbt_pkg::*;
 (
@@ -35,6 +37,7 @@ module cbt_profile_compile
   localparam logic [SYM_W-1:0] NK_LIMIT = 8'(NK_MAX);
   localparam logic [DEPTH_W-1:0] DEPTH_LIMIT = DEPTH_W'(DEPTH_MAX);
   localparam logic [LIST_W-1:0] LIST_LIMIT = LIST_W'(LIST_MAX);
+  localparam logic [TP_ETA_W-1:0] TP_ETA_LIMIT = TP_ETA_W'(4);
   localparam gf_t GF_ONE = 8'h01;
 
   compile_state_e                             state_q;
@@ -43,6 +46,7 @@ module cbt_profile_compile
   reject_e                                    reject_q;
   logic           [      NK_W-1:0]            nk_q;
   logic           [     SYM_W-1:0]            exp_1mfcr_q;
+  logic           [     POS_W-1:0]            tp_room_q;
 
   // Walk over the powers of x
   logic           [     SYM_W-1:0]            step_q;
@@ -66,6 +70,8 @@ module cbt_profile_compile
   reject_e                                    length_reject;
   logic                                       walk_fail;
   logic                                       erase_fail;
+  logic           [     POS_W-1:0]            tp_room;
+  logic                                       tp_eta_fail;
 
   function automatic gf_t xtime_f(input gf_t value, input gf_t poly);
     return {value[SYM_W-2:0], 1'b0} ^ (value[SYM_W-1] ? poly : '0);
@@ -75,6 +81,11 @@ module cbt_profile_compile
 
   // Rule 8 holds whatever ERASE_EN is
   assign erase_fail = (SYM_W'(user_q.erase_max) + 8'd2) > SYM_W'(nk_q);
+
+  // Rule 9. N - ERASE_MAX wraps when ERASE_MAX > N, but rule 8 rejects such
+  // a profile first, so a wrapped value never decides a result.
+  assign tp_room = user_q.erase_en ? user_q.n - POS_W'(user_q.erase_max) : user_q.n;
+  assign tp_eta_fail = (user_q.tp_eta > TP_ETA_LIMIT) || (POS_W'(user_q.tp_eta) > tp_room_q);
 
   always_comb begin
     length_reject = REJECT_NONE;
@@ -124,6 +135,9 @@ module cbt_profile_compile
             end else if (erase_fail) begin
               reject_q <= REJECT_ERASE_MAX;
               state_q  <= COMPILE_DONE;
+            end else if (tp_eta_fail) begin
+              reject_q <= REJECT_TP_ETA;
+              state_q  <= COMPILE_DONE;
             end else begin
               state_q <= COMPILE_GEN;
             end
@@ -159,6 +173,7 @@ module cbt_profile_compile
       power_q       <= GF_ONE;
       order_fail_q  <= 1'b0;
       nk_q          <= nk_wide[NK_W-1:0];
+      tp_room_q     <= tp_room;
       exp_1mfcr_q   <= (user_q.fcr <= 8'd1) ? 8'd1 - user_q.fcr : 8'd0 - user_q.fcr;
       alpha_fcr_q   <= GF_ONE;
       alpha_1mfcr_q <= GF_ONE;

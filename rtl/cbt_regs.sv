@@ -76,6 +76,7 @@ module cbt_regs
   localparam logic [2:0] PROFILE_PSTATE = 3'd2;
   localparam logic [2:0] PROFILE_PEXT = 3'd3;
   localparam logic [2:0] PROFILE_PERASE = 3'd4;
+  localparam logic [2:0] PROFILE_PTP = 3'd5;
   localparam int unsigned STAT_INDEX_W = 5;
 
   // Reset values
@@ -155,6 +156,7 @@ module cbt_regs
   logic        [    PROFILES-1:0] write_psoft;
   logic        [    PROFILES-1:0] write_pext;
   logic        [    PROFILES-1:0] write_perase;
+  logic        [    PROFILES-1:0] write_ptp;
 
   // Profiles
   prof_user_t  [    PROFILES-1:0] staging_q;
@@ -210,7 +212,7 @@ module cbt_regs
     if (paddr[11:9] == PROFILE_WINDOW) begin
       setup_hit = (paddr[4:2] == PROFILE_PCODE) || (paddr[4:2] == PROFILE_PSOFT) ||
                   (paddr[4:2] == PROFILE_PSTATE) || (paddr[4:2] == PROFILE_PEXT) ||
-                  (paddr[4:2] == PROFILE_PERASE);
+                  (paddr[4:2] == PROFILE_PERASE) || (paddr[4:2] == PROFILE_PTP);
     end else if (paddr[11:7] == STATS_WINDOW) begin
       setup_hit = 32'(paddr[6:2]) < STAT_EVENTS;
     end else begin
@@ -286,6 +288,7 @@ module cbt_regs
           read_data[0]    = staging_q[addr_profile].erase_en;
           read_data[13:8] = staging_q[addr_profile].erase_max;
         end
+        PROFILE_PTP: read_data[TP_ETA_W-1:0] = staging_q[addr_profile].tp_eta;
         default: read_data = '0;
       endcase
     end else if (addr_in_stats) begin
@@ -341,6 +344,8 @@ module cbt_regs
                             (addr_profile_reg == PROFILE_PEXT);
     assign write_perase[p] = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
                              (addr_profile_reg == PROFILE_PERASE);
+    assign write_ptp[p]    = apb_write && addr_in_profiles && (addr_profile == PROF_IDX_W'(p)) &&
+                             (addr_profile_reg == PROFILE_PTP);
   end
 
   // Control registers
@@ -456,6 +461,9 @@ module cbt_regs
         if (write_perase[p]) begin
           staging_q[p].erase_en  <= pwdata[0];
           staging_q[p].erase_max <= pwdata[13:8];
+        end
+        if (write_ptp[p]) begin
+          staging_q[p].tp_eta <= pwdata[TP_ETA_W-1:0];
         end
       end
     end

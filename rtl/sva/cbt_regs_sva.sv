@@ -83,6 +83,15 @@ module cbt_regs_sva
         (SYM_W'(prof_table[p].user.erase_max) + 8'd2) <= SYM_W'(prof_table[p].nk) &&
         prof_table[p].alpha_top != '0);
 
+    // A valid entry meets rule 9
+    a_valid_tp_eta :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      prof_state[p] == PROF_VALID |->
+        prof_table[p].user.tp_eta <= TP_ETA_W'(4) &&
+        (9'(prof_table[p].user.tp_eta) +
+         (prof_table[p].user.erase_en ? 9'(prof_table[p].user.erase_max) : 9'd0)) <=
+        9'(prof_table[p].user.n));
+
     a_state_known :
     assert property (@(posedge clk) disable iff (!rst_n)
       prof_state[p] == PROF_INVALID || prof_state[p] == PROF_VALID ||

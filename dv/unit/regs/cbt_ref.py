@@ -86,12 +86,18 @@ STATISTICS = [
     ("ERASED_SYMBOLS", "erased_symbol"),
     ("WORDS_ERASED", "word_erased"),
     ("WORDS_ERASE_LIMIT", "word_erase_limit"),
+    ("TP_TAKEN", "tp_taken"),
+    ("TP_OK", "tp_ok"),
+    ("TP_SCREENED", "tp_screened"),
+    ("TP_FAILED", "tp_failed"),
+    ("TP_TURNED_AWAY", "tp_turned_away"),
 ]
 STAT_BASE = 0x080
 
 # stat_events_t as declared in cbt_pkg, first field in the most significant bit. Every
 # field is a one-cycle pulse except parity_errors, the number of parity errors in the cycle.
 STAT_EVENT_FIELDS = [
+    "tp_taken", "tp_ok", "tp_screened", "tp_failed", "tp_turned_away",
     "frame_accepted", "frame_invalid_profile", "frame_short", "frame_long", "beat_dropped",
     "copy_late", "copy_duplicate", "copy_profile_mismatch",
     "slot_evicted", "slot_timeout", "word_entered", "word_ok", "word_failed", "word_aborted",
@@ -198,6 +204,8 @@ PROF_INVALID, PROF_VALID, PROF_COMPILING = 0, 1, 2
 PSOFT_MASK = 0x0F | (0x7FF << 8) | (0x7 << 20) | (1 << 24) | (1 << 25)
 PEXT_MASK = 0x1 | (0x7F << 8)
 PERASE_MASK = 0x1 | (0x3F << 8)
+PTP_MASK = 0x7
+TP_ETA_MAX = 4
 
 
 def pcode_addr(p):
@@ -220,6 +228,10 @@ def perase_addr(p):
     return 0x410 + 0x20 * p
 
 
+def ptp_addr(p):
+    return 0x414 + 0x20 * p
+
+
 def pcode_value(poly, fcr, n, k):
     return (poly & 0xFF) | (fcr & 0xFF) << 8 | (n & 0xFF) << 16 | (k & 0xFF) << 24
 
@@ -235,6 +247,10 @@ def pext_value(ext_en=0, beta=0):
 
 def perase_value(erase_en=0, erase_max=0):
     return (erase_en & 1) | (erase_max & 0x3F) << 8
+
+
+def ptp_value(tp_eta=0):
+    return tp_eta & PTP_MASK
 
 
 # Compiled entry layout (prof_snap_t, packed, first field most significant)
@@ -295,7 +311,7 @@ def is_primitive(poly):
     return bool(galois.Poly.Int(0x100 | poly).is_primitive())
 
 
-def expected_reject(poly, fcr, n, k, depth, max_list, erase_max=0):
+def expected_reject(poly, fcr, n, k, depth, max_list, erase_max=0, erase_en=0, tp_eta=0):
     del fcr
     if n < 2:
         return 1
@@ -313,6 +329,8 @@ def expected_reject(poly, fcr, n, k, depth, max_list, erase_max=0):
         return 7
     if erase_max > n - k - 2:
         return 8
+    if tp_eta > TP_ETA_MAX or tp_eta > (n - erase_max if erase_en else n):
+        return 9
     return 0
 
 

@@ -15,7 +15,8 @@ from cbt_ref import (
     is_primitive, load_profile, pcode_addr, pcode_value, perase_addr, perase_value, pext_addr, pext_value,
     psoft_addr, psoft_value, CLOCK_NS,
     pstate_addr, start_bench,
-    PARITY_COUNT_W, stat_event_bit, stat_event_value, state_entry, table_entry, wait_compile,
+    PARITY_COUNT_W, PTP_MASK, TP_ETA_MAX, ptp_addr, ptp_value,
+    stat_event_bit, stat_event_value, state_entry, table_entry, wait_compile,
 )
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -72,13 +73,14 @@ async def compile_and_measure(bench, p):
 
 
 async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0, ext_en=0, beta=0,
-                        erase_en=0, erase_max=0):
+                        erase_en=0, erase_max=0, tp_eta=0):
     await bench.write(pcode_addr(p), pcode_value(poly, fcr, n, k))
     await bench.write(psoft_addr(p), psoft_value(depth=depth, max_list=max_list, budget=0x155))
     await bench.write(pext_addr(p), pext_value(ext_en, beta))
     await bench.write(perase_addr(p), perase_value(erase_en, erase_max))
+    await bench.write(ptp_addr(p), ptp_value(tp_eta))
     cycles = await compile_and_measure(bench, p)
-    reason = expected_reject(poly, fcr, n, k, depth, max_list, erase_max)
+    reason = expected_reject(poly, fcr, n, k, depth, max_list, erase_max, erase_en, tp_eta)
     pstate = await bench.read(pstate_addr(p))
     state = PROF_VALID if reason == 0 else PROF_INVALID
     assert pstate == (reason << 4) | state, \
@@ -90,7 +92,7 @@ async def check_profile(bench, p, poly, fcr, n, k, depth=1, max_list=0, ext_en=0
         gen = gen_entry(int(bench.dut.prof_gen_flat.value), p)
         user = {"poly": poly, "fcr": fcr, "n": n, "k": k, "depth": depth, "budget": 0x155,
                 "max_list": max_list, "stop_rule": 0, "overload": 0, "ext_en": ext_en, "beta": beta,
-                "erase_en": erase_en, "erase_max": erase_max, "index": p}
+                "erase_en": erase_en, "erase_max": erase_max, "tp_eta": tp_eta, "index": p}
         for name, value in user.items():
             assert entry[name] == value, f"profile {p} field {name}: {entry[name]} != {value}"
         for name in ("red", "alpha_fcr", "alpha_1mfcr", "alpha_top", "nk", "t", "roots"):
@@ -111,7 +113,8 @@ async def test_reset_values(dut):
         value = await bench.read(STAT_BASE + 4 * index)
         assert value == 0, f"{name} resets to {value:#x}"
     for p in range(PROFILES):
-        for addr in (pcode_addr(p), psoft_addr(p), pstate_addr(p), pext_addr(p), perase_addr(p)):
+        for addr in (pcode_addr(p), psoft_addr(p), pstate_addr(p), pext_addr(p), perase_addr(p),
+                     ptp_addr(p)):
             value = await bench.read(addr)
             assert value == 0, f"profile register {addr:#x} resets to {value:#x}"
     assert states(dut) == 0
@@ -168,11 +171,13 @@ async def test_read_write(dut):
     # Profile staging registers
     pext_patterns = [0xFFFFFFFF, 0xA5A5A5A5, 0x5A5A5A5A, 0x00007F01, 0xFFFF80FE]
     perase_patterns = [0xFFFFFFFF, 0x00003F01, 0x5A5A5A5A, 0xA5A5A5A5, 0xFFFFC0FE, 0x00001E00]
+    ptp_patterns = [0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5, 0xFFFFFFF8, 0x00000003, 0x00000004, 0x00000007]
     for p in range(PROFILES):
         await bench.write(pcode_addr(p), 0x01020304 * (p + 1) & 0xFFFFFFFF)
         await bench.write(psoft_addr(p), 0xFFFFFFFF if p % 2 else 0x5A5A5A5A)
         await bench.write(pext_addr(p), pext_patterns[p % len(pext_patterns)])
         await bench.write(perase_addr(p), perase_patterns[p % len(perase_patterns)])
+        await bench.write(ptp_addr(p), ptp_patterns[p % len(ptp_patterns)])
     for p in range(PROFILES):
         assert await bench.read(pcode_addr(p)) == 0x01020304 * (p + 1) & 0xFFFFFFFF
         assert await bench.read(psoft_addr(p)) == (0xFFFFFFFF if p % 2 else 0x5A5A5A5A) & PSOFT_MASK
@@ -182,6 +187,9 @@ async def test_read_write(dut):
         value = await bench.read(perase_addr(p))
         want = perase_patterns[p % len(perase_patterns)] & PERASE_MASK
         assert value == want, f"PERASE {p} reads {value:#x}, want {want:#x}"
+        value = await bench.read(ptp_addr(p))
+        want = ptp_patterns[p % len(ptp_patterns)] & PTP_MASK
+        assert value == want, f"PTP {p} reads {value:#x}, want {want:#x}"
 
 
 @cocotb.test()
@@ -285,7 +293,7 @@ async def test_flush_start_after_reset(dut):
 async def test_slave_errors(dut):
     bench = await start(dut)
     unmapped = [0x01C, 0x058, 0x060, 0x078, 0x0F4, 0x0F8, 0x0FC, 0x100, 0x200, 0x3FC,
-                0x414, 0x418, 0x41C, 0x5F4, 0x5F8, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
+                0x418, 0x41C, 0x438, 0x43C, 0x5F8, 0x5FC, 0x600, 0x7E0, 0x800, 0xFFC]
     for addr in unmapped:
         assert await bench.read(addr, error=True) == 0, f"unmapped {addr:#x} read data"
         await bench.write(addr, 0xFFFFFFFF, error=True)
@@ -304,6 +312,9 @@ async def test_slave_errors(dut):
     for strobe in (0x0, 0x1, 0x2, 0xD):
         await bench.write(perase_addr(6), 0xFFFFFFFF, strb=strobe, error=True)
     assert await bench.read(perase_addr(6)) == 0, "PERASE changed on a partial write"
+    for strobe in (0x0, 0x1, 0x7, 0xE):
+        await bench.write(ptp_addr(6), 0xFFFFFFFF, strb=strobe, error=True)
+    assert await bench.read(ptp_addr(6)) == 0, "PTP changed on a partial write"
     await bench.write(COMMIT, 1, strb=0x1, error=True)
     assert await bench.read(COMMIT) == 0, "a partial write committed a profile"
     await bench.write(REGISTERS["ID"][0], 0, strb=0x1, error=True)
@@ -1073,6 +1084,190 @@ async def test_erase_registers(dut):
     assert await bench.read(pstate_addr(3)) == (8 << 4) | PROF_INVALID
 
 
+# Test-pattern profile register and rule 9
+
+@cocotb.test()
+async def test_ptp_register(dut):
+    """PTP bit by bit, every TP_ETA value, and apart from the other profile registers."""
+    bench = await start(dut)
+    for bit in range(32):
+        await bench.write(ptp_addr(10), 1 << bit)
+        value = await bench.read(ptp_addr(10))
+        assert value == (1 << bit) & PTP_MASK, f"PTP bit {bit}: read {value:#x}"
+    # 5 to 7 are held as written and only refused at commit
+    for tp_eta in range(8):
+        await bench.write(ptp_addr(10), 0xFFFFFFF8 | tp_eta)
+        value = await bench.read(ptp_addr(10))
+        assert value == tp_eta, f"PTP wrote TP_ETA {tp_eta}, read {value:#x}"
+    await bench.write(ptp_addr(10), 0)
+    for addr in (pcode_addr(10), psoft_addr(10), pext_addr(10), perase_addr(10)):
+        await bench.write(addr, 0xFFFFFFFF)
+    assert await bench.read(ptp_addr(10)) == 0, "another profile register reached PTP"
+    await bench.write(ptp_addr(10), 0xFFFFFFFF)
+    await bench.write(ptp_addr(10), 0)
+    assert await bench.read(perase_addr(10)) == PERASE_MASK, "a PTP write reached PERASE"
+    assert await bench.read(pext_addr(10)) == PEXT_MASK, "a PTP write reached PEXT"
+    assert await bench.read(psoft_addr(10)) == PSOFT_MASK, "a PTP write reached PSOFT"
+    assert await bench.read(pcode_addr(10)) == 0xFFFFFFFF, "a PTP write reached PCODE"
+    assert await bench.read(pstate_addr(10)) == PROF_INVALID, "a PTP write reached PSTATE"
+    await bench.write(ptp_addr(10), 0xFFFFFFFF)
+    for p in range(PROFILES):
+        if p != 10:
+            assert await bench.read(ptp_addr(p)) == 0, f"a write to profile 10 reached PTP {p}"
+    # The last block, at 0x5F4
+    await bench.write(0x5F4, 5)
+    assert await bench.read(ptp_addr(15)) == 5
+    assert await bench.read(ptp_addr(10)) == PTP_MASK
+
+
+@cocotb.test()
+async def test_reject_tp_eta(dut):
+    """Rule 9 at its bound and one past it, with ERASE_EN set and clear."""
+    bench = await start(dut)
+    cases = [
+        # poly, fcr, n, k, erase_en, erase_max, tp_eta, reason
+        (0x1D, 0, 3, 1, 0, 0, 3, 0),
+        (0x1D, 0, 3, 1, 0, 0, 4, 9),
+        (0x1D, 0, 3, 1, 1, 0, 3, 0),
+        (0x1D, 0, 3, 1, 1, 0, 4, 9),
+        (0x1D, 0, 33, 1, 1, 30, 3, 0),
+        (0x1D, 0, 33, 1, 1, 30, 4, 9),
+        (0x1D, 0, 33, 1, 1, 29, 4, 0),
+        (0x1D, 0, 33, 1, 0, 30, 4, 0),
+        (0x1D, 0, 4, 2, 0, 0, 4, 0),
+        (0x2B, 7, 34, 2, 1, 30, 4, 0),
+        (0x2B, 7, 34, 2, 1, 30, 5, 9),
+        (0x87, 1, 255, 223, 1, 30, 4, 0),
+        (0x87, 1, 255, 223, 0, 0, 0, 0),
+        (0x1D, 0, 3, 1, 0, 0, 0, 0),
+    ]
+    for n, k in ((3, 1), (255, 223)):
+        for erase_en in (0, 1):
+            for tp_eta in (5, 6, 7):
+                cases.append((0x1D, 0, n, k, erase_en, 0, tp_eta, 9))
+    for index, (poly, fcr, n, k, erase_en, erase_max, tp_eta, want) in enumerate(cases):
+        assert expected_reject(poly, fcr, n, k, 1, 0, erase_max, erase_en, tp_eta) == want, \
+            f"reference disagrees on case {index}"
+        await bench.write(IRQ_STATUS, 0x7F)
+        reason, cycles = await check_profile(bench, index % PROFILES, poly, fcr, n, k,
+                                             erase_en=erase_en, erase_max=erase_max, tp_eta=tp_eta)
+        assert reason == want, f"case {index}: reason {reason}, want {want}"
+        assert await bench.read(IRQ_STATUS) == 1 << IRQ_BITS["COMPILE_DONE"], f"case {index}: no COMPILE_DONE"
+        assert cycles <= COMPILE_LIMIT, f"case {index}: compile took {cycles} cycles"
+
+
+@cocotb.test()
+async def test_tp_eta_rule_order(dut):
+    """Rule 9 comes last: a profile that also breaks an earlier rule reports that rule."""
+    bench = await start(dut)
+    cases = [
+        # poly, fcr, n, k, depth, max_list, erase_en, erase_max, tp_eta, reason
+        (0x1D, 0, 33, 1, 1, 0, 1, 31, 4, 8),
+        (0x1D, 0, 33, 1, 1, 0, 1, 40, 7, 8),
+        (0x1D, 0, 3, 1, 1, 0, 0, 1, 5, 8),
+        (0x1D, 0, 3, 1, 1, 0, 1, 63, 4, 8),
+        (0x1D, 0, 3, 1, 1, 5, 1, 63, 7, 7),
+        (0x1B, 0, 3, 1, 1, 0, 0, 0, 4, 6),
+        (0x1D, 0, 3, 1, 0, 0, 0, 0, 4, 5),
+        (0x1D, 0, 2, 0, 1, 0, 0, 0, 4, 4),
+        (0x1D, 0, 3, 2, 1, 0, 0, 0, 7, 2),
+        (0x1D, 0, 1, 1, 1, 0, 0, 0, 4, 1),
+    ]
+    for index, (poly, fcr, n, k, depth, max_list, erase_en, erase_max, tp_eta, want) in enumerate(cases):
+        assert expected_reject(poly, fcr, n, k, depth, max_list, erase_max, erase_en, tp_eta) == want, \
+            f"reference disagrees on case {index}"
+        reason, _ = await check_profile(bench, (5 * index) % PROFILES, poly, fcr, n, k, depth, max_list,
+                                        erase_en=erase_en, erase_max=erase_max, tp_eta=tp_eta)
+        assert reason == want, f"case {index}: reason {reason}, want {want}"
+
+
+@cocotb.test()
+async def test_ptp_commit(dut):
+    """TP_ETA reaches the compiled entry through a commit, and a write during a compile changes staging only."""
+    bench = await start(dut)
+    longest = 0
+    for tp_eta in range(TP_ETA_MAX + 1):
+        reason, cycles = await check_profile(bench, 2 * tp_eta, 0x1D, 0, 255, 223, erase_en=1,
+                                             erase_max=30, tp_eta=tp_eta)
+        assert reason == 0
+        longest = max(longest, cycles)
+    for tp_eta in range(TP_ETA_MAX + 1):
+        entry = table_entry(int(dut.prof_table_flat.value), 2 * tp_eta)
+        assert entry["tp_eta"] == tp_eta, f"profile {2 * tp_eta} compiled TP_ETA {entry['tp_eta']}"
+    dut._log.info("longest compile with TP_ETA set %d cycles", longest)
+
+    # A later PTP write changes staging only
+    await bench.write(ptp_addr(4), ptp_value(1))
+    assert table_entry(int(dut.prof_table_flat.value), 4)["tp_eta"] == 2, "a PTP write changed a compiled entry"
+    # A write during the compile is kept for the next commit
+    await bench.write(COMMIT, 4)
+    await bench.write(ptp_addr(4), ptp_value(3))
+    assert await bench.read(pstate_addr(4)) == PROF_COMPILING, "the compile ended before the PTP write"
+    assert await bench.read(ptp_addr(4)) == 3
+    await wait_compile(bench)
+    assert await bench.read(pstate_addr(4)) == PROF_VALID
+    assert table_entry(int(dut.prof_table_flat.value), 4)["tp_eta"] == 1, "the compile took a later PTP write"
+    assert await bench.read(ptp_addr(4)) == 3
+    await bench.write(COMMIT, 4)
+    await wait_compile(bench)
+    assert table_entry(int(dut.prof_table_flat.value), 4)["tp_eta"] == 3, "the recommit did not take PTP"
+
+    # A rejected commit leaves the last accepted entry
+    before = table_entry(int(dut.prof_table_flat.value), 4)
+    assert (await check_profile(bench, 4, 0x1D, 0, 255, 223, tp_eta=5))[0] == 9
+    assert table_entry(int(dut.prof_table_flat.value), 4) == before
+    assert await bench.read(pstate_addr(4)) == (9 << 4) | PROF_INVALID
+    assert state_entry(states(dut), 4) == PROF_INVALID
+    # and a good recommit clears the reason
+    await bench.write(ptp_addr(4), ptp_value(4))
+    await bench.write(COMMIT, 4)
+    await wait_compile(bench)
+    assert await bench.read(pstate_addr(4)) == PROF_VALID
+    assert table_entry(int(dut.prof_table_flat.value), 4)["tp_eta"] == 4
+
+
+@cocotb.test()
+async def test_tp_counters(dut):
+    """The five fallback counters at 0x0E0 to 0x0F0 count their own pulses and clear with STAT_CLEAR."""
+    bench = await start(dut)
+    addresses = {"tp_taken": 0x0E0, "tp_ok": 0x0E4, "tp_screened": 0x0E8, "tp_failed": 0x0EC,
+                 "tp_turned_away": 0x0F0}
+    wanted = {"tp_taken": 13, "tp_ok": 7, "tp_screened": 4, "tp_failed": 2, "tp_turned_away": 9}
+    rng = random.Random(17)
+    left = dict(wanted)
+    while any(left.values()):
+        pulses = {name: 1 for name, count in left.items() if count and rng.random() < 0.6}
+        for name in pulses:
+            left[name] -= 1
+        await FallingEdge(dut.clk)
+        dut.stat_events_flat.value = stat_event_value(pulses)
+        await FallingEdge(dut.clk)
+        dut.stat_events_flat.value = 0
+    for name, addr in addresses.items():
+        value = await bench.read(addr)
+        assert value == wanted[name], f"{name} at {addr:#x} reads {value}, want {wanted[name]}"
+    for index, (name, _) in enumerate(STATISTICS):
+        if STAT_BASE + 4 * index not in addresses.values():
+            assert await bench.read(STAT_BASE + 4 * index) == 0, f"a fallback pulse reached {name}"
+    # Read-only, and the words above the last counter are not mapped
+    for addr in addresses.values():
+        await bench.write(addr, 0xFFFFFFFF)
+    for addr in (0x0F4, 0x0F8, 0x0FC):
+        assert await bench.read(addr, error=True) == 0
+        await bench.write(addr, 0xFFFFFFFF, error=True)
+    for name, addr in addresses.items():
+        assert await bench.read(addr) == wanted[name], f"{name} changed on a write"
+    await bench.write(REGISTERS["STAT_CLEAR"][0], 1)
+    for name, addr in addresses.items():
+        assert await bench.read(addr) == 0, f"{name} not cleared"
+    await FallingEdge(dut.clk)
+    dut.stat_events_flat.value = stat_event_value({name: 1 for name in addresses})
+    await FallingEdge(dut.clk)
+    dut.stat_events_flat.value = 0
+    for name, addr in addresses.items():
+        assert await bench.read(addr) == 1, f"{name} did not count after the clear"
+
+
 @cocotb.test()
 async def test_alpha_top(dut):
     """alpha^(N-1) in two fields, from the shortest codes to N = 255."""
@@ -1256,7 +1451,7 @@ async def test_header_matches_map(dut):
     for p in (0, 1, 15):
         checks += [(f"CBT_REG_PCODE({p})", pcode_addr(p)), (f"CBT_REG_PSOFT({p})", psoft_addr(p)),
                    (f"CBT_REG_PSTATE({p})", pstate_addr(p)), (f"CBT_REG_PEXT({p})", pext_addr(p)),
-                   (f"CBT_REG_PERASE({p})", perase_addr(p))]
+                   (f"CBT_REG_PERASE({p})", perase_addr(p)), (f"CBT_REG_PTP({p})", ptp_addr(p))]
     for name, bit in IRQ_BITS.items():
         checks.append((f"CBT_IRQ_{name}", 1 << bit))
     checks += [
@@ -1268,7 +1463,11 @@ async def test_header_matches_map(dut):
         ("CBT_PSOFT(8, 0x155, 4, 1, 1)", psoft_value(8, 0x155, 4, 1, 1)),
         ("CBT_PEXT(1, 0x55)", pext_value(1, 0x55)), ("CBT_PEXT(0, 0x7F)", pext_value(0, 0x7F)),
         ("CBT_PERASE(1, 30)", perase_value(1, 30)), ("CBT_PERASE(0, 0x3F)", perase_value(0, 0x3F)),
-        ("CBT_STAT_COUNT", len(STATISTICS)),
+        ("CBT_PTP(3)", ptp_value(3)), ("CBT_PTP(4)", 4), ("CBT_PTP(0xF)", 7),
+        ("CBT_PTP_TP_ETA_SHIFT", 0), ("CBT_PTP_TP_ETA_MASK", PTP_MASK), ("CBT_PTP_TP_ETA_MAX", TP_ETA_MAX),
+        ("CBT_STAT_COUNT", len(STATISTICS)), ("CBT_STAT_COUNT", 29),
+        ("CBT_REG_TP_TAKEN", 0x0E0), ("CBT_REG_TP_OK", 0x0E4), ("CBT_REG_TP_SCREENED", 0x0E8),
+        ("CBT_REG_TP_FAILED", 0x0EC), ("CBT_REG_TP_TURNED_AWAY", 0x0F0),
         ("CBT_EXT_BASE_LO_MASK", REGISTERS["EXT_BASE_LO"][3]),
         ("CBT_PSTATE_STATE(0x61)", 1), ("CBT_PSTATE_REJECT(0x61)", 6),
         ("CBT_REC_SEQ(0x1122334455667788ull)", 0x55667788),
@@ -1288,7 +1487,7 @@ async def test_header_matches_map(dut):
         ("CBT_FLAG_SCREENED", 1 << 0), ("CBT_FLAG_COMBINED", 1 << 6), ("CBT_FLAG_EXT_VALID", 1 << 7),
         ("CBT_STATUS_OK", 0), ("CBT_STATUS_FAILED", 1), ("CBT_STATUS_ABORTED", 2),
         ("CBT_PATH_HARD", 0), ("CBT_PATH_SOFT", 1), ("CBT_PATH_BYPASS", 2), ("CBT_PATH_NONE", 3),
-        ("CBT_REJECT_LIST", 7), ("CBT_REJECT_ERASE_MAX", 8), ("CBT_PROF_STATE_COMPILING", 2),
+        ("CBT_REJECT_LIST", 7), ("CBT_REJECT_ERASE_MAX", 8), ("CBT_REJECT_TP_ETA", 9), ("CBT_PROF_STATE_COMPILING", 2),
     ]
     lines = ["#include <stdio.h>", "#include <stdint.h>", '#include "cbt_regs.h"', "int main(void) {"]
     for expression, _ in checks:
