@@ -5,8 +5,9 @@ include tools/tools.mk
 SHELL := /bin/bash
 
 # Shipped builds, each rtl/NAME.f with top module NAME. The test-pattern
-# modules are builds of their own until cbt_top instantiates them.
-BUILDS     ?= cbt_top cbt_tp_load cbt_tp_delta cbt_tp_patterns cbt_tp_collect cbt_tp_release
+# modules are in cbt_top and are kept as builds of their own as well, which
+# lints and elaborates each one alone at little cost.
+BUILDS     ?= cbt_top cbt_tp_load cbt_tp_delta cbt_tp_patterns cbt_tp_collect cbt_tp_release cbt_tp
 # Bound checkers of a build: rtl/NAME_sva.f where it exists, else rtl/sva.f
 ASSERTIONS := rtl/sva.f
 build_sva   = $$(if [ -f rtl/$$build\_sva.f ]; then echo rtl/$$build\_sva.f; else echo $(ASSERTIONS); fi)

@@ -678,12 +678,19 @@ A flush aborts the fallback's words as it aborts the engines', and each
 completes ABORTED in sequence order.
 
 The time from the fallback taking a word to its choice of winner depends
-only on n, k and eta, so the fallback has no watchdog. At RS(255,223) with
-eta 4 it is at most 1,200 cycles, and the fallback takes a new word at least
-every 680 cycles, because it loads the next word and streams out the last
-one while it decodes the patterns of the current one. A restart after a
-parity error at most doubles the time to selection. The release stream can
-wait on the output and is outside that bound.
+only on n, k and eta, so the fallback has no watchdog. For a word that finds
+the fallback idle it is at most B = 3n - 2k + ceil(n/8) + 75 + 2^eta T
+cycles, where T = max(n - k + 4, ceil(n/16) + 28) is the time of one
+pattern. Words back to back are taken at least every I = max(2n + 40,
+2^eta T) cycles, because the fallback loads the next word and streams out
+the last one while it decodes the patterns of the current one. A word taken
+with w words ahead of it in the fallback reaches its choice within B + w I
+cycles. For example, RS(40,32) with eta 2 gives T = 31 and B = 260. At
+RS(255,223) with eta 4 it is at most 1,200 cycles, and the fallback takes a
+new word at least every 680 cycles. The formula gives B = 1,130 there,
+but I = 704 exceeds the 680 required (see ``design.rst``, Timing). A
+restart after a parity error at most doubles the time to selection. The
+release stream can wait on the output and is outside that bound.
 
 Statistics count the words that enter the fallback queue (``TP_TAKEN``), the
 fallback's results released OK (``TP_OK``), refused by the screen
@@ -692,8 +699,9 @@ words of a profile with TP_ETA >= 1 that complete without the fallback
 because its queue was full (``TP_TURNED_AWAY``). A word that waits for room
 on a stall profile is not turned away. TP_OK, TP_SCREENED and TP_FAILED count
 the fallback's result before the output, so a later bus error does not move
-a word between them, and an aborted word counts in none. A restart counts
-nothing again. ``WORDS_ESCALATED`` still counts the words handed to an engine,
+a word between them, and an aborted word counts in none. A word that the screen refused and that
+a parity error then poisons in its stream counts in TP_FAILED. A restart
+counts nothing again. ``WORDS_ESCALATED`` still counts the words handed to an engine,
 so a word of the list-size-0 route does not count there.
 
 Record fields
