@@ -689,8 +689,10 @@ module cbt_tp_release
       done_in.result.flags.screened = request_flags.screened || screened_q;
       done_in.result.flags.retried  = request_flags.retried || poisoned_q;
       done_in.result.flags.poisoned = poisoned_q || stream_error_q;
-      // A word poisoned before its selection has no codeword count
-      if (!poisoned_q) done_in.result.tp_found = select_q.found;
+      // A word poisoned before its selection (a flag from the load, the
+      // deltas or the collector) has no codeword count. The release check
+      // comes after the selection, so an error there keeps it.
+      if (!(poisoned_q && select_q.parity_error)) done_in.result.tp_found = select_q.found;
       if (poisoned_q || stream_error_q) begin
         done_in.result.status = STATUS_FAILED;
         done_in.outcome       = OUTCOME_FAILED;

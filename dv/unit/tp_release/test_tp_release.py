@@ -162,7 +162,9 @@ def expected(word):
     if word.abort == "check":
         return dict(status=STATUS_ABORTED, flags=flags, found=0, corrected=0, pulse=None, bytes=[], ext=None)
     if word.select_parity or word.check_bad:
-        out.update(flags=flags | FLAG_POISONED | FLAG_RETRIED, found=0)
+        # TP_FOUND is 0 only when the word was poisoned before its selection
+        out.update(flags=flags | FLAG_POISONED | FLAG_RETRIED,
+                   found=0 if word.select_parity else model.found)
         return out
     if model.outcome == OUTCOME_SCREENED:
         out.update(flags=flags | FLAG_SCREENED, pulse="screened")
