@@ -1339,6 +1339,22 @@ A word goes through these steps:
    poisoned words included, and never the erasure limit, because a word over
    its limit is never escalated.
 
+A word that ends without a candidate (word result FAILED) is offered to the
+test-pattern fallback before anything leaves the engine. The controller
+waits in ``ENG_ASK`` with ``engine_sched_ask_valid`` high and
+``engine_sched_ask_result`` showing the FAILED result it would complete with,
+until the scheduler pulses ``sched_engine_ask_done``. When
+``sched_engine_ask_taken`` comes with it, the engine clears its units for a
+cycle and is idle again, with no byte, extrinsic symbol or done beat for the
+word. Otherwise the release streams the hard decisions and the done beat
+follows as before. A poisoned word streams from ``ENG_HARD`` and never asks.
+``engine_sched_word_req`` shows the request of the word from the start
+handshake until the next one, with ``retried`` set once the word was
+restarted, so the scheduler can build the fallback's request from it.
+``test_ask_taken``, ``test_ask_refused``, ``test_ask_retried`` and
+``test_no_ask_poisoned`` of ``dv/unit/engine`` cover the ask, and every test
+that compares a word checks that exactly the FAILED, non-poisoned words asked.
+
 A pass is reused when the assigner took as many greedy steps, at the same
 cost, as in the previous pass and the instantiated set is the same. The
 greedy takes one fixed sequence of entries whatever L is, and L only decides

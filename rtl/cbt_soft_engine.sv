@@ -4,9 +4,11 @@
 // roots of v and the constraints in the spec's issue order, the factorizer and
 // the selector. The release unit then checks the parity of every read of the
 // release and sends the word, with its extrinsic values for a profile that asks
-// for them. A parity error up to the end of that check restarts the word once
-// by clearing the units for a cycle; an abort does the same and leaves the
-// engine idle.
+// for them. A word that ends without a candidate is first offered to the
+// scheduler for the test-pattern fallback, and only a refused one streams its
+// hard decisions. A parity error up to the end of that check restarts the word
+// once by clearing the units for a cycle; an abort does the same and leaves
+// the engine idle.
 module cbt_soft_engine
   import cbt_pkg::*;
 (
@@ -40,6 +42,11 @@ module cbt_soft_engine
     output logic                               engine_sched_done_valid,
     input  logic                               engine_sched_done_ready,
     output word_result_t                       engine_sched_done_result,
+    output logic                               engine_sched_ask_valid,
+    output word_result_t                       engine_sched_ask_result,
+    output esc_req_t                           engine_sched_word_req,
+    input  logic                               sched_engine_ask_done,
+    input  logic                               sched_engine_ask_taken,
     output logic         [ENGINE_PARITY_W-1:0] parity_errors
 );
 
@@ -63,7 +70,8 @@ module cbt_soft_engine
     ENG_SEL_WORD = 5'd12,
     ENG_RELEASE  = 5'd13,
     ENG_HARD     = 5'd14,
-    ENG_DONE     = 5'd15
+    ENG_DONE     = 5'd15,
+    ENG_ASK      = 5'd16
   } engine_state_e;
 
   // Word state
@@ -92,6 +100,9 @@ module cbt_soft_engine
   logic [ENGINE_PARITY_W-1:0] parity_count;
   logic restart;
   logic poison;
+  logic ask_needed;
+  logic ask_refused;
+  logic ask_taken;
   logic pass_start_event;
   logic pass_start_q;
   logic [LIST_W-1:0] list_q;
@@ -362,7 +373,11 @@ module cbt_soft_engine
           state_d = select_ctrl_pass_result.release_word ? ENG_SEL_WORD : ENG_ASSIGN;
         end
       end
-      ENG_SEL_WORD: if (word_result_accept) state_d = ENG_RELEASE;
+      ENG_SEL_WORD: if (word_result_accept) state_d = ask_needed ? ENG_ASK : ENG_RELEASE;
+      ENG_ASK: begin
+        if (ask_taken) state_d = ENG_IDLE;
+        else if (ask_refused) state_d = ENG_RELEASE;
+      end
       ENG_RELEASE:  if (release_stream_done) state_d = ENG_DONE;
       ENG_HARD: begin
         if (engine_dma_valid && engine_dma_ready && engine_dma_last) state_d = ENG_DONE;
@@ -383,14 +398,15 @@ module cbt_soft_engine
     end
   end
 
-  // The units are cleared in the cycle after an abort, a restart or a poison.
+  // The units are cleared in the cycle after an abort, a restart, a poison or
+  // a hand-over.
   // They still run in that cycle, so their parity flags and retention reads
   // are masked there, as a unit held in reset would have given none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       units_clear_q <= 1'b0;
     end else begin
-      units_clear_q <= sched_engine_abort || restart || poison;
+      units_clear_q <= sched_engine_abort || restart || poison || ask_taken;
     end
   end
 
@@ -865,8 +881,17 @@ module cbt_soft_engine
   // result is taken
   assign release_check = pass_result_accept && select_ctrl_pass_result.release_word
       && !restart && !poison && !sched_engine_abort;
-  assign release_stream = (state_q == ENG_SEL_WORD) && word_result_accept && !restart && !poison
-      && !sched_engine_abort;
+  assign release_stream = ((state_q == ENG_SEL_WORD) && word_result_accept && !ask_needed ||
+      ask_refused) && !restart && !poison && !sched_engine_abort;
+
+  // Ask before a word without a candidate sends anything. A poisoned word
+  // never gets here, as it streams from ENG_HARD.
+  assign ask_needed = (select_ctrl_word_result.status == STATUS_FAILED) && !req_q.flags.poisoned;
+  assign engine_sched_ask_valid = (state_q == ENG_ASK);
+  assign ask_taken = (state_q == ENG_ASK) && sched_engine_ask_done && sched_engine_ask_taken &&
+      !sched_engine_abort;
+  assign ask_refused = (state_q == ENG_ASK) && sched_engine_ask_done && !sched_engine_ask_taken &&
+      !sched_engine_abort;
   assign release_dma_ready = (state_q == ENG_RELEASE) && engine_dma_ready;
 
   cbt_soft_release u_release (
@@ -1004,6 +1029,13 @@ module cbt_soft_engine
   end
 
   assign engine_sched_done_valid = (state_q == ENG_DONE);
+  assign engine_sched_ask_result = engine_sched_done_result;
+
+  // The word's request, with the retried flag once the word was restarted
+  always_comb begin
+    engine_sched_word_req = req_q;
+    engine_sched_word_req.flags.retried = req_q.flags.retried || retried_q;
+  end
   always_comb begin
     engine_sched_done_result = '0;
     engine_sched_done_result.rob_idx = req_q.ctx.rob_idx;

@@ -1,13 +1,15 @@
-// Proof harness for cbt_esc_sched with abstract soft engines
+// Proof harness for cbt_esc_sched with abstract soft engines and fallback
 module cbt_esc_sched_formal
   import cbt_pkg::*;
+  import cbt_tp_pkg::*;
 #(
     parameter  int unsigned ENGINES      = 2,
     parameter  int unsigned QUEUE_DEPTH  = 2,
     parameter  int unsigned IDS          = 16,
     parameter  int unsigned WATCHDOG_MAX = 3,
     parameter  int unsigned ABORT_CYCLES = 16,
-    localparam int unsigned SOURCES      = ENGINES + 1,
+    localparam int unsigned SOURCES      = ENGINES + 2,
+    localparam int unsigned TP_PTR_W     = $clog2(TP_QUEUE_DEPTH),
     localparam int unsigned ID_W         = $clog2(IDS),
     localparam int unsigned QUEUE_PTR_W  = $clog2(QUEUE_DEPTH),
     localparam int unsigned ORDER_W      = 4,
@@ -25,6 +27,10 @@ module cbt_esc_sched_formal
     input logic         [ENGINES-1:0] engine_sched_dma_last,
     input logic         [ENGINES-1:0] engine_sched_done_valid,
     input word_result_t [ENGINES-1:0] engine_sched_done_result,
+    // fallback
+    input logic                       tp_sched_start_ready,
+    input logic                       tp_sched_done_valid,
+    input word_result_t               tp_sched_done_result,
     input logic                       flush_abort
 );
 
@@ -53,6 +59,22 @@ module cbt_esc_sched_formal
   logic         [RET_SLOT_W-1:0] sched_ret_free_slot;
   logic                          word_escalated;
   logic                          word_timeout;
+  logic                          sched_tp_start_valid;
+  tp_req_t                       sched_tp_start_req;
+  logic                          tp_sched_done_ready;
+  logic         [   ENGINES-1:0] sched_engine_ask_done;
+  logic         [   ENGINES-1:0] sched_engine_ask_taken;
+  logic                          tp_taken;
+  logic                          tp_turned_away;
+
+  // The engines' hand-over is tied off: no ask, and a word request of
+  // TP_ETA 0, so a watchdog abort completes here. The fallback queue still
+  // fills from the correction stream's bypass and list-size-0 routes.
+  esc_req_t     [   ENGINES-1:0] engine_sched_word_req;
+  word_result_t [   ENGINES-1:0] engine_sched_ask_result;
+
+  assign engine_sched_word_req   = '0;
+  assign engine_sched_ask_result = '0;
 
   cbt_esc_sched #(
       .ENGINES    (ENGINES),
@@ -74,13 +96,26 @@ module cbt_esc_sched_formal
       .engine_sched_done_valid (engine_sched_done_valid),
       .engine_sched_done_ready (engine_sched_done_ready),
       .engine_sched_done_result(engine_sched_done_result),
+      .engine_sched_ask_valid  ('0),
+      .engine_sched_ask_result (engine_sched_ask_result),
+      .engine_sched_word_req   (engine_sched_word_req),
+      .sched_engine_ask_done   (sched_engine_ask_done),
+      .sched_engine_ask_taken  (sched_engine_ask_taken),
+      .sched_tp_start_valid    (sched_tp_start_valid),
+      .tp_sched_start_ready    (tp_sched_start_ready),
+      .sched_tp_start_req      (sched_tp_start_req),
+      .tp_sched_done_valid     (tp_sched_done_valid),
+      .tp_sched_done_ready     (tp_sched_done_ready),
+      .tp_sched_done_result    (tp_sched_done_result),
       .soft_rob_valid          (soft_rob_valid),
       .soft_rob_result         (soft_rob_result),
       .sched_ret_free_valid    (sched_ret_free_valid),
       .sched_ret_free_slot     (sched_ret_free_slot),
       .flush_abort             (flush_abort),
       .word_escalated          (word_escalated),
-      .word_timeout            (word_timeout)
+      .word_timeout            (word_timeout),
+      .tp_taken                (tp_taken),
+      .tp_turned_away          (tp_turned_away)
   );
 
   // Handshakes
@@ -94,8 +129,26 @@ module cbt_esc_sched_formal
   logic [   ID_W-1:0] result_id;
   logic [   ID_W-1:0] head_id;
 
+  logic               queue_push;
+  logic               tp_stream_push;
+  logic               tp_pop;
+  logic               tp_start_fire;
+  logic               tp_done_fire;
+  logic [   ID_W-1:0] tp_push_id;
+  logic [   ID_W-1:0] tp_head_id;
+  logic [   ID_W-1:0] tp_done_id;
+
   assign accept     = correct_esc_valid && correct_esc_ready;
-  assign bypass     = accept && (u_sched.queue_count_q == QUEUE_DEPTH);
+  assign queue_push = accept && ((correct_esc_req.ctx.hdr.prof.user.max_list != '0) || flush_abort) &&
+                      (u_sched.queue_count_q != QUEUE_DEPTH);
+  assign tp_stream_push = accept && !queue_push && u_sched.tp_push;
+  assign bypass     = accept && !queue_push && !tp_stream_push;
+  assign tp_start_fire = sched_tp_start_valid && tp_sched_start_ready;
+  assign tp_done_fire = tp_sched_done_valid && tp_sched_done_ready;
+  assign tp_pop     = tp_start_fire || u_sched.tp_flush_pop;
+  assign tp_push_id = ID_W'(u_sched.tp_push_req.esc.ctx.rob_idx);
+  assign tp_head_id = ID_W'(u_sched.tp_head.esc.ctx.rob_idx);
+  assign tp_done_id = ID_W'(tp_sched_done_result.rob_idx);
   assign queue_pop  = (start_fire != '0) || u_sched.flush_pop;
   assign start_fire = sched_engine_start_valid & sched_engine_start_ready;
   assign done_fire  = engine_sched_done_valid & engine_sched_done_ready;
@@ -213,6 +266,11 @@ module cbt_esc_sched_formal
   logic [    IDS-1:0][   ORDER_W-1:0] order_q;
   logic [ORDER_W-1:0]                 queued_count_q;
   logic [ORDER_W-1:0]                 popped_count_q;
+  logic [    IDS-1:0][   ORDER_W-1:0] tp_order_q;
+  logic [ORDER_W-1:0]                 tp_queued_count_q;
+  logic [ORDER_W-1:0]                 tp_popped_count_q;
+  logic [    IDS-1:0]                 tp_held_q;
+  logic [    IDS-1:0]                 tp_entered_q;
   logic                               slot_in_use;
 
   always_comb begin
@@ -248,6 +306,10 @@ module cbt_esc_sched_formal
       bypassed_q     <= '0;
       queued_count_q <= '0;
       popped_count_q <= '0;
+      tp_queued_count_q <= '0;
+      tp_popped_count_q <= '0;
+      tp_held_q      <= '0;
+      tp_entered_q   <= '0;
     end else begin
       if (soft_rob_valid) begin
         held_q[result_id] <= 1'b0;
@@ -258,23 +320,55 @@ module cbt_esc_sched_formal
         slot_q[accept_id]     <= correct_esc_req.ctx.ret_slot;
         bypassed_q[accept_id] <= bypass;
         order_q[accept_id]    <= queued_count_q;
-        if (!bypass) queued_count_q <= queued_count_q + 1'b1;
+        tp_entered_q[accept_id] <= tp_stream_push;
+        if (queue_push) queued_count_q <= queued_count_q + 1'b1;
       end
       if (queue_pop) popped_count_q <= popped_count_q + 1'b1;
+      if (u_sched.tp_push) begin
+        tp_order_q[tp_push_id] <= tp_queued_count_q;
+        tp_queued_count_q      <= tp_queued_count_q + 1'b1;
+      end
+      if (tp_pop) tp_popped_count_q <= tp_popped_count_q + 1'b1;
+      if (tp_done_fire) tp_held_q[tp_done_id] <= 1'b0;
+      if (tp_start_fire) tp_held_q[tp_head_id] <= 1'b1;
     end
   end
 
+  // Abstract fallback: a result names a word it was given, with its slot,
+  // on the soft path with a route, and is held until taken
+  logic tp_done_wait_q;
+  word_result_t tp_done_result_q;
+
+  always_ff @(posedge clk) begin
+    tp_done_wait_q   <= rst_n && tp_sched_done_valid && !tp_done_fire;
+    tp_done_result_q <= tp_sched_done_result;
+  end
+
+  a_tp_done_word :
+  assume property (@(posedge clk) !rst_n || !tp_sched_done_valid ||
+                   (tp_held_q[tp_done_id] && (32'(tp_sched_done_result.rob_idx) < IDS) &&
+                    (tp_sched_done_result.ret_slot == slot_q[tp_done_id]) &&
+                    (tp_sched_done_result.path == PATH_SOFT) &&
+                    (tp_sched_done_result.tp_route != TP_ROUTE_NONE)));
+
+  a_tp_done_hold :
+  assume property (@(posedge clk) !rst_n || !tp_done_wait_q ||
+                   (tp_sched_done_valid && (tp_sched_done_result == tp_done_result_q)));
+
   // Places that hold a word in the scheduler
-  localparam int unsigned PLACES = QUEUE_DEPTH + ENGINES + SOURCES + 1;
+  localparam int unsigned TP_BASE = QUEUE_DEPTH + ENGINES + SOURCES + 1;
+  localparam int unsigned PLACES = TP_BASE + TP_QUEUE_DEPTH;
 
   logic [     PLACES-1:0]                 place_valid;
   logic [     PLACES-1:0][ ROB_IDX_W-1:0] place_rob;
   logic [     PLACES-1:0][RET_SLOT_W-1:0] place_slot;
   logic [QUEUE_DEPTH-1:0][   ORDER_W-1:0] place_rank;
+  logic [TP_QUEUE_DEPTH-1:0][ORDER_W-1:0] tp_rank;
 
   // the queue depth is a power of two here, so the offset wraps by itself
   always_comb begin
     logic [QUEUE_PTR_W-1:0] offset;
+    logic [TP_PTR_W-1:0] tp_offset;
     for (int q = 0; q < QUEUE_DEPTH; q++) begin
       offset = QUEUE_PTR_W'(q) - u_sched.queue_rd_ptr_q;
       place_valid[q] = ORDER_W'(offset) < ORDER_W'(u_sched.queue_count_q);
@@ -284,6 +378,7 @@ module cbt_esc_sched_formal
     end
     for (int e = 0; e < ENGINES; e++) begin
       place_valid[QUEUE_DEPTH+e] = (u_sched.eng_state_q[e] != 2'd0);
+      // engine words never entered the fallback here, as the hand-over is tied off
       place_rob[QUEUE_DEPTH+e]   = u_sched.eng_ctx_q[e].rob_idx;
       place_slot[QUEUE_DEPTH+e]  = u_sched.eng_ctx_q[e].ret_slot;
     end
@@ -292,19 +387,26 @@ module cbt_esc_sched_formal
       place_rob[QUEUE_DEPTH+ENGINES+s]   = u_sched.comp_result_q[s].rob_idx;
       place_slot[QUEUE_DEPTH+ENGINES+s]  = u_sched.comp_result_q[s].ret_slot;
     end
-    place_valid[PLACES-1] = u_sched.rob_valid_q;
-    place_rob[PLACES-1]   = u_sched.rob_result_q.rob_idx;
-    place_slot[PLACES-1]  = u_sched.rob_result_q.ret_slot;
+    place_valid[TP_BASE-1] = u_sched.rob_valid_q;
+    place_rob[TP_BASE-1]   = u_sched.rob_result_q.rob_idx;
+    place_slot[TP_BASE-1]  = u_sched.rob_result_q.ret_slot;
+    for (int q = 0; q < TP_QUEUE_DEPTH; q++) begin
+      tp_offset = TP_PTR_W'(q) - u_sched.tp_rd_ptr_q;
+      place_valid[TP_BASE+q] = ORDER_W'(tp_offset) < ORDER_W'(u_sched.tp_count_q);
+      place_rob[TP_BASE+q]   = u_sched.tp_queue_q[q].esc.ctx.rob_idx;
+      place_slot[TP_BASE+q]  = u_sched.tp_queue_q[q].esc.ctx.ret_slot;
+      tp_rank[q]             = ORDER_W'(tp_offset);
+    end
   end
 
-  // Each word held here sits in exactly one place, and every place holds a
-  // held word with its own slot
+  // Each word held here sits in exactly one place (the fallback counts as
+  // one), and every place holds a held word with its own slot
   logic [IDS-1:0] located_once;
   logic [IDS-1:0] located_twice;
   logic           place_ok;
 
   always_comb begin
-    located_once  = '0;
+    located_once  = tp_held_q;
     located_twice = '0;
     place_ok      = 1'b1;
     for (int p = 0; p < PLACES; p++) begin
@@ -346,6 +448,23 @@ module cbt_esc_sched_formal
   // Dispatch and the flush drain take the queue in accept order
   p_order :
   assert property (@(posedge clk) !rst_n || !queue_pop || (order_q[head_id] == popped_count_q));
+
+  // The fallback and the flush drain take the fallback queue in entry order
+  p_tp_order :
+  assert property (@(posedge clk) !rst_n || !tp_pop || (tp_order_q[tp_head_id] == tp_popped_count_q));
+
+  p_tp_fresh :
+  assert property (@(posedge clk) !rst_n || !tp_start_fire || !tp_held_q[tp_head_id]);
+
+  // A fallback result carries its route, and only a word that entered the
+  // fallback queue carries one
+  p_tp_route :
+  assert property (@(posedge clk) !rst_n || !soft_rob_valid ||
+                   (tp_entered_q[result_id] == (soft_rob_result.tp_route != TP_ROUTE_NONE)));
+
+  // Nothing enters the fallback queue or starts in the fallback during a flush
+  p_tp_flush :
+  assert property (@(posedge clk) !rst_n || !flush_abort || (!u_sched.tp_push && !sched_tp_start_valid));
 
   logic flush_q;
 
@@ -415,8 +534,8 @@ module cbt_esc_sched_formal
   end
 
   p_bypass_register :
-  assert property (@(posedge clk) !rst_n || !bypass_q || (u_sched.comp_valid_q[ENGINES] &&
-                   (32'(u_sched.comp_result_q[ENGINES].rob_idx) == 32'(bypass_id_q))));
+  assert property (@(posedge clk) !rst_n || !bypass_q || (u_sched.comp_valid_q[ENGINES+1] &&
+                   (32'(u_sched.comp_result_q[ENGINES+1].rob_idx) == 32'(bypass_id_q))));
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_complete
     p_done_register :
@@ -478,10 +597,10 @@ module cbt_esc_sched_formal
   end
 
   // Completion registers and the output keep the bypass mark in the path
-  for (genvar p = QUEUE_DEPTH + ENGINES; p < PLACES; p++) begin : g_path
+  for (genvar p = QUEUE_DEPTH + ENGINES; p < TP_BASE; p++) begin : g_path
     word_result_t place_result;
 
-    if (p == PLACES - 1) begin : g_out
+    if (p == TP_BASE - 1) begin : g_out
       assign place_result = u_sched.rob_result_q;
     end else begin : g_comp
       assign place_result = u_sched.comp_result_q[p-QUEUE_DEPTH-ENGINES];
@@ -490,7 +609,36 @@ module cbt_esc_sched_formal
     h_path :
     assert property (@(posedge clk) !rst_n || !place_valid[p] ||
                      (bypassed_q[ID_W'(place_rob[p])] == (place_result.path == PATH_BYPASS)));
+
+    h_route :
+    assert property (@(posedge clk) !rst_n || !place_valid[p] ||
+                     (tp_entered_q[ID_W'(place_rob[p])] == (place_result.tp_route != TP_ROUTE_NONE)));
   end
+
+  // Fallback queue entries and the fallback's words entered by the stream
+  for (genvar q = 0; q < TP_QUEUE_DEPTH; q++) begin : g_tp_queue
+    h_tp_queue_order :
+    assert property (@(posedge clk) !rst_n || !place_valid[TP_BASE+q] ||
+                     ((tp_order_q[ID_W'(place_rob[TP_BASE+q])] == tp_popped_count_q + tp_rank[q]) &&
+                      !bypassed_q[ID_W'(place_rob[TP_BASE+q])] &&
+                      tp_entered_q[ID_W'(place_rob[TP_BASE+q])] &&
+                      (u_sched.tp_queue_q[q].route != TP_ROUTE_NONE)));
+  end
+
+  h_tp_held :
+  assert property (@(posedge clk) !rst_n || (((tp_held_q & ~held_q) == '0) &&
+                   ((tp_held_q & bypassed_q) == '0) && ((tp_held_q & ~tp_entered_q) == '0)));
+
+  h_tp_count :
+  assert property (@(posedge clk) !rst_n || (u_sched.tp_count_q <= TP_QUEUE_DEPTH));
+
+  h_tp_ptrs :
+  assert property (@(posedge clk) !rst_n || (u_sched.tp_wr_ptr_q ==
+                   u_sched.tp_rd_ptr_q + TP_PTR_W'(u_sched.tp_count_q)));
+
+  h_tp_seq :
+  assert property (@(posedge clk) !rst_n ||
+                   (tp_queued_count_q == tp_popped_count_q + ORDER_W'(u_sched.tp_count_q)));
 
 
   // Queued words carry consecutive order numbers from the next one to pop
@@ -498,13 +646,14 @@ module cbt_esc_sched_formal
     h_queue_order :
     assert property (@(posedge clk) !rst_n || !place_valid[q] ||
                      ((order_q[ID_W'(place_rob[q])] == popped_count_q + place_rank[q]) &&
-                      !bypassed_q[ID_W'(place_rob[q])]));
+                      !bypassed_q[ID_W'(place_rob[q])] && !tp_entered_q[ID_W'(place_rob[q])]));
   end
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine_path
     h_engine_path :
     assert property (@(posedge clk) !rst_n || !place_valid[QUEUE_DEPTH+e] ||
-                     !bypassed_q[ID_W'(place_rob[QUEUE_DEPTH+e])]);
+                     (!bypassed_q[ID_W'(place_rob[QUEUE_DEPTH+e])] &&
+                      !tp_entered_q[ID_W'(place_rob[QUEUE_DEPTH+e])]));
   end
 
   h_queue_count :
@@ -530,5 +679,10 @@ module cbt_esc_sched_formal
                   (soft_rob_result.status == STATUS_ABORTED) &&
                   (soft_rob_result.path == PATH_HARD));
   cover property (@(posedge clk) rst_n && (u_sched.comp_valid_q == '1));
+  cover property (@(posedge clk) rst_n && soft_rob_valid && (soft_rob_result.tp_route != TP_ROUTE_NONE) &&
+                  (soft_rob_result.status != STATUS_ABORTED));
+  cover property (@(posedge clk) rst_n && soft_rob_valid && (soft_rob_result.tp_route != TP_ROUTE_NONE) &&
+                  (soft_rob_result.status == STATUS_ABORTED) && (soft_rob_result.path == PATH_HARD));
+  cover property (@(posedge clk) rst_n && tp_turned_away);
 
 endmodule

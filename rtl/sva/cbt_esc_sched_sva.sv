@@ -1,11 +1,12 @@
-// Checks for cbt_esc_sched. The checker keeps its own model of the queue
+// Checks for cbt_esc_sched. The checker keeps its own model of both queues'
 // order, the words in flight, the held retention slots, the engines and
-// each pass's age, and holds the scheduler and the engines to it.
+// each pass's age, and holds the scheduler, the engines and the fallback to it.
 
 // Sampling rst_n in disable iff is intended, not a flop on the reset net
 /* verilator lint_off SYNCASYNCNET */
 module cbt_esc_sched_sva
   import cbt_pkg::*;
+  import cbt_tp_pkg::*;
 #(
     parameter  int unsigned ENGINES             = 2,
     parameter  int unsigned QUEUE_DEPTH         = 8,
@@ -15,7 +16,9 @@ module cbt_esc_sched_sva
     localparam int unsigned QUEUE_PTR_W         = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1,
     localparam int unsigned AGE_W               = 25,
     localparam int unsigned ABORT_AGE_W         = $clog2(ENGINE_ABORT_CYCLES + 2),
-    localparam int unsigned SRC_W               = $clog2(ENGINES + 1)
+    localparam int unsigned SRC_W               = $clog2(ENGINES + 2),
+    localparam int unsigned TP_COUNT_W          = $clog2(TP_QUEUE_DEPTH + 1),
+    localparam int unsigned TP_PTR_W            = $clog2(TP_QUEUE_DEPTH)
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -31,6 +34,27 @@ module cbt_esc_sched_sva
     input logic         [      ENGINES-1:0]      engine_sched_done_valid,
     input logic         [      ENGINES-1:0]      engine_sched_done_ready,
     input word_result_t [      ENGINES-1:0]      engine_sched_done_result,
+    input logic         [      ENGINES-1:0]      engine_sched_ask_valid,
+    input word_result_t [      ENGINES-1:0]      engine_sched_ask_result,
+    input esc_req_t     [      ENGINES-1:0]      engine_sched_word_req,
+    input logic         [      ENGINES-1:0]      sched_engine_ask_done,
+    input logic         [      ENGINES-1:0]      sched_engine_ask_taken,
+    // the checker reads only the names and routes of these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                  sched_tp_start_valid,
+    input logic                                  tp_sched_start_ready,
+    input tp_req_t                               sched_tp_start_req,
+    input logic                                  tp_sched_done_valid,
+    input logic                                  tp_sched_done_ready,
+    input word_result_t                          tp_sched_done_result,
+    input logic                                  tp_taken,
+    input logic                                  tp_turned_away,
+    input logic                                  tp_push,
+    input tp_req_t                               tp_push_req,
+    input logic                                  tp_flush_pop,
+    input logic         [   TP_COUNT_W-1:0]      tp_count_q,
+    input logic         [      ENGINES-1:0]      handover_fire,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                  soft_rob_valid,
     input word_result_t                          soft_rob_result,
     input logic                                  sched_ret_free_valid,
@@ -44,9 +68,9 @@ module cbt_esc_sched_sva
     input logic         [QUEUE_COUNT_W-1:0]      queue_count_q,
     input logic         [      ENGINES-1:0][1:0] eng_state_q,
     input logic         [      ENGINES-1:0]      abort_q,
-    input logic         [        ENGINES:0]      comp_valid_q,
-    input logic         [        ENGINES:0]      comp_grant,
-    input word_result_t [        ENGINES:0]      comp_result_q,
+    input logic         [      ENGINES+1:0]      comp_valid_q,
+    input logic         [      ENGINES+1:0]      comp_grant,
+    input word_result_t [      ENGINES+1:0]      comp_result_q,
     input logic         [        SRC_W-1:0]      rr_next_q,
     input logic         [        SRC_W-1:0]      grant_src,
     input logic                                  grant_any,
@@ -58,7 +82,10 @@ module cbt_esc_sched_sva
   localparam logic [ABORT_AGE_W-1:0] ABORT_BOUND = ABORT_AGE_W'(ENGINE_ABORT_CYCLES);
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_ABORT = 2'd2;
-  localparam int unsigned SOURCES = ENGINES + 1;
+  localparam int unsigned SOURCES = ENGINES + 2;
+  localparam int unsigned BYPASS_SRC = ENGINES + 1;
+  localparam logic [TP_COUNT_W-1:0] TP_FULL = TP_COUNT_W'(TP_QUEUE_DEPTH);
+  localparam logic [TP_PTR_W-1:0] TP_LAST = TP_PTR_W'(TP_QUEUE_DEPTH - 1);
   localparam int unsigned WAIT_W = $clog2(SOURCES + 1);
   localparam int unsigned HELD_W = $clog2(ROB_DEPTH + 1);
 
@@ -68,6 +95,16 @@ module cbt_esc_sched_sva
 
   logic                                      accept;
   logic                                      accept_full;
+  logic                                      req_list0;
+  logic                                      engine_route;
+  logic                                      queue_push;
+  logic                                      stream_tp_push;
+  logic                                      accept_bypass;
+  logic                                      tp_start_fire;
+  logic                                      tp_done_fire;
+  logic                                      tp_pop;
+  logic [      ENGINES-1:0]                  ask_taken;
+  logic [      ENGINES-1:0]                  ask_fire;
   logic                                      start_any;
   logic                                      queue_pop;
   logic [      ENGINES-1:0]                  start_fire;
@@ -80,6 +117,16 @@ module cbt_esc_sched_sva
   logic [  QUEUE_PTR_W-1:0]                  order_wr_q;
   logic [  QUEUE_PTR_W-1:0]                  order_rd_q;
   logic [QUEUE_COUNT_W-1:0]                  order_count_q;
+
+  // fallback queue order model and the words the fallback holds
+  logic [    ROB_IDX_W-1:0]                  tp_order_rob_q[TP_QUEUE_DEPTH];
+  logic [   RET_SLOT_W-1:0]                  tp_order_slot_q[TP_QUEUE_DEPTH];
+  logic [     TP_PTR_W-1:0]                  tp_order_wr_q;
+  logic [     TP_PTR_W-1:0]                  tp_order_rd_q;
+  logic [   TP_COUNT_W-1:0]                  tp_order_count_q;
+  logic [    ROB_DEPTH-1:0]                  tp_word_q;
+  logic [    ROB_DEPTH-1:0]                  tp_out_q;
+  logic [    ROB_DEPTH-1:0][RET_SLOT_W-1:0]  slot_of_q;
 
   // words and slots held here
   logic [    ROB_DEPTH-1:0]                  in_flight_q;
@@ -102,6 +149,18 @@ module cbt_esc_sched_sva
 
   assign accept      = correct_esc_valid && correct_esc_ready;
   assign accept_full = (order_count_q == QUEUE_FULL);
+  // A list-size-0 word goes to the engine queue only during a flush
+  assign req_list0   = (correct_esc_req.ctx.hdr.prof.user.max_list == '0);
+  assign engine_route = !req_list0 || flush_abort;
+  assign queue_push  = accept && engine_route && !accept_full;
+  assign stream_tp_push = accept && !queue_push && tp_push &&
+      (tp_push_req.route inside {TP_ROUTE_BYPASS, TP_ROUTE_LIST0});
+  assign accept_bypass = accept && !queue_push && !stream_tp_push;
+  assign ask_fire    = sched_engine_ask_done & engine_sched_ask_valid;
+  assign ask_taken   = ask_fire & sched_engine_ask_taken;
+  assign tp_start_fire = sched_tp_start_valid && tp_sched_start_ready;
+  assign tp_done_fire = tp_sched_done_valid && tp_sched_done_ready;
+  assign tp_pop      = tp_start_fire || tp_flush_pop;
   assign start_fire  = sched_engine_start_valid & sched_engine_start_ready;
   assign done_fire   = engine_sched_done_valid & engine_sched_done_ready;
   assign start_any   = (start_fire != '0);
@@ -114,7 +173,7 @@ module cbt_esc_sched_sva
       order_rd_q    <= '0;
       order_count_q <= '0;
     end else begin
-      if (accept && !accept_full) begin
+      if (queue_push) begin
         order_rob_q[order_wr_q]  <= correct_esc_req.ctx.rob_idx;
         order_slot_q[order_wr_q] <= correct_esc_req.ctx.ret_slot;
         order_wr_q               <= (order_wr_q == QUEUE_LAST) ? '0 : order_wr_q + 1'b1;
@@ -122,12 +181,45 @@ module cbt_esc_sched_sva
       if (queue_pop) begin
         order_rd_q <= (order_rd_q == QUEUE_LAST) ? '0 : order_rd_q + 1'b1;
       end
-      if ((accept && !accept_full) != queue_pop) begin
+      if (queue_push != queue_pop) begin
         order_count_q <= queue_pop ? order_count_q - 1'b1 : order_count_q + 1'b1;
       end
     end
   end
 
+  // Fallback queue order: the rob index and slot of each entry, in entry order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_order_wr_q    <= '0;
+      tp_order_rd_q    <= '0;
+      tp_order_count_q <= '0;
+    end else begin
+      if (tp_push) begin
+        tp_order_rob_q[tp_order_wr_q]  <= tp_push_req.esc.ctx.rob_idx;
+        tp_order_slot_q[tp_order_wr_q] <= tp_push_req.esc.ctx.ret_slot;
+        tp_order_wr_q                  <= (tp_order_wr_q == TP_LAST) ? '0 : tp_order_wr_q + 1'b1;
+      end
+      if (tp_pop) begin
+        tp_order_rd_q <= (tp_order_rd_q == TP_LAST) ? '0 : tp_order_rd_q + 1'b1;
+      end
+      if (tp_push != tp_pop) begin
+        tp_order_count_q <= tp_pop ? tp_order_count_q - 1'b1 : tp_order_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Words that entered the fallback queue, and those the fallback holds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_word_q <= '0;
+      tp_out_q  <= '0;
+    end else begin
+      if (soft_rob_valid) tp_word_q[soft_rob_result.rob_idx] <= 1'b0;
+      if (tp_done_fire) tp_out_q[tp_sched_done_result.rob_idx] <= 1'b0;
+      if (tp_push) tp_word_q[tp_push_req.esc.ctx.rob_idx] <= 1'b1;
+      if (tp_start_fire) tp_out_q[sched_tp_start_req.esc.ctx.rob_idx] <= 1'b1;
+    end
+  end
   // Words in flight here, bypassed words and held retention slots
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,8 +231,9 @@ module cbt_esc_sched_sva
       if (sched_ret_free_valid) slot_held_q[sched_ret_free_slot] <= 1'b0;
       if (accept) begin
         in_flight_q[correct_esc_req.ctx.rob_idx]  <= 1'b1;
-        bypassed_q[correct_esc_req.ctx.rob_idx]   <= accept_full;
+        bypassed_q[correct_esc_req.ctx.rob_idx]   <= accept_bypass;
         slot_held_q[correct_esc_req.ctx.ret_slot] <= 1'b1;
+        slot_of_q[correct_esc_req.ctx.rob_idx]    <= correct_esc_req.ctx.ret_slot;
       end
     end
   end
@@ -151,7 +244,7 @@ module cbt_esc_sched_sva
     assign abort_end[e] = aborting_q[e] && sched_engine_start_ready[e];
     // the pass is longer than WATCHDOG cycles
     assign pass_due[e] = pass_open_q[e] && !engine_sched_pass_start[e] &&
-        !engine_sched_done_valid[e] && !engine_sched_dma_fire[e] &&
+        !engine_sched_done_valid[e] && !engine_sched_ask_valid[e] && !engine_sched_dma_fire[e] &&
         (pass_age_q[e] >= AGE_W'(watchdog));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -175,7 +268,7 @@ module cbt_esc_sched_sva
           busy_q[e]      <= 1'b1;
           busy_rob_q[e]  <= sched_engine_start_req[e].ctx.rob_idx;
           busy_slot_q[e] <= sched_engine_start_req[e].ctx.ret_slot;
-        end else if (done_fire[e] || abort_end[e]) begin
+        end else if (done_fire[e] || ask_taken[e] || abort_end[e]) begin
           busy_q[e] <= 1'b0;
         end
         if (sched_engine_abort[e]) begin
@@ -192,8 +285,8 @@ module cbt_esc_sched_sva
                      !sched_engine_abort[e]) begin
           pass_open_q[e] <= 1'b1;
           pass_age_q[e]  <= AGE_W'(1);
-        end else if (pass_open_q[e] &&
-                     (engine_sched_done_valid[e] || engine_sched_dma_fire[e] || pass_due[e])) begin
+        end else if (pass_open_q[e] && (engine_sched_done_valid[e] || engine_sched_ask_valid[e] ||
+                     engine_sched_dma_fire[e] || pass_due[e])) begin
           pass_open_q[e] <= 1'b0;
         end else if (pass_open_q[e] && (pass_age_q[e] != '1)) begin
           pass_age_q[e] <= pass_age_q[e] + 1'b1;
@@ -207,7 +300,8 @@ module cbt_esc_sched_sva
   assert property (disable iff (1'b0) !rst_n ##1 !rst_n |->
     !correct_esc_ready && (sched_engine_start_valid == '0) && (sched_engine_abort == '0) &&
     (engine_sched_done_ready == '0) && !soft_rob_valid && !sched_ret_free_valid &&
-    !word_escalated && !word_timeout);
+    !word_escalated && !word_timeout && !sched_tp_start_valid && (sched_engine_ask_done == '0) &&
+    !tp_taken && !tp_turned_away);
 
   // Words that a flush took from the queue or from an engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -218,6 +312,7 @@ module cbt_esc_sched_sva
       pass_due_q <= pass_due;
       if (soft_rob_valid) flushed_q[soft_rob_result.rob_idx] <= 1'b0;
       if (flush_pop) flushed_q[order_rob_q[order_rd_q]] <= 1'b1;
+      if (tp_flush_pop) flushed_q[tp_order_rob_q[tp_order_rd_q]] <= 1'b1;
       for (int e = 0; e < ENGINES; e++) begin
         if (sched_engine_abort[e] && !pass_due_q[e]) flushed_q[busy_rob_q[e]] <= 1'b1;
       end
@@ -237,9 +332,10 @@ module cbt_esc_sched_sva
     (soft_rob_result.status == STATUS_ABORTED) && (soft_rob_result.corrected == '0) &&
     (soft_rob_result.list_size == '0) && !soft_rob_result.flags.timeout);
 
+  // The fallback aborts its own words in a flush
   a_aborted_only_flushed :
   assert property (soft_rob_valid && (soft_rob_result.status == STATUS_ABORTED) |->
-    flushed_q[soft_rob_result.rob_idx]);
+    flushed_q[soft_rob_result.rob_idx] || tp_word_q[soft_rob_result.rob_idx]);
 
   // Correction stream holds a refused request
   a_esc_hold :
@@ -257,11 +353,12 @@ module cbt_esc_sched_sva
   // Overload policy: a full queue takes only bypass words, and a queue with
   // room always takes the request (after the first cycle out of reset)
   a_full_stall :
-  assert property (correct_esc_valid && accept_full &&
+  assert property (correct_esc_valid && accept_full && engine_route &&
     !correct_esc_req.ctx.hdr.prof.user.overload |-> !correct_esc_ready);
 
   a_room_ready :
-  assert property (correct_esc_valid && !accept_full && $past(rst_n) |-> correct_esc_ready);
+  assert property (correct_esc_valid && engine_route && !accept_full && $past(rst_n) |->
+    correct_esc_ready);
 
   // One dispatch at a time, from a non-empty queue
   a_dispatch_single :
@@ -344,14 +441,114 @@ module cbt_esc_sched_sva
   a_result_once :
   assert property (soft_rob_valid |-> in_flight_q[soft_rob_result.rob_idx]);
 
-  // no test-pattern decoder behind this scheduler yet
-  a_result_no_fallback :
+  // A word that entered the fallback queue carries its route, and no other
+  // word carries one
+  a_result_route :
   assert property (soft_rob_valid |->
-    (soft_rob_result.tp_route == TP_ROUTE_NONE) && (soft_rob_result.tp_found == '0));
+    (tp_word_q[soft_rob_result.rob_idx] == (soft_rob_result.tp_route != TP_ROUTE_NONE)));
+
+  a_result_found :
+  assert property (soft_rob_valid && !tp_word_q[soft_rob_result.rob_idx] |->
+    (soft_rob_result.tp_found == '0));
+
+  // Every result carries the slot its word came with
+  a_result_slot :
+  assert property (soft_rob_valid |-> soft_rob_result.ret_slot == slot_of_q[soft_rob_result.rob_idx]);
+
+  // Fallback queue: bounded, agrees with the model, strictly in entry order,
+  // one entry per cycle at most and none during a flush
+  a_tp_queue_bound :
+  assert property (tp_count_q <= TP_FULL);
+
+  a_tp_queue_model :
+  assert property (tp_count_q == tp_order_count_q);
+
+  a_tp_order :
+  assert property (tp_pop |-> (tp_order_count_q != '0) &&
+    (sched_tp_start_req.esc.ctx.rob_idx == tp_order_rob_q[tp_order_rd_q]) &&
+    (sched_tp_start_req.esc.ctx.ret_slot == tp_order_slot_q[tp_order_rd_q]));
+
+  a_tp_push_room :
+  assert property (tp_push |-> (tp_order_count_q != TP_FULL) && !flush_abort);
+
+  a_tp_push_word :
+  assert property (tp_push |-> in_flight_q[tp_push_req.esc.ctx.rob_idx] || accept &&
+    (tp_push_req.esc.ctx.rob_idx == correct_esc_req.ctx.rob_idx));
+
+  a_tp_no_start_flush :
+  assert property (flush_abort |-> !sched_tp_start_valid);
+
+  a_tp_flush_pop :
+  assert property (tp_flush_pop |-> flush_abort && (order_count_q == '0));
+
+  a_tp_start_new :
+  assert property (tp_start_fire |-> !tp_out_q[sched_tp_start_req.esc.ctx.rob_idx]);
+
+  a_tp_done_held :
+  assert property (tp_done_fire |-> tp_out_q[tp_sched_done_result.rob_idx]);
+
+  a_tp_taken_pulse :
+  assert property (tp_push |=> tp_taken);
+
+  a_tp_taken_only :
+  assert property (tp_taken |-> $past(tp_push));
+
+  // Only the winner of the cycle's fallback entry is turned away
+  a_turned_away_single :
+  assert property (tp_turned_away |-> !$past(tp_push) && $past(tp_order_count_q == TP_FULL));
+
+  // The fallback queue and the engine queue name no word twice
+  a_entry_new :
+  assert property (tp_push && !stream_tp_push |-> !tp_word_q[tp_push_req.esc.ctx.rob_idx]);
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_ask
+    // Asks: only from a running engine, held until answered, answered at once
+    // when the fallback is off or flushing, and taken only into room
+    a_ask_running :
+    assert property (engine_sched_ask_valid[e] |-> busy_q[e]);
+
+    a_ask_hold :
+    assert property (engine_sched_ask_valid[e] && !sched_engine_ask_done[e] &&
+      !sched_engine_abort[e] |=> engine_sched_ask_valid[e] && $stable(
+        engine_sched_ask_result[e]
+    ));
+
+    a_ask_done_valid :
+    assert property (sched_engine_ask_done[e] |-> engine_sched_ask_valid[e]);
+
+    a_ask_taken_done :
+    assert property (sched_engine_ask_taken[e] |-> sched_engine_ask_done[e]);
+
+    a_ask_off :
+    assert property (engine_sched_ask_valid[e] && !aborting_q[e] && !sched_engine_abort[e] &&
+      (flush_abort || (engine_sched_word_req[e].ctx.hdr.prof.user.tp_eta == '0)) |->
+      sched_engine_ask_done[e] && !sched_engine_ask_taken[e]);
+
+    a_ask_taken_push :
+    assert property (ask_taken[e] |-> tp_push &&
+      (tp_push_req.esc.ctx.rob_idx == busy_rob_q[e]) && (tp_push_req.route == TP_ROUTE_ENGINE) &&
+      !tp_push_req.esc.flags.timeout);
+
+    a_ask_word :
+    assert property (engine_sched_ask_valid[e] |->
+      (engine_sched_word_req[e].ctx.rob_idx == busy_rob_q[e]) &&
+      (engine_sched_word_req[e].ctx.ret_slot == busy_slot_q[e]));
+
+    // A watchdog hand-over moves the engine's word, never a flushed one
+    a_handover_push :
+    assert property (handover_fire[e] |-> tp_push && (eng_state_q[e] == STATE_ABORT) && !flush_abort &&
+      !flushed_q[busy_rob_q[e]] &&
+      (tp_push_req.esc.ctx.rob_idx == busy_rob_q[e]) && (tp_push_req.route == TP_ROUTE_ENGINE) &&
+      (tp_push_req.list_size == '0) && !tp_push_req.esc.flags.timeout);
+  end
 
   // Retention: one release with every result, of a slot held here
   a_accept_slot_new :
   assert property (accept |-> !slot_held_q[correct_esc_req.ctx.ret_slot]);
+
+  a_tp_done_slot :
+  assert property (tp_done_fire |-> slot_held_q[tp_sched_done_result.ret_slot] &&
+    (tp_sched_done_result.ret_slot == slot_of_q[tp_sched_done_result.rob_idx]));
 
   a_release_with_result :
   assert property (soft_rob_valid |-> sched_ret_free_valid &&
@@ -378,14 +575,15 @@ module cbt_esc_sched_sva
     (soft_rob_result.status == STATUS_FAILED) && (soft_rob_result.path == PATH_SOFT) &&
     soft_rob_result.flags.timeout && (soft_rob_result.corrected == '0));
 
-  // Nothing lost inside: every word held here sits in the queue, an engine,
-  // a completion register or the output register
+  // Nothing lost inside: every word held here sits in a queue, an engine,
+  // the fallback, a completion register or the output register
   logic [HELD_W-1:0] held_count;
   logic [HELD_W-1:0] place_count;
 
   always_comb begin
     held_count = HELD_W'($countones(in_flight_q));
-    place_count = HELD_W'(queue_count_q) + HELD_W'($countones(comp_valid_q)) + HELD_W'(rob_valid_q);
+    place_count = HELD_W'(queue_count_q) + HELD_W'(tp_count_q) + HELD_W'($countones(tp_out_q)) +
+        HELD_W'($countones(comp_valid_q)) + HELD_W'(rob_valid_q);
     for (int e = 0; e < ENGINES; e++) begin
       if (eng_state_q[e] != STATE_IDLE) place_count = place_count + 1'b1;
     end
@@ -442,8 +640,8 @@ module cbt_esc_sched_sva
   end
 
   a_bypass_register :
-  assert property (accept && accept_full |=> comp_valid_q[ENGINES] &&
-    (comp_result_q[ENGINES].rob_idx == $past(
+  assert property (accept_bypass |=> comp_valid_q[BYPASS_SRC] &&
+    (comp_result_q[BYPASS_SRC].rob_idx == $past(
       correct_esc_req.ctx.rob_idx
   )));
 
@@ -467,11 +665,13 @@ module cbt_esc_sched_sva
 
   // The soft path never reports the erasure limit, and an aborted word no count
   a_soft_erase_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_rob_valid |-> !soft_rob_result.erase_limit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    soft_rob_valid && !tp_word_q[soft_rob_result.rob_idx] |-> !soft_rob_result.erase_limit);
 
   a_aborted_erasures :
   assert property (@(posedge clk) disable iff (!rst_n)
-    soft_rob_valid && (soft_rob_result.status == STATUS_ABORTED) |-> soft_rob_result.erasures == '0);
+    soft_rob_valid && (soft_rob_result.status == STATUS_ABORTED) && flushed_q[soft_rob_result.rob_idx] |->
+    soft_rob_result.erasures == '0);
 
 endmodule
 
@@ -493,6 +693,24 @@ bind cbt_esc_sched cbt_esc_sched_sva #(
     .engine_sched_done_valid (engine_sched_done_valid),
     .engine_sched_done_ready (engine_sched_done_ready),
     .engine_sched_done_result(engine_sched_done_result),
+    .engine_sched_ask_valid  (engine_sched_ask_valid),
+    .engine_sched_ask_result (engine_sched_ask_result),
+    .engine_sched_word_req   (engine_sched_word_req),
+    .sched_engine_ask_done   (sched_engine_ask_done),
+    .sched_engine_ask_taken  (sched_engine_ask_taken),
+    .sched_tp_start_valid    (sched_tp_start_valid),
+    .tp_sched_start_ready    (tp_sched_start_ready),
+    .sched_tp_start_req      (sched_tp_start_req),
+    .tp_sched_done_valid     (tp_sched_done_valid),
+    .tp_sched_done_ready     (tp_sched_done_ready),
+    .tp_sched_done_result    (tp_sched_done_result),
+    .tp_taken                (tp_taken),
+    .tp_turned_away          (tp_turned_away),
+    .tp_push                 (tp_push),
+    .tp_push_req             (tp_push_req),
+    .tp_flush_pop            (tp_flush_pop),
+    .tp_count_q              (tp_count_q),
+    .handover_fire           (handover_fire),
     .soft_rob_valid          (soft_rob_valid),
     .soft_rob_result         (soft_rob_result),
     .sched_ret_free_valid    (sched_ret_free_valid),

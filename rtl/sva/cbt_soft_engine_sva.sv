@@ -28,12 +28,18 @@ module cbt_soft_engine_sva
     input word_result_t                       engine_sched_done_result,
     input logic                               word_busy,
     input logic         [      ERASE_CNT_W-1:0] request_erasures,
-    input logic                               units_clear_q
+    input logic                               units_clear_q,
+    input logic                               engine_sched_ask_valid,
+    input word_result_t                       engine_sched_ask_result,
+    input logic                               sched_engine_ask_done,
+    input logic                               sched_engine_ask_taken,
+    input logic                               request_poisoned,
+    input logic                               poisoned
 );
 
   import cbt_soft_engine_pkg::*;
 
-  // A word is in flight from its start to its done or an abort
+  // A word is in flight from its start to its done, its hand-over or an abort
   logic in_flight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -43,7 +49,8 @@ module cbt_soft_engine_sva
       in_flight_q <= 1'b0;
     end else if (sched_engine_start_valid && sched_engine_start_ready) begin
       in_flight_q <= 1'b1;
-    end else if (engine_sched_done_valid && engine_sched_done_ready) begin
+    end else if ((engine_sched_done_valid && engine_sched_done_ready) ||
+                 (engine_sched_ask_valid && sched_engine_ask_done && sched_engine_ask_taken)) begin
       in_flight_q <= 1'b0;
     end
   end
@@ -166,6 +173,73 @@ module cbt_soft_engine_sva
   a_parity_quiet :
   assert property (!parity_event |=> ##1 parity_errors == '0);
 
+  // Ask: a word in flight without a candidate and without a poison asks
+  // before any byte, holds the ask and its result until answered, and after a
+  // hand-over sends no byte or done beat until its next start
+  logic handed_over_q;
+  logic word_bytes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_over_q <= 1'b0;
+      word_bytes_q  <= 1'b0;
+    end else begin
+      if (sched_engine_start_valid && sched_engine_start_ready) begin
+        handed_over_q <= 1'b0;
+      end else if (engine_sched_ask_valid && sched_engine_ask_done && sched_engine_ask_taken &&
+                   !sched_engine_abort) begin
+        handed_over_q <= 1'b1;
+      end
+      if (sched_engine_start_valid && sched_engine_start_ready) begin
+        word_bytes_q <= 1'b0;
+      end else if (engine_dma_valid && engine_dma_ready) begin
+        word_bytes_q <= 1'b1;
+      end
+    end
+  end
+
+  a_ask_in_flight :
+  assert property (engine_sched_ask_valid |-> in_flight_q && !word_bytes_q && !engine_dma_valid &&
+                   !engine_ext_valid && !engine_sched_done_valid);
+
+  a_ask_failed :
+  assert property (engine_sched_ask_valid |->
+                   (engine_sched_ask_result.status == STATUS_FAILED) &&
+                   !engine_sched_ask_result.flags.poisoned && !request_poisoned && !poisoned);
+
+  a_ask_hold :
+  assert property (engine_sched_ask_valid && !sched_engine_ask_done && !sched_engine_abort |=>
+                   engine_sched_ask_valid && $stable(engine_sched_ask_result));
+
+  a_ask_answered :
+  assert property (engine_sched_ask_valid && sched_engine_ask_done |=> !engine_sched_ask_valid);
+
+  a_handed_over_quiet :
+  assert property (handed_over_q |-> !engine_dma_valid && !engine_ext_valid &&
+                   !engine_sched_done_valid && !engine_sched_ask_valid && !word_busy);
+
+  a_handed_over_idle :
+  assert property (engine_sched_ask_valid && sched_engine_ask_done && sched_engine_ask_taken &&
+                   !sched_engine_abort |=> ##1 sched_engine_start_ready);
+
+  // A failed word that streams its hard decisions asked first, unless poisoned
+  logic asked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      asked_q <= 1'b0;
+    end else if (sched_engine_start_valid && sched_engine_start_ready) begin
+      asked_q <= 1'b0;
+    end else if (engine_sched_ask_valid) begin
+      asked_q <= 1'b1;
+    end
+  end
+
+  a_failed_asked :
+  assert property (engine_sched_done_valid &&
+                   (engine_sched_done_result.status == STATUS_FAILED) &&
+                   !engine_sched_done_result.flags.poisoned |-> asked_q);
+
 endmodule
 
 bind cbt_soft_engine cbt_soft_engine_sva u_cbt_soft_engine_sva (
@@ -196,5 +270,11 @@ bind cbt_soft_engine cbt_soft_engine_sva u_cbt_soft_engine_sva (
     .engine_sched_done_result(engine_sched_done_result),
     .word_busy               (word_busy),
     .request_erasures        (req_q.erasures),
-    .units_clear_q           (units_clear_q)
+    .units_clear_q           (units_clear_q),
+    .engine_sched_ask_valid  (engine_sched_ask_valid),
+    .engine_sched_ask_result (engine_sched_ask_result),
+    .sched_engine_ask_done   (sched_engine_ask_done),
+    .sched_engine_ask_taken  (sched_engine_ask_taken),
+    .request_poisoned        (req_q.flags.poisoned),
+    .poisoned                (poisoned_q || release_poison_q)
 );

@@ -55,12 +55,21 @@ module tb_engine
     input  logic                            done_ready,
     output logic [$bits(word_result_t)-1:0] done_result,
     output logic [     ENGINE_PARITY_W-1:0] parity_errors,
+    // hand-over
+    output logic                            ask_valid,
+    output logic [$bits(word_result_t)-1:0] ask_result,
+    input  logic                            ask_done,
+    input  logic                            ask_taken,
+    output logic [                     6:0] word_req_flags,
+    output logic [           ROB_IDX_W-1:0] word_req_rob_idx,
     // Any output event the bench samples
     output logic                            tb_watch
 );
 
   esc_req_t                      req;
   word_result_t                  result;
+  word_result_t                  engine_ask_result;
+  esc_req_t                      word_req;
   logic                          ret_rd_en;
   logic         [RET_SLOT_W-1:0] ret_rd_slot;
   logic         [     POS_W-1:0] ret_rd_addr;
@@ -153,13 +162,21 @@ module tb_engine
       .engine_sched_done_valid   (done_valid),
       .engine_sched_done_ready   (done_ready),
       .engine_sched_done_result  (result),
+      .engine_sched_ask_valid    (ask_valid),
+      .engine_sched_ask_result   (engine_ask_result),
+      .engine_sched_word_req     (word_req),
+      .sched_engine_ask_done     (ask_done),
+      .sched_engine_ask_taken    (ask_taken),
       .parity_errors             (parity_errors)
   );
 
   assign done_result = result;
+  assign ask_result = engine_ask_result;
+  assign word_req_flags = word_req.flags;
+  assign word_req_rob_idx = word_req.ctx.rob_idx;
 
   // The bench sleeps through the quiet cycles of a pass until this rises
-  assign tb_watch = dma_valid || ext_valid || done_valid || release_fire || release_last ||
+  assign tb_watch = dma_valid || ext_valid || done_valid || ask_valid || release_fire || release_last ||
                     pass_start || u_engine.pass_result_accept;
 
 endmodule

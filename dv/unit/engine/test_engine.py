@@ -42,7 +42,8 @@ INPUTS = ("tb_ret_wr_en", "tb_ret_wr_slot", "tb_ret_wr_addr", "tb_ret_wr_data", 
           "tb_fault_addr", "tb_fault_count", "start_valid", "req_poly", "req_fcr", "req_n",
           "req_k", "req_budget", "req_max_list", "req_stop_rule", "req_roots", "req_syndromes",
           "req_ret_slot", "req_seq", "req_rob_idx", "req_flags", "tb_abort", "dma_ready",
-          "done_ready", "req_ext_en", "req_beta", "ext_ready", "req_erase_en", "req_erasures")
+          "done_ready", "req_ext_en", "req_beta", "ext_ready", "req_erase_en", "req_erasures",
+          "ask_done", "ask_taken")
 
 
 def unpack_result(value):
@@ -125,6 +126,9 @@ class Bench:
         self.done_rate = done_rate
         self.ext_rate = ext_rate
         self.seq = 0
+        # The scheduler's answer to an ask: taken or not, after a random wait
+        self.ask_take = False
+        self.ask_wait = (0, 3)
 
     async def start(self):
         dut = self.dut
@@ -225,8 +229,27 @@ class Bench:
         problems = []
         cycle = 0
         result = None
-        while result is None:
+        asks = []
+        ask_wait = None
+        word_reqs = set()
+        handed_over = None
+        while result is None and handed_over is None:
             awake = hook is not None and await hook(cycle)
+            asking = int(dut.ask_valid.value)
+            dut.ask_done.value = 0
+            dut.ask_taken.value = 0
+            if asking:
+                if ask_wait is None:
+                    ask_wait = random.randint(*self.ask_wait)
+                    asks.append(unpack_result(int(dut.ask_result.value)))
+                elif unpack_result(int(dut.ask_result.value)) != asks[-1]:
+                    problems.append(f"ask result changed while waiting at cycle {cycle}")
+                if ask_wait == 0:
+                    dut.ask_done.value = 1
+                    dut.ask_taken.value = int(self.ask_take)
+                    awake = True
+                ask_wait -= 1
+            word_reqs.add((int(dut.word_req_flags.value), int(dut.word_req_rob_idx.value)))
             state = int(dut.u_engine.state_q.value)
             name = STATES.get(state)
             if name:
@@ -260,6 +283,10 @@ class Bench:
                 release_last.append((len(message), len(symbols)))
             if int(dut.done_valid.value) and int(dut.done_ready.value):
                 result = unpack_result(int(dut.done_result.value))
+            if asking and int(dut.ask_done.value) and self.ask_take:
+                handed_over = asks[-1]
+            if int(dut.done_valid.value) and asks and ask_wait is not None and ask_wait >= 0:
+                problems.append(f"done beat while the ask waits at cycle {cycle}")
             if not awake and not int(dut.tb_watch.value):
                 skipped = await self.quiet_cycles(cycle + 1)
                 if name:
@@ -272,12 +299,26 @@ class Bench:
         dut.dma_ready.value = 0
         dut.done_ready.value = 0
         dut.ext_ready.value = 0
-        if len(release_last) != 1 or release_last[0] != (len(message), len(symbols)):
+        dut.ask_done.value = 0
+        dut.ask_taken.value = 0
+        if handed_over is not None:
+            # A word handed over sends nothing more and the engine is idle again
+            await FallingEdge(dut.clk)
+            for wait in range(4):
+                if int(dut.dma_valid.value) or int(dut.ext_valid.value) or int(dut.done_valid.value) \
+                        or int(dut.ask_valid.value):
+                    problems.append(f"output {wait + 1} cycles after the hand-over")
+                await FallingEdge(dut.clk)
+            if not int(dut.start_ready.value):
+                problems.append("start_ready low 5 cycles after the hand-over")
+            if message or symbols or release_last:
+                problems.append(f"{len(message)} bytes before the hand-over")
+        elif len(release_last) != 1 or release_last[0] != (len(message), len(symbols)):
             problems.append(f"release ends {release_last}, {len(message)} bytes and "
                             f"{len(symbols)} extrinsic symbols")
         return {"result": result, "message": message, "symbols": symbols, "stages": stages,
                 "pass_ends": pass_ends, "pass_starts": pass_starts, "problems": problems,
-                "cycles": cycle}
+                "cycles": cycle, "asks": asks, "handed_over": handed_over, "word_reqs": word_reqs}
 
 
 def compare_ext(prof, llr, got, model, beta, problems):
@@ -308,6 +349,10 @@ def compare(dut, prof, llr, got, label, flags=FLAG_SCREENED, retried=False, pois
     else:
         compare_ext(prof, llr, got, model, beta, problems)
     hard = [int(v) for v in sp.hard_decisions(llr)]
+    # A word without a candidate asks before it sends anything, unless poisoned
+    want_asks = int(model.status == "FAILED" and not poisoned)
+    if len(got["asks"]) != want_asks:
+        problems.append(f"{len(got['asks'])} asks, {want_asks} expected")
     if poisoned:
         want = {"status": STATUS["FAILED"], "corrected": 0}
         want_message = hard[:prof.k]
@@ -601,7 +646,10 @@ async def test_abort(dut):
             target = int(at.split()[1])
             waited = 0
             while int(dut.u_engine.state_q.value) != target:
+                # a word without a candidate asks first, and the scheduler refuses it
+                dut.ask_done.value = int(dut.ask_valid.value)
                 await FallingEdge(dut.clk)
+                dut.ask_done.value = 0
                 waited += 1
                 assert waited < WORD_LIMIT, f"never reached {at}"
             for _ in range(3):
@@ -1111,3 +1159,155 @@ async def test_ext_abort(dut):
         got = await bench.run(prof, llr, beta=90)
         compare(dut, prof, llr, got, f"extrinsic word after the abort {delay} cycles into the "
                 f"release", beta=90)
+
+
+def failing_word(code, prof, rng):
+    """A word without a candidate at the profile's list size."""
+    for _ in range(300):
+        llr = channel_word(code, rng, 6.2, code.t + 2, code.t + 5)
+        if rule_a.soft_decode(llr, prof, False, 0).status == "FAILED":
+            return llr
+    raise AssertionError("no failing word in 300 tries")
+
+
+def check_handed_over(dut, prof, llr, got, label, flags):
+    model = rule_a.soft_decode(llr, prof, False, 0)
+    problems = list(got["problems"])
+    handed = got["handed_over"]
+    if handed is None or got["result"] is not None:
+        problems.append("the word was not handed over")
+    else:
+        want = {"status": STATUS["FAILED"], "path": PATH_SOFT, "flags": flags, "corrected": 0,
+                "list_size": model.list_size, "passes": model.passes, "rob_idx": (dut_seq(dut)) % 64,
+                "ret_slot": 3}
+        for name, value in want.items():
+            if handed[name] != value:
+                problems.append(f"ask {name} {handed[name]}, expected {value}")
+    if len(got["asks"]) != 1:
+        problems.append(f"{len(got['asks'])} asks")
+    for line in problems[:10]:
+        dut._log.error(f"{label}: {line}")
+    assert not problems, f"{label}: {len(problems)} mismatches"
+    dut._log.info(f"{label}: handed over at L {model.list_size}, passes {model.passes}")
+
+
+def dut_seq(dut):
+    return int(dut.req_seq.value)
+
+
+@cocotb.test()
+async def test_ask_taken(dut):
+    """Words without a candidate are handed over: no byte, no done beat, the engine idle again,
+    and a following word decodes as usual."""
+    bench = Bench(dut, dma_rate=0.7, done_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    for word in range(scaled(4, 2)):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=(1, 3)[word % 2],
+                          stop_rule=("A", "B")[word % 2])
+        llr = failing_word(code, prof, rng)
+        bench.ask_take = True
+        bench.ask_wait = (0, 4)
+        got = await bench.run(prof, llr)
+        check_handed_over(dut, prof, llr, got, f"handed-over word {word}", FLAG_SCREENED)
+        # the next word on the same engine, refused if it asks
+        bench.ask_take = False
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"word after hand-over {word}")
+
+
+@cocotb.test()
+async def test_ask_refused(dut):
+    """An ask answered not taken after a wait: the word streams its hard decisions and completes
+    FAILED as before."""
+    bench = Bench(dut, dma_rate=0.6, done_rate=0.6)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    bench.ask_wait = (3, 12)
+    for word in range(scaled(4, 2)):
+        prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=2,
+                          stop_rule=("A", "B")[word % 2])
+        llr = failing_word(code, prof, rng)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"refused word {word}")
+
+
+@cocotb.test()
+async def test_ask_retried(dut):
+    """A word restarted after a retention parity error shows the retried flag on its request
+    port from the restart, and its ask carries it into the hand-over."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=2, stop_rule="A")
+    llr = failing_word(code, prof, rng)
+    await bench.fault(17, 1)
+    bench.ask_take = True
+    got = await bench.run(prof, llr)
+    await bench.fault(0, 0)
+    check_handed_over(dut, prof, llr, got, "retried hand-over", FLAG_SCREENED | FLAG_RETRIED)
+    rob_idx = dut_seq(dut) % 64
+    seen = {flags for flags, index in got["word_reqs"] if index == rob_idx}
+    assert FLAG_SCREENED in seen, f"request flags before the restart not shown: {seen}"
+    assert FLAG_SCREENED | FLAG_RETRIED in seen, f"retried flag not shown after the restart: {seen}"
+
+
+@cocotb.test()
+async def test_no_ask_poisoned(dut):
+    """A word poisoned by a second parity error streams its hard decisions without asking, even
+    when the scheduler would take it."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=2, stop_rule="A")
+    llr = failing_word(code, prof, rng)
+    bench.ask_take = True
+    await bench.fault(9, 15)
+    got = await bench.run(prof, llr)
+    await bench.fault(0, 0)
+    compare(dut, prof, llr, got, "poisoned word", retried=True, poisoned=True)
+
+
+@cocotb.test()
+async def test_abort_while_asking(dut):
+    """An abort while the ask waits for its answer: the engine drops the ask, is idle within the
+    bound with nothing sent, and the next word decodes as the model says."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=2, stop_rule="B")
+    llr = failing_word(code, prof, rng)
+    await bench.request(prof, llr, 6)
+    dut.start_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.start_valid.value = 0
+    waited = 0
+    while not int(dut.ask_valid.value):
+        assert not int(dut.dma_valid.value) and not int(dut.done_valid.value), "output before the ask"
+        await FallingEdge(dut.clk)
+        waited += 1
+        assert waited < WORD_LIMIT, "no ask"
+    first = int(dut.ask_result.value)
+    for _ in range(6):
+        await FallingEdge(dut.clk)
+        assert int(dut.ask_valid.value) and int(dut.ask_result.value) == first, "ask not held"
+        assert not int(dut.dma_valid.value) and not int(dut.done_valid.value), "output while asking"
+    dut.tb_abort.value = 1
+    await FallingEdge(dut.clk)
+    dut.tb_abort.value = 0
+    waited = 1
+    while not int(dut.start_ready.value):
+        assert not int(dut.ask_valid.value), "ask after the abort"
+        await FallingEdge(dut.clk)
+        waited += 1
+        assert waited <= 10 * ABORT_CYCLES, "engine not idle after the abort"
+    assert waited <= ABORT_CYCLES, f"idle {waited} cycles after the abort"
+    llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+    got = await bench.run(prof, llr)
+    compare(dut, prof, llr, got, "word after the abort while asking")

@@ -1,9 +1,11 @@
-"""Environment for the escalation scheduler: request driver, behavioural soft engines and the reference.
+"""Environment for the escalation scheduler: request driver, behavioural soft engines and fallback, and the reference.
 
 The reference is written from the interface rules, not from the RTL: it keeps
-its own queue of accepted requests, decides stall or bypass from that queue's
-occupancy and the profile's OVERLOAD bit, predicts every watchdog abort from
-the engines' pass plans, and builds the expected result of each word.
+its own engine queue and fallback queue, decides stall, bypass or fallback
+entry from those queues' occupancy, the profile's OVERLOAD, MAX_LIST and
+TP_ETA and the entry priority, predicts every watchdog abort from the
+engines' pass plans, answers every engine ask, and builds the expected result
+of each word.
 """
 
 import random
@@ -15,12 +17,13 @@ from cocotb.triggers import FallingEdge, Timer
 CLOCK_NS = 10
 ENGINES = 2
 QUEUE_DEPTH = 8
+TP_QUEUE_DEPTH = 4
 ROB_DEPTH = 64
 RET_SLOTS = 22
 # The engine is idle within this many cycles of an abort pulse
 ENGINE_ABORT_CYCLES = 16
-# Completion sources: two engines and the bypass register
-SOURCES = ENGINES + 1
+# Completion sources: two engines, the fallback and the bypass register
+SOURCES = ENGINES + 2
 # Cycles from a done handshake or a bypass accept to the result, uncontested
 COMPLETION_CYCLES = 2
 COMPLETION_BOUND = COMPLETION_CYCLES + SOURCES - 1
@@ -33,6 +36,9 @@ FLAG_POISONED = 1 << 2
 FLAG_TIMEOUT = 1 << 3
 FLAG_LENGTH_ERROR = 1 << 4
 FLAG_COMBINED = 1 << 6
+ROUTE_NONE, ROUTE_BYPASS, ROUTE_LIST0, ROUTE_ENGINE = 0, 1, 2, 3
+# A fallback request: the escalation request, then eta, route, list size, passes
+TP_TAIL_W = 3 + 2 + 3 + 4
 
 
 # Packed struct layouts of cbt_pkg, first field at the top
@@ -110,6 +116,8 @@ class Plan:
     extra_flags: int = 0
     abort_cycles: int = 1   # idle this many cycles after the abort pulse
     rest: int = 0           # idle this many cycles after the done beat
+    ask: bool = False       # no candidate: ask the scheduler before the done beat
+    after_ask: int = 0      # cycles from a refused ask to the done beat
 
 
 @dataclass
@@ -119,6 +127,8 @@ class Request:
     overload: int
     flags: int
     plan: Plan
+    tp_eta: int = 0
+    max_list: int = 1
     bits: int = 0
     erasures: int = 0
     rob_idx: int = None
@@ -126,12 +136,17 @@ class Request:
     sent_cycle: int = None
     not_before: int = 0      # the driver holds the stream until this cycle
     # Filled in by the reference
-    route: str = None        # "queue" or "bypass"
+    route: str = None        # "queue", "bypass" or "fallback"
     engine: int = None
+    left_engine: bool = False  # handed over to the fallback from an engine
+    abort_open: bool = False   # watchdog abort whose end is not decided yet
+    tp_route: int = ROUTE_NONE
+    word_req: int = 0          # the engine's view of the request
     expected: dict = None
     final_cycle: int = None  # cycle from which the result may appear
     result_cycle: int = None
     released: bool = False
+    result_fields: dict = None
     timed_out: bool = False
     flushed: bool = False
 
@@ -155,6 +170,9 @@ class Engine:
         self.idle_stall_rate = 0.0
         self.stalled = False
         self.last_aborted = None
+        self.asking = False
+        self.asked = False
+        self.word_req = 0
 
     @property
     def start_ready(self):
@@ -164,13 +182,34 @@ class Engine:
         if self.word is None or self.abort_seen is not None:
             return 0, 0
         pulse = int(cycle in self.pass_cycles)
-        done = int(self.done_cycle is not None and cycle >= self.done_cycle)
+        due = self.done_cycle is not None and cycle >= self.done_cycle
+        if due and self.word.plan.ask and not self.asked:
+            self.asking = True
+        done = int(due and not self.asking)
         return pulse, done
+
+    def ask_result(self):
+        plan = self.word.plan
+        return pack_result(rob_idx=self.word.rob_idx, ret_slot=self.word.ret_slot, status=FAILED,
+                           path=PATH_SOFT, flags=self.word.flags | plan.extra_flags,
+                           list_size=plan.list_size, passes=len(plan.passes), erasures=self.word.erasures)
+
+    def answer(self, cycle, taken):
+        """The scheduler answered the ask at the end of this cycle."""
+        self.asking = False
+        self.asked = True
+        if taken:
+            self.word.left_engine = True
+            self.done(cycle)
+        else:
+            self.done_cycle = cycle + 1 + self.word.plan.after_ask
 
     def release_values(self, cycle):
         """A word of data bytes in the cycles just before the done beat, as the engine writes it."""
         count = self.env.release_bytes
         if self.word is None or self.abort_seen is not None or not count or self.done_cycle is None:
+            return 0, 0
+        if self.word.plan.ask and not self.asked:
             return 0, 0
         first = self.done_cycle - count
         if first <= cycle < self.done_cycle and first > self.start_cycle:
@@ -183,6 +222,9 @@ class Engine:
         self.word = request
         self.start_cycle = cycle
         self.abort_seen = None
+        self.asking = False
+        self.asked = False
+        self.word_req = request.word_req
         first = cycle + 1 + plan.pre
         self.pass_cycles = []
         at = first
@@ -199,6 +241,8 @@ class Engine:
         # first data byte came by then, which disarms the watchdog
         count = self.env.release_bytes
         first_byte = self.done_cycle - count if count and self.done_cycle - count > cycle else None
+        if plan.ask:
+            first_byte = None
         self.expected_abort = None
         self.passes_before_abort = 0
         for number, (begin, length) in enumerate(zip(self.pass_cycles, plan.passes)):
@@ -211,6 +255,7 @@ class Engine:
     def done(self, cycle):
         plan = self.word.plan
         self.word = None
+        self.done_cycle = None
         self.ready_from = cycle + 1 + plan.rest
 
     def abort(self, cycle):
@@ -223,6 +268,67 @@ class Engine:
         if self.abort_seen is not None and cycle + 1 >= self.ready_from:
             self.word = None
             self.abort_seen = None
+
+
+@dataclass
+class TpEntry:
+    """A word in the reference fallback queue and the request the scheduler must show for it."""
+    word: Request
+    bits: int
+    route: int
+    flags: int
+    list_size: int
+    passes: int
+
+
+class Fallback:
+    """Behavioural test-pattern fallback: takes words when ready, returns each result once, in any order."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ready_rate = 0.5
+        self.capacity = 3
+        self.latency = (5, 60)
+        self.words = []        # [entry, finish cycle]
+        self.presenting = None  # (entry, result bits)
+        self.ready = 0
+
+    def drive(self, cycle):
+        rng = self.env.rng
+        self.ready = int(len(self.words) < self.capacity and rng.random() < self.ready_rate)
+        if self.presenting is None:
+            due = [w for w in self.words if w[1] <= cycle or self.env.flushing]
+            if due:
+                item = rng.choice(due)
+                self.words.remove(item)
+                self.presenting = (item[0], self.result(item[0]))
+        if self.presenting is None:
+            return self.ready, 0, rng.getrandbits(RESULT_W)
+        return self.ready, 1, self.presenting[1]
+
+    def result(self, entry):
+        rng = self.env.rng
+        word = entry.word
+        if self.env.flushing:
+            return pack_result(tp_route=entry.route, rob_idx=word.rob_idx, ret_slot=word.ret_slot,
+                               status=ABORTED, path=PATH_SOFT, flags=entry.flags,
+                               list_size=entry.list_size, passes=entry.passes, erasures=word.erasures)
+        status = rng.choice([OK, FAILED])
+        return pack_result(tp_route=entry.route, tp_found=rng.randint(0, 16), rob_idx=word.rob_idx,
+                           ret_slot=word.ret_slot, status=status, path=PATH_SOFT,
+                           flags=entry.flags | (FLAG_SCREENED if rng.random() < 0.2 else 0),
+                           corrected=rng.randint(1, 16) if status == OK else 0,
+                           list_size=entry.list_size, passes=entry.passes, erasures=word.erasures)
+
+    def start(self, entry, cycle):
+        low, high = self.latency
+        self.words.append([entry, cycle + self.env.rng.randint(low, high)])
+
+    def done(self, cycle):
+        entry, bits = self.presenting
+        self.presenting = None
+        entry.word.expected = unpack_result(bits)
+        entry.word.final_cycle = cycle
 
 
 class Env:
@@ -239,6 +345,18 @@ class Env:
         self.free_rob = list(range(ROB_DEPTH))
         self.free_slots = list(range(RET_SLOTS))
         self.queue = []                # reference queue, oldest first
+        self.tp_queue = []             # reference fallback queue, oldest first
+        self.fallback = Fallback(self)
+        # fallback statistics and the pulses expected in the next cycle
+        self.tp_entries = {"bypass": 0, "list0": 0, "ask": 0, "watchdog": 0}
+        self.turned_away = 0
+        self.asks_refused = 0
+        self.tp_taken_pulses = 0
+        self.turned_away_pulses = 0
+        self.expect_taken = False
+        self.expect_turned = False
+        self.priority_waits = 0
+        self.tp_stall_cycles = 0
         self.awaiting = {}             # rob_idx -> request without a result yet
         self.unreleased = []           # requests with a result and no release yet
         self.profiles_overload = [self.rng.randint(0, 1) for _ in range(16)]
@@ -267,7 +385,7 @@ class Env:
     # ------------------------------------------------------------------
     # Requests
 
-    def make_request(self, overload=None, plan=None, profile=None, flags=None):
+    def make_request(self, overload=None, plan=None, profile=None, flags=None, tp_eta=0, max_list=None):
         rng = self.rng
         if profile is None:
             profile = rng.randrange(16)
@@ -280,7 +398,10 @@ class Env:
                     flags |= bit
         if plan is None:
             plan = self.random_plan()
-        request = Request(len(self.requests), profile, overload, flags, plan)
+        if max_list is None:
+            max_list = rng.randint(1, 7)
+        request = Request(len(self.requests), profile, overload, flags, plan, tp_eta=tp_eta,
+                          max_list=max_list)
         self.requests.append(request)
         self.to_send.append(request)
         return request
@@ -309,7 +430,13 @@ class Env:
         bits = set_field(bits, REQ_FIELDS, "flags", request.flags)
         bits = set_field(bits, REQ_FIELDS, "ctx.hdr.prof.index", request.profile)
         bits = set_field(bits, REQ_FIELDS, "ctx.hdr.prof.user.overload", request.overload)
+        bits = set_field(bits, REQ_FIELDS, "ctx.hdr.prof.user.tp_eta", request.tp_eta)
+        bits = set_field(bits, REQ_FIELDS, "ctx.hdr.prof.user.max_list", request.max_list)
         request.erasures = get_field(bits, REQ_FIELDS, "erasures")
+        # the engine shows the request with the retried flag once it restarted the word
+        request.word_req = bits
+        if request.plan.extra_flags & FLAG_RETRIED:
+            request.word_req = set_field(bits, REQ_FIELDS, "flags", request.flags | FLAG_RETRIED)
         return bits
 
     # ------------------------------------------------------------------
@@ -331,6 +458,12 @@ class Env:
         dut.flush_abort.value = 0
         dut.done_valid.value = 0
         dut.done_result.value = 0
+        dut.ask_valid.value = 0
+        dut.ask_result.value = 0
+        dut.word_req.value = 0
+        dut.tp_start_ready.value = 0
+        dut.tp_done_valid.value = 0
+        dut.tp_done_result.value = 0
         await Timer(3 * CLOCK_NS, unit="ns")
         await FallingEdge(dut.clk)
         check(int(dut.esc_ready.value) == 0, "esc_ready high in reset")
@@ -358,7 +491,8 @@ class Env:
             await self.step()
 
     def all_done(self):
-        return not self.to_send and self.driving is None and not self.awaiting and not self.unreleased
+        return (not self.to_send and self.driving is None and not self.awaiting and not self.unreleased
+                and not self.tp_queue and not self.fallback.words and self.fallback.presenting is None)
 
     async def run_to_end(self, limit=200000):
         await self.run(until=self.all_done, limit=limit)
@@ -389,6 +523,7 @@ class Env:
         ready = pulse = done = 0
         fire = last = 0
         result = 0
+        asks = ask_results = word_reqs = 0
         for engine in self.engines:
             engine.tick(self.cycle - 1)
             # random not-ready cycles while idle, but not at the end of an abort
@@ -404,6 +539,10 @@ class Env:
             done |= d << e
             value = engine.done_result if d else rng.getrandbits(RESULT_W)
             result |= value << (RESULT_W * e)
+            asks |= int(engine.asking) << e
+            value = engine.ask_result() if engine.asking else rng.getrandbits(RESULT_W)
+            ask_results |= value << (RESULT_W * e)
+            word_reqs |= engine.word_req << (REQ_W * e)
         dut.start_ready.value = ready
         dut.pass_start.value = pulse
         dut.dma_fire.value = fire
@@ -412,6 +551,13 @@ class Env:
         dut.flush_abort.value = int(self.flushing)
         dut.done_valid.value = done
         dut.done_result.value = result
+        dut.ask_valid.value = asks
+        dut.ask_result.value = ask_results
+        dut.word_req.value = word_reqs
+        tp_ready, tp_done, tp_result = self.fallback.drive(self.cycle)
+        dut.tp_start_ready.value = tp_ready
+        dut.tp_done_valid.value = tp_done
+        dut.tp_done_result.value = tp_result
 
     # ------------------------------------------------------------------
     # Sample phase: the values that the next rising edge takes
@@ -433,8 +579,27 @@ class Env:
         free_slot = int(dut.ret_free_slot.value)
         escalated = int(dut.word_escalated.value)
         timeout = int(dut.word_timeout.value)
+        ask_done = int(dut.ask_done.value)
+        ask_taken = int(dut.ask_taken.value)
+        tp_start_valid = int(dut.tp_start_valid.value)
+        tp_start_ready = int(dut.tp_start_ready.value)
+        tp_start_req = int(dut.tp_start_req.value)
+        tp_done_valid = int(dut.tp_done_valid.value)
+        tp_done_ready = int(dut.tp_done_ready.value)
+        tp_taken = int(dut.tp_taken.value)
+        tp_turned_away = int(dut.tp_turned_away.value)
         occupancy = len(self.queue)
+        tp_occupancy = len(self.tp_queue)
         self.max_occupancy = max(self.max_occupancy, occupancy)
+
+        # Fallback statistics pulses of the previous cycle's entry decision
+        check(tp_taken == int(self.expect_taken), f"cycle {cycle}: tp_taken {tp_taken}, "
+              f"expected {int(self.expect_taken)}")
+        check(tp_turned_away == int(self.expect_turned), f"cycle {cycle}: tp_turned_away "
+              f"{tp_turned_away}, expected {int(self.expect_turned)}")
+        self.tp_taken_pulses += tp_taken
+        self.turned_away_pulses += tp_turned_away
+        self.expect_taken = self.expect_turned = False
 
         # Statistics pulse of the previous cycle's dispatch
         check(escalated == int(self.prev_dispatch), f"cycle {cycle}: word_escalated {escalated}, "
@@ -448,6 +613,10 @@ class Env:
             check(timeout == 0, f"cycle {cycle}: word_timeout without a result")
         if free_valid:
             self.take_release(cycle, free_slot)
+
+        # Fallback results
+        if tp_done_valid and tp_done_ready:
+            self.fallback.done(cycle)
 
         # Engines the reference sees free, before this cycle's events
         available = [e for e in range(ENGINES) if (start_ready >> e) & 1 and self.engine_free(e)]
@@ -482,6 +651,7 @@ class Env:
                       f"expected at {engine.expected_abort}")
                 engine.abort(cycle)
                 word.timed_out = True
+                word.abort_open = True
                 self.timeouts += 1
                 word.expected = dict(rob_idx=word.rob_idx, ret_slot=word.ret_slot, status=FAILED,
                                      path=PATH_SOFT, flags=word.flags | FLAG_TIMEOUT, corrected=0,
@@ -539,11 +709,95 @@ class Env:
             engine.start(request, cycle, self.watchdog)
             self.dispatches.append((cycle, e, request.number))
 
+        # The fallback takes its queue in order, never during a flush
+        if self.flushing_seen:
+            check(tp_start_valid == 0, f"cycle {cycle}: fallback start during a flush")
+        else:
+            check(tp_start_valid == int(bool(self.tp_queue)), f"cycle {cycle}: fallback start_valid "
+                  f"{tp_start_valid} with {len(self.tp_queue)} words in the fallback queue")
+        if tp_start_valid and tp_start_ready:
+            entry = self.tp_queue.pop(0)
+            check(tp_start_req == self.tp_bits(entry), f"cycle {cycle}: fallback got a request other "
+                  f"than word {entry.word.number} at the head of the fallback queue")
+            self.fallback.start(entry, cycle)
+
         # A flush ends every queued word ABORTED, without dispatch
         if self.flushing_seen:
             for request in self.queue:
                 self.end_flushed(request, cycle)
             self.queue = []
+            for entry in self.tp_queue:
+                self.end_flushed(entry.word, cycle, entry)
+            self.tp_queue = []
+
+        # Fallback entry: one word per cycle, a watchdog hand-over first, then
+        # an engine's ask, then the correction stream, lower engines first
+        wants = []
+        for engine in self.engines:
+            e = engine.index
+            word = engine.last_aborted
+            if word is not None and word.abort_open and engine.word is None and (start_ready >> e) & 1:
+                if self.flushing_seen or not word.tp_eta:
+                    word.abort_open = False
+                else:
+                    wants.append(("watchdog", engine))
+        expected_done = expected_taken = 0
+        for engine in self.engines:
+            if engine.asking:
+                if self.flushing_seen or not engine.word.tp_eta:
+                    expected_done |= 1 << engine.index
+                else:
+                    wants.append(("ask", engine))
+        stream_want = False
+        if esc_valid and not self.flushing_seen:
+            request = self.driving
+            stream_want = request.max_list == 0 or (occupancy == QUEUE_DEPTH and request.overload
+                                                    and request.tp_eta)
+            if stream_want:
+                wants.append(("stream", None))
+        winner = wants[0] if wants else None
+        room = tp_occupancy < TP_QUEUE_DEPTH
+        self.priority_waits += max(0, len(wants) - 1)
+        if winner is not None and winner[0] == "watchdog":
+            engine = winner[1]
+            word = engine.last_aborted
+            word.abort_open = False
+            word.final_cycle = cycle
+            if room:
+                word.timed_out = False
+                self.timeouts -= 1
+                word.expected = None
+                word.left_engine = True
+                engine.last_aborted = None
+                flags = get_field(word.word_req, REQ_FIELDS, "flags") & ~FLAG_TIMEOUT
+                self.push_tp(TpEntry(word, word.word_req, ROUTE_ENGINE, flags, 0, engine.passes_before_abort),
+                             "watchdog")
+            else:
+                self.expect_turned = True
+                self.turned_away += 1
+        if winner is not None and winner[0] == "ask":
+            engine = winner[1]
+            expected_done |= 1 << engine.index
+            if room:
+                expected_taken |= 1 << engine.index
+        check(ask_done == expected_done and ask_taken == expected_taken,
+              f"cycle {cycle}: ask answers done {ask_done:b} taken {ask_taken:b}, expected "
+              f"{expected_done:b} {expected_taken:b}")
+        for engine in self.engines:
+            if (ask_done >> engine.index) & 1:
+                word = engine.word
+                taken = bool((ask_taken >> engine.index) & 1)
+                if taken:
+                    flags = (get_field(word.word_req, REQ_FIELDS, "flags") | word.flags
+                             | word.plan.extra_flags) & ~FLAG_TIMEOUT
+                    self.push_tp(TpEntry(word, word.word_req, ROUTE_ENGINE, flags, word.plan.list_size,
+                                         len(word.plan.passes)), "ask")
+                else:
+                    self.asks_refused += 1
+                    if engine.word.tp_eta and not self.flushing_seen:
+                        self.expect_turned = True
+                        self.turned_away += 1
+                engine.answer(cycle, taken)
 
         # The request port, with the occupancy at the start of this cycle
         if esc_valid and self.flushing_seen:
@@ -554,6 +808,29 @@ class Env:
                 self.awaiting[request.rob_idx] = request
                 request.route = "queue"
                 self.end_flushed(request, cycle)
+        elif esc_valid and stream_want:
+            request = self.driving
+            if winner[0] != "stream":
+                check(not esc_ready, f"cycle {cycle}: stream request taken while a hand-over has priority")
+            elif room:
+                if cycle > self.reset_done_cycle + 1:
+                    check(esc_ready, f"cycle {cycle}: fallback route refused with room in the fallback queue")
+            elif request.max_list == 0 and not request.overload:
+                check(not esc_ready, f"cycle {cycle}: stall profile taken with a full fallback queue")
+                self.tp_stall_cycles += 1
+            if esc_ready:
+                self.driving = None
+                self.awaiting[request.rob_idx] = request
+                if room:
+                    request.route = "fallback"
+                    route = ROUTE_LIST0 if request.max_list == 0 else ROUTE_BYPASS
+                    self.push_tp(TpEntry(request, request.bits, route, request.flags, 0, 0),
+                                 "list0" if route == ROUTE_LIST0 else "bypass")
+                else:
+                    self.bypass(request, cycle)
+                    if request.tp_eta:
+                        self.expect_turned = True
+                        self.turned_away += 1
         elif esc_valid:
             request = self.driving
             if occupancy == QUEUE_DEPTH:
@@ -568,28 +845,44 @@ class Env:
                 self.driving = None
                 self.awaiting[request.rob_idx] = request
                 if occupancy == QUEUE_DEPTH:
-                    request.route = "bypass"
-                    request.expected = dict(rob_idx=request.rob_idx, ret_slot=request.ret_slot,
-                                            status=FAILED, path=PATH_BYPASS, flags=request.flags,
-                                            corrected=0, list_size=0, passes=0,
-                                            erasures=request.erasures, erase_limit=0)
-                    request.final_cycle = cycle
-                    self.bypasses += 1
+                    self.bypass(request, cycle)
                 else:
                     request.route = "queue"
                     self.queue.append(request)
 
-    def end_flushed(self, request, cycle):
+    def end_flushed(self, request, cycle, entry=None):
         request.flushed = True
         self.flushed_words += 1
         request.expected = dict(rob_idx=request.rob_idx, ret_slot=request.ret_slot, status=ABORTED,
                                 path=PATH_HARD, flags=request.flags, corrected=0, list_size=0, passes=0,
                                 erasures=0, erase_limit=0)
+        if entry is not None:
+            request.expected.update(tp_route=entry.route, flags=entry.flags)
         request.final_cycle = cycle
+
+    def bypass(self, request, cycle):
+        request.route = "bypass"
+        request.expected = dict(rob_idx=request.rob_idx, ret_slot=request.ret_slot, status=FAILED,
+                                path=PATH_BYPASS, flags=request.flags, corrected=0, list_size=0,
+                                passes=0, erasures=request.erasures, erase_limit=0)
+        request.final_cycle = cycle
+        self.bypasses += 1
+
+    def push_tp(self, entry, kind):
+        check(len(self.tp_queue) < TP_QUEUE_DEPTH, "reference fallback queue overflow")
+        entry.word.tp_route = entry.route
+        self.tp_queue.append(entry)
+        self.tp_entries[kind] += 1
+        self.expect_taken = True
+
+    def tp_bits(self, entry):
+        esc = set_field(entry.bits, REQ_FIELDS, "flags", entry.flags)
+        eta = get_field(esc, REQ_FIELDS, "ctx.hdr.prof.user.tp_eta")
+        return (((((esc << 3 | eta) << 2 | entry.route) << 3) | entry.list_size) << 4) | entry.passes
 
     def engine_free(self, index):
         """The reference's view: the engine's last word has had its done taken or its timeout result out."""
-        return not any(r.engine == index and (r.expected is None or r.timed_out)
+        return not any(r.engine == index and not r.left_engine and (r.expected is None or r.timed_out)
                        for r in self.awaiting.values())
 
     def take_result(self, cycle, fields, timeout):
@@ -610,7 +903,7 @@ class Env:
         bound = COMPLETION_BOUND + (COMPLETION_CYCLES if kind == "timeout" else 0)
         if kind == "flush":
             # queued words leave one at a time through the shared bypass register
-            bound = (QUEUE_DEPTH + 2) * (ENGINES + 1) + COMPLETION_CYCLES
+            bound = (QUEUE_DEPTH + TP_QUEUE_DEPTH + 2) * SOURCES + COMPLETION_CYCLES
         check(latency <= bound, f"cycle {cycle}: word {word.number} ({kind}) result after {latency} cycles")
         # overtaking: a word dispatched later finishes first
         if word.route == "queue":
@@ -619,6 +912,7 @@ class Env:
             if earlier:
                 self.out_of_order += 1
         word.result_cycle = cycle
+        word.result_fields = fields
         self.unreleased.append(word)
         self.free_rob.append(rob_idx)
 
@@ -641,12 +935,22 @@ class Env:
               f"{self.escalated_pulses} word_escalated pulses for {len(self.dispatches)} dispatches")
         check(self.timeout_pulses == self.timeouts,
               f"{self.timeout_pulses} word_timeout pulses for {self.timeouts} timeouts")
-        flushed_queued = sum(1 for r in self.requests if r.flushed and r.engine is None)
-        check(len(self.dispatches) + self.bypasses + flushed_queued == len(self.requests),
-              "dispatches, bypasses and flushed words do not add up to the requests")
+        check(not self.tp_queue, "reference fallback queue not empty")
+        never_dispatched = sum(1 for r in self.requests if r.engine is None)
+        check(len(self.dispatches) + never_dispatched == len(self.requests), "a word was dispatched twice")
+        check(self.tp_taken_pulses == sum(self.tp_entries.values()),
+              f"{self.tp_taken_pulses} tp_taken pulses for {self.tp_entries} fallback entries")
+        check(self.turned_away_pulses == self.turned_away,
+              f"{self.turned_away_pulses} tp_turned_away pulses for {self.turned_away} words turned away")
+        for word in self.requests:
+            check(word.result_fields["tp_route"] == word.tp_route,
+                  f"word {word.number} has route {word.result_fields['tp_route']}, expected {word.tp_route}")
 
     def summary(self):
         return (f"{len(self.requests)} words, {len(self.dispatches)} dispatched, {self.bypasses} bypassed, "
                 f"{self.timeouts} timed out, {self.out_of_order} out of order, max queue {self.max_occupancy}, "
                 f"{self.stall_full_cycles} stall cycles, {self.done_backpressure} done backpressure cycles, "
-                f"max latency {self.max_latency}, {self.cycle} cycles")
+                f"max latency {self.max_latency}, fallback entries {self.tp_entries}, "
+                f"{self.turned_away} turned away, {self.asks_refused} asks refused, "
+                f"{self.priority_waits} entry waits, {self.tp_stall_cycles} fallback stall cycles, "
+                f"{self.cycle} cycles")

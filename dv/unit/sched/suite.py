@@ -1,6 +1,7 @@
 TOPLEVEL = "tb_sched"
 SOURCES = [
     "rtl/cbt_pkg.sv",
+    "rtl/cbt_tp_pkg.sv",
     "rtl/cbt_esc_sched.sv",
     "rtl/sva/cbt_esc_sched_sva.sv",
     "dv/unit/sched/tb_sched.sv",

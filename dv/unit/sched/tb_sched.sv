@@ -5,11 +5,13 @@
 // starts with a random clock and reset shows the checker no random state.
 module tb_sched
   import cbt_pkg::*;
+  import cbt_tp_pkg::*;
 #(
     parameter  int unsigned ENGINES     = 2,
     parameter  int unsigned QUEUE_DEPTH = 8,
     localparam int unsigned REQ_W       = $bits(esc_req_t),
-    localparam int unsigned RESULT_W    = $bits(word_result_t)
+    localparam int unsigned RESULT_W    = $bits(word_result_t),
+    localparam int unsigned TP_REQ_W    = $bits(tp_req_t)
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -34,6 +36,22 @@ module tb_sched
     output logic [        RET_SLOT_W-1:0] ret_free_slot,
     output logic                          word_escalated,
     output logic                          word_timeout,
+    // engine hand-over
+    input  logic [           ENGINES-1:0] ask_valid,
+    input  logic [  ENGINES*RESULT_W-1:0] ask_result,
+    input  logic [     ENGINES*REQ_W-1:0] word_req,
+    output logic [           ENGINES-1:0] ask_done,
+    output logic [           ENGINES-1:0] ask_taken,
+    // fallback
+    output logic                          tp_start_valid,
+    input  logic                          tp_start_ready,
+    output logic [          TP_REQ_W-1:0] tp_start_req,
+    input  logic                          tp_done_valid,
+    output logic                          tp_done_ready,
+    input  logic [          RESULT_W-1:0] tp_done_result,
+    output logic                          tp_taken,
+    output logic                          tp_turned_away,
+    output logic [                  15:0] layout_tp_req_bits,
     // layout checks
     output logic [                  15:0] layout_req_bits,
     output logic [                  15:0] layout_result_bits,
@@ -49,6 +67,9 @@ module tb_sched
   esc_req_t     [ENGINES-1:0] engine_req;
   word_result_t [ENGINES-1:0] engine_result;
   word_result_t               result;
+  word_result_t [ENGINES-1:0] engine_ask_result;
+  esc_req_t     [ENGINES-1:0] engine_word_req;
+  tp_req_t                    tp_req;
   logic                       reset_seen_q;
   logic                       dut_rst_n;
 
@@ -64,6 +85,10 @@ module tb_sched
   assign start_req          = engine_req;
   assign engine_result      = done_result;
   assign rob_result         = result;
+  assign engine_ask_result  = ask_result;
+  assign engine_word_req    = word_req;
+  assign tp_start_req       = tp_req;
+  assign layout_tp_req_bits = 16'(TP_REQ_W);
 
   assign layout_req_bits    = 16'(REQ_W);
   assign layout_result_bits = 16'(RESULT_W);
@@ -94,13 +119,26 @@ module tb_sched
       .engine_sched_done_valid (done_valid),
       .engine_sched_done_ready (done_ready),
       .engine_sched_done_result(engine_result),
+      .engine_sched_ask_valid  (ask_valid),
+      .engine_sched_ask_result (engine_ask_result),
+      .engine_sched_word_req   (engine_word_req),
+      .sched_engine_ask_done   (ask_done),
+      .sched_engine_ask_taken  (ask_taken),
+      .sched_tp_start_valid    (tp_start_valid),
+      .tp_sched_start_ready    (tp_start_ready),
+      .sched_tp_start_req      (tp_req),
+      .tp_sched_done_valid     (tp_done_valid),
+      .tp_sched_done_ready     (tp_done_ready),
+      .tp_sched_done_result    (word_result_t'(tp_done_result)),
       .soft_rob_valid          (rob_valid),
       .soft_rob_result         (result),
       .sched_ret_free_valid    (ret_free_valid),
       .sched_ret_free_slot     (ret_free_slot),
       .flush_abort             (flush_abort),
       .word_escalated          (word_escalated),
-      .word_timeout            (word_timeout)
+      .word_timeout            (word_timeout),
+      .tp_taken                (tp_taken),
+      .tp_turned_away          (tp_turned_away)
   );
 
 endmodule

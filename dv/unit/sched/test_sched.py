@@ -5,8 +5,9 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
-from sched_env import (ENGINE_ABORT_CYCLES, FAILED, QUEUE_DEPTH, REQ_FIELDS, REQ_W, RESULT_W, Env,
-                       Plan, check, get_field, set_field)
+from sched_env import (ENGINE_ABORT_CYCLES, FAILED, FLAG_RETRIED, QUEUE_DEPTH, REQ_FIELDS, REQ_W,
+                       RESULT_W, ROUTE_ENGINE, TP_QUEUE_DEPTH, TP_TAIL_W, Env, Plan, check, get_field,
+                       set_field)
 
 
 async def started(dut, watchdog=40, salt=0):
@@ -21,6 +22,7 @@ async def test_layout(dut):
     env = await started(dut)
     check(int(dut.layout_req_bits.value) == REQ_W, f"esc_req_t is {int(dut.layout_req_bits.value)} bits")
     check(int(dut.layout_result_bits.value) == RESULT_W, "word_result_t width")
+    check(int(dut.layout_tp_req_bits.value) == REQ_W + TP_TAIL_W, "tp_req_t width")
     rng = env.rng
     for _ in range(20):
         bits = rng.getrandbits(REQ_W)
@@ -241,3 +243,187 @@ async def test_flush_full_queue(dut):
     await env.run_to_end()
     check(env.flushed_words >= QUEUE_DEPTH, f"only {env.flushed_words} words drained by the flush")
     check(env.flush_aborts == 2, f"{env.flush_aborts} engines aborted by the flush, expected 2")
+
+
+def ask_plan(env, **overrides):
+    """A word that ends without a candidate and asks before its done beat."""
+    rng = env.rng
+    values = dict(pre=rng.randint(0, 3), passes=[rng.randint(2, 20) for _ in range(rng.randint(1, 3))],
+                  status=FAILED, corrected=0, list_size=rng.randint(1, 4), ask=True,
+                  after_ask=rng.choice([0, 1, 4]), rest=rng.choice([0, 1]),
+                  extra_flags=FLAG_RETRIED if rng.random() < 0.3 else 0)
+    values.update(overrides)
+    return Plan(**values)
+
+
+def fallback_request(env, kind, overload=None):
+    """One request for a fallback route: bypass, list0, ask or watchdog."""
+    rng = env.rng
+    eta = rng.randint(1, 4)
+    if kind == "list0":
+        return env.make_request(overload=overload, tp_eta=eta, max_list=0,
+                                plan=Plan(pre=0, passes=[1]))
+    if kind == "ask":
+        return env.make_request(overload=overload, tp_eta=eta, plan=ask_plan(env))
+    if kind == "watchdog":
+        return env.make_request(overload=overload, tp_eta=eta,
+                                plan=Plan(pre=1, passes=[3, env.watchdog + rng.randint(1, 5)],
+                                          abort_cycles=rng.choice([1, 2, 6]),
+                                          extra_flags=FLAG_RETRIED if rng.random() < 0.3 else 0))
+    return env.make_request(overload=1 if overload is None else overload, tp_eta=eta,
+                            plan=Plan(pre=2, passes=[rng.randint(10, 30)]))
+
+
+@cocotb.test()
+async def test_fallback_routes(dut):
+    """All three routes into the fallback queue beside ordinary words, with a slow fallback."""
+    env = await started(dut, watchdog=40)
+    env.send_rate = 0.6
+    env.fallback.ready_rate = 0.3
+    for _ in range(500):
+        kind = env.rng.choice(["plain", "plain", "bypass", "list0", "ask", "watchdog"])
+        if kind == "plain":
+            env.make_request()
+        else:
+            fallback_request(env, kind)
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    for kind in ("bypass", "list0", "ask", "watchdog"):
+        check(env.tp_entries[kind] > 5, f"too few fallback entries by route {kind}: {env.tp_entries}")
+    check(env.turned_away > 5, "the fallback queue never turned a word away")
+    check(env.escalated_pulses == len(env.dispatches), "word_escalated counted more than dispatches")
+
+
+@cocotb.test()
+async def test_fallback_full_stall(dut):
+    """List-size-0 words of stall profiles against a full fallback queue: the stream waits, nothing
+    is bypassed or turned away."""
+    env = await started(dut, watchdog=200)
+    env.fallback.ready_rate = 0.05
+    env.fallback.latency = (30, 80)
+    for _ in range(60):
+        fallback_request(env, "list0", overload=0)
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(env.tp_stall_cycles > 50, "the stream hardly waited for the fallback queue")
+    check(env.bypasses == 0 and env.turned_away == 0, "a stall word was bypassed or turned away")
+    check(env.tp_entries["list0"] == 60, "not every word entered the fallback")
+    check(not env.dispatches, "a list-size-0 word reached an engine")
+
+
+@cocotb.test()
+async def test_fallback_full_bypass(dut):
+    """List-size-0 and bypass-route words of bypass profiles against a full fallback queue: they
+    complete FAILED with path bypass and are counted as turned away."""
+    env = await started(dut, watchdog=400)
+    env.fallback.ready_rate = 0.05
+    env.fallback.latency = (30, 80)
+    for number in range(150):
+        if number % 2:
+            fallback_request(env, "list0", overload=1)
+        else:
+            env.make_request(overload=1, tp_eta=env.rng.randint(1, 4), plan=Plan(pre=2, passes=[150]))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(env.tp_entries["list0"] > 3 and env.tp_entries["bypass"] > 0, f"entries {env.tp_entries}")
+    check(env.turned_away > 20, "too few words turned away")
+    check(env.turned_away == env.bypasses, "a bypass word of a fallback profile was not turned away")
+
+
+@cocotb.test()
+async def test_fallback_off_bypass(dut):
+    """TP_ETA 0: a full engine queue bypasses as before and an engine's ask is refused at once."""
+    env = await started(dut, watchdog=300)
+    for number in range(120):
+        if number % 3 == 0:
+            env.make_request(overload=0, plan=ask_plan(env))
+        else:
+            env.make_request(overload=1, plan=Plan(pre=2, passes=[100]))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    check(sum(env.tp_entries.values()) == 0 and env.turned_away == 0, "a word of TP_ETA 0 reached the fallback")
+    check(env.asks_refused > 10 and env.bypasses > 10, "too few asks or bypasses")
+
+
+@cocotb.test()
+async def test_priority_collisions(dut):
+    """Both engines end their words in the same cycle, by ask or by watchdog, while the stream sends
+    list-size-0 words: one entry per cycle, hand-over first, then asks, lower engine first."""
+    env = await started(dut, watchdog=30)
+    env.fallback.ready_rate = 0.4
+    env.fallback.latency = (2, 10)
+    for round_number in range(40):
+        eta = env.rng.randint(1, 4)
+        # the second word starts a cycle later, so a shorter front end lines the ends up
+        if round_number % 2:
+            plans = [ask_plan(env, pre=1, passes=[12], after_ask=0), ask_plan(env, pre=0, passes=[12], after_ask=0)]
+        else:
+            plans = [Plan(pre=1, passes=[31], abort_cycles=2), Plan(pre=0, passes=[31], abort_cycles=2)]
+        first = env.make_request(overload=0, tp_eta=eta, plan=plans[0])
+        second = env.make_request(overload=0, tp_eta=eta, plan=plans[1])
+        for _ in range(3):
+            fallback_request(env, "list0", overload=0)
+        await env.run(until=lambda: first.engine is not None and second.engine is not None)
+        await env.run_to_end()
+    # mixed: asks beside watchdog hand-overs
+    for number in range(80):
+        kind = ["ask", "watchdog", "list0"][number % 3]
+        fallback_request(env, kind, overload=0)
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    # at least one wait in every round
+    check(env.priority_waits >= 40, f"only {env.priority_waits} entry waits")
+    check(env.tp_entries["ask"] > 20 and env.tp_entries["watchdog"] > 20, f"entries {env.tp_entries}")
+
+
+@cocotb.test()
+async def test_handover_retried(dut):
+    """Words an engine restarted carry the retried flag into the fallback, by ask and by watchdog."""
+    env = await started(dut, watchdog=40)
+    words = []
+    for number in range(40):
+        kind = "ask" if number % 2 else "watchdog"
+        word = fallback_request(env, kind, overload=0)
+        word.plan.extra_flags = FLAG_RETRIED
+        word.flags &= ~FLAG_RETRIED
+        words.append(word)
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    handed = [w for w in words if w.tp_route == ROUTE_ENGINE]
+    check(len(handed) == len(words), f"{len(words) - len(handed)} words were not handed over")
+    for word in handed:
+        check(word.result_fields["flags"] & FLAG_RETRIED, f"word {word.number} lost its retried flag")
+
+
+@cocotb.test()
+async def test_flush_with_fallback(dut):
+    """A flush with words in both queues and in the fallback: the engine queue drains first, then the
+    fallback queue, ABORTED with path hard and the route kept; nothing enters the fallback meanwhile."""
+    env = await started(dut, watchdog=400)
+    for _ in range(6):
+        env.fallback.ready_rate = 0.0
+        for _ in range(TP_QUEUE_DEPTH + 2):
+            fallback_request(env, "list0", overload=1)
+        for _ in range(QUEUE_DEPTH + 2):
+            env.make_request(overload=0, plan=Plan(pre=5, passes=[300]))
+        fallback_request(env, "ask", overload=0)
+        await env.run(cycles=80)
+        entries = sum(env.tp_entries.values())
+        await flush_window(env, env.rng.randint(5, 60))
+        check(sum(env.tp_entries.values()) == entries, "a word entered the fallback during the flush")
+        env.fallback.ready_rate = 0.5
+        await env.run_to_end()
+    # and random traffic of every route with flushes
+    env.send_rate = 0.7
+    env.release_bytes = 4
+    for _ in range(300):
+        kind = env.rng.choice(["plain", "bypass", "list0", "ask", "watchdog"])
+        word = env.make_request() if kind == "plain" else fallback_request(env, kind)
+        word.plan.after_ask = max(word.plan.after_ask, env.release_bytes)
+    while env.to_send or env.driving is not None:
+        await env.run(cycles=env.rng.randint(20, 200), until=lambda: not env.to_send and env.driving is None)
+        await flush_window(env, env.rng.randint(1, 60))
+    await env.run_to_end()
+    dut._log.info(env.summary())
+    drained = [w for w in env.requests if w.flushed and w.tp_route]
+    check(len(drained) >= 6 * TP_QUEUE_DEPTH, f"only {len(drained)} words drained from the fallback queue")
