@@ -46,6 +46,7 @@ module cbt_correct_decide
   logic      [     COPY_W-1:0] fin_copies;
   logic      [       NK_W-1:0] fin_nk;
   logic      [     LIST_W-1:0] fin_max_list;
+  logic      [   TP_ETA_W-1:0] fin_tp_eta;
   logic                        recheck_zero;
   logic                        screen;
   logic                        poisoned;
@@ -121,13 +122,16 @@ module cbt_correct_decide
   assign fin_copies = esc_req_q.ctx.hdr.copies;
   assign fin_nk = esc_req_q.ctx.hdr.prof.nk;
   assign fin_max_list = esc_req_q.ctx.hdr.prof.user.max_list;
+  assign fin_tp_eta = esc_req_q.ctx.hdr.prof.user.tp_eta;
   assign fin_erase_limit = esc_req_q.ctx.hdr.prof.user.erase_en
       && (fin_erasures_q > ERASE_CNT_W'(esc_req_q.ctx.hdr.prof.user.erase_max));
   assign screen = stream_decide_any_fix && stream_decide_all_high;
   assign poisoned = fin_poisoned || stream_decide_poison;
   assign final_ok = fin_accepted_q && recheck_zero && !screen;
+  // A profile without soft engines still escalates when the test-pattern
+  // fallback is on, and the scheduler routes such a word to the fallback.
   assign escalate = !fin_incomplete && !poisoned && !final_ok && !fin_erase_limit
-      && (fin_max_list != '0);
+      && (fin_max_list != '0 || fin_tp_eta != '0);
 
   always_comb begin
     if (!fin_accepted_q) begin

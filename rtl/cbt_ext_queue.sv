@@ -1,18 +1,20 @@
-// Extrinsic side of the output DMA: one chunk queue per source and the head
-// chunk in production order. A ticket handed out when a chunk's last symbol
-// is taken orders the chunks of every source, and the head register holds
-// the chunk with the next ticket until the DMA issues its burst. The head's
-// window test and burst address take two stages, as the DMA's data head.
+// Extrinsic side of the output DMA: one chunk queue per source, a deeper one
+// for the correction stream, and the head chunk in production order. A ticket
+// handed out when a chunk's last symbol is taken orders the chunks of every
+// source, and the head register holds the chunk with the next ticket until the
+// DMA issues its burst. The head's window test and burst address take two
+// stages, as the DMA's data head.
 module cbt_ext_queue
   import cbt_pkg::*;
 #(
-    parameter  int unsigned NUM_SRC = 3,
-    parameter  int unsigned CHUNKS  = 16,
-    localparam int unsigned SLOT_W  = $clog2(CHUNKS),
-    localparam int unsigned SRC_W   = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1,
-    localparam int unsigned BEAT_W  = $clog2(EXT_CHUNK_BEATS),
-    localparam int unsigned RAM_AW  = SLOT_W + BEAT_W,
-    localparam int unsigned CHUNK_W = SYM_W - $clog2(EXT_CHUNK_SYMS)
+    parameter  int unsigned NUM_SRC     = 4,
+    parameter  int unsigned CHUNKS      = 16,
+    parameter  int unsigned HARD_CHUNKS = CHUNKS,
+    localparam int unsigned SLOT_W      = $clog2((HARD_CHUNKS > CHUNKS) ? HARD_CHUNKS : CHUNKS),
+    localparam int unsigned SRC_W       = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1,
+    localparam int unsigned BEAT_W      = $clog2(EXT_CHUNK_BEATS),
+    localparam int unsigned RAM_AW      = SLOT_W + BEAT_W,
+    localparam int unsigned CHUNK_W     = SYM_W - $clog2(EXT_CHUNK_SYMS)
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -52,7 +54,7 @@ module cbt_ext_queue
     input  logic     [  NUM_SRC-1:0]               ext_slot_free
 );
 
-  localparam int unsigned TICKET_W = $clog2(NUM_SRC * CHUNKS) + 1;
+  localparam int unsigned TICKET_W = $clog2(HARD_CHUNKS + (NUM_SRC - 1) * CHUNKS) + 1;
   localparam int unsigned INDEX_W = RING_LOG2_MAX;
   localparam int unsigned LOW_W = EXT_SLOT_SHIFT + INDEX_W;
   localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
@@ -109,9 +111,15 @@ module cbt_ext_queue
   end
 
   // Chunk queues
+  // Source 0, the correction stream, gets the deeper queue. Its chunks wait
+  // behind those of the soft sources that release at the same time, while
+  // each soft source only ever needs room for the one word it releases.
   for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
+    localparam int unsigned SOURCE_CHUNKS = (s == 0) ? HARD_CHUNKS : CHUNKS;
+    localparam int unsigned SOURCE_SLOT_W = $clog2(SOURCE_CHUNKS);
+
     cbt_ext_pack #(
-        .CHUNKS  (CHUNKS),
+        .CHUNKS  (SOURCE_CHUNKS),
         .TICKET_W(TICKET_W)
     ) u_pack (
         .clk                     (clk),
@@ -127,18 +135,22 @@ module cbt_ext_queue
         .pack_dma_chunk_valid    (queued_valid[s]),
         .dma_pack_chunk_pop      (queued_pop[s]),
         .pack_dma_chunk_ticket   (queued_ticket[s]),
-        .pack_dma_chunk_slot     (queued_slot[s]),
+        .pack_dma_chunk_slot     (queued_slot[s][SOURCE_SLOT_W-1:0]),
         .pack_dma_chunk_seq      (queued_seq[s]),
         .pack_dma_chunk_rob_idx  (queued_rob_idx[s]),
         .pack_dma_chunk_index    (queued_index[s]),
         .pack_dma_chunk_last_beat(queued_last_beat[s]),
         .pack_dma_chunk_half     (queued_half[s]),
         .dma_pack_read_enable    (ext_read_enable[s]),
-        .dma_pack_read_address   (ext_read_address),
+        .dma_pack_read_address   (ext_read_address[SOURCE_SLOT_W+BEAT_W-1:0]),
         .pack_dma_read_data      (ext_read_data[s]),
         .pack_dma_parity_error   (ext_parity_error[s]),
         .dma_pack_slot_free      (ext_slot_free[s])
     );
+
+    if (SOURCE_SLOT_W < SLOT_W) begin : g_narrow
+      assign queued_slot[s][SLOT_W-1:SOURCE_SLOT_W] = '0;
+    end
   end
 
   // Head chunk

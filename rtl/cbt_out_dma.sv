@@ -9,13 +9,15 @@
 module cbt_out_dma
   import cbt_pkg::*;
 #(
-    parameter  int unsigned NUM_SRC    = 3,
-    parameter  int unsigned SRC_WORDS  = 4,
-    parameter  int unsigned EXT_CHUNKS = 16,
-    parameter  int unsigned MAX_BURSTS = 8,
-    localparam int unsigned SLOT_W     = $clog2(SRC_WORDS),
-    localparam int unsigned EXT_SLOT_W = $clog2(EXT_CHUNKS),
-    localparam int unsigned SRC_W      = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
+    parameter  int unsigned NUM_SRC         = 4,
+    parameter  int unsigned SRC_WORDS       = 4,
+    parameter  int unsigned EXT_CHUNKS      = 16,
+    parameter  int unsigned HARD_EXT_CHUNKS = 32,
+    parameter  int unsigned MAX_BURSTS      = 8,
+    localparam int unsigned SLOT_W          = $clog2(SRC_WORDS),
+    localparam int unsigned EXT_SLOT_W      =
+        $clog2((HARD_EXT_CHUNKS > EXT_CHUNKS) ? HARD_EXT_CHUNKS : EXT_CHUNKS),
+    localparam int unsigned SRC_W           = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
@@ -408,8 +410,9 @@ module cbt_out_dma
   // Extrinsic chunk queues and head
 
   cbt_ext_queue #(
-      .NUM_SRC(NUM_SRC),
-      .CHUNKS (EXT_CHUNKS)
+      .NUM_SRC    (NUM_SRC),
+      .CHUNKS     (EXT_CHUNKS),
+      .HARD_CHUNKS(HARD_EXT_CHUNKS)
   ) u_ext_queue (
       .clk               (clk),
       .rst_n             (rst_n),

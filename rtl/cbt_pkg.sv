@@ -302,8 +302,10 @@ package cbt_pkg;
   // Parity errors that one cycle can report. The units of a soft engine can
   // report up to 21 together (five node RAMs, five word RAM slots, two
   // memories each in the sort, assigner and re-encoder, and four single
-  // reads). The top adds both engines, the two slot readers of the combining
-  // store, the frame buffer, the correction stage and the output DMA.
+  // reads). The top adds both engines, the test-pattern decoder (at most
+  // three in one cycle, seven by its port width), the two slot readers of the
+  // combining store, the frame buffer, the correction stage and the output
+  // DMA, at most 54 by the port widths.
   localparam int unsigned ENGINE_PARITY_W = 5;
   localparam int unsigned PARITY_COUNT_W  = 6;
 

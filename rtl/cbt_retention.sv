@@ -1,6 +1,7 @@
 // Retention store: each word's LLR sums, kept until the word is final.
 // Every slot is its own single-port RAM, so word entry writes one slot while
-// the correction retry and the soft engines read others in the same cycle.
+// the correction retry, the soft engines and the test-pattern fallback read
+// others in the same cycle.
 // A slot is owned by one word from allocation to release, and only that
 // word's single reader ever addresses it, so no port arbitration is needed.
 module cbt_retention
@@ -131,12 +132,19 @@ module cbt_retention
     end
   end
 
+  // RET_SLOTS is not a power of two, so the slot is compared rather than used
+  // as an index, and a code past the last slot reads zero.
   always_comb begin
     for (int reader = 0; reader < NUM_RD; reader++) begin
       ret_reader_rd_valid[reader] = reader_valid_q[reader];
-      ret_reader_rd_data[reader] = bank_read_data[reader_slot_q[reader]];
-      ret_reader_rd_parity_error[reader] = reader_valid_q[reader]
-          && bank_parity_error[reader_slot_q[reader]];
+      ret_reader_rd_data[reader] = '0;
+      ret_reader_rd_parity_error[reader] = 1'b0;
+      for (int slot = 0; slot < RET_SLOTS; slot++) begin
+        if (reader_slot_q[reader] == RET_SLOT_W'(slot)) begin
+          ret_reader_rd_data[reader] = bank_read_data[slot];
+          ret_reader_rd_parity_error[reader] = reader_valid_q[reader] && bank_parity_error[slot];
+        end
+      end
     end
   end
 

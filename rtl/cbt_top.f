@@ -5,6 +5,7 @@ rtl/cbt_reencode_pkg.sv
 rtl/cbt_interp_pkg.sv
 rtl/cbt_factor_pkg.sv
 rtl/cbt_soft_engine_pkg.sv
+rtl/cbt_tp_pkg.sv
 rtl/cbt_gf_mul.sv
 rtl/cbt_gf_inv.sv
 rtl/cbt_ram_sp.sv
@@ -50,6 +51,12 @@ rtl/cbt_soft_chunks.sv
 rtl/cbt_soft_release.sv
 rtl/cbt_soft_engine.sv
 rtl/cbt_esc_sched.sv
+rtl/cbt_tp_load.sv
+rtl/cbt_tp_delta.sv
+rtl/cbt_tp_patterns.sv
+rtl/cbt_tp_collect.sv
+rtl/cbt_tp_release.sv
+rtl/cbt_tp.sv
 rtl/cbt_dma_pack.sv
 rtl/cbt_ext_pack.sv
 rtl/cbt_ext_queue.sv

@@ -2,12 +2,14 @@
 // pass the combining unit and word entry, and are decoded by the hard path
 // (syndromes, key equation, root search, correction stream). A word that the
 // correction stream does not release as final goes to the escalation
-// scheduler, which queues it and runs it on one of two soft engines that read
-// its sums from the retention store. The reorder buffer and the output DMA
-// write every word's data slot and completion record in entry order, and the
-// encoder and the register block sit beside it.
+// scheduler, which queues it and runs it on one of two soft engines, or hands
+// it to the test-pattern fallback, all of which read its sums from the
+// retention store. The reorder buffer and the output DMA write every word's
+// data slot and completion record in entry order, and the encoder and the
+// register block sit beside it.
 module cbt_top
   import cbt_pkg::*;
+  import cbt_tp_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -68,8 +70,9 @@ module cbt_top
 );
 
   localparam int unsigned SOFT_ENGINES = 2;
-  localparam int unsigned DMA_SOURCES = 1 + SOFT_ENGINES;
-  localparam int unsigned RET_READERS = 1 + SOFT_ENGINES;
+  localparam int unsigned TP_PORT = 1 + SOFT_ENGINES;
+  localparam int unsigned DMA_SOURCES = 2 + SOFT_ENGINES;
+  localparam int unsigned RET_READERS = 2 + SOFT_ENGINES;
   localparam int unsigned SUBBANKS = 4;
 
   logic rst_sync_n;
@@ -245,7 +248,7 @@ module cbt_top
   logic correct_parity_error;
   logic correct_word_screened;
 
-  // retention readers (0 correction retry, 1 and 2 soft engines)
+  // retention readers (0 correction retry, 1 and 2 soft engines, 3 fallback)
   logic [RET_READERS-1:0] reader_ret_rd_en;
   logic [RET_READERS-1:0][RET_SLOT_W-1:0] reader_ret_rd_slot;
   logic [RET_READERS-1:0][POS_W-1:0] reader_ret_rd_addr;
@@ -293,13 +296,32 @@ module cbt_top
   logic [SOFT_ENGINES-1:0] engine_sched_done_ready;
   word_result_t [SOFT_ENGINES-1:0] engine_sched_done_result;
   logic [SOFT_ENGINES-1:0][ENGINE_PARITY_W-1:0] engine_parity_errors;
+  logic [SOFT_ENGINES-1:0] engine_sched_ask_valid;
+  word_result_t [SOFT_ENGINES-1:0] engine_sched_ask_result;
+  esc_req_t [SOFT_ENGINES-1:0] engine_sched_word_req;
+  logic [SOFT_ENGINES-1:0] sched_engine_ask_done;
+  logic [SOFT_ENGINES-1:0] sched_engine_ask_taken;
   logic soft_rob_valid;
   word_result_t soft_rob_result;
   logic sched_ret_free_valid;
   logic [RET_SLOT_W-1:0] sched_ret_free_slot;
   logic sched_word_escalated;
+  logic sched_tp_taken;
+  logic sched_tp_turned_away;
 
-  // output DMA sources (0 correction stream, 1 and 2 soft engines)
+  // test-pattern fallback
+  logic sched_tp_start_valid;
+  logic tp_sched_start_ready;
+  tp_req_t sched_tp_start_req;
+  logic tp_sched_done_valid;
+  logic tp_sched_done_ready;
+  word_result_t tp_sched_done_result;
+  logic tp_word_ok;
+  logic tp_word_screened;
+  logic tp_word_failed;
+  logic [2:0] tp_parity_errors;
+
+  // output DMA sources (0 correction stream, 1 and 2 soft engines, 3 fallback)
   logic [DMA_SOURCES-1:0] src_dma_valid;
   logic [DMA_SOURCES-1:0][SYM_W-1:0] src_dma_byte;
   logic [DMA_SOURCES-1:0] src_dma_last;
@@ -736,13 +758,26 @@ module cbt_top
       .engine_sched_done_valid (engine_sched_done_valid),
       .engine_sched_done_ready (engine_sched_done_ready),
       .engine_sched_done_result(engine_sched_done_result),
+      .engine_sched_ask_valid  (engine_sched_ask_valid),
+      .engine_sched_ask_result (engine_sched_ask_result),
+      .engine_sched_word_req   (engine_sched_word_req),
+      .sched_engine_ask_done   (sched_engine_ask_done),
+      .sched_engine_ask_taken  (sched_engine_ask_taken),
+      .sched_tp_start_valid    (sched_tp_start_valid),
+      .tp_sched_start_ready    (tp_sched_start_ready),
+      .sched_tp_start_req      (sched_tp_start_req),
+      .tp_sched_done_valid     (tp_sched_done_valid),
+      .tp_sched_done_ready     (tp_sched_done_ready),
+      .tp_sched_done_result    (tp_sched_done_result),
       .soft_rob_valid          (soft_rob_valid),
       .soft_rob_result         (soft_rob_result),
       .sched_ret_free_valid    (sched_ret_free_valid),
       .sched_ret_free_slot     (sched_ret_free_slot),
       .flush_abort             (flush_abort),
       .word_escalated          (sched_word_escalated),
-      .word_timeout            (sched_word_timeout)
+      .word_timeout            (sched_word_timeout),
+      .tp_taken                (sched_tp_taken),
+      .tp_turned_away          (sched_tp_turned_away)
   );
 
   // soft engines, on retention reader and output source 1 + engine
@@ -778,6 +813,11 @@ module cbt_top
         .engine_sched_done_valid   (engine_sched_done_valid[engine]),
         .engine_sched_done_ready   (engine_sched_done_ready[engine]),
         .engine_sched_done_result  (engine_sched_done_result[engine]),
+        .engine_sched_ask_valid    (engine_sched_ask_valid[engine]),
+        .engine_sched_ask_result   (engine_sched_ask_result[engine]),
+        .engine_sched_word_req     (engine_sched_word_req[engine]),
+        .sched_engine_ask_done     (sched_engine_ask_done[engine]),
+        .sched_engine_ask_taken    (sched_engine_ask_taken[engine]),
         .parity_errors             (engine_parity_errors[engine])
     );
   end
@@ -788,6 +828,42 @@ module cbt_top
   assign engine_dma_ready = src_dma_ready[SOFT_ENGINES:1] & ~sched_engine_abort;
   assign src_ext_valid[SOFT_ENGINES:1] = engine_ext_valid & ~sched_engine_abort;
   assign engine_ext_ready = src_ext_ready[SOFT_ENGINES:1] & ~sched_engine_abort;
+
+  // test-pattern fallback, on retention reader and output source 3
+  cbt_tp u_tp (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .flush_abort           (flush_abort),
+      .screen_thr            (regs_screen_thr),
+      .sched_tp_start_valid  (sched_tp_start_valid),
+      .tp_sched_start_ready  (tp_sched_start_ready),
+      .sched_tp_start_req    (sched_tp_start_req),
+      .tp_ret_rd_en          (reader_ret_rd_en[TP_PORT]),
+      .tp_ret_rd_slot        (reader_ret_rd_slot[TP_PORT]),
+      .tp_ret_rd_addr        (reader_ret_rd_addr[TP_PORT]),
+      .ret_tp_rd_valid       (ret_reader_rd_valid[TP_PORT]),
+      .ret_tp_rd_data        (ret_reader_rd_data[TP_PORT]),
+      .ret_tp_rd_parity_error(ret_reader_rd_parity_error[TP_PORT]),
+      .tp_dma_valid          (src_dma_valid[TP_PORT]),
+      .tp_dma_ready          (src_dma_ready[TP_PORT]),
+      .tp_dma_byte           (src_dma_byte[TP_PORT]),
+      .tp_dma_last           (src_dma_last[TP_PORT]),
+      .tp_dma_seq            (src_dma_seq[TP_PORT]),
+      .tp_dma_rob_idx        (src_dma_rob_idx[TP_PORT]),
+      .tp_ext_valid          (src_ext_valid[TP_PORT]),
+      .tp_ext_ready          (src_ext_ready[TP_PORT]),
+      .tp_ext_data           (src_ext_data[TP_PORT]),
+      .tp_ext_last           (src_ext_last[TP_PORT]),
+      .tp_ext_seq            (src_ext_seq[TP_PORT]),
+      .tp_ext_rob_idx        (src_ext_rob_idx[TP_PORT]),
+      .tp_sched_done_valid   (tp_sched_done_valid),
+      .tp_sched_done_ready   (tp_sched_done_ready),
+      .tp_sched_done_result  (tp_sched_done_result),
+      .word_ok               (tp_word_ok),
+      .word_screened         (tp_word_screened),
+      .word_failed           (tp_word_failed),
+      .parity_errors         (tp_parity_errors)
+  );
 
   // output source 0, the correction stream
   assign src_dma_valid[0] = correct_dma_valid;
@@ -956,9 +1032,16 @@ module cbt_top
     stat_events.flush_dropped_word = rob_word_aborted;
     stat_events.word_escalated = sched_word_escalated;
     stat_events.word_screened = correct_word_screened;
+    stat_events.tp_taken = sched_tp_taken;
+    stat_events.tp_ok = tp_word_ok;
+    stat_events.tp_screened = tp_word_screened;
+    stat_events.tp_failed = tp_word_failed;
+    stat_events.tp_turned_away = sched_tp_turned_away;
+    // The sum stays below 64: 21 for each engine, at most 7 on the fallback's
+    // port, 2 for the combining store and one each for the rest
     stat_events.parity_errors = PARITY_COUNT_W'(buffer_parity_error)
         + PARITY_COUNT_W'(combine_parity_errors) + PARITY_COUNT_W'(correct_parity_error)
-        + PARITY_COUNT_W'(dma_parity_error);
+        + PARITY_COUNT_W'(dma_parity_error) + PARITY_COUNT_W'(tp_parity_errors);
     for (int engine = 0; engine < SOFT_ENGINES; engine++) begin
       stat_events.parity_errors = stat_events.parity_errors
           + PARITY_COUNT_W'(engine_parity_errors[engine]);

@@ -37,3 +37,9 @@ rtl/sva/cbt_soft_engine_sva.sv
 rtl/sva/cbt_syndrome_sva.sv
 rtl/sva/cbt_word_entry_sva.sv
 rtl/sva/cbt_extrinsic_sva.sv
+rtl/sva/cbt_tp_load_sva.sv
+rtl/sva/cbt_tp_delta_sva.sv
+rtl/sva/cbt_tp_patterns_sva.sv
+rtl/sva/cbt_tp_collect_sva.sv
+rtl/sva/cbt_tp_release_sva.sv
+rtl/sva/cbt_tp_sva.sv

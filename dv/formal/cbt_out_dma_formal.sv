@@ -94,11 +94,13 @@ module cbt_out_dma_formal
   logic                                 m_axi_wvalid;
   logic                                 m_axi_bready;
 
+  // Every source gets the same chunk count here, which the helpers below assume
   cbt_out_dma #(
-      .NUM_SRC   (NUM_SRC),
-      .SRC_WORDS (SRC_WORDS),
-      .EXT_CHUNKS(EXT_CHUNKS),
-      .MAX_BURSTS(MAX_BURSTS)
+      .NUM_SRC        (NUM_SRC),
+      .SRC_WORDS      (SRC_WORDS),
+      .EXT_CHUNKS     (EXT_CHUNKS),
+      .HARD_EXT_CHUNKS(EXT_CHUNKS),
+      .MAX_BURSTS     (MAX_BURSTS)
   ) u_dma (
       .clk                   (clk),
       .rst_n                 (rst_n),

@@ -42,8 +42,23 @@ module cbt_retention_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       entry_ret_wr_en |-> !slot_free_q[entry_ret_wr_slot]);
 
+  // RET_SLOTS is not a power of two, so the slot codes above it must never
+  // show up on a port
+  a_write_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_ret_wr_en |-> 32'(entry_ret_wr_slot) < RET_SLOTS);
+
+  a_release_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (final_ret_free_valid |-> 32'(final_ret_free_slot) < RET_SLOTS)
+      and (soft_ret_free_valid |-> 32'(soft_ret_free_slot) < RET_SLOTS));
+
   // No read meets the write or another read on one slot
   for (genvar reader = 0; reader < NUM_RD; reader++) begin : g_reader
+    a_read_slot_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reader_ret_rd_en[reader] |-> 32'(reader_ret_rd_slot[reader]) < RET_SLOTS);
+
     a_read_not_written :
     assert property (@(posedge clk) disable iff (!rst_n)
         reader_ret_rd_en[reader] && entry_ret_wr_en |-> reader_ret_rd_slot[reader] != entry_ret_wr_slot);

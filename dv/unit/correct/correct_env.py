@@ -14,7 +14,7 @@ from model import extrinsic as ext_model
 
 CLOCK_NS = 10
 HARD_SLOTS = 4
-RET_SLOTS = 16
+RET_SLOTS = 22
 ROB_DEPTH = 64
 
 STATUS_OK, STATUS_FAILED = 0, 1
@@ -45,6 +45,7 @@ class Word:
     length_error: bool = False
     copies: int = 0
     max_list: int = 1
+    tp_eta: int = 0
     hbuf_flips: tuple = ()
     ret_errors: tuple = ()
     ret_first_errors: tuple = ()
@@ -200,7 +201,7 @@ def expected(word):
         outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0, f, limit)
     elif accepted and recheck_zero and not screen:
         outcome = ("rob", STATUS_OK, PATH_HARD, flags, len(fixes), f, limit)
-    elif word.max_list >= 1 and not limit:
+    elif (word.max_list >= 1 or word.tp_eta >= 1) and not limit:
         reason = ESC_LOCATOR if not accepted else (ESC_RECHECK if not recheck_zero else ESC_SCREEN)
         outcome = ("esc", reason, flags, len(fixes), f)
     else:
@@ -300,7 +301,7 @@ class Env:
             profile = {"poly": 0, "fcr": 0, "n": 0, "k": 0, "nk": 0, "t": 0,
                        "red": [0] * 7, "alpha_fcr": 0, "alpha_1mfcr": 0, "alpha_top": 0,
                        "roots": [0] * 32}
-            max_list = tag = copies = length_error = incomplete = poisoned = 0
+            max_list = tp_eta = tag = copies = length_error = incomplete = poisoned = 0
             ext_en = beta = erase_en = erase_max = 0
             seq = rob_idx = ret_slot = hard_slot = 0
         else:
@@ -311,6 +312,7 @@ class Env:
             dut.kes_syndromes.value = rs_ref.pack(word.syndromes, 8)
             profile = word.code.profile()
             max_list, tag, copies = word.max_list, word.seq & 0xFFFF, word.copies
+            tp_eta = word.tp_eta
             ext_en, beta = word.ext_en, word.beta
             erase_en, erase_max = word.erase_en, word.erase_max
             length_error, incomplete, poisoned = word.length_error, word.incomplete, word.poisoned
@@ -320,6 +322,7 @@ class Env:
         dut.prof_n.value = profile["n"]
         dut.prof_k.value = profile["k"]
         dut.prof_max_list.value = max_list
+        dut.prof_tp_eta.value = tp_eta
         dut.prof_ext_en.value = int(ext_en)
         dut.prof_beta.value = beta
         dut.prof_erase_en.value = int(erase_en)
@@ -461,7 +464,8 @@ class Env:
         if esc_valid:
             payload = (int(dut.esc_seq.value), int(dut.esc_reason.value), int(dut.esc_flags.value),
                        int(dut.esc_corrected.value), int(dut.esc_syndromes.value),
-                       int(dut.esc_ret_slot.value), int(dut.esc_erasures.value))
+                       int(dut.esc_ret_slot.value), int(dut.esc_erasures.value),
+                       int(dut.esc_max_list.value), int(dut.esc_tp_eta.value))
             if self.esc_waiting is not None:
                 assert payload == self.esc_waiting, "escalation request changed while stalled"
             elif payload[0] in self.words:
@@ -473,7 +477,7 @@ class Env:
                 assert word is not None, f"escalation of unknown sequence number {payload[0]}"
                 word.outcome_cycle = cycle
                 word.outcomes.append(("esc", payload[1], payload[2], payload[3], payload[6]))
-                word.esc_extra = (payload[4], payload[5])
+                word.esc_extra = (payload[4], payload[5], payload[7], payload[8])
         else:
             assert self.esc_waiting is None, "escalation valid dropped before its handshake"
 
@@ -585,8 +589,9 @@ class Env:
                 faults.append(f"{name}: outcome {word.outcomes[0]}, expected {outcome}")
             elif outcome[0] == "rob" and word.rob_extra != (word.ret_slot, 0, 0):
                 faults.append(f"{name}: result ret_slot, list_size, passes {word.rob_extra}")
-            elif outcome[0] == "esc" and word.esc_extra != (rs_ref.pack(word.syndromes, 8), word.ret_slot):
-                faults.append(f"{name}: escalation syndromes or ret_slot differ")
+            elif outcome[0] == "esc" and word.esc_extra != (rs_ref.pack(word.syndromes, 8), word.ret_slot,
+                                                            word.max_list, word.tp_eta):
+                faults.append(f"{name}: escalation syndromes, ret_slot, MAX_LIST or TP_ETA differ")
             if len(word.credits) != 1:
                 faults.append(f"{name}: {len(word.credits)} credit returns")
             if word.early:

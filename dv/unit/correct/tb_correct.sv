@@ -17,6 +17,7 @@ module tb_correct
     input  logic [             POS_W-1:0] prof_n,
     input  logic [             POS_W-1:0] prof_k,
     input  logic [            LIST_W-1:0] prof_max_list,
+    input  logic [          TP_ETA_W-1:0] prof_tp_eta,
     input  logic                          prof_ext_en,
     input  logic [            BETA_W-1:0] prof_beta,
     input  logic                          prof_erase_en,
@@ -89,6 +90,8 @@ module tb_correct
     output logic [             SYM_W-1:0] esc_corrected,
     output logic [      NK_MAX*SYM_W-1:0] esc_syndromes,
     output logic [       ERASE_CNT_W-1:0] esc_erasures,
+    output logic [            LIST_W-1:0] esc_max_list,
+    output logic [          TP_ETA_W-1:0] esc_tp_eta,
     // Credits and statistics
     output logic                          credit_valid,
     output logic [       HARD_SLOT_W-1:0] credit_slot,
@@ -130,6 +133,7 @@ module tb_correct
     ctx.hdr.prof.user.k        = prof_k;
     ctx.hdr.prof.user.depth    = DEPTH_W'(1);
     ctx.hdr.prof.user.max_list = prof_max_list;
+    ctx.hdr.prof.user.tp_eta   = prof_tp_eta;
     ctx.hdr.prof.user.ext_en   = prof_ext_en;
     ctx.hdr.prof.user.beta     = prof_beta;
     ctx.hdr.prof.user.erase_en = prof_erase_en;
@@ -263,5 +267,7 @@ module tb_correct
   assign esc_corrected  = esc_req.corrected;
   assign esc_syndromes  = esc_req.syndromes;
   assign esc_erasures   = esc_req.erasures;
+  assign esc_max_list   = esc_req.ctx.hdr.prof.user.max_list;
+  assign esc_tp_eta     = esc_req.ctx.hdr.prof.user.tp_eta;
 
 endmodule

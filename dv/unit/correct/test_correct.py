@@ -877,3 +877,79 @@ async def test_last_symbol_while_held(dut):
     # output
     assert dma_waits >= len(first) - 1, f"only {dma_waits} waits behind a held last byte"
     assert ext_waits >= len(second) // 2, f"only {ext_waits} waits behind a held last symbol"
+
+
+@cocotb.test()
+async def test_list0_fallback(dut):
+    """On a profile with MAX_LIST 0, a hard failure (rejected locator, failed
+    re-check or screen) completes FAILED with path hard while TP_ETA is 0 and
+    escalates, carrying TP_ETA and MAX_LIST 0, when TP_ETA is 1 to 4. Words
+    that decode, and poisoned, incomplete and over-ERASE_MAX words, never
+    escalate whatever TP_ETA is."""
+    env, rng = await setup(dut, 41, solver_delay=0)
+    thr = 60
+    env.settings(thr=thr)
+    seq = Sequence()
+    code = code_for(0x11D, 0, N_FULL, K_FULL)
+    small = code_for(0x12B, 1, 64, 48)
+
+    def bent_omega(lam, omega, length):
+        omega = list(omega)
+        omega[0] ^= 0x5A
+        return lam, omega, length
+
+    def screened(tp_eta, **options):
+        positions = rng.sample(range(code.n), 3)
+        mags = {p: [rng.randint(thr, 128) for _ in range(8)] for p in positions}
+        return build_word(code, rng, seq(), positions=positions, error_magnitudes=mags,
+                          max_list=0, tp_eta=tp_eta, **options)
+
+    failures, others = [], []
+    for tp_eta in (0, 1, 2, 4):
+        ext = {"ext_en": tp_eta % 2 == 0, "beta": 40}
+        failures.append(("locator", ESC_LOCATOR,
+                         build_word(code, rng, seq(), code.t + 2, max_list=0, tp_eta=tp_eta, **ext)))
+        failures.append(("locator, short code", ESC_LOCATOR,
+                         build_word(small, rng, seq(), 2 * small.t + 3, max_list=0, tp_eta=tp_eta)))
+        failures.append(("re-check", ESC_RECHECK,
+                         build_word(code, rng, seq(), 3, tamper=bent_omega, max_list=0,
+                                    tp_eta=tp_eta)))
+        failures.append(("screen", ESC_SCREEN, screened(tp_eta, **ext)))
+        others.append(build_word(code, rng, seq(), rng.randint(0, code.t), max_list=0,
+                                 tp_eta=tp_eta, **ext))
+    for tp_eta in (1, 4):
+        others.append(build_word(code, rng, seq(), code.t + 2, max_list=0, tp_eta=tp_eta,
+                                 poisoned=True))
+        others.append(build_word(code, rng, seq(), code.t + 2, max_list=0, tp_eta=tp_eta,
+                                 incomplete=True, length_error=True))
+        others.append(erasure_word(code, rng, seq(), 12, 2, 10, max_list=0, tp_eta=tp_eta))
+
+    await run_back_to_back(env, [word for _, _, word in failures] + others)
+    finish(env)
+
+    escalated = 0
+    for name, reason, word in failures:
+        _, _, accepted = expected(word)
+        if reason == ESC_LOCATOR:
+            assert not accepted, f"{name}: word {word.seq} is not a locator failure"
+            assert [b for b, _ in word.data] == word.received[: word.code.k], \
+                f"{name}: data slot is not the hard decisions"
+        got = word.outcomes[0]
+        if word.tp_eta == 0:
+            assert got[:3] == ("rob", STATUS_FAILED, PATH_HARD), f"{name}, TP_ETA 0: {got}"
+        else:
+            escalated += 1
+            assert got[:2] == ("esc", reason), f"{name}, TP_ETA {word.tp_eta}: {got}"
+            assert word.esc_extra[2:] == (0, word.tp_eta), f"{name}: request {word.esc_extra[2:]}"
+        flags = got[3] if got[0] == "rob" else got[2]
+        if reason == ESC_SCREEN:
+            assert flags & 1, f"{name}, TP_ETA {word.tp_eta}: screened flag missing"
+    for word in others:
+        got = word.outcomes[0]
+        assert got[0] == "rob", f"word {word.seq} (TP_ETA {word.tp_eta}) escalated: {got}"
+        if word.poisoned or word.incomplete or word.erase_limit:
+            assert got[1] == STATUS_FAILED, got
+        else:
+            assert got[1:3] == (STATUS_OK, PATH_HARD), got
+    assert escalated == 12
+    assert env.stats["word_escalated"] == escalated, env.stats

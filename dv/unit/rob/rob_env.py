@@ -9,7 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 CLOCK_NS = 10
-NUM_SRC = 3
+# Sources: 0 the correction stream, 1 and 2 the soft engines, 3 the test-pattern fallback
+NUM_SRC = 4
+FALLBACK_SOURCE = 3
 ROB_DEPTH = 64
 SEQ_MASK = (1 << 32) - 1
 SLOT_BYTES = 256
@@ -98,6 +100,8 @@ class Word:
     hard_ext: list = None
     soft_ext: list = None
     soft_source: int = 1
+    # Words whose soft sources start their release in one cycle
+    release_group: list = None
     result_port: str = "hard"
     result: Result = None
     seq: int = None
@@ -118,6 +122,7 @@ class Word:
     result_sent: bool = False
     flush_aborted: bool = False
     hold_result: bool = False
+    hard_done: bool = False
 
 
 def aborted(word):
@@ -232,8 +237,10 @@ def make_word(rng, number, soft_rate=0.25, aborted_rate=0.05, k=None, ext_rate=0
                              passes=rng.randint(1, 15),
                              erasures=side.choice([0, 0, side.randint(1, 30)]))
         if side.random() < 0.3:
+            # Only the fallback produces a result with a route, so it sends the word's data
             word.result.tp_route = side.randint(1, 3)
             word.result.tp_found = side.randint(0, 16)
+            word.soft_source = FALLBACK_SOURCE
         word.result_port = "soft"
     else:
         word.hard_data = bytes(rng.getrandbits(8) for _ in range(k))
@@ -284,8 +291,8 @@ class Env:
 
         # Knobs
         self.alloc_rate = 0.5
-        self.src_rate = [0.9, 0.7, 0.7]
-        self.ext_src_rate = [0.9, 0.7, 0.7]
+        self.src_rate = [0.9, 0.7, 0.7, 0.8]
+        self.ext_src_rate = [0.9, 0.7, 0.7, 0.8]
         self.ext_rate = 0.4
         self.result_delay = (1, 30)
         self.soft_delay = (1, 200)
@@ -358,7 +365,6 @@ class Env:
         self.src_item = [None] * NUM_SRC
         self.src_pos = [0] * NUM_SRC
         self.src_driving = [False] * NUM_SRC
-        self.src_value = [0, 0, 0, 0, 0]
         self.ext_queue = [[] for _ in range(NUM_SRC)]
         self.ext_item = [None] * NUM_SRC
         self.ext_pos = [0] * NUM_SRC
@@ -704,7 +710,15 @@ class Env:
             self.data_done(word, kind)
 
     def data_done(self, word, kind):
-        if kind == "hard" and word.soft_data is not None:
+        if kind == "hard" and word.soft_data is not None and word.release_group is not None:
+            # The group's soft stages start together once every member's hard part is done
+            word.hard_done = True
+            group = word.release_group
+            if all(member.hard_done for member in group):
+                delay = self.rng.randint(*self.soft_delay)
+                for member in group:
+                    self.schedule(delay, lambda member=member: self.start_stage(member, "soft"))
+        elif kind == "hard" and word.soft_data is not None:
             self.schedule(self.rng.randint(*self.soft_delay), lambda: self.start_stage(word, "soft"))
         elif word.hold_result:
             pass

@@ -2,7 +2,7 @@
 module tb_rob
   import cbt_pkg::*;
 #(
-    parameter int unsigned NUM_SRC = 3
+    parameter int unsigned NUM_SRC = 4
 ) (
     input  logic                         clk,
     input  logic                         rst_n,

@@ -336,7 +336,7 @@ async def test_latency_and_outstanding(dut):
     env = await started(dut)
     env.aw_ready_rate = env.w_ready_rate = 1.0
     env.alloc_rate = 1.0
-    env.src_rate = [1.0, 1.0, 1.0]
+    env.src_rate = [1.0, 1.0, 1.0, 1.0]
     for _ in range(20):
         env.add_word(hard_word(env, 16))
     await env.run_to_end()
@@ -530,8 +530,8 @@ async def test_ext_class_order(dut):
     env = await started(dut)
     env.aw_ready_rate = env.w_ready_rate = 1.0
     env.alloc_rate = 1.0
-    env.src_rate = [1.0, 1.0, 1.0]
-    env.ext_src_rate = [1.0, 1.0, 1.0]
+    env.src_rate = [1.0, 1.0, 1.0, 1.0]
+    env.ext_src_rate = [1.0, 1.0, 1.0, 1.0]
     env.hard_delay = (0, 0)
     first = env.add_word(hard_word(env, 16))
     first.hold_result = True
@@ -695,8 +695,8 @@ async def test_ext_line_rate(dut):
     env.consumer_rate = 1.0
     env.hard_delay = (0, 0)
     env.soft_delay = (50, 150)
-    env.src_rate = [223 / 255, 223 / 255, 1.0]
-    env.ext_src_rate = [1.0, 1.0, 1.0]
+    env.src_rate = [223 / 255, 223 / 255, 1.0, 1.0]
+    env.ext_src_rate = [1.0, 1.0, 1.0, 1.0]
     count = 160
     for number in range(count):
         if number % 16 == 5:
@@ -719,6 +719,65 @@ async def test_ext_line_rate(dut):
     check(env.ext_stalls[0] == 0 and env.src_stalls[0] == 0,
           f"source 0 stalled: extrinsic {env.ext_stalls[0]}, data {env.src_stalls[0]} cycles")
     check(rate >= 0.98, f"source 0 took a symbol in {100 * rate:.2f}% of cycles")
+
+
+@cocotb.test()
+async def test_ext_three_soft_at_once(dut):
+    """RS(255,223) at line rate with extrinsic on every word, and in every 32 words three that both
+    engines and the fallback (sources 1 to 3) release again in the same cycle, each at a symbol per
+    cycle, with responses 20 cycles late. Every byte and symbol is checked against the bench's
+    model and no source is ever stalled."""
+    env = await started(dut, ring_log2=9)
+    env.aw_ready_rate = env.w_ready_rate = env.b_valid_rate = 1.0
+    env.b_delay = (20, 20)
+    env.alloc_rate = 1.0
+    env.consumer_rate = 1.0
+    env.hard_delay = (0, 0)
+    env.soft_delay = (20, 60)
+    env.src_rate = [223 / 255, 1.0, 1.0, 1.0]
+    env.ext_src_rate = [1.0, 1.0, 1.0, 1.0]
+    # 96 words in CI, 192 in make regress
+    count = scaled(192, 96)
+    groups = []
+    number = 0
+    while number < count:
+        if number % 32 == 8:
+            group = []
+            for source in (1, 2, 3):
+                word = soft_word(env, 223, n=255)
+                word.soft_source = source
+                word.release_group = group
+                group.append(word)
+                env.add_word(word)
+            groups.append(group)
+            number += 3
+        else:
+            env.add_word(hard_word(env, 223, n=255))
+            number += 1
+    peak = [0] * rob_env.NUM_SRC
+    queues = [dut.u_dma.u_ext_queue.g_src[s].u_pack.queued_q for s in range(rob_env.NUM_SRC)]
+    # Cycles in which all three soft sources had a symbol taken
+    together = 0
+    while not env.all_done():
+        check(env.cycle < 200000, "no progress after 200000 cycles")
+        before = env.ext_taken[1:]
+        await env.step()
+        for s in range(rob_env.NUM_SRC):
+            peak[s] = max(peak[s], int(queues[s].value))
+        if all(after > taken for after, taken in zip(env.ext_taken[1:], before)):
+            together += 1
+    await env.run_to_end()
+    dut._log.info(f"three soft sources at once: {len(groups)} releases, {together} cycles with all three "
+                  f"offering; stalls: extrinsic {env.ext_stalls}, data {env.src_stalls}; peak chunks "
+                  f"queued per source {peak}; at most {env.max_outstanding} bursts outstanding; "
+                  f"{ext_summary(env)}")
+    for group in groups:
+        check(all(len(w.ext_writes) == 2 and w.ext_bursts_issued == 32 for w in group),
+              f"a word of the group at seq {group[0].seq} did not write both extrinsic slots")
+    check(together >= 200 * len(groups), f"the soft sources offered together in only {together} cycles")
+    check(peak[0] > 16, f"source 0 queued at most {peak[0]} chunks, no more than a soft source holds")
+    check(all(stalls == 0 for stalls in env.ext_stalls), f"extrinsic sources stalled: {env.ext_stalls}")
+    check(all(stalls == 0 for stalls in env.src_stalls), f"data sources stalled: {env.src_stalls}")
 
 
 @cocotb.test()
