@@ -13,7 +13,7 @@ EITHER = "either"
 def aborted_record(record):
     """ABORTED record of a word: its own identity fields, the rest zero."""
     return replace(record, status=STATUS_ABORTED, path=PATH_NONE, flags=0, ext_valid=0, corrected=0, list_size=0,
-                   passes=0, erased=0, erase_limit=0)
+                   passes=0, erased=0, erase_limit=0, tp_route=0, tp_found=0)
 
 
 def _abort(word):
@@ -23,6 +23,8 @@ def _abort(word):
     word.outcome = "aborted"
     word.could_escalate = word.escalated or word.handed
     word.escalated = False
+    # the fallback may have taken the word, or turned it away, before the flush reached it
+    word.tp_could = dict(word.tp_counts)
 
 
 class FlushModel:
@@ -83,6 +85,7 @@ class FlushModel:
         """A word released during the flush: ABORTED, data slot undefined."""
         word.normal_record = word.record
         _abort(word)
+        word.tp_could = {}
 
     def end(self):
         self.active = False
@@ -102,21 +105,32 @@ class FlushModel:
 
 
 def counter_bounds(words):
-    """(lowest, highest) of WORDS_SCREENED and WORDS_ESCALATED over the words given.
+    """(lowest, highest) of WORDS_SCREENED, WORDS_ESCALATED, TP_TAKEN and TP_TURNED_AWAY over the words
+    given, and of TP_OK, TP_SCREENED and TP_FAILED.
 
-    An ABORTED word may have been screened or handed to an engine before the
-    flush reached it, or not, so it adds to the highest value only.
+    An ABORTED word may have been screened, handed to an engine, taken by
+    the fallback or turned away from it before the flush reached it, or not,
+    so it adds to the highest value only. It never counts in TP_OK,
+    TP_SCREENED or TP_FAILED.
     """
-    low = {"WORDS_SCREENED": 0, "WORDS_ESCALATED": 0}
+    loose = ("TP_TAKEN", "TP_TURNED_AWAY")
+    names = ("WORDS_SCREENED", "WORDS_ESCALATED") + loose + ("TP_OK", "TP_SCREENED", "TP_FAILED")
+    low = {name: 0 for name in names}
     high = dict(low)
     for word in words:
         screened = int(word.result is not None and word.result.screened)
         if getattr(word, "flush", None) == ABORTED:
             high["WORDS_SCREENED"] += screened
             high["WORDS_ESCALATED"] += int(word.could_escalate)
+            could = getattr(word, "tp_could", {})
+            for name in loose:
+                high[name] += could.get(name, 0)
             continue
         low["WORDS_SCREENED"] += screened
         high["WORDS_SCREENED"] += screened
         low["WORDS_ESCALATED"] += int(word.handed)
         high["WORDS_ESCALATED"] += int(word.handed)
+        for name in names[2:]:
+            low[name] += word.tp_counts.get(name, 0)
+            high[name] += word.tp_counts.get(name, 0)
     return {name: (low[name], high[name]) for name in low}

@@ -19,6 +19,9 @@ REJECT_DEPTH = 5
 REJECT_POLY = 6
 REJECT_LIST = 7
 REJECT_ERASE_MAX = 8
+REJECT_TP_ETA = 9
+
+TP_ETA_MAX = 4
 
 STATE_INVALID = 0
 STATE_VALID = 1
@@ -57,6 +60,8 @@ class ProfileFields:
     beta: int = 0
     erase_en: int = 0
     erase_max: int = 0
+    # test positions of the test-pattern fallback, 0 off (PTP.TP_ETA)
+    tp_eta: int = 0
 
     # register images
     @property
@@ -76,13 +81,17 @@ class ProfileFields:
     def perase(self):
         return (self.erase_en & 1) | (self.erase_max & 0x3F) << 8
 
+    @property
+    def ptp(self):
+        return self.tp_eta & 0x7
+
     @classmethod
-    def from_registers(cls, pcode, psoft, pext=0, perase=0):
+    def from_registers(cls, pcode, psoft, pext=0, perase=0, ptp=0):
         return cls(poly=pcode & 0xFF, fcr=pcode >> 8 & 0xFF, n=pcode >> 16 & 0xFF, k=pcode >> 24 & 0xFF,
                    depth=psoft & 0xF, budget=psoft >> 8 & 0x7FF, max_list=psoft >> 20 & 0x7,
                    stop_rule=psoft >> 24 & 1, overload=psoft >> 25 & 1,
                    ext_en=pext & 1, beta=pext >> 8 & 0x7F,
-                   erase_en=perase & 1, erase_max=perase >> 8 & 0x3F)
+                   erase_en=perase & 1, erase_max=perase >> 8 & 0x3F, tp_eta=ptp & 0x7)
 
     def with_(self, **changes):
         return replace(self, **changes)
@@ -108,6 +117,10 @@ def reject_reason(fields):
     # checked whatever ERASE_EN is
     if fields.erase_max > n - k - 2:
         return REJECT_ERASE_MAX
+    # every word that reaches the fallback keeps eta positions that are not erased
+    open_positions = n - fields.erase_max if fields.erase_en else n
+    if fields.tp_eta > TP_ETA_MAX or fields.tp_eta > open_positions:
+        return REJECT_TP_ETA
     return REJECT_NONE
 
 
@@ -131,6 +144,7 @@ class CompiledProfile:
         self.beta = fields.beta & 0x7F
         self.erase_en = fields.erase_en & 1
         self.erase_max = fields.erase_max & 0x3F
+        self.tp_eta = fields.tp_eta & 0x7
         self.gf = field(fields.poly)
         self.roots = [int(self.gf.alpha_pow(fields.fcr + i)) for i in range(self.nk)]
         self.alpha_fcr = int(self.gf.alpha_pow(fields.fcr))

@@ -31,6 +31,8 @@ FIELDS = (
     ("k", 88, 8),
     ("erased", 96, 8),
     ("erase_limit", 104, 1),
+    ("tp_route", 105, 2),
+    ("tp_found", 107, 5),
 )
 DEFINED_MASK = sum(((1 << width) - 1) << lsb for _, lsb, width in FIELDS)
 
@@ -52,6 +54,11 @@ class Record:
     k: int = 0
     erased: int = 0
     erase_limit: int = 0
+    # 0 unless the test-pattern fallback produced the result, else its route (1 bypass, 2 list size 0,
+    # 3 engine failure)
+    tp_route: int = 0
+    # distinct codewords the fallback found, 0 to 16
+    tp_found: int = 0
 
     def pack(self):
         value = 0

@@ -1,7 +1,7 @@
 """Test-pattern fallback: the Chase decoding of one word, its outcome and its record."""
 
 from collections import namedtuple
-from dataclasses import dataclass, field, fields as dataclass_fields
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -240,30 +240,10 @@ def tp_decode(profile, sums, eta, screen_threshold):
 
 # Record of a fallback word
 
-TP_FIELDS = FIELDS + (("tp_route", 105, 2), ("tp_found", 107, 5))
-
-
-@dataclass
-class TpRecord(Record):
-    """A completion record with the fallback's TP_ROUTE and TP_FOUND fields."""
-
-    tp_route: int = 0
-    tp_found: int = 0
-
-    def pack(self):
-        value = 0
-        for name, lsb, width in TP_FIELDS:
-            item = getattr(self, name)
-            if item >> width:
-                raise ValueError(f"record field {name} = {item} is wider than {width} bits")
-            value |= item << lsb
-        return value
-
-    @classmethod
-    def unpack(cls, value):
-        if isinstance(value, (bytes, bytearray)):
-            value = int.from_bytes(value, "little")
-        return cls(**{name: value >> lsb & ((1 << width) - 1) for name, lsb, width in TP_FIELDS})
+# The record layout carries TP_ROUTE and TP_FOUND itself, so these names stay
+# only for the callers that used them
+TP_FIELDS = FIELDS
+TpRecord = Record
 
 
 def tp_record(result, route, profile, base=None, list_size=0, passes=0, poisoned=False, retried=False):
@@ -279,7 +259,7 @@ def tp_record(result, route, profile, base=None, list_size=0, passes=0, poisoned
     if route not in (ROUTE_BYPASS, ROUTE_LIST_ZERO, ROUTE_ENGINE_FAILURE):
         raise ValueError(f"route {route} is not a fallback route")
     base = Record() if base is None else base
-    record = TpRecord(**{item.name: getattr(base, item.name) for item in dataclass_fields(Record)})
+    record = replace(base)
     record.path = PATH_SOFT
     record.tp_route = route
     record.tp_found = result.found

@@ -39,6 +39,7 @@ def _n_bin(word, record):
 @CoverPoint("top.word.corrected", xf=lambda word, record: min(record.corrected, 17),
             bins=list(range(0, 18)))
 @CoverPoint("top.word.erased", xf=_erased_bin, bins=["none", "one", "some", "at_max", "over"])
+@CoverPoint("top.word.tp_route", xf=lambda word, record: record.tp_route, bins=[0, 1, 2, 3])
 @CoverCross("top.word.n_x_status", items=["top.word.n", "top.word.status"])
 def sample_record(word, record):
     for bit, name in enumerate(FLAG_NAMES):
@@ -111,7 +112,7 @@ def sample_flag(name):
     pass
 
 
-@CoverPoint("top.compile.reason", xf=lambda reason: reason, bins=list(range(9)))
+@CoverPoint("top.compile.reason", xf=lambda reason: reason, bins=list(range(10)))
 def sample_compile(reason):
     pass
 

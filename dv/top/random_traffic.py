@@ -1,5 +1,6 @@
 """Random profiles, frames, consumer, commits and bus faults for the long random top-level runs."""
 
+import random
 from bisect import bisect_right
 
 import cocotb
@@ -8,7 +9,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import channel
 from model.profiles import STATE_COMPILING, ProfileFields, is_primitive
-from model.top_model import STATISTICS, frame_beats, soft_tuser
+from model.top_model import STATISTICS, TP_STATISTICS, frame_beats, soft_tuser
 
 import tb
 from codes import encode
@@ -38,9 +39,24 @@ def random_profile(rng, kind=None):
     else:
         n = rng.randint(nk + 1, 160)
         depth = rng.randint(1, 4)
-    return ProfileFields(poly=rng.choice(PRIMITIVE_POLYS), fcr=rng.randrange(256), n=n, k=n - nk, depth=depth,
-                         budget=rng.randrange(1 << 11), max_list=rng.randint(0, 4), stop_rule=rng.randrange(2),
-                         overload=rng.randrange(2))
+    fields = ProfileFields(poly=rng.choice(PRIMITIVE_POLYS), fcr=rng.randrange(256), n=n, k=n - nk, depth=depth,
+                           budget=rng.randrange(1 << 11), max_list=rng.randint(0, 4), stop_rule=rng.randrange(2),
+                           overload=rng.randrange(2))
+    return with_fallback(fields)
+
+
+def with_fallback(fields):
+    """TP_ETA 1 to 4 on half the profiles with MAX_LIST 0 or the bypass policy and a quarter of the others.
+
+    The choice is drawn from the fields themselves, so the callers' random
+    streams, and the stimulus of every seed, stay as they were. TP_ETA stays
+    at or below k + 2, so a later ERASE_MAX (at most n - k - 2) keeps rule 9.
+    """
+    chooser = random.Random(fields.pcode << 32 | fields.psoft)
+    share = 0.5 if fields.max_list == 0 or fields.overload else 0.25
+    if chooser.random() >= share:
+        return fields
+    return fields.with_(tp_eta=chooser.randint(1, min(4, fields.k + 2)))
 
 
 def broken_profile(rng, fields):
@@ -221,6 +237,9 @@ class CommitTracker:
         if fields.perase != bench.perase_written.get(index, 0):
             await bench.write(tb.perase(index), fields.perase)
             bench.perase_written[index] = fields.perase
+        if fields.ptp != bench.ptp_written.get(index, 0):
+            await bench.write(tb.ptp(index), fields.ptp)
+            bench.ptp_written[index] = fields.ptp
         bench.model.table.write(index, fields)
         entry = {"index": index, "cycle": None, "result": None}
         self.pending.append(entry)
@@ -593,7 +612,24 @@ async def check_halted_output(bench, halt, aw_valid, accepted_words):
         expected = sum(1 for word in bench.model.words[:produced] if word.record.status == status_value)
         value = await bench.read(STATISTICS[name])
         bench.check(value == expected, f"{name} reads {value}, expected {expected} from the records before PROD_IDX")
+    await check_fallback_counters_halted(bench, entered)
     return entered
+
+
+async def check_fallback_counters_halted(bench, entered):
+    """TP counters under a halt: at least the counts of the words with an issued record, at most those of
+    every word with a sequence number, the words without a record counted for any outcome they may still
+    take. The model then takes the values read, so that a later exact check of every counter holds for them.
+    """
+    base = getattr(bench.model, "words_screened_base", 0)
+    settled = bench.model.words[base:len(bench.records)]
+    open_words = bench.model.words[len(bench.records):entered]
+    for name in TP_STATISTICS:
+        lowest = sum(word.tp_counts.get(name, 0) for word in settled)
+        highest = lowest + sum(1 for word in open_words if bench.model.tp_routes(word))
+        value = await bench.read(STATISTICS[name])
+        bench.check(lowest <= value <= highest, f"{name} reads {value} under the halt, expected {lowest} to {highest}")
+        bench.model.stats[name] = value
 
 
 async def check_screened_bounds(bench, entered):

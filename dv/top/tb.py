@@ -14,6 +14,7 @@ from model.hard import PATH_BYPASS, PATH_HARD, PATH_SOFT, STATUS_ABORTED, STATUS
 from model.profiles import STATE_COMPILING, ProfileFields
 from model.flush import FlushModel
 from model.records import FLAG_BUS_ERROR, FLAG_POISONED, Record, reserved_bits
+from model.test_pattern import ROUTE_BYPASS, ROUTE_ENGINE_FAILURE
 from model.top_model import IRQ_COMPILE_DONE, STATISTICS, TopModel, slot_beats
 
 import cover_points as coverage
@@ -55,6 +56,11 @@ EXT_BASE = 0x0000_009A_BC00_0000
 # never written by the block, so a byte left at it was missed
 EXT_FILL = 0x80
 
+# The fallback's copy of the words it holds: the load fills bank t mod 4 for its t-th take since reset or
+# the last flush (a restart counts as a take). The parity bit is bit 64, above the 64 data bits.
+TP_COPY_BANKS = 4
+TP_COPY = "u_tp.g_copy[{bank}].u_ram.mem"
+
 AXI_OKAY = 0
 AXI_SLVERR = 2
 
@@ -77,6 +83,15 @@ def pext(index):
 
 def perase(index):
     return 0x410 + 0x20 * index
+
+
+def ptp(index):
+    return 0x414 + 0x20 * index
+
+
+def tp_copy_bank(take):
+    """Copy bank that the fallback's load fills for its take number ``take`` (0 the first since reset or flush)."""
+    return take % TP_COPY_BANKS
 
 
 class CheckError(AssertionError):
@@ -298,8 +313,11 @@ class Bench:
         self.writes = {}
         # seqs whose escalation may be bypassed (queue full under the bypass policy)
         self.bypass_admissible = set()
-        # when set, every escalated word of a profile with the bypass overload policy may be bypassed
+        # when set, every escalated word of a profile with the bypass overload policy may be bypassed,
+        # and every word the fallback may take may also find its queue full (turned away)
         self.bypass_by_policy = False
+        # seqs that may find the fallback queue full
+        self.turn_away_admissible = set()
         self.bypassed = []
         self.timed_out = []
         self.record_cycles = {}
@@ -310,6 +328,7 @@ class Bench:
         self.ext_base = 0
         self.pext_written = {}
         self.perase_written = {}
+        self.ptp_written = {}
         self.ext_memory = {}
         self.ext_bursts = []
         self.ext_writes = {}
@@ -393,12 +412,14 @@ class Bench:
         self.fixups = {}
         self.writes = {}
         self.bypass_admissible = set()
+        self.turn_away_admissible = set()
         self.bypassed = []
         self.timed_out = []
         self.record_cycles = {}
         self.ext_base = 0
         self.pext_written = {}
         self.perase_written = {}
+        self.ptp_written = {}
         self.ext_bursts = []
         self.ext_writes = {}
         if before_release is not None:
@@ -489,6 +510,10 @@ class Bench:
         if fields.perase != self.perase_written.get(index, 0):
             await self.write(perase(index), fields.perase)
             self.perase_written[index] = fields.perase
+        # PTP likewise
+        if fields.ptp != self.ptp_written.get(index, 0):
+            await self.write(ptp(index), fields.ptp)
+            self.ptp_written[index] = fields.ptp
         self.model.table.write(index, fields)
         await self.write(PROFILE_COMMIT, index)
         if wait:
@@ -620,7 +645,7 @@ class Bench:
     def sequences(word):
         """Write sequences the specification allows for the word's outcome."""
         first = word.writes[0] if word.writes else list(word.slot)
-        if word.outcome == "soft":
+        if word.outcome in ("soft", "test-pattern"):
             return [[first, list(word.slot)]]
         if word.outcome in ("bypass", "timeout"):
             # the final content is what the hard path wrote; a repeat of it is allowed
@@ -630,13 +655,26 @@ class Bench:
     def bypass_allowed(self, word):
         return word.seq in self.bypass_admissible or (self.bypass_by_policy and word.profile.fields.overload == 1)
 
+    def turn_away_allowed(self, word):
+        return word.seq in self.turn_away_admissible or self.bypass_by_policy
+
     def admissible(self, word):
         sequences = self.sequences(word)
-        if word.outcome == "soft" and (self.bypass_allowed(word) or getattr(word, "bus_error_first", False)):
+        first = sequences[0][0]
+        if word.outcome in ("soft", "test-pattern") and (self.bypass_allowed(word)
+                                                       or getattr(word, "bus_error_first", False)):
             # bypassed, or a bus error on the hard write before the word reached the soft path
             # (resolved at the record from its path)
-            first = sequences[0][0]
             sequences += [[first], [first, first]]
+        if ROUTE_BYPASS in self.model.tp_routes(word) and self.bypass_allowed(word):
+            # the engine queue was full and the fallback took the word
+            sequences.append([first, list(self.model.tp_result(word).slot)])
+        if word.outcome == "test-pattern" and word.tp_route == ROUTE_ENGINE_FAILURE and self.turn_away_allowed(word):
+            # the fallback queue was full: the engine completes the word as it would without the fallback
+            if word.timed_out:
+                sequences += [[first], [first, first]]
+            else:
+                sequences.append([first, list(word.hard[:word.k])])
         return sequences
 
     def slot_word(self, address, size):
@@ -818,11 +856,14 @@ class Bench:
         if seq < len(self.model.words):
             word = self.model.words[seq]
             # timing-dependent outcomes, admitted for this word and seen on the bus
+            if record.status != STATUS_ABORTED:
+                self._reconcile_fallback(word, record)
             if record.path == PATH_BYPASS and word.outcome == "soft" and self.bypass_allowed(word):
                 self.model.mark_bypassed(word)
                 self.bypassed.append(seq)
             if word.outcome == "timeout":
                 self.timed_out.append(seq)
+            if record.status != STATUS_ABORTED:
                 for name in word.loose_fields:
                     # not fixed by the specification: taken as seen, within range
                     field_value = getattr(record, name)
@@ -840,7 +881,8 @@ class Bench:
             return
         word = self.model.words[seq]
         expected = word.record
-        if getattr(word, "bus_error_first", False) and word.outcome == "soft" and record.path == PATH_HARD:
+        if (getattr(word, "bus_error_first", False) and word.outcome in ("soft", "test-pattern")
+                and record.path == PATH_HARD):
             # the hard write failed before the word reached the soft path: path as reached,
             # one data write, no soft result
             self.model.bus_error_before_soft(word)
@@ -863,6 +905,53 @@ class Bench:
         self._check_ext(word, expected, issued, size)
         coverage.sample_record(word, record)
         coverage.sample_erasure(word, self.sent_codeword(word))
+
+    def _reconcile_fallback(self, word, record):
+        """The fallback's load-dependent outcomes of a word, as its record shows them.
+
+        TP_ROUTE not 0 on a route the word can take means the fallback
+        produced the result (route 1 also needs a full engine queue to be
+        admitted). TP_ROUTE 0 on a word the model sends to the fallback means
+        the fallback queue was full: path bypass for a request of the
+        correction stream, or the engine's own FAILED (or timeout) result on
+        the engine-failure route. Anything else is left to the record check.
+        """
+        model = self.model
+        routes = model.tp_routes(word)
+        if not routes:
+            return
+        route = record.tp_route
+        if route:
+            if route not in routes or (route == ROUTE_BYPASS and not self.bypass_allowed(word)):
+                return
+            if word.outcome != "test-pattern" or word.tp_route != route:
+                model.mark_test_pattern(word, route)
+            return
+        if word.outcome != "test-pattern":
+            return
+        if record.path == PATH_BYPASS and self.bypass_allowed(word):
+            model.mark_turned_away(word, bypass=True)
+            self.bypassed.append(word.seq)
+        elif (record.path == PATH_SOFT and word.tp_route == ROUTE_ENGINE_FAILURE
+              and self.turn_away_allowed(word)):
+            model.mark_turned_away(word, bypass=False)
+
+    # Fallback copy memory
+    def tp_copy_array(self, bank):
+        """Storage array of copy bank ``bank`` of the fallback, one word per stream index."""
+        handle = self.dut
+        for part in TP_COPY.format(bank=bank).split("."):
+            name, _, index = part.partition("[")
+            handle = getattr(handle, name)
+            if index:
+                handle = handle[int(index.rstrip("]"))]
+        return handle
+
+    def flip_tp_copy(self, bank, index):
+        """Invert the parity bit (the top bit) of stream index ``index`` in copy bank ``bank``. The data bits
+        stay, so a read of it returns the data intact with a parity error."""
+        array = self.tp_copy_array(bank)
+        array[index].value = int(array[index].value) ^ 1 << (len(array[0]) - 1)
 
     def _response(self, burst):
         record = getattr(burst, "record", None)

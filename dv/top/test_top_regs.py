@@ -1,22 +1,25 @@
 """Register block, interrupts and the profile compiler seen over APB."""
 
 import cocotb
+import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from model import channel
 from model.coalesce import IRQ_COAL_COUNT, IRQ_COAL_TIME
-from model.hard import STATUS_FAILED
+from model.hard import PATH_SOFT, STATUS_FAILED, STATUS_OK
 from model.profiles import (REJECT_DEPTH, REJECT_ERASE_MAX, REJECT_K_ZERO, REJECT_LIST, REJECT_N_RANGE,
-                            REJECT_NK_ODD, REJECT_NK_RANGE, REJECT_POLY, STATE_INVALID, STATE_VALID, ProfileFields)
-from model.top_model import IRQ_COMPILE_DONE, IRQ_DROP, IRQ_FAILED, IRQ_RECORD, STATISTICS, frame_beats
+                            REJECT_NK_ODD, REJECT_NK_RANGE, REJECT_POLY, REJECT_TP_ETA, STATE_INVALID, STATE_VALID,
+                            ProfileFields)
+from model.top_model import (IRQ_COMPILE_DONE, IRQ_DROP, IRQ_FAILED, IRQ_RECORD, STATISTICS, TP_STATISTICS,
+                             frame_beats)
 
 from unit.regs.cbt_ref import table_entry
 
 from codes import encode
 from tb import (CONS_IDX, CTRL, DMA_ERR_SEQ, ID, IRQ_ENABLE, IRQ_STATUS, PROD_IDX, PROFILE_COMMIT, RING_BASE_HI,
                 RING_BASE_LO, RING_LOG2, SCREEN_THR, SLOT_BASE_HI, SLOT_BASE_LO, STAT_CLEAR, STATUS,
-                STATUS_COMPILE_BUSY, STATUS_INPUT_IDLE, WATCHDOG, COMB_TIMEOUT, pcode, perase, psoft, pstate,
-                random_message, standard_setup, start_bench)
+                STATUS_COMPILE_BUSY, STATUS_INPUT_IDLE, WATCHDOG, COMB_TIMEOUT, pcode, perase, psoft, pstate, ptp,
+                random_message, standard_setup, start_bench, tp_copy_bank)
 
 EXT_BASE_LO = 0x050
 EXT_BASE_HI = 0x054
@@ -49,10 +52,12 @@ IRQ_FLUSH_DONE = 1 << 6
 PSOFT_MASK = 0xF | 0x7FF << 8 | 0x7 << 20 | 1 << 24 | 1 << 25
 PEXT_MASK = 0x1 | 0x7F << 8
 PERASE_MASK = 0x1 | 0x3F << 8
+PTP_MASK = 0x7
 
 READ_ONLY = [ID, STATUS, PROD_IDX, DMA_ERR_SEQ] + list(STATISTICS.values())
 
-UNMAPPED = [0x01C, 0x058, 0x060, 0x078, 0x0F4, 0x100, 0x3FC, 0x414, 0x418, 0x41C, 0x5F4, 0x600,
+# 0x414 + 0x20 p is PTP p, so 0x414 and 0x5F4 are mapped
+UNMAPPED = [0x01C, 0x058, 0x060, 0x078, 0x0F4, 0x0F8, 0x100, 0x3FC, 0x418, 0x41C, 0x5F8, 0x5FC, 0x600,
             0x800, 0xFFC]
 
 GOOD = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2)
@@ -68,7 +73,7 @@ async def test_register_reset_values(dut):
         got = await bench.read(address)
         bench.check(got == 0, f"counter {address:#05x} resets to {got:#x}")
     for index in range(16):
-        for address in (pcode(index), psoft(index), pstate(index), pext(index), perase(index)):
+        for address in (pcode(index), psoft(index), pstate(index), pext(index), perase(index), ptp(index)):
             got = await bench.read(address)
             bench.check(got == 0, f"profile register {address:#05x} resets to {got:#x}")
 
@@ -111,6 +116,9 @@ async def test_register_access(dut):
             await bench.write(perase(index), value)
             got = await bench.read(perase(index))
             bench.check(got == value & PERASE_MASK, f"PERASE {index}: wrote {value:#x}, read {got:#x}")
+            await bench.write(ptp(index), value)
+            got = await bench.read(ptp(index))
+            bench.check(got == value & PTP_MASK, f"PTP {index}: wrote {value:#x}, read {got:#x}")
 
     # EXT_BASE_LO bits [11:0] take a write without an error and read 0
     await bench.write(EXT_BASE_LO, 0x0000_0FFF)
@@ -155,6 +163,10 @@ async def test_register_access(dut):
     for strobe in (0x0, 0x1, 0x3, 0xE):
         await bench.write(perase(2), 0x3F00, expect_error=True, strobe=strobe)
     bench.check(await bench.read(perase(2)) == 0x0601, "PERASE changed by a partial write")
+    await bench.write(ptp(2), 0x5)
+    for strobe in (0x0, 0x1, 0x3, 0xE):
+        await bench.write(ptp(2), 0x2, expect_error=True, strobe=strobe)
+    bench.check(await bench.read(ptp(2)) == 0x5, "PTP changed by a partial write")
     bench.check(await bench.read(EXT_BASE_LO) == 0x1234_5000, "EXT_BASE_LO changed by a partial write")
 
     # paddr[1:0] are ignored
@@ -326,6 +338,18 @@ async def test_profile_compile_reject_rules(dut):
         (GOOD.with_(erase_en=1, erase_max=9, max_list=5), REJECT_LIST),
         (GOOD.with_(n=3, k=1, erase_en=1, erase_max=0), 0),
         (GOOD.with_(n=3, k=1, erase_en=1, erase_max=1), REJECT_ERASE_MAX),
+        # rule 9 last: TP_ETA up to 4, and up to N - ERASE_MAX with ERASE_EN, N without
+        (GOOD.with_(tp_eta=4), 0),
+        (GOOD.with_(tp_eta=5), REJECT_TP_ETA),
+        (GOOD.with_(tp_eta=7, erase_en=1, erase_max=6), REJECT_TP_ETA),
+        (GOOD.with_(n=3, k=1, tp_eta=3), 0),
+        (GOOD.with_(n=3, k=1, tp_eta=4), REJECT_TP_ETA),
+        (GOOD.with_(n=33, k=1, erase_en=1, erase_max=30, tp_eta=3), 0),
+        (GOOD.with_(n=33, k=1, erase_en=1, erase_max=30, tp_eta=4), REJECT_TP_ETA),
+        (GOOD.with_(n=33, k=1, erase_en=0, erase_max=30, tp_eta=4), 0),
+        (GOOD.with_(tp_eta=6, max_list=5), REJECT_LIST),
+        (GOOD.with_(tp_eta=6, erase_max=7), REJECT_ERASE_MAX),
+        (GOOD.with_(tp_eta=6, depth=0), REJECT_DEPTH),
     ]
     for number, (fields, reason) in enumerate(cases):
         index = number % 16
@@ -353,7 +377,8 @@ async def test_commit_while_busy(dut):
     await bench.write(pcode(2), GOOD.pcode)
     await bench.write(psoft(2), GOOD.psoft)
     await bench.write(pext(1), pext_value(1, 0x21))
-    bench.model.table.write(1, GOOD)
+    await bench.write(ptp(1), 3)
+    bench.model.table.write(1, GOOD.with_(tp_eta=3))
     await bench.write(PROFILE_COMMIT, 1)
     busy = await bench.read(PROFILE_COMMIT)
     status = await bench.read(STATUS)
@@ -366,6 +391,8 @@ async def test_commit_while_busy(dut):
     bench.check(await bench.read(pcode(1)) == GOOD.with_(k=30).pcode, "PCODE write during a compile lost")
     await bench.write(pext(1), pext_value(0, 0x5E))
     bench.check(await bench.read(pext(1)) == pext_value(0, 0x5E), "PEXT write during a compile lost")
+    await bench.write(ptp(1), 1)
+    bench.check(await bench.read(ptp(1)) == 1, "PTP write during a compile lost")
     still = await bench.read(pstate(1))
     bench.check(busy == 1 | 1 << 8, f"PROFILE_COMMIT reads {busy:#x} during the compile")
     bench.check(status & STATUS_COMPILE_BUSY, f"STATUS {status:#x} without COMPILE_BUSY during the compile")
@@ -381,6 +408,8 @@ async def test_commit_while_busy(dut):
     bench.check((entry["ext_en"], entry["beta"]) == (1, 0x21),
                 f"compiled EXT_EN {entry['ext_en']} BETA {entry['beta']:#x}, expected 1 and 0x21 from the commit")
     bench.check(await bench.read(pext(1)) == pext_value(0, 0x5E), "PEXT staging lost after the compile")
+    bench.check(entry["tp_eta"] == 3, f"compiled TP_ETA {entry['tp_eta']}, expected 3 from the commit")
+    bench.check(await bench.read(ptp(1)) == 1, "PTP staging lost after the compile")
     await bench.finish(stats=False, irq=False)
 
 
@@ -407,3 +436,76 @@ async def test_first_cycle_access_after_reset(dut):
     rdata, error, waits = await bench.apb(SCREEN_THR)
     bench.check(rdata == 0x33 and not error and waits == 0, f"read back {rdata:#x}, {waits} wait states")
     await bench.finish(stats=False, irq=False)
+
+
+# Test-pattern counters
+
+FALLBACK = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=1, max_list=0, tp_eta=2)
+
+
+def fallback_llrs(codeword, rng, wrong, magnitude=20, weak_bit=True):
+    """LLRs with ``wrong`` whole-symbol errors away from symbol 0 and, with ``weak_bit``, bit 3 of symbol 0
+    inverted at magnitude 1, so that the word is t + 1 errors away and one test pattern brings it back."""
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    llrs = channel.clean_llrs(codeword, magnitude)
+    positions = generator.choice(np.arange(1, len(codeword)), wrong, replace=False)
+    llrs = channel.plant_errors(llrs, codeword, positions, generator, magnitude=magnitude)
+    if weak_bit:
+        llrs[0][3] = 1 if llrs[0][3] < 0 else -1
+    return llrs
+
+
+@cocotb.test()
+async def test_fallback_counters_and_stat_clear(dut):
+    """Words of a MAX_LIST 0 profile with TP_ETA 2: released, refused by the screen and undecoded by the
+    fallback. Every TP counter is checked against the model, then cleared by STAT_CLEAR."""
+    bench = await start_bench(dut)
+    await standard_setup(bench, {6: FALLBACK}, screen=24)
+    rng = bench.rng
+    for _ in range(3):
+        codeword = encode(FALLBACK, random_message(rng, FALLBACK.k))
+        bench.send_beats(frame_beats([fallback_llrs(codeword, rng, 4)], profile=6, tag=len(bench.model.words)))
+    # two strong errors: corrected on the hard path, screened there and refused again by the fallback
+    codeword = encode(FALLBACK, random_message(rng, FALLBACK.k))
+    bench.send_beats(frame_beats([fallback_llrs(codeword, rng, 2, magnitude=28, weak_bit=False)], profile=6, tag=3))
+    # nine errors: no pattern of two flips comes within reach
+    codeword = encode(FALLBACK, random_message(rng, FALLBACK.k))
+    bench.send_beats(frame_beats([fallback_llrs(codeword, rng, 9, weak_bit=False)], profile=6, tag=4))
+    await bench.drain()
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+
+    words = bench.model.words
+    bench.check([w.outcome for w in words] == ["test-pattern"] * 5, f"model outcomes {[w.outcome for w in words]}")
+    bench.check(all(w.record.path == PATH_SOFT and w.record.tp_route == 2 for w in words),
+                "model: a word without path test-pattern")
+    bench.check([w.record.status for w in words[:3]] == [STATUS_OK] * 3, "stimulus: a fallback word not OK")
+    expected = {"TP_TAKEN": 5, "TP_OK": 3, "TP_SCREENED": 1, "TP_FAILED": 1, "TP_TURNED_AWAY": 0}
+    bench.check({name: bench.model.stats[name] for name in TP_STATISTICS} == expected,
+                f"model TP counters {bench.model.stats}")
+    for name in TP_STATISTICS:
+        value = await bench.read(STATISTICS[name])
+        bench.check(value == expected[name], f"{name} reads {value}, expected {expected[name]}")
+    escalated = await bench.read(STATISTICS["WORDS_ESCALATED"])
+    bench.check(escalated == 0, f"WORDS_ESCALATED reads {escalated} with no engine dispatch")
+
+    # the copy bank of take t holds the LLR sums of that word, bit b of position j in byte b
+    for take in range(1, 4):
+        array = bench.tp_copy_array(tp_copy_bank(take))
+        bench.check(len(array) == 256 and len(array[0]) == 65, f"copy bank of take {take}: {len(array)} words "
+                    f"of {len(array[0])} bits")
+        llrs = bench.model.words[take].llrs
+        for j in range(FALLBACK.n):
+            value = int(array[j].value) & ((1 << 64) - 1)
+            stored = [(value >> (8 * b) & 0xFF) - ((value >> (8 * b) & 0x80) << 1) for b in range(8)]
+            if stored != [int(v) for v in llrs[j]]:
+                bench.check(False, f"copy bank {tp_copy_bank(take)} position {j} holds {stored}, "
+                            f"word {take} has {list(llrs[j])}")
+                break
+
+    await bench.write(STAT_CLEAR, 1)
+    bench.model.stats = {name: 0 for name in bench.model.stats}
+    for name, address in STATISTICS.items():
+        value = await bench.read(address)
+        bench.check(value == 0, f"{name} reads {value} after STAT_CLEAR")
+    await bench.finish()

@@ -301,7 +301,9 @@ def test_record_fields_pack():
     value = record.pack()
     assert value >> 96 & 0xFF == 0xA5 and value >> 104 & 1 == 1
     assert records.reserved_bits(value) == 0
-    assert records.reserved_bits(1 << 105) == 1 << 105
+    # bits 105 to 111 hold TP_ROUTE and TP_FOUND, 112 up are reserved
+    assert records.reserved_bits(1 << 105) == 0
+    assert records.reserved_bits(1 << 112) == 1 << 112
     assert records.Record.unpack(record.to_bytes()) == record
 
 
