@@ -1,11 +1,11 @@
 // Pattern stage of the test-pattern decoder. We hold one word with its deltas
 // and hand patterns 0 to 2^eta - 1 in order to our own solver, each with the
 // hard syndromes plus the deltas of its set bits. A Chien stage takes a new
-// word only after its Forney pipeline has drained, which is longer than a
-// solve, so two Chien stages take the solver's results in turn, each writing
-// root indices and Forney values into two banks of its own. Each pattern
-// leaves toward the collector in load order as its roots in stream order, a
-// root once its value is known, or as one empty beat.
+// word only after its Forney pipeline has drained, which can take more than
+// two solves, so three Chien stages take the solver's results round robin,
+// each writing root indices and Forney values into two banks of its own.
+// Each pattern leaves toward the collector in load order as its roots in
+// stream order, a root once its value is known, or as one empty beat.
 module cbt_tp_patterns
   import cbt_pkg::*;
   import cbt_tp_pkg::*;
@@ -31,7 +31,8 @@ module cbt_tp_patterns
     output logic          patterns_collect_parity_error
 );
 
-  localparam int unsigned CHIENS = 2;
+  localparam int unsigned CHIENS = 3;
+  localparam int unsigned CHIEN_W = $clog2(CHIENS);
   localparam int unsigned BANKS = 2;
   localparam int unsigned SLOT_W = $clog2(NK_MAX);
   localparam int unsigned LIVE_DEPTH = CHIENS * BANKS;
@@ -39,7 +40,7 @@ module cbt_tp_patterns
 
   // A pattern in a bank that still owes its beats
   typedef struct packed {
-    logic                chien;
+    logic [CHIEN_W-1:0]  chien;
     logic                bank;
     logic [TP_PAT_W-1:0] pattern;
     logic                word_last;
@@ -87,7 +88,7 @@ module cbt_tp_patterns
   word_ctx_t                                              kes_chien_ctx;
 
   // Chien stages
-  logic                                                   chien_next_q;
+  logic          [     CHIEN_W-1:0]                       chien_next_q;
   logic                                                   chien_load;
   logic          [      CHIENS-1:0]                       kes_chien_offer;
   logic          [      CHIENS-1:0]                       chien_kes_ready;
@@ -104,7 +105,8 @@ module cbt_tp_patterns
   logic          [      CHIENS-1:0][      SLOT_W-1:0]     chien_patterns_value_slot;
   gf_t           [      CHIENS-1:0]                       chien_patterns_value;
   // Header fields that the beats do not carry. We restart a bank on the load
-  // itself, so only the bound assertions read the Chien stages' restarts.
+  // itself, so only the bound assertions read the Chien stages' restarts and
+  // contexts.
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [      CHIENS-1:0][ ERASE_CNT_W-1:0]     chien_patterns_erasures;
   syndromes_t    [      CHIENS-1:0]                       chien_patterns_syndromes;
@@ -137,7 +139,7 @@ module cbt_tp_patterns
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Beats
-  logic                                                   head_chien;
+  logic          [     CHIEN_W-1:0]                       head_chien;
   logic                                                   head_bank;
   logic          [        NK_W-1:0]                       head_count;
   logic                                                   head_empty;
@@ -303,14 +305,14 @@ module cbt_tp_patterns
   );
 
   // Turns of the Chien stages. The solver's result is offered to the stage
-  // whose turn it is and waits there even when the other stage is idle, so an
-  // offer is never withdrawn. That stage took the pattern before last and has
-  // had two solves to drain it.
+  // whose turn it is and waits there even when another stage is idle, so an
+  // offer is never withdrawn. That stage took the pattern three back and has
+  // had three solves to drain it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chien_next_q <= 1'b0;
+      chien_next_q <= '0;
     end else if (chien_load) begin
-      chien_next_q <= !chien_next_q;
+      chien_next_q <= (chien_next_q == CHIEN_W'(CHIENS - 1)) ? '0 : chien_next_q + 1'b1;
     end
   end
 
@@ -326,8 +328,8 @@ module cbt_tp_patterns
     logic release_bank;
     logic [BANKS-1:0] stale_done;
 
-    assign kes_chien_offer[chien] = kes_chien_valid && (chien_next_q == 1'(chien));
-    assign chien_stage_load       = chien_load && (chien_next_q == 1'(chien));
+    assign kes_chien_offer[chien] = kes_chien_valid && (chien_next_q == CHIEN_W'(chien));
+    assign chien_stage_load       = chien_load && (chien_next_q == CHIEN_W'(chien));
 
     // Headers are always taken at once
     cbt_chien u_chien (
@@ -438,7 +440,7 @@ module cbt_tp_patterns
     // register. A stale bank is free once its stage has written its last
     // value, and it waits a cycle when a live release of the same stage goes
     // out.
-    assign live_release  = live_pop && (live_head.chien == 1'(chien));
+    assign live_release  = live_pop && (live_head.chien == CHIEN_W'(chien));
     assign stale_done    = bank_busy_q[chien] & ~bank_live_q[chien] & bank_drained[chien];
     assign stale_release = (stale_done != '0);
     assign stale_bank    = !stale_done[0];
@@ -460,7 +462,7 @@ module cbt_tp_patterns
     end
   end
 
-  // Root and value writes of both stages
+  // Root and value writes of every stage
   always_ff @(posedge clk) begin
     for (int unsigned chien = 0; chien < CHIENS; chien++) begin
       if (chien_patterns_root_valid[chien]) begin

@@ -6,8 +6,9 @@ module cbt_tp_patterns_sva
   import cbt_pkg::*;
   import cbt_tp_pkg::*;
 #(
-    parameter int unsigned SLOT_W = 5,
-    parameter int unsigned CHIENS = 2
+    parameter  int unsigned SLOT_W  = 5,
+    parameter  int unsigned CHIENS  = 3,
+    localparam int unsigned CHIEN_W = $clog2(CHIENS)
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -38,6 +39,7 @@ module cbt_tp_patterns_sva
     input logic                      [CHIENS-1:0] chien_patterns_accepted,
     input logic            [CHIENS-1:0][NK_W-1:0] chien_patterns_count,
     input logic                      [CHIENS-1:0] chien_patterns_clear,
+    input word_ctx_t                 [CHIENS-1:0] chien_patterns_ctx,
     input logic                      [CHIENS-1:0] chien_patterns_root_valid,
     input logic                      [CHIENS-1:0] chien_patterns_root_bank,
     input logic          [CHIENS-1:0][SLOT_W-1:0] chien_patterns_root_slot,
@@ -54,12 +56,13 @@ module cbt_tp_patterns_sva
 
   localparam int unsigned BANKS = 2;
   localparam int unsigned SLOTS = CHIENS * BANKS;
-  // Live loads are kept in a ring of eight, twice the banks of both Chien
-  // stages, so that the difference of the two counters tells a full ring
-  // from an empty one
-  localparam int unsigned RING = 2 * SLOTS;
+  // Live loads are kept in a ring of at least twice the banks of every Chien
+  // stage, a power of two so that the counters wrap with it and their
+  // difference tells a full ring from an empty one
+  localparam int unsigned RING = 1 << $clog2(2 * SLOTS);
   localparam int unsigned RING_W = $clog2(RING);
   localparam int unsigned FED_W = TP_PAT_W + 1;
+  localparam int unsigned ELAPSED_W = 8;
 
   logic                                take;
   logic                                fire;
@@ -70,7 +73,9 @@ module cbt_tp_patterns_sva
 
   // Turns of the Chien stages
   logic                                turn_seen_q;
-  logic                                turn_last_q;
+  logic       [ CHIEN_W-1:0]           turn_last_q;
+  logic       [ CHIEN_W-1:0]           turn_next;
+  logic       [ CHIEN_W-1:0]           load_chien;
   logic       [  CHIENS-1:0]           loaded_q;
 
   // The word in feed, kept apart from the unit
@@ -99,16 +104,19 @@ module cbt_tp_patterns_sva
 
   // Live loads in order by stage and bank, and the patterns that have left
   logic                                restart;
-  logic                                restart_chien;
-  logic       [    RING-1:0]           ring_chien_q;
+  logic       [ CHIEN_W-1:0]           restart_chien;
+  logic       [ CHIEN_W-1:0]           ring_chien_q      [RING];
   logic       [    RING-1:0]           ring_bank_q;
   logic       [    RING_W:0]           pushed_q;
   logic       [    RING_W:0]           emitted_q;
   logic       [    RING_W:0]           in_flight;
-  logic                                beat_chien;
+  logic       [ CHIEN_W-1:0]           beat_chien;
   logic                                beat_bank;
   logic       [    NK_W-1:0]           slot_q;
   logic       [    NK_W-1:0]           beat_count;
+
+  // Cycles since each Chien stage's load
+  logic       [  CHIENS-1:0][ELAPSED_W-1:0] chien_elapsed_q;
 
   // Output stream
   logic                                word_open_q;
@@ -193,24 +201,54 @@ module cbt_tp_patterns_sva
     end
   end
 
-  // Turns. The stage of each load is the one that takes the offer.
+  // Turns. The stage of each load is the one that takes the offer, and the
+  // stages take the loads round robin from stage 0 after reset.
+  always_comb begin
+    load_chien    = '0;
+    restart_chien = '0;
+    for (int unsigned chien = 0; chien < CHIENS; chien++) begin
+      if (chien_loads[chien]) begin
+        load_chien = CHIEN_W'(chien);
+      end
+      if (chien_patterns_clear[chien]) begin
+        restart_chien = CHIEN_W'(chien);
+      end
+    end
+  end
+
+  assign turn_next = !turn_seen_q ? '0
+      : (turn_last_q == CHIEN_W'(CHIENS - 1)) ? '0 : turn_last_q + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn_seen_q <= 1'b0;
-      turn_last_q <= 1'b0;
+      turn_last_q <= '0;
       loaded_q    <= '0;
     end else begin
       loaded_q <= chien_loads;
       if (chien_loads != '0) begin
         turn_seen_q <= 1'b1;
-        turn_last_q <= chien_loads[1];
+        turn_last_q <= load_chien;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chien_elapsed_q <= '1;
+    end else begin
+      for (int unsigned chien = 0; chien < CHIENS; chien++) begin
+        if (chien_loads[chien]) begin
+          chien_elapsed_q[chien] <= ELAPSED_W'(1);
+        end else if (chien_elapsed_q[chien] != '1) begin
+          chien_elapsed_q[chien] <= chien_elapsed_q[chien] + 1'b1;
+        end
       end
     end
   end
 
   // Shadow banks, restarted by each stage's own restart
-  assign restart       = (chien_patterns_clear != '0);
-  assign restart_chien = chien_patterns_clear[1];
+  assign restart = (chien_patterns_clear != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -481,11 +519,30 @@ module cbt_tp_patterns_sva
                    |=> kes_chien_offer == $past(kes_chien_offer));
 
   a_turns :
-  assert property (disable iff (!rst_n) chien_load && turn_seen_q
-                   |-> chien_loads[turn_last_q] == 1'b0);
+  assert property (disable iff (!rst_n) chien_load |-> chien_loads == CHIENS'(1) << turn_next);
+
+  a_restart_one :
+  assert property (disable iff (!rst_n) $onehot0(chien_patterns_clear));
 
   a_restart_of_load :
   assert property (disable iff (!rst_n) chien_patterns_clear == loaded_q);
+
+  // Forney value of root s within ceil(n/8) + s + 40 cycles of the load: six
+  // set-up steps, the scan, at most s + 1 cycles of roots left to serialize
+  // and 33 of Forney pipeline. The stage is idle two cycles after its last
+  // value, and the pattern interval in the design document rests on this.
+  for (genvar chien = 0; chien < CHIENS; chien++) begin : g_value_time
+    logic [    POS_W-1:0] chien_n;
+    logic [ELAPSED_W-1:0] value_deadline;
+
+    assign chien_n        = chien_patterns_ctx[chien].hdr.prof.user.n;
+    assign value_deadline = ELAPSED_W'(chien_n[POS_W-1:3]) + ELAPSED_W'(chien_n[2:0] != '0)
+        + ELAPSED_W'(40) + ELAPSED_W'(chien_patterns_value_slot[chien]);
+
+    a_value_time :
+    assert property (disable iff (!rst_n) chien_patterns_value_valid[chien]
+                     |-> chien_elapsed_q[chien] <= value_deadline);
+  end
 
   // A bank goes back to its stage once only, and only after its last value
   for (genvar chien = 0; chien < CHIENS; chien++) begin : g_release
@@ -520,7 +577,7 @@ module cbt_tp_patterns_sva
   c_clear_in_chien :
   cover property (disable iff (!rst_n) clear && chien_kes_ready != '1 && in_flight != '0);
 
-  c_both_chiens_busy :
+  c_all_chiens_busy :
   cover property (chien_kes_ready == '0 && in_flight == (RING_W + 1)'(SLOTS));
 
   c_turn_waits :
@@ -561,6 +618,7 @@ bind cbt_tp_patterns cbt_tp_patterns_sva #(
     .chien_patterns_accepted      (chien_patterns_accepted),
     .chien_patterns_count         (chien_patterns_count),
     .chien_patterns_clear         (chien_patterns_clear),
+    .chien_patterns_ctx           (chien_patterns_ctx),
     .chien_patterns_root_valid    (chien_patterns_root_valid),
     .chien_patterns_root_bank     (chien_patterns_root_bank),
     .chien_patterns_root_slot     (chien_patterns_root_slot),

@@ -132,6 +132,30 @@ def between_word(rng, profile, eta, erasures=0, name="between"):
     return Word(profile, eta, sums, name=name)
 
 
+def late_roots_word(rng, profile, eta, errors, erasures=0, name="late roots"):
+    """Errors and erasures filling the last errors + erasures positions, the test positions
+    among the wrong ones with a weak bit whose flip leaves the symbol wrong, so every pattern
+    decodes with a root at each of those positions, all of them at the end of the scan."""
+    n = profile.n
+    sent = message_codeword(rng, profile)
+    symbols = list(sent)
+    magnitudes = [[rng.randint(16, 100) for _ in range(BITS)] for _ in range(n)]
+    late = list(range(n - errors - erasures, n))
+    rng.shuffle(late)
+    erased, wrong = late[:erasures], late[erasures:]
+    for j in wrong:
+        symbols[j] ^= rng.randint(1, 255)
+    for j in wrong[:eta]:
+        bit = rng.randrange(BITS)
+        while symbols[j] ^ (1 << bit) == sent[j]:
+            symbols[j] = sent[j] ^ rng.randint(1, 255)
+        magnitudes[j][bit] = rng.randint(1, 6)
+    sums = sums_of(symbols, magnitudes)
+    for j in erased:
+        sums[j] = [0] * BITS
+    return Word(profile, eta, sums, name=name, sent=sent)
+
+
 def random_small_word(rng, profile, eta, magnitude, erasures=0, name="random"):
     """Random sums of small magnitude: near many codewords of a high-rate code, with ties in M."""
     sums = [[rng.choice([-1, 1]) * rng.randint(1, magnitude) for _ in range(BITS)] for _ in range(profile.n)]
@@ -1070,3 +1094,43 @@ async def test_cycles_back_to_back(dut):
     dut._log.info(f"RS(255,223) eta 4, back to back: take intervals {intervals} (requirement "
                   f"{TAKE_INTERVAL_MAX} from the third on), take to offer {latency}")
     assert max(steady) <= TAKE_INTERVAL_MAX, f"take interval {max(steady)} cycles"
+
+
+@cocotb.test()
+async def test_cycles_late_roots(dut):
+    """The pattern stage's slowest case at RS(255,223) with eta 4: every pattern decodes with
+    16 roots in the last 16 positions, or with 28 roots (24 erasures and 4 errors) in the last
+    28. Take to selection within 1,200 cycles from an idle chain, and back to back a take at
+    least every 680 cycles once the chain is full."""
+    await start(dut)
+    rng = seeded("late")
+    wide = code(*RS255)
+    erasing = code(*RS255, erase_en=1, erase_max=30)
+    groups = (("16 roots", 16, [late_roots_word(rng, wide, 4, 16, name="16 late roots")
+                                for _ in range(scaled(14, 10))]),
+              ("28 roots", 28, [late_roots_word(rng, erasing, 4, 4, erasures=24, name="28 late roots")
+                                for _ in range(scaled(14, 10))]))
+    worst = 0
+    for title, roots, words in groups:
+        for word in words:
+            for outcome in word.result.patterns:
+                need(outcome.decoded and outcome.codeword == word.sent, f"{word.describe()} every pattern decodes")
+                indices = [j for j, _ in word.pattern_roots(outcome)]
+                need(len(indices) == roots and min(indices) >= wide.n - roots,
+                     f"{word.describe()} pattern {outcome.pattern} roots {indices}")
+        bench = Bench(dut, rng)
+        await bench.run(words[:2], serial=True)
+        latency = [word.offer - word.take for word in words[:2]]
+        await bench.run(words[2:])
+        stream = words[2:]
+        timeline(dut, words, f"late roots, {title}")
+        intervals = [later.take - earlier.take for earlier, later in zip(stream, stream[1:])]
+        steady = intervals[2:]
+        spans = [(word.last_beat - word.first_beat) / (1 << word.eta) for word in words]
+        dut._log.info(f"RS(255,223) eta 4, {title}: idle take to offer {latency} (requirement "
+                      f"{SELECTION_CYCLES_MAX}), back to back take intervals {intervals} (requirement "
+                      f"{TAKE_INTERVAL_MAX} from the third on), cycles per pattern first to last beat "
+                      f"{min(spans):.1f}..{max(spans):.1f}")
+        assert max(latency) <= SELECTION_CYCLES_MAX, f"{title}: take to selection {max(latency)} cycles"
+        worst = max(worst, max(steady))
+    assert worst <= TAKE_INTERVAL_MAX, f"take interval {worst} cycles"
