@@ -158,9 +158,9 @@ module cbt_tp
   logic         flushing;
   logic         clear_q;
   logic         clear_due;
-  logic         abort_restart;
-  logic         abort_held;
   logic         abort_valid;
+  logic         abort_show;
+  logic         abort_shown_q;
   logic         abort_fire;
   word_result_t abort_result;
 
@@ -199,16 +199,18 @@ module cbt_tp
   assign restart_bank_free = take_bank_free
       || (release_busy_q && (release_bank_q == take_bank_q));
 
+  // The load sees a request only in a cycle in which it can take it. A
+  // waiting request may be withdrawn by the scheduler at a flush or displaced
+  // by a restart, and the load expects an offer to hold until it is taken.
   assign take_restart = release_restart_valid && !flushing && !flush_abort && !clear_q;
-  assign load_valid = !flushing && !flush_abort && !clear_q
+  assign load_valid = load_ready && !flushing && !flush_abort && !clear_q
       && (release_restart_valid ? restart_bank_free : (sched_tp_start_valid && take_bank_free));
   assign load_req = release_restart_valid ? release_restart_req : sched_tp_start_req;
   assign take = load_valid && load_ready;
 
   assign tp_sched_start_ready = load_ready && !release_restart_valid && take_bank_free
       && !flushing && !flush_abort && !clear_q;
-  assign release_restart_ready = (take_restart && load_ready && restart_bank_free)
-      || (abort_restart && abort_fire);
+  assign release_restart_ready = take_restart && load_ready && restart_bank_free;
 
   // Bank owners
   // Words pass every stage in take order, so the collector's and the
@@ -336,29 +338,40 @@ module cbt_tp
     end
   end
 
-  assign clear_due = flushing && !clear_q && (held_count_q == '0) && !release_busy_q
-      && !release_restart_valid;
+  assign clear_due = flushing && !clear_q && (held_count_q == '0) && !release_busy_q;
 
-  // ABORTED results: a restart caught by the flush, then the held words
-  // oldest first. The release stage's own results go ahead of both.
-  assign abort_restart = flushing && release_restart_valid;
-  assign abort_held    = flushing && !release_restart_valid && (held_count_q != '0);
-  assign abort_valid   = abort_restart || abort_held;
+  // ABORTED results of the held words, oldest first
+  // The release stage's own result goes first. It never offers a restart
+  // while the flush is pending: flush_abort withdraws a waiting restart and
+  // aborts the word there, and no word enters the stage until the clear.
+  assign abort_valid = flushing && (held_count_q != '0);
   always_comb begin
-    abort_result = aborted_of(release_restart_req);
+    abort_result = '0;
     for (int unsigned bank = 0; bank < COPY_BANKS; bank++) begin
-      if (!abort_restart && (handoff_bank_q == COPY_BANK_W'(bank))) begin
-        abort_result = abort_result_q[bank];
-      end
+      if (handoff_bank_q == COPY_BANK_W'(bank)) abort_result = abort_result_q[bank];
     end
   end
-  assign abort_fire    = abort_valid && !release_done_valid && tp_sched_done_ready;
-  assign held_pop      = abort_held && abort_fire;
+
+  // An ABORTED result once offered stays until taken, even when the
+  // release stage's result arrives behind it.
+  assign abort_show = abort_valid && (!release_done_valid || abort_shown_q);
+  assign abort_fire = abort_show && tp_sched_done_ready;
+  assign held_pop   = abort_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_shown_q <= 1'b0;
+    end else if (clear_q) begin
+      abort_shown_q <= 1'b0;
+    end else begin
+      abort_shown_q <= abort_show && !tp_sched_done_ready;
+    end
+  end
 
   // Results
-  assign tp_sched_done_valid  = release_done_valid || abort_valid;
-  assign tp_sched_done_result = release_done_valid ? release_done_result : abort_result;
-  assign release_done_ready   = tp_sched_done_ready;
+  assign tp_sched_done_valid  = release_done_valid || abort_show;
+  assign tp_sched_done_result = abort_show ? abort_result : release_done_result;
+  assign release_done_ready   = tp_sched_done_ready && !abort_show;
 
   // Copy banks
   always_comb begin

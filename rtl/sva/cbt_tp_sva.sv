@@ -36,6 +36,7 @@ module cbt_tp_sva
     input logic                   release_take,
     input logic                   release_leave,
     input logic                   clear_q,
+    input logic                   flushing,
     input logic [COPY_BANK_W-1:0] take_bank_q,
     input logic [COPY_BANK_W-1:0] release_bank_q,
     input logic                   release_busy_q,
@@ -55,7 +56,7 @@ module cbt_tp_sva
     int unsigned solver;
     int unsigned scan;
     solver = n - k + 4;
-    scan  = (n + 15) / 16 + 28;
+    scan  = (n + 15) / 16 + 20;
     return (solver > scan) ? solver : scan;
   endfunction
 
@@ -84,6 +85,13 @@ module cbt_tp_sva
   logic [COPY_BANK_W-1:0] bound_tail_q;
   logic [WORDS_W-1:0] bound_count_q;
   logic [ELAPSED_W-1:0] limit_now;
+  logic [ELAPSED_W-1:0] bound_own;
+  logic [ELAPSED_W-1:0] interval_own;
+  logic [ELAPSED_W-1:0] bound_most;
+  logic [ELAPSED_W-1:0] interval_most;
+  logic [ELAPSED_W-1:0] bound_of_q    [COPY_BANKS];
+  logic [ELAPSED_W-1:0] interval_of_q [COPY_BANKS];
+  logic [ COPY_BANKS-1:0] ahead;
 
   logic [7:0] outstanding_q;
   logic [1:0] holders_q [COPY_BANKS];
@@ -110,9 +118,14 @@ module cbt_tp_sva
   assert property (tp_sched_done_valid && !tp_sched_done_ready
                    |=> tp_sched_done_valid && $stable(tp_sched_done_result));
 
+  // flush_abort withdraws a waiting restart, whose word then completes
+  // ABORTED in the release stage
   a_restart_stable :
   assert property (release_restart_valid && !release_restart_ready
-                   |=> release_restart_valid);
+                   |=> release_restart_valid || flush_abort);
+
+  a_no_restart_in_flush :
+  assert property (flushing || clear_q |-> !release_restart_valid);
 
   a_restart_first :
   assert property (release_restart_valid |-> !tp_sched_start_ready);
@@ -134,7 +147,7 @@ module cbt_tp_sva
 
   // Nothing taken during a flush, and the clear only with nothing held
   a_no_take_in_flush :
-  assert property (flush_abort |-> !take && !sched_take);
+  assert property (flush_abort || flushing || clear_q |-> !take && !sched_take);
 
   a_clear_empty :
   assert property (clear_q |-> held_count_q == '0 && !release_busy_q);
@@ -194,15 +207,41 @@ module cbt_tp_sva
   // Selection bound
   // One counter per word from its take to the collector's offer, which
   // counts no cycle in which the output holds the release stream or a result.
-  // The words ahead are those taken earlier and still inside the decoder.
-  assign offer_start = collect_release_valid && !offer_seen_q;
-  assign words_ahead = held_count_q + WORDS_W'(release_busy_q);
-  assign limit_now = ELAPSED_W'(selection_bound(int'(load_req.esc.ctx.hdr.prof.user.n),
+  // The words ahead are those taken earlier and not yet out of the release
+  // stage, found by the banks they hold. A restart leaves the release stage
+  // in the cycle of its own take, so its old bank is not ahead of it. With
+  // words of several profiles in flight, B and I are the largest of the word
+  // and the words ahead, since a small word waits for the large one before it.
+  assign bound_own = ELAPSED_W'(selection_bound(int'(load_req.esc.ctx.hdr.prof.user.n),
                                                 int'(load_req.esc.ctx.hdr.prof.user.k),
-                                                int'(load_req.eta))
-      + int'(words_ahead) * take_interval(int'(load_req.esc.ctx.hdr.prof.user.n),
-                                           int'(load_req.esc.ctx.hdr.prof.user.k),
-                                           int'(load_req.eta)));
+                                                int'(load_req.eta)));
+  assign interval_own = ELAPSED_W'(take_interval(int'(load_req.esc.ctx.hdr.prof.user.n),
+                                                 int'(load_req.esc.ctx.hdr.prof.user.k),
+                                                 int'(load_req.eta)));
+
+  always_comb begin
+    bound_most    = bound_own;
+    interval_most = interval_own;
+    for (int unsigned bank = 0; bank < COPY_BANKS; bank++) begin
+      ahead[bank] = (holders_q[bank] != '0)
+          && !(release_leave && (release_bank_q == COPY_BANK_W'(bank)));
+      if (ahead[bank] && (bound_of_q[bank] > bound_most)) bound_most = bound_of_q[bank];
+      if (ahead[bank] && (interval_of_q[bank] > interval_most)) interval_most = interval_of_q[bank];
+    end
+  end
+
+  assign offer_start = collect_release_valid && !offer_seen_q;
+  assign words_ahead = WORDS_W'($countones(ahead));
+  assign limit_now = bound_most + ELAPSED_W'(words_ahead) * interval_most;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned bank = 0; bank < COPY_BANKS; bank++) begin
+      if (take && (take_bank_q == COPY_BANK_W'(bank))) begin
+        bound_of_q[bank]    <= bound_own;
+        interval_of_q[bank] <= interval_own;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +258,7 @@ module cbt_tp_sva
       bound_head_q  <= '0;
       bound_tail_q  <= '0;
       bound_count_q <= '0;
-    end else if (clear_q || flush_abort) begin
+    end else if (clear_q || flushing) begin
       bound_head_q  <= '0;
       bound_tail_q  <= '0;
       bound_count_q <= '0;
@@ -242,11 +281,13 @@ module cbt_tp_sva
     end
   end
 
+  // The flush drops every word that has not reached the release stage, from
+  // its first cycle to the clear
   a_offer_has_word :
-  assert property (offer_start && !flush_abort && !clear_q |-> bound_count_q != '0);
+  assert property (offer_start && !flushing && !clear_q |-> bound_count_q != '0);
 
   a_selection_bound :
-  assert property (bound_count_q != '0 && !flush_abort
+  assert property (bound_count_q != '0 && !flushing
                    |-> elapsed_q[bound_head_q] <= limit_q[bound_head_q]);
 
   // Coverage
@@ -288,6 +329,7 @@ bind cbt_tp cbt_tp_sva #(
     .release_take         (release_take),
     .release_leave        (release_leave),
     .clear_q              (clear_q),
+    .flushing             (flushing),
     .take_bank_q          (take_bank_q),
     .release_bank_q       (release_bank_q),
     .release_busy_q       (release_busy_q),

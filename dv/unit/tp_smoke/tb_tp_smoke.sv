@@ -79,7 +79,9 @@ module tb_tp_smoke
     output logic                        take,
     output logic                        offer,
     output logic                        handoff,
-    output logic                        stage_clear
+    output logic                        stage_clear,
+    output logic                        restart_valid,
+    output logic                        restart_ready
 );
 
   tp_req_t       req;
@@ -160,6 +162,8 @@ module tb_tp_smoke
   assign offer       = u_tp.collect_release_valid;
   assign handoff     = u_tp.release_take;
   assign stage_clear = u_tp.clear_q;
+  assign restart_valid = u_tp.release_restart_valid;
+  assign restart_ready = u_tp.release_restart_ready;
 
   cbt_tp u_tp (
       .clk                   (clk),

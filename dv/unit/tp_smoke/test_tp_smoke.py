@@ -1,5 +1,6 @@
-"""Smoke tests of cbt_tp: two words through the whole fallback against the model, a flush
-with words in every stage, and the cycles from take to selection."""
+"""Smoke tests of cbt_tp: two words through the whole fallback against the model, flushes
+with words in every stage (a long one, one with a restart waiting at the load, and one of
+a single cycle), and the cycles from take to selection."""
 
 from collections import deque
 from dataclasses import dataclass, field
@@ -112,6 +113,9 @@ class Bench:
         self.dma_rate = 1.0
         self.done_rate = 1.0
         self.flush = False
+        self.take_cycles = []
+        self.flush_cycles = []
+        self.restart_waits = 0
 
     def store(self, word):
         word.slot = self.next_slot
@@ -168,8 +172,14 @@ class Bench:
             self.queue.popleft()
             presented.take.append(self.cycle)
             self.offers.append(presented)
-        if int(dut.take.value) and self.flush:
-            self.flush_takes += 1
+        if int(dut.take.value):
+            self.take_cycles.append(self.cycle)
+            if self.flush:
+                self.flush_takes += 1
+        if self.flush:
+            self.flush_cycles.append(self.cycle)
+        if int(dut.restart_valid.value) and not int(dut.restart_ready.value):
+            self.restart_waits += 1
         # A word's offer starts when the collector's valid rises, or stays high
         # after the word before was handed on
         offer = bool(int(dut.offer.value))
@@ -386,6 +396,129 @@ async def test_flush(dut):
     problems += check_released(after)
     if not copy_bank(dut, 0, after):
         problems.append("the word after the flush is not in bank 0")
+    for line in problems:
+        dut._log.error(line)
+    assert not problems, f"{len(problems)} problems"
+
+
+def check_aborted(word, bytes_sent=False):
+    """One ABORTED result with the request's fields and no pulse, and either every byte of
+    a stream begun before the flush or none at all."""
+    if len(word.results) != 1:
+        return [f"{word.describe()}: {len(word.results)} results"]
+    problems = []
+    result = word.results[0]
+    expected = dict(status=STATUS_ABORTED, path=PATH_SOFT, route=word.route, found=0, ret_slot=word.slot,
+                    flags=word.flags, corrected=0, list_size=word.list_size, passes=word.passes,
+                    erasures=len(word.model.erased), erase_limit=0, pulses=(0, 0, 0))
+    for key, value in expected.items():
+        if result[key] != value:
+            problems.append(f"{word.describe()}: result {key} {result[key]}, expected {value}")
+    data = [byte for byte, _, _ in word.data]
+    if bytes_sent and data != list(word.model.slot):
+        problems.append(f"{word.describe()}: {len(data)} bytes of a stream begun before the flush")
+    if not bytes_sent and (word.data or word.ext):
+        problems.append(f"{word.describe()}: {len(word.data)} bytes from a word aborted before its stream")
+    return problems
+
+
+def check_after_flush(bench, after):
+    """One clear, no take from the first flush cycle to the clear, and the next word taken
+    after the clear decodes from bank 0."""
+    problems = []
+    if len(bench.clears) != 1:
+        return [f"{len(bench.clears)} clears"]
+    early = [cycle for cycle in bench.take_cycles if bench.flush_cycles[0] <= cycle <= bench.clears[0]]
+    if early:
+        problems.append(f"takes in cycles {early}, between the flush in cycle {bench.flush_cycles[0]} "
+                        f"and the clear in cycle {bench.clears[0]}")
+    if len(after.take) != 1 or after.take[0] <= bench.clears[0]:
+        problems.append("the word after the flush was taken before the clear")
+    problems += check_released(after)
+    if not copy_bank(bench.dut, 0, after):
+        problems.append("the word after the flush is not in bank 0")
+    return problems
+
+
+@cocotb.test()
+async def test_flush_restart_waiting(dut):
+    """A word with a retention parity error reaches its restart while the load still reads
+    the RS(255,223) word taken behind it, so the restart waits. flush_abort rises then: the
+    restart is withdrawn and its word completes ABORTED with the request's flags (retried
+    not set), the word in the load completes ABORTED, and a word after the flush decodes."""
+    await start(dut)
+    rng = seeded("flush restart")
+    small = code(*RS40)
+    first = planted(rng, small, 1, repair=1, whole=3, name="parity error", route=ROUTE_ENGINE,
+                    list_size=3, passes=2)
+    behind = planted(rng, code(*RS255), 4, repair=1, whole=16, name="in the load", route=ROUTE_BYPASS)
+    after = planted(rng, small, 2, repair=1, whole=4, name="after the flush")
+    need(after.model.status == STATUS_OK, "the word after the flush decodes")
+
+    bench = Bench(dut, rng)
+    bench.done_rate = 0.5
+    bench.send(first, behind)
+    dut.ret_bad[first.slot * 256 + rng.randrange(small.n)].value = 1
+    await bench.run_until(lambda: bench.restart_waits >= 3, 2000, "a restart waiting at the load")
+    bench.flush = True
+    await bench.run_until(lambda: first.results and behind.results and bench.clears, 2000,
+                          "the aborted results and the clear")
+    for _ in range(5):
+        await bench.step()
+    bench.flush = False
+    await run_words(bench, [after], 4000)
+
+    problems = check_aborted(first) + check_aborted(behind) + check_after_flush(bench, after)
+    if len(first.take) != 1:
+        problems.append(f"the restarted word was taken {len(first.take)} times")
+    for line in problems:
+        dut._log.error(line)
+    assert not problems, f"{len(problems)} problems"
+
+
+@cocotb.test()
+async def test_short_flush(dut):
+    """flush_abort high for one cycle while the first of three RS(255,223) words has its
+    stream held by the data sink and the two behind it are in the load and the patterns,
+    much shorter than the drain. The flush stays pending until the clear: the first word
+    sends all its bytes and completes ABORTED, the two behind complete ABORTED oldest
+    first under done back-pressure, and a request offered in the flush cycle is taken only
+    after the clear and decodes."""
+    await start(dut)
+    rng = seeded("short flush")
+    profile = code(*RS255)
+    words = [planted(rng, profile, 4, repair=1, whole=16, name=f"word {number}", flags=flags)
+             for number, flags in enumerate((0x02, 0x41, 0x00))]
+    after = planted(rng, profile, 4, repair=1, whole=16, name="offered in the flush")
+    need(all(word.model.status == STATUS_OK for word in words + [after]), "the words decode")
+
+    bench = Bench(dut, rng)
+    bench.send(*words)
+    bench.dma_rate = 0.0
+    await bench.run_until(lambda: int(dut.dma_valid.value) == 1 and len(words[2].take) == 1, 4000,
+                          "the first stream and the third take")
+    bench.dma_rate = 1.0
+    await bench.run_until(lambda: words[0].data, 10, "the first byte")
+    bench.dma_rate = 0.0
+
+    bench.flush = True
+    bench.send(after)
+    await bench.step()
+    bench.flush = False
+    for _ in range(60):
+        await bench.step()
+    bench.dma_rate = 0.5
+    bench.done_rate = 0.5
+    await bench.run_until(lambda: all(word.results for word in words) and after.results, 6000,
+                          "the aborted results and the word after the flush")
+
+    problems = check_aborted(words[0], bytes_sent=True) + check_aborted(words[1]) + check_aborted(words[2])
+    problems += check_after_flush(bench, after)
+    if all(len(word.results) == 1 for word in words[1:]):
+        if not words[1].results[0]["cycle"] < words[2].results[0]["cycle"]:
+            problems.append("the held words did not complete oldest first")
+    if bench.clears and words[0].results and bench.clears[0] < words[0].results[0]["cycle"]:
+        problems.append("the clear came before the streaming word completed")
     for line in problems:
         dut._log.error(line)
     assert not problems, f"{len(problems)} problems"
