@@ -62,12 +62,20 @@ Units
        ``cbt_irq``
      - systematic LFSR encoder, APB block with the profile table, counters and
        interrupts
+   * - 13 test-pattern decoder
+     - ``cbt_tp``, ``cbt_tp_load``, ``cbt_tp_delta``, ``cbt_tp_patterns``,
+       ``cbt_tp_collect``, ``cbt_tp_release``
+     - Chase fallback for words that the engines cannot take or give up on,
+       with its own copy of the word, solver and Chien search
 
 Units 5 to 9 form ``cbt_soft_engine``, which ``cbt_top`` instantiates twice
-behind the escalation scheduler ``cbt_esc_sched`` (unit 10). The engine is
+behind the escalation scheduler ``cbt_esc_sched`` (unit 10), with the
+test-pattern decoder beside them. The retention store has four readers (the
+correction retry, the two engines and the fallback), and the output DMA has
+four sources in the same order. The engine is
 described in ``soft_engine.rst``. The shared pieces are ``cbt_pkg`` (widths, structs, enums),
-``cbt_extrinsic`` (the extrinsic datapath, placed in the correction stream
-and in each engine), ``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
+``cbt_extrinsic`` (the extrinsic datapath, placed in the correction stream,
+in each engine and in the test-pattern decoder), ``cbt_gf_pkg`` and ``cbt_gf_mul`` (a multiplier that takes the field's
 reduction constants as an input, because the field polynomial is chosen per
 profile), ``cbt_gf_inv`` (an 11-stage pipelined inverter), the RAM wrappers
 ``cbt_ram_sp`` and ``cbt_ram_1r1w``, ``cbt_fifo``, ``cbt_reg_slice`` and
@@ -235,8 +243,11 @@ for dual ports.
        order
    * - retention store
      - ``cbt_retention``
-     - 16 slots x 256 x 64 bits, one single-port RAM per slot
+     - 22 slots x 256 x 64 bits, one single-port RAM per slot
+       (``u_retention.g_bank[s].u_ram.mem`` under ``cbt_top``, parity in
+       bit 64)
      - written at entry, read by the correction retry and later the engines
+       and the fallback
    * - combining slots
      - ``cbt_combine``
      - 4 slots x 4 sub-banks x 256 x 130 bits (two symbols per word)
@@ -250,6 +261,13 @@ for dual ports.
      - ``cbt_dma_pack``
      - 1R1W
      - whole words of message bytes in production order
+   * - test-pattern copy
+     - ``cbt_tp``
+     - 4 banks x 256 x 64 bits, one single-port RAM per bank
+       (``u_tp.g_copy[b].u_ram.mem`` under ``cbt_top``, parity in bit 64)
+     - bank t mod 4 written by the load for the t-th take since reset or
+       the last flush, then read by the collector and the release stage of
+       that word
 
 The profile table, the reorder buffer entries and the small queues are flops.
 
@@ -624,8 +642,9 @@ Extrinsic output
 
 A profile with EXT_EN set gets, for every word, an extrinsic slot of eight
 signed bytes per symbol next to its data slot (``interface.rst``, Extrinsic
-output). Three sources produce it: the correction stream for every word of
-such a profile, and each engine for a word it releases OK. Each source holds
+output). Four sources produce it: the correction stream for every word of
+such a profile, and each engine and the test-pattern decoder for a word it
+releases OK. Each source holds
 one ``cbt_extrinsic`` datapath, because the correction stream needs one
 every cycle at line rate and an engine release would otherwise stall it. The
 output DMA queues the symbols in chunks of 16 and writes each chunk as one
@@ -636,9 +655,11 @@ Extrinsic datapath
 ~~~~~~~~~~~~~~~~~~
 
 ``cbt_extrinsic`` turns one symbol position of a word into its eight
-extrinsic bytes per cycle. It is placed three times: behind the correction
-stream, where the candidate set is the word the stream sends, and in each
-soft engine, with the released word and up to four kept candidates. For
+extrinsic bytes per cycle. It is placed four times: behind the correction
+stream, where the candidate set is the word the stream sends, in each soft
+engine, with the released word and up to four kept candidates, and in the
+test-pattern decoder's release stage, with the winner and up to four other
+codewords. For
 position j it takes the eight LLR sums, symbol j of each of five candidate
 slots with a valid bit and the slot's metric M, the index of the released
 word d and the profile's BETA. A tag of ``TAG_BITS`` bits travels with the
@@ -760,16 +781,17 @@ passes, so one flag per output is enough. A word whose lasts are already taken
 sees no delay. At full load the hold ends a few cycles after the last symbol.
 
 The ``esc_enable`` input is gone. A word that is not final escalates when its
-profile's MAX_LIST is not 0.
+profile's MAX_LIST or TP_ETA is not 0.
 
 Output queues and issue order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every output source has an extrinsic queue beside its data queue
 (``cbt_ext_pack``). It pairs the source's symbols into 16-byte beats, symbol
-2i in the low half, and writes them into 16 chunk slots of 8 beats each. A
+2i in the low half, and writes them into chunk slots of 8 beats each, 16 for
+an engine or the fallback and 32 for the correction stream. A
 chunk ends after its sixteenth symbol or at the word's last symbol, and then
-takes a ticket. Tickets are handed out across the three sources in the order
+takes a ticket. Tickets are handed out across the four sources in the order
 the chunks finish, the same way data words get theirs, and ``cbt_ext_queue``
 holds the chunk with the next ticket as the extrinsic head. Each chunk goes
 out as one INCR burst at ``EXT_BASE + 2048 (s mod N) + 128 c``, through the
@@ -788,16 +810,31 @@ most six of the eight outstanding bursts, so a data burst and a record can
 always be issued.
 
 Sizing. At RS(255,223) with extrinsic on every word, the correction stream
-produces 128 extrinsic beats, 14 data beats and a record every 255 cycles. An
-engine releasing a word at the same time adds 142 beats, about 111% of the
-W channel for that time. The 16 chunks per source hold that backlog, and
-``make test SUITE=rob_ext TESTS=test_ext_line_rate`` measured no stall of source
-0 in 40,799 cycles, with at most 6 bursts outstanding at a response latency
-of 20 cycles.
+produces 128 extrinsic beats, 14 data beats and a record every 255 cycles.
+The case we size for is both engines and the fallback releasing a word in
+the same cycle, which adds 3 x 142 beats over those 255 cycles, more than
+twice what the W channel carries. A chunk is issued only once it is complete
+in its queue, so the W channel never waits for a source, and the backlog has
+to sit in the queues. A soft source holds its whole word in its 16 slots.
+The correction stream's chunks take their tickets among the soft chunks and
+leave in that order, so its queue keeps filling until the soft chunks are
+gone. That is why it has 32 slots. In ``make test SUITE=rob
+TESTS=test_ext_three_soft_at_once`` (three such releases in 96 words,
+responses 20 cycles late) no source stalled, the correction stream's queue
+held at most 22 chunks and each soft queue at most 10, and at most 7 bursts
+were outstanding. With one engine releasing beside the line-rate stream,
+``make test SUITE=rob_ext TESTS=test_ext_line_rate`` measured no stall of
+source 0 in 40,799 cycles, with at most 6 bursts outstanding.
 
-Each queue is 128 x 129 bits with parity, which maps to three 128 x 64
-register files under ``CBT_SRAM_MACROS``. A parity error in it poisons the
-burst, and the word completes FAILED with the poisoned flag. A non-OKAY
+Tickets are compared for equality only, so a ticket counter needs one bit
+more than the slots it can have waiting: 8 bits for the 80 chunk slots and 5
+bits for the 16 data words (4 per source).
+
+A soft source's queue is 128 x 129 bits with parity, which maps to three
+128 x 64 register files under ``CBT_SRAM_MACROS``, and the correction
+stream's queue of 256 x 129 bits maps to six, 15 in all. A parity error in
+a queue poisons the burst, and the word completes FAILED with the poisoned
+flag. A non-OKAY
 response to an extrinsic burst sets the bus error, as for data.
 
 The reorder buffer counts a word's outstanding writes in one 6-bit counter
@@ -826,6 +863,12 @@ from staging like PSOFT. The unit grows by 316 flops: 128 in staging, 128 in
 the compiled table, 8 in the compiler's snapshot and 52 for the base
 (``make pnr-synth UNIT=cbt_regs``, 12,958 to 13,274 flops, no endpoint below
 the 312 ps margin).
+
+``PTP`` p, word 5 of the block at 0x414 + 0x20 p, holds TP_ETA in bits
+[2:0] and reaches staging and the compiled entry the same way. The compiler
+registers N - ERASE_MAX (or N without ERASE_EN) in its check cycle and tests
+rule 9 after rule 8 in the walk's last cycle, so the compile keeps its
+258 + (n - k) cycles (``make test SUITE=regs``, ``test_ptp_commit``).
 
 The soft engine's release of the extrinsic output is described in
 ``soft_engine.rst`` (Selection and release).
@@ -868,8 +911,9 @@ The three counters ``ERASED_SYMBOLS`` (0x0D4), ``WORDS_ERASED`` (0x0D8) and
 ``WORDS_ERASE_LIMIT`` (0x0DC) follow ``ENC_INVALID`` in ``cbt_stats``. They
 count the ``erased_symbol``, ``word_erased`` and ``word_erase_limit`` pulses
 of the statistics events, which word entry raises, and are split into 16-bit
-halves like the others. The statistics window now decodes 24 words, so 0x0E0
-to 0x0FC answer with ``pslverr``.
+halves like the others. The five counters of the test-pattern fallback
+follow at 0x0E0 to 0x0F0, so the statistics window decodes 29 words and
+0x0F4 to 0x0FC answer with ``pslverr``.
 
 The reorder buffer takes the erasure count f and the ERASE_LIMIT flag from
 the word's final result, 9 more bits per entry. The record shows both only
@@ -1024,8 +1068,8 @@ instances of its own.
        and the four positions in parallel
    * - ``cbt_tp_patterns``
      - the pattern counter, the syndromes S + the sum of D_t over the set
-       bits of p, and the hand-off to its own ``cbt_kes`` instance and two
-       ``cbt_chien`` instances that take the patterns in turn
+       bits of p, and the hand-off to its own ``cbt_kes`` instance and three
+       ``cbt_chien`` instances that take the patterns round robin
    * - ``cbt_tp_collect``
      - takes each pattern's roots and values in stream order, merges in
        the flips at the test positions, and writes the pattern's
@@ -1035,9 +1079,10 @@ instances of its own.
        codewords found before, and keeps the best five distinct codewords
        in five list buffers
    * - ``cbt_tp_release``
-     - the screen on the winner, the release check, and the release stream:
-       for each j < n it merges the five list buffers into the symbols of
-       the five candidates, sends the k message bytes, recomputes the n - k
+     - copies the lists of C into its own buffers during the release check,
+       runs the screen on the winner and the restart rule, then the release
+       stream: for each j < n it merges the lists into the symbols of the
+       five candidates, sends the k message bytes, recomputes the n - k
        syndromes of d by Horner's rule, and feeds its own
        ``cbt_extrinsic`` instance on an extrinsic profile
 
@@ -1102,8 +1147,8 @@ Patterns and collection
 ``delta_patterns_ready``, ``delta_patterns_req``, ``delta_patterns_word``,
 ``delta_patterns_deltas`` and ``delta_patterns_parity_error``, the load's
 flag passed on) and runs patterns 0 to 2^eta - 1 in order through its own
-``cbt_kes`` (with erasures) and two ``cbt_chien`` instances that take the
-patterns in turn. The solver of pattern p + 1 runs while the Chien search and
+``cbt_kes`` (with erasures) and three ``cbt_chien`` instances that take the
+patterns round robin. The solver of pattern p + 1 runs while the Chien search and
 the root stream of pattern p go on. Each Chien instance has two root banks of
 32 entries (stream index and Forney value) like the correction stream, the
 module writes each root's index and value as the Chien stage gives them, and
@@ -1153,34 +1198,240 @@ the lists of that bank with ``release_collect_rd_en``,
 ``release_collect_done``. The collector takes a new word only while it has a
 free bank.
 
+Release
+~~~~~~~
+
+``cbt_tp_release`` holds one word at a time. It takes the collector's offer
+when it is idle, and from then on it works in three steps: the release
+check, the decision and the release stream. The result then waits in an
+output register for ``release_done_ready``, so the stage can take the next
+selection while the scheduler has not yet taken the last result.
+
+The release check copies the difference lists of C into five list buffers
+of 36 entries of its own, one entry per cycle on ``release_collect_rd_*``,
+the winner's list first. Without EXT_EN only the winner's list is copied,
+because the stream needs no other. Beside the list reads, and two cycles
+behind them, the check reads the word's copy at stream indices 0 to n - 1 on
+``release_copy_rd_*``. The winner's entry i names a stream index of i or
+more, so its entry for position j is always in the buffer when the check
+reads position j. The check merges the winner's list into those reads and
+runs the screen from the sums as read: a position counts when d differs
+there and it is not erased (ERASE_EN and all eight sums 0), and the word is
+refused when at least one position counts and every one of them has all
+eight ``|lambda(j, b)|`` at or above ``screen_thr``, which is the same as
+r(j) >= ``screen_thr``. The check keeps the parity flags of its copy reads
+and uses none of their data for the stream.
+
+``release_collect_done`` pulses in the cycle after the last list entry has
+arrived, or when the word leaves the check early for a flush, so the
+collector gets its bank back about as many cycles after the take as there
+are entries to copy, plus two. For the RS(255,223) words of the unit bench
+with 17 entries that is 19 cycles.
+
+The decision takes one cycle and goes in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - action
+   * - ``select.parity_error`` or a parity error in the check, request
+       without retried
+     - restart on ``release_restart_*`` with the retried flag set, no result
+   * - the same, request with retried
+     - stream the k hard decisions, FAILED, poisoned and retried, TP_FOUND 0
+   * - TP_FOUND 0
+     - stream the k hard decisions, FAILED
+   * - the screen refuses the winner
+     - stream the k hard decisions, FAILED, screened
+   * - otherwise
+     - release d: n positions, k bytes, the recheck and, with EXT_EN, n
+       extrinsic symbols
+
+The release stream reads the copy once more, one position per cycle. For a
+release it keeps one pointer per candidate into its list buffers, and a
+candidate's difference at position j is the entry under its pointer when
+that entry names j, in which case the pointer moves on. No buffer is ever
+searched. In the cycle the copy answers, h(j) comes from the sign bits, the
+symbols of C are h(j) XOR their differences, d(j) goes into a four-entry
+byte FIFO for ``release_dma_*`` when j < k, and on an extrinsic word the
+sums and the five symbols go into a four-entry FIFO in front of the
+``cbt_extrinsic`` instance (best index 0, the metrics of the selection,
+BETA of the snapshot). The same cycle folds d(j) into the syndrome lanes,
+S_i <- S_i alpha^(FCR+i) + d(j), one multiplier per lane as in the
+correction stream. A position is read only when both FIFOs have room for
+it and the read in flight, so either output can stall at any time without
+losing or repeating a symbol. The word ends when the last position has
+been fetched and both streams have sent their last beat.
+
+A released word completes OK when every recomputed syndrome is 0, with
+CORRECTED equal to the winner's list length, which is the number of
+positions where d differs from h. A nonzero syndrome makes it FAILED
+without the screened flag. A parity error on a stream read makes the word
+FAILED and poisoned, not retried, with TP_FOUND 0, and the stream still
+runs to its end on the data as read. Every result carries the request's
+flags except timeout, with the stage's screened, retried and poisoned
+added.
+
+While ``flush_abort`` is high a word in the check, the decision or waiting
+on its restart completes ABORTED at once, and the restart is withdrawn. A
+word that has started its stream finishes it and then completes ABORTED.
+An aborted result has TP_FOUND 0, CORRECTED 0 and only the request's flags,
+and it pulses none of ``word_ok``, ``word_screened`` and ``word_failed``.
+``parity_errors`` counts the copy reads of both the check and the stream
+that answer with a parity error, at most one per cycle.
+
+Without back-pressure the stage holds a word for 2n + 10 cycles from the
+take to its result without the extrinsic output and 2n + 13 with it, as
+long as the lists hold fewer entries than n. Otherwise the list copy sets
+the length of the check, at most 5 x 36 = 180 entries and a few cycles more,
+a case that the bench does not time.
+The unit bench (``make test SUITE=tp_release``, test ``test_timing_rs255``)
+measures 523 cycles at RS(255,223) with EXT_EN, below the 680 cycles
+between takes that the fallback must keep.
+
 Timing
 ~~~~~~
 
-At RS(255,223) with eta 4 the load takes 255 cycles plus a few, the deltas
-about 40, the 16 patterns about 16 x 36 = 576 through the solver and the
-Chien search, and the last pattern's roots drain in about 40 more, so
-selection comes about 920 cycles after the take, inside the 1,200 of the
-specification. The load of the next word and the release stream of the
-previous one (n cycles each) run beside the patterns, so the fallback takes
-a new word about every 660 cycles, inside the required 680.
+The selection bound counts from the take (the ``sched_tp_start`` handshake)
+to the collector's offer of the same word (``collect_release_valid`` rising).
+For a word that finds the decoder idle the stages add up as in the table,
+where T is the time of one pattern.
 
-That plan assumed the Chien stage takes a pattern every ceil(n/8) + 4
-cycles. ``cbt_chien`` as the hard path uses it takes 41 cycles per word at
-n = 255 (load, six set-up steps, 32 scan steps and two tail cycles) and
-accepts the next word only after its Forney pipeline has drained, about 34
-cycles more whenever the word has a root. With one instance the 16 patterns
-of an RS(255,223) word took 690 cycles when no pattern had a root and up to
-1,194 when every pattern had some. The pattern stage therefore has two Chien
-instances that take the patterns in turn, even patterns to one and odd
-patterns to the other, each with its own two root banks, and the beats still
-leave in pattern order. A pattern then leaves every 34 to 43 cycles. The
-unit bench of the decoding core (``make test SUITE=tp_core``) measures 897
-to 967 cycles from take to the collector's offer with the decoder idle, and
-a take every 556 to 592 cycles with words back to back. A bench of the
-pattern stage alone gave 683 to 684 cycles between takes on its harshest
-stimulus (every pattern with 16 roots, all in the last 16 positions), just
-over the 680 required. A third instance, or a Chien stage that takes a word
-while its Forney pipeline drains, would remove that case.
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - cycles
+   * - load
+     - n + 5, held exactly by the load's checker
+   * - deltas
+     - n - k + 10, held exactly by the deltas' checker
+   * - first pattern's solve, scan and Forney values
+     - n - k + ceil(n/8) + 50 at most
+   * - each of the 2^eta patterns
+     - T = max(n - k + 4, ceil(n/16) + 20)
+   * - collector pipeline and offer
+     - 10 at most
+
+That gives B(n, k, eta) = 3n - 2k + ceil(n/8) + 75 + 2^eta T. The pattern
+stage holds a word for its 2^eta patterns and the release stage holds one
+for its check and its stream (2n plus about 20 cycles), so each word ahead
+adds at most I(n, k, eta) = max(2n + 40, 2^eta T) cycles. A word taken with
+w words ahead of it inside the decoder (taken earlier and not yet out of the
+release stage) reaches its offer within B + w I cycles, and a restart at
+most doubles that. Cycles in which the output holds the release stream or a
+result are not counted, because the release stream can wait on the output.
+``cbt_tp_sva`` checks B + w I from every take, a restart being a take of its
+own. The restarted word leaves the release stage in the cycle of that take,
+so it is not among its own words ahead. When the words in flight have
+different profiles, B and I are the largest of the word's own and those of
+the words ahead, because a short word taken behind an RS(255,223) word waits
+for that word's patterns and release. The bound is not checked from the
+first cycle of a flush to its clear.
+
+At RS(255,223) with eta 4, T = 36, B = 1,002 and I = 576, inside the 1,200
+and 680 cycles required.
+
+T comes from the cycle counts of the pattern stage. The solver takes n - k
++ 2 cycles per pattern (the take, n - k steps and the hand-over to a Chien
+stage), 34 at RS(255,223). A ``cbt_chien`` writes the Forney value of its
+root s at most ceil(n/8) + s + 40 cycles after its load: six set-up steps,
+ceil(n/8) scan steps, at most s + 1 cycles of roots waiting in the
+serializer and 33 cycles of Forney pipeline. It takes its next word two
+cycles after the last value, so with R roots (R <= n - k) a Chien stage is
+busy for X = ceil(n/8) + R + 41 cycles at most. ``cbt_tp_patterns_sva``
+asserts the value time on every root.
+
+The three Chien stages take the patterns round robin, each with its own two
+root banks, and the beats still leave in pattern order. A stage therefore
+has three solves before its next pattern. When X fits in three solves, a
+pattern leaves every n - k + 2 cycles. When it does not, the Chien stages
+set the pace, and the loads of m patterns in a row span at most
+(m/2)(X - (n - k + 2)) cycles for m = 2, 4, 8 or 16, the worst case being two
+patterns. With R <= n - k both cases are inside T, which keeps two cycles of
+margin on the solver. This holds as long as the collector takes the beats
+as they come, because a bank goes back to its Chien stage only after its
+beats have left. Two stages are not enough at RS(255,223), because a
+stage whose pattern has 16 roots at the end of the scan is busy for about
+87 cycles, more than two solves. The third one costs about 11,100 um^2
+(below).
+
+.. list-table:: Measured cycles against the bound
+   :header-rows: 1
+
+   * - case
+     - measured
+     - bound
+     - measured by
+   * - RS(255,223) eta 4, decoder idle, take to offer (17 and 20
+       errors, 28 and 30 erasures)
+     - 892 to 927
+     - B = 1,002
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - the same, other words
+     - 892 to 924
+     - B = 1,002
+     - ``make test SUITE=tp_core TESTS=test_cycles``
+   * - the same, every pattern with 16 roots in the last 16 positions, or
+       with 28 roots (24 erasures, 4 errors) in the last 28
+     - 938 and 949
+     - B = 1,002
+     - ``make test SUITE=tp_core TESTS=test_cycles_late_roots``
+   * - RS(40,32) eta 2 with 3 erasures, idle
+     - 138
+     - B = 228
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - RS(40,32) eta 4, idle
+     - 327
+     - B = 504
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - RS(24,12) eta 4, idle
+     - 348
+     - B = 478
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - RS(40,8) eta 4, idle
+     - 650
+     - B = 760
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - RS(3,1) eta 3, idle
+     - 126
+     - B = 251
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - RS(255,223) eta 4, seven words back to back, take interval
+     - 261 to 629, and 521 to 549 from the fifth take on
+     - B + w I with I = 576
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - the same, six words, load to collector only
+     - 295 to 544 from the third take on
+     - I = 576
+     - ``make test SUITE=tp_core TESTS=test_cycles_back_to_back``
+   * - load to collector, every pattern with 16 or with 28 roots at the
+       end of the scan, take interval
+     - 544 once the chain is full
+     - 2^eta T = 576
+     - ``make test SUITE=tp_core TESTS=test_cycles_late_roots``
+
+The 629 cycles are a single interval longer than I at the start of a burst,
+and B + w I still holds there. The first four words are taken at the load's
+pace while the decoder is empty, and the fifth waits for a copy bank, which
+the first word frees when it leaves the release stage. That interval is the
+first word's take to offer plus its release stream less the three intervals
+before it, so it grows with the first word's time to selection, and a word
+near B would make it longer than 680 cycles. The longest time to selection
+measured at RS(255,223), 949 cycles, gives about 655.
+
+The area comes from ``make pnr-synth UNIT=cbt_tp_patterns
+PNR_FILELIST=rtl/cbt_tp_patterns.f``. With three Chien stages the pattern
+stage has 24,643 flops and 40,421.7 um^2, against 18,296 flops and
+29,284.1 um^2 with two, so the third stage with its banks adds 6,347 flops
+and 11,137.6 um^2.
+
+With three copy banks the fourth word of a burst waited for the first to
+leave the release stage and was taken 910 cycles after the third (the same
+``test_cycles`` run with ``COPY_BANKS`` 3). With four banks the load can
+take a word while the three before it are in the deltas, the patterns and
+the release stage, so ``cbt_tp`` has four.
 
 
 Connection to the block
@@ -1200,8 +1451,9 @@ ports are:
    * - ``sched_tp_start_valid``, ``tp_sched_start_ready``,
        ``sched_tp_start_req`` (``tp_req_t``)
      - the next word of the fallback queue. The fallback takes a word when
-       its load stage is free, and this handshake is the take from which the
-       selection bound counts
+       its load stage is free, no restart waits and the next copy bank is
+       free, and this handshake is the take from which the selection bound
+       counts
    * - ``tp_ret_rd_en``, ``tp_ret_rd_slot``, ``tp_ret_rd_addr``,
        ``ret_tp_rd_valid``, ``ret_tp_rd_data``, ``ret_tp_rd_parity_error``
      - reads of the word's retention slot, by the load and by a restart
@@ -1225,7 +1477,9 @@ ports are:
        refused by the screen, or FAILED for another reason. An aborted word
        pulses none
    * - ``parity_errors``
-     - parity errors of the cycle's reads, for ``PARITY_ERRORS``
+     - parity errors of the cycle's reads, for ``PARITY_ERRORS``: the
+       retention read, the collector's copy read and the release stage's
+       copy read, 0 to 3
 
 A parity error anywhere before the release stream (the load's retention
 reads, the copy reads of the collector and of the release check) reaches the
@@ -1234,19 +1488,45 @@ to the load stage ahead of the queue with the retried flag set, and reloads
 its copy from the retention slot. A word whose request already carries the
 retried flag completes FAILED with poisoned and retried instead, and streams
 its hard decisions as read. A restarted word keeps its place in no order,
-since the reorder buffer orders every result.
+since the reorder buffer orders every result. The restart goes to the load
+ahead of the scheduler, whose ``tp_sched_start_ready`` stays low while a
+restart waits, and it takes a new copy bank like any other take.
 
-During ``flush_abort`` the fallback takes no word. Every word it holds that
-has not started its release stream completes ABORTED (path soft, its route
-kept, TP_FOUND 0), oldest first, and a stream that has started runs to its
-end before its word completes ABORTED. The stages then drop their state with
-a synchronous clear. The fallback holds at most three words, one in the load
-and deltas, one in the patterns and collection, and one in the release stage.
+``cbt_tp`` shows the load stage a request, from the scheduler or a restart,
+only in a cycle in which the load can take it. The scheduler may withdraw a
+waiting request during ``flush_abort``, and a restart goes ahead of a
+waiting request, so an offer held at the load could otherwise change before
+its take.
 
-Its memories are a copy of up to three words' LLR sums (each 256 x 64 bits
-with parity, written by the load and read by the collector and the release
-stage) and the collector's two banks of list buffers. The storage arrays
-that tests deposit flips into are named in the table of Memories.
+The collector hands a word to the release stage only once the word before
+it has left that stage with its result or its restart. The release stage
+has one copy read port, and this way all its reads belong to one word.
+
+During ``flush_abort`` the fallback takes no word, and the collector hands
+none to the release stage. ``cbt_tp`` keeps the ABORTED result of every word
+it has taken and not yet handed on (path soft, its route, flags, list size,
+passes, erasures, rob index and slot from the request, TP_FOUND 0), and
+sends these results oldest first while the release stage finishes its own
+word as its port list says. The release stage's result goes first when both
+arrive in the same cycle, and a result on the done port stays there until it
+is taken. Once no word is held and the release stage is empty, every stage
+gets a one-cycle synchronous ``clear``, and the copy banks start again at
+bank 0. The flush is remembered from its first cycle to that clear, so a
+short abort phase still completes every word, and no word is taken before
+the clear even when ``flush_abort`` has already fallen. A restart that
+waits at the load when ``flush_abort`` rises is withdrawn, and its word
+completes ABORTED in the release stage. No restart is offered after that
+until the clear, because no word enters the release stage.
+
+Its memories are ``COPY_BANKS`` = 4 copy banks of one word's LLR sums each
+(256 x 64 bits with parity, written by the load and read by the collector
+and the release stage) and the collector's two banks of list buffers. The
+load writes the t-th word it takes into bank t mod 4, counting from 0 after
+reset and after each flush, and a restart counts as a take. A word holds its
+bank from its take until it leaves the release stage, and the load takes no
+word while the next bank is held, so the fallback holds at most four words.
+Tests that deposit a parity flip into a word's copy use this rule to find
+its bank. The storage arrays are named in the table of Memories.
 
 
 Escalation scheduler
@@ -1282,9 +1562,9 @@ equal to the pass starts seen before the pulse. The retention slot is
 therefore freed only once the engine no longer reads it. The checker holds the
 engine to idle within ``ENGINE_ABORT_CYCLES`` = 16 cycles of the pulse.
 
-Done, timeout and bypass completions wait in one register per source (one
-per engine and the bypass register) and go to the reorder buffer one per
-cycle in round-robin order, from a register. A done result takes the rob
+Done, timeout, fallback and bypass completions wait in one register per
+source (one per engine, one for the fallback and the bypass register) and go
+to the reorder buffer one per cycle in round-robin order, from a register. A done result takes the rob
 index, retention slot and request flags from the scheduler's copy of the
 word, ORed with the engine's flags, and the rest from the engine. A register
 that is full and not granted holds its engine's next done beat (done ready
@@ -1300,12 +1580,12 @@ low). The retention slot is released in the same cycle as the result, with
    * - request accepted
      - start handshake, engine free
      - 1
-   * - done handshake
+   * - done handshake (engine or fallback)
      - ``soft_rob_valid`` and slot release
-     - 2, at most 4 when all three sources compete
+     - 2, at most 5 when all four sources compete
    * - bypass accept
      - ``soft_rob_valid`` and slot release
-     - 2, at most 4
+     - 2, at most 5
    * - last pass start
      - abort pulse
      - WATCHDOG + 1
@@ -1364,9 +1644,18 @@ correction-stream request that waits this way is not bypassed.
      - the engine streams its hard decisions and completes as before, or
        the timeout completion as before, ``tp_turned_away``
 
-``tp_taken`` pulses when a word enters the fallback queue.
-``word_escalated`` still counts only dispatches to an engine, so a word of
-the list-size-0 route is not counted there.
+Only the word that wins the cycle's entry is checked against the queue's
+occupancy. When the queue is full, that word is turned away (its row's last
+column) and the others still wait, so at most one word enters or is turned
+away per cycle. For example, when both engines ask in the same cycle with
+one place left, engine 0's word enters, and in the next cycle engine 1's ask
+meets a full queue and is refused.
+
+``tp_taken`` pulses one cycle after a word enters the fallback queue, and
+``tp_turned_away`` one cycle after a word is turned away, like
+``word_escalated``. A list-size-0 word that stalls on a full queue is not
+turned away. ``word_escalated`` still counts only dispatches to an engine, so
+a word of the list-size-0 route is not counted there.
 
 An engine that ends a word without a candidate and without a poison asks
 before it sends anything. It raises ``engine_sched_ask_valid`` and holds it
@@ -1382,10 +1671,28 @@ the request otherwise, unless a hand-over of higher priority fills the last
 place of the queue. The engine shows the request of its word on
 ``engine_sched_word_req`` (``esc_req_t``) from its start handshake until its
 next one, with the retried flag set once the engine has restarted the word,
-and the scheduler builds the ``tp_req_t`` of both hand-overs from it.
+and the scheduler builds the ``tp_req_t`` of both hand-overs from it. The
+watchdog holds while an ask waits, like a waiting done beat, and the answer
+disarms it, because the pass is over. A word taken by an ask or a watchdog
+hand-over keeps its retention slot, which is released with the fallback's
+result.
 
 The fallback's done results go to the reorder buffer as a fourth source of
 the round-robin, after the engines and before the bypass register, each
-with the release of the word's retention slot. On a flush the fallback queue
-empties through the bypass register after the engine queue, as ABORTED with
-path hard, and ``cbt_tp`` completes its own words ABORTED.
+with the release of the word's retention slot. The fallback's result is
+passed on as it comes. On a flush the fallback queue empties through the
+bypass register after the engine queue, as ABORTED with path hard, its route
+kept and list size and passes 0, and ``cbt_tp`` completes its own words
+ABORTED. A list-size-0 request that arrives during the flush enters the
+engine queue and drains with it, since nothing enters the fallback queue then.
+
+The bound checker ``cbt_esc_sched_sva`` keeps its own order model of both
+queues and checks that every word sits in exactly one place (a queue, an
+engine, the fallback, a completion register or the output), that a result
+carries a route exactly when its word entered the fallback queue, and that it
+carries its own retention slot. The proof harness ties the engines' ask off
+and gives every engine word TP_ETA 0, so it proves the fallback queue's order
+and the no-loss property for the correction stream's two routes only
+(``cbt_esc_sched:prove`` of ``make formal``). The hand-over routes are
+exercised by the ``sched`` unit tests (``make test SUITE=sched``) against
+their reference model.

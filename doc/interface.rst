@@ -487,11 +487,6 @@ with the hard decoder's errors-and-erasures algorithm and keeps the most
 reliable codeword found. A per-profile field, ``PTP.TP_ETA``, turns it on (0
 off, 1 to 4 test positions).
 
-This section specifies release 1.3. The decoder is being built and is not yet
-connected in ``cbt_top``, so in the current RTL ``PTP`` is not in the
-register map and no word reaches the fallback (see the README's known
-issues).
-
 Routes
 ~~~~~~
 
@@ -648,8 +643,10 @@ extrinsic.
      - as for every ABORTED record
 
 Path test-pattern is written as PATH 1 (soft) with TP_ROUTE not 0 (record
-bits [106:105]). TP_FOUND is in bits [111:107], and it is 0 on a word
-poisoned before its selection. The screened flag is set on every fallback
+bits [106:105]). TP_FOUND is in bits [111:107]. It is 0 on a word
+poisoned before its selection (a parity error in the load or in the
+collector's reads), and a word poisoned in its release check or its release
+stream keeps it, because the release check comes after the selection. The screened flag is set on every fallback
 record whose word the hard path's screen escalated, as well as on a word
 whose winner the fallback's screen refused. LIST and PASSES hold the
 engine's list size reached and passes run on the engine-failure route (after
@@ -657,7 +654,8 @@ a watchdog abort, LIST 0 and PASSES the passes started, as in the timeout
 record) and 0 on the other two. The timeout flag of a watchdog abort is not carried into
 the fallback's record, so a fallback record has no timeout flag. ERASED and
 ERASE_LIMIT are as for every OK or FAILED record. A word that the fallback
-did not take has TP_ROUTE 0 and TP_FOUND 0.
+did not take has TP_ROUTE 0 and TP_FOUND 0, and so has every ABORTED record,
+including one of a word that the fallback held when the flush came.
 
 Parity, flush and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -672,7 +670,11 @@ stream starts, a release check reads everything the stream will read. An
 error there restarts or poisons the word by the same rule. An error in the
 release stream itself poisons the word (FAILED, poisoned, not retried), and
 the stream still sends every byte and extrinsic symbol, computed from the
-data as read.
+data as read. The stream of a word that sends its hard decisions reads the
+copy at the k message positions only, and every read that returns a parity
+error counts in ``PARITY_ERRORS``, so a flipped position counts once for
+every read of it by the collector (one per decoded pattern that differs
+from h there), the release check and the stream.
 
 A flush aborts the fallback's words as it aborts the engines', and each
 completes ABORTED in sequence order.
@@ -680,15 +682,14 @@ completes ABORTED in sequence order.
 The time from the fallback taking a word to its choice of winner depends
 only on n, k and eta, so the fallback has no watchdog. For a word that finds
 the fallback idle it is at most B = 3n - 2k + ceil(n/8) + 75 + 2^eta T
-cycles, where T = max(n - k + 4, ceil(n/16) + 28) is the time of one
-pattern. Words back to back are taken at least every I = max(2n + 40,
-2^eta T) cycles, because the fallback loads the next word and streams out
-the last one while it decodes the patterns of the current one. A word taken
-with w words ahead of it in the fallback reaches its choice within B + w I
-cycles. For example, RS(40,32) with eta 2 gives T = 31 and B = 260. At
-RS(255,223) with eta 4 it is at most 1,200 cycles, and the fallback takes a
-new word at least every 680 cycles. The formula gives B = 1,130 there,
-but I = 704 exceeds the 680 required (see ``design.rst``, Timing). A
+cycles, where T = max(n - k + 4, ceil(n/16) + 20) is the time of one
+pattern. Each word ahead adds at most I = max(2n + 40, 2^eta T) cycles,
+because the fallback loads the next word and streams out the last one while
+it decodes the patterns of the current one. A word taken with w words ahead
+of it in the fallback therefore reaches its choice within B + w I cycles.
+For example, RS(40,32) with eta 2 gives T = 23 and B = 228. At RS(255,223)
+with eta 4 it is at most 1,200 cycles, and the fallback takes a new word at
+least every 680 cycles. The formulas give B = 1,002 and I = 576 there. A
 restart after a parity error at most doubles the time to selection. The
 release stream can wait on the output and is outside that bound.
 
@@ -702,7 +703,8 @@ the fallback's result before the output, so a later bus error does not move
 a word between them, and an aborted word counts in none. A word that the screen refused and that
 a parity error then poisons in its stream counts in TP_FAILED. A restart
 counts nothing again. ``WORDS_ESCALATED`` still counts the words handed to an engine,
-so a word of the list-size-0 route does not count there.
+so a word of the list-size-0 route does not count there, and
+``WORDS_SCREENED`` counts the hard path's screen only.
 
 Record fields
 -------------
