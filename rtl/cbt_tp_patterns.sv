@@ -89,6 +89,7 @@ module cbt_tp_patterns
 
   // Chien stages
   logic          [     CHIEN_W-1:0]                       chien_next_q;
+  logic          [      CHIENS-1:0]                       chien_turn;
   logic                                                   chien_load;
   logic          [      CHIENS-1:0]                       kes_chien_offer;
   logic          [      CHIENS-1:0]                       chien_kes_ready;
@@ -140,8 +141,14 @@ module cbt_tp_patterns
 
   // Beats
   logic          [     CHIEN_W-1:0]                       head_chien;
+  logic          [      CHIENS-1:0]                       head_select;
   logic                                                   head_bank;
+  logic                                                   head_header;
+  logic                                                   head_accepted;
   logic          [        NK_W-1:0]                       head_count;
+  logic          [        NK_W-1:0]                       head_values;
+  logic          [       POS_W-1:0]                       head_index;
+  gf_t                                                    head_value;
   logic                                                   head_empty;
   logic                                                   beat_ready;
   logic                                                   beat_last;
@@ -316,7 +323,10 @@ module cbt_tp_patterns
     end
   end
 
-  assign kes_chien_ready = chien_kes_ready[chien_next_q];
+  // Per-stage reads go through a one-hot of the stage number, so that a
+  // spare code of the 2-bit number selects nothing rather than a missing
+  // array entry.
+  assign kes_chien_ready = |(chien_kes_ready & chien_turn);
   assign chien_load      = kes_chien_valid && kes_chien_ready;
 
   for (genvar chien = 0; chien < CHIENS; chien++) begin : g_chien
@@ -328,8 +338,10 @@ module cbt_tp_patterns
     logic release_bank;
     logic [BANKS-1:0] stale_done;
 
-    assign kes_chien_offer[chien] = kes_chien_valid && (chien_next_q == CHIEN_W'(chien));
-    assign chien_stage_load       = chien_load && (chien_next_q == CHIEN_W'(chien));
+    assign chien_turn[chien]      = (chien_next_q == CHIEN_W'(chien));
+    assign head_select[chien]     = (head_chien == CHIEN_W'(chien));
+    assign kes_chien_offer[chien] = kes_chien_valid && chien_turn[chien];
+    assign chien_stage_load       = chien_load && chien_turn[chien];
 
     // Headers are always taken at once
     cbt_chien u_chien (
@@ -440,7 +452,7 @@ module cbt_tp_patterns
     // register. A stale bank is free once its stage has written its last
     // value, and it waits a cycle when a live release of the same stage goes
     // out.
-    assign live_release  = live_pop && (live_head.chien == CHIEN_W'(chien));
+    assign live_release  = live_pop && head_select[chien];
     assign stale_done    = bank_busy_q[chien] & ~bank_live_q[chien] & bank_drained[chien];
     assign stale_release = (stale_done != '0);
     assign stale_bank    = !stale_done[0];
@@ -480,7 +492,7 @@ module cbt_tp_patterns
   // word never enters, and a clear empties the queue.
   assign live_push         = chien_load && kes_live_q && !clear;
   assign live_in.chien     = chien_next_q;
-  assign live_in.bank      = load_bank_q[chien_next_q];
+  assign live_in.bank      = |(load_bank_q & chien_turn);
   assign live_in.pattern   = kes_pattern_q;
   assign live_in.word_last = kes_word_last_q;
 
@@ -504,10 +516,30 @@ module cbt_tp_patterns
   // without roots gives one empty beat once its header is in.
   assign head_chien = live_head.chien;
   assign head_bank  = live_head.bank;
-  assign head_count = bank_count_q[head_chien][head_bank];
+
+  // Head bank of the selected stage
+  always_comb begin
+    head_header   = 1'b0;
+    head_accepted = 1'b0;
+    head_count    = '0;
+    head_values   = '0;
+    head_index    = '0;
+    head_value    = '0;
+    for (int unsigned chien = 0; chien < CHIENS; chien++) begin
+      if (head_select[chien]) begin
+        head_header   |= bank_header_q[chien][head_bank];
+        head_accepted |= bank_accepted_q[chien][head_bank];
+        head_count    |= bank_count_q[chien][head_bank];
+        head_values   |= bank_values_q[chien][head_bank];
+        head_index    |= bank_index_q[chien][head_bank][SLOT_W'(out_slot_q)];
+        head_value    |= bank_value_q[chien][head_bank][SLOT_W'(out_slot_q)];
+      end
+    end
+  end
+
   assign head_empty = (head_count == '0);
-  assign beat_ready = live_valid && bank_header_q[head_chien][head_bank]
-      && (head_empty || (out_slot_q < bank_values_q[head_chien][head_bank]));
+  assign beat_ready = live_valid && head_header
+      && (head_empty || (out_slot_q < head_values));
   assign beat_last  = head_empty || (out_slot_q == head_count - 1'b1);
 
   always_comb begin
@@ -516,11 +548,11 @@ module cbt_tp_patterns
     beat.first      = (out_slot_q == '0);
     beat.last       = beat_last;
     beat.pattern    = live_head.pattern;
-    beat.decoded    = bank_accepted_q[head_chien][head_bank];
+    beat.decoded    = head_accepted;
     beat.root_valid = !head_empty;
     if (!head_empty) begin
-      beat.index = bank_index_q[head_chien][head_bank][SLOT_W'(out_slot_q)];
-      beat.value = bank_value_q[head_chien][head_bank][SLOT_W'(out_slot_q)];
+      beat.index = head_index;
+      beat.value = head_value;
     end
   end
 

@@ -32,6 +32,7 @@ module cbt_tp_patterns_sva
     input word_ctx_t                              patterns_kes_ctx,
     input logic                                   kes_chien_valid,
     input logic                                   kes_chien_ready,
+    input logic                     [CHIEN_W-1:0] chien_next,
     input logic                      [CHIENS-1:0] kes_chien_offer,
     input logic                      [CHIENS-1:0] chien_kes_ready,
     input logic                      [CHIENS-1:0] chien_patterns_valid,
@@ -51,7 +52,9 @@ module cbt_tp_patterns_sva
     input logic                      [CHIENS-1:0] release_valid,
     input logic                      [CHIENS-1:0] release_bank,
     input logic                                   live_push,
-    input logic                                   live_push_ready
+    input logic                                   live_push_ready,
+    input logic                                   live_valid,
+    input logic                     [CHIEN_W-1:0] live_head_chien
 );
 
   localparam int unsigned BANKS = 2;
@@ -521,6 +524,13 @@ module cbt_tp_patterns_sva
   a_turns :
   assert property (disable iff (!rst_n) chien_load |-> chien_loads == CHIENS'(1) << turn_next);
 
+  // Stage numbers name a stage that exists
+  a_turn_range :
+  assert property (disable iff (!rst_n) int'(chien_next) < CHIENS);
+
+  a_head_range :
+  assert property (disable iff (!rst_n) live_valid |-> int'(live_head_chien) < CHIENS);
+
   a_restart_one :
   assert property (disable iff (!rst_n) $onehot0(chien_patterns_clear));
 
@@ -611,6 +621,7 @@ bind cbt_tp_patterns cbt_tp_patterns_sva #(
     .patterns_kes_ctx             (feed_req_q.esc.ctx),
     .kes_chien_valid              (kes_chien_valid),
     .kes_chien_ready              (kes_chien_ready),
+    .chien_next                   (chien_next_q),
     .kes_chien_offer              (kes_chien_offer),
     .chien_kes_ready              (chien_kes_ready),
     .chien_patterns_valid         (chien_patterns_valid),
@@ -630,7 +641,9 @@ bind cbt_tp_patterns cbt_tp_patterns_sva #(
     .release_valid                (release_valid_q),
     .release_bank                 (release_bank_q),
     .live_push                    (live_push),
-    .live_push_ready              (live_push_ready)
+    .live_push_ready              (live_push_ready),
+    .live_valid                   (live_valid),
+    .live_head_chien              (head_chien)
 );
 
 /* verilator lint_on SYNCASYNCNET */
