@@ -30,7 +30,7 @@ UNITS = {
     "ingest": ["cbt_ingest.sv", "cbt_deinterleave.sv"],
     "word_entry": ["cbt_word_entry.sv", "cbt_retention.sv"],
     "kes": ["cbt_syndrome.sv", "cbt_kes.sv", "cbt_kes_pe.sv"],
-    "correct": ["cbt_chien.sv", "cbt_correct.sv", "cbt_hard_buf.sv"],
+    "correct": ["cbt_chien.sv", "cbt_correct.sv", "cbt_correct_decide.sv", "cbt_hard_buf.sv"],
     "rob": ["cbt_rob.sv", "cbt_out_dma.sv", "cbt_dma_pack.sv"],
     "primitives": ["cbt_gf_pkg.sv", "cbt_gf_mul.sv", "cbt_gf_inv.sv", "cbt_ram_sp.sv",
                    "cbt_ram_1r1w.sv", "cbt_fifo.sv", "cbt_reg_slice.sv", "cbt_reset_sync.sv"],
@@ -44,6 +44,8 @@ UNITS = {
              "cbt_select.sv", "cbt_soft_engine_pkg.sv", "cbt_soft_engine.sv", "cbt_soft_table.sv",
              "cbt_soft_rows.sv", "cbt_soft_feed.sv", "cbt_soft_chunks.sv"],
     "extrinsic": ["cbt_extrinsic.sv", "cbt_ext_pack.sv", "cbt_ext_queue.sv", "cbt_soft_release.sv"],
+    "tp": ["cbt_tp_pkg.sv", "cbt_tp_load.sv", "cbt_tp_delta.sv", "cbt_tp_patterns.sv",
+           "cbt_tp_collect.sv", "cbt_tp_release.sv", "cbt_tp.sv"],
 }
 # The soft engine's own file was left out of the draws taken while it was
 # being split into smaller modules, and stays out so that a draw repeats.
@@ -101,6 +103,12 @@ DEFAULT_TEST = {
     "cbt_ext_pack.sv": "rob_ext::test_ext_random",
     "cbt_ext_queue.sv": "rob_ext::test_ext_random",
     "cbt_soft_release.sv": "engine::test_ext_cases",
+    "cbt_tp_load.sv": "tp_front::test_random_codes",
+    "cbt_tp_delta.sv": "tp_front::test_random_codes",
+    "cbt_tp_patterns.sv": "tp_core::test_codes",
+    "cbt_tp_collect.sv": "tp_core::test_codes",
+    "cbt_tp_release.sv": "tp_release::test_ok_extrinsic",
+    "cbt_tp.sv": "tp::test_codes",
 }
 
 # A line is control when it is a branch condition, drives a one-bit or
