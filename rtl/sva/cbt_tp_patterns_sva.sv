@@ -49,6 +49,8 @@ module cbt_tp_patterns_sva
     input logic                      [CHIENS-1:0] chien_patterns_value_bank,
     input logic          [CHIENS-1:0][SLOT_W-1:0] chien_patterns_value_slot,
     input gf_t                       [CHIENS-1:0] chien_patterns_value,
+    input logic               [CHIENS-1:0][1:0]   bank_header,
+    input logic               [CHIENS-1:0][1:0]   bank_busy,
     input logic                      [CHIENS-1:0] release_valid,
     input logic                      [CHIENS-1:0] release_bank,
     input logic                                   live_push,
@@ -587,6 +589,18 @@ module cbt_tp_patterns_sva
   c_clear_in_chien :
   cover property (disable iff (!rst_n) clear && chien_kes_ready != '1 && in_flight != '0);
 
+  // Reset state: every root bank starts empty and without a header, so a
+  // bank shows a header only for a pattern loaded into it since the reset
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_of_reset_q <= 1'b0;
+    else        out_of_reset_q <= 1'b1;
+  end
+
+  a_banks_reset :
+  assert property (!out_of_reset_q |-> (bank_header == '0) && (bank_busy == '0));
+
   c_all_chiens_busy :
   cover property (chien_kes_ready == '0 && in_flight == (RING_W + 1)'(SLOTS));
 
@@ -638,6 +652,8 @@ bind cbt_tp_patterns cbt_tp_patterns_sva #(
     .chien_patterns_value_bank    (chien_patterns_value_bank),
     .chien_patterns_value_slot    (chien_patterns_value_slot),
     .chien_patterns_value         (chien_patterns_value),
+    .bank_header                  (bank_header_q),
+    .bank_busy                    (bank_busy_q),
     .release_valid                (release_valid_q),
     .release_bank                 (release_bank_q),
     .live_push                    (live_push),
