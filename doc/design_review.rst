@@ -435,3 +435,96 @@ and the solver's own bench with ``SUITE=kes``.
        ``top_erase::test_erase_parity_hard_buffer_retry``,
        ``correct::test_erasure_screen`` and
        ``correct::test_erasure_parity_retry``.
+
+Test-pattern fallback
+---------------------
+
+The test-pattern fallback changed the architecture, and its plan went
+through the same review before the RTL was written. The cases are marked
+TP. The fallback's top-level suites run with ``make test SUITE=top_tp`` and
+``top_tp_faults``, the decoder's own benches with ``SUITE=tp`` (the whole
+decoder), ``tp_front``, ``tp_core``, ``tp_release`` and ``tp_smoke``, and the
+scheduler's with ``SUITE=sched``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - TP-1
+     - On a list-size-0 profile at one word in four, a fallback that took a
+       word every 1,020 cycles matched the arrival rate exactly. Words 0 to
+       3 of a frame escalating back to back left word 3 facing a full queue
+       of two: FAILED on a bypass profile, a 255-cycle stall on a stall
+       profile, and a backlog that never drains.
+     - major
+     - A take interval of at most 680 cycles, with load and release
+       overlapping the patterns of the neighbouring words, a fallback queue
+       of four and 22 retention slots.
+     - ``top_tp::test_list_zero_line_rate`` (every escalated word takes
+       route 2, acceptance, stalls and frame latency),
+       ``top_tp::test_burst_of_eight`` and
+       ``top_tp::test_list_zero_random_placement`` (reported as a figure).
+       The take interval is measured by ``tp::test_cycles_back_to_back`` and
+       ``tp_core::test_cycles_late_roots``.
+   * - TP-2
+     - With the engine queue driven full on a bypass profile, a queued word
+       waits for eight engine completions, runs for about 4,200 cycles and
+       holds its reorder buffer entry for about 21,600 cycles, over 64 word
+       times, so entry stalls and "the input never stalls" cannot hold.
+     - major
+     - The bypass target asks that every word meeting the full engine queue
+       gets a test-pattern pass while the fallback has room and that every
+       word completes once in order. The accepted fraction is reported, not
+       required.
+     - ``top_tp::test_bypass_route`` (every record against the model for
+       its path, acceptance reported) and
+       ``top_tp_faults::test_queue_full_bypass``.
+   * - TP-3
+     - An engine retried a word after a retention parity error, found no
+       candidate and handed it over. A parity error in the fallback's copy
+       then restarted it a second time, and it could complete OK, against
+       the rule of one retry and then FAILED and poisoned.
+     - major
+     - The request carries the retried flag through the hand-over, and the
+       fallback restarts only a word not yet retried.
+     - ``top_tp_faults::test_engine_then_fallback_parity``,
+       ``top_tp_faults::test_fallback_parity_engine_route``,
+       ``top_tp_faults::test_fallback_parity``, ``tp::test_parity_restart``,
+       ``tp::test_parity_retried_request`` and ``sched`` and ``engine``
+       tests of the hand-over's retried flag.
+   * - TP-4
+     - A bound of 1,500 cycles from take to the reorder buffer included the
+       release stream, which waits on AXI backpressure, and a parity restart
+       doubles the run, so an assertion of it fired in legal operation. A
+       restart during the stream also broke the engine's rule that an error
+       after the release check poisons.
+     - minor
+     - The bound runs from the take to the selection and allows one
+       restart. A release check precedes the stream, and later errors
+       poison the word.
+     - ``cbt_tp_sva``'s selection bound, which pauses while the output holds
+       the release stream, in every ``tp`` test with output back-pressure
+       and in ``tp::test_cycles`` (with a restart);
+       ``tp::test_parity_after_selection`` and
+       ``tp_release::test_parity_poison`` (a flip in the stream).
+   * - TP-5
+     - RS(3,1) (k = 1, n = 2t + 1) with TP_ETA 4 has three positions, so
+       test position 3 and patterns 8 to 15 were undefined, and RS(33,1)
+       with ERASE_MAX 30 fails the same way at f = 30.
+     - minor
+     - The compiler checks TP_ETA <= n - ERASE_MAX, and TP_ETA <= n without
+       ERASE_EN.
+     - ``regs::test_reject_tp_eta``, ``top_tp_faults::test_commit_tp_eta``
+       (the bound and one past it, and an RS(3,1) word with eta 3 through
+       the fallback) and ``tp::test_rs3_1``.
+
+The review also recomputed the fallback's cycle budget, the retention slot
+count, the reorder buffer's occupancy at the list-size-0 target, the write
+channel's load and the record's room for the new fields, and found them as
+the plan states. It noted that "aborted" means aborted by a flush, since a
+watchdog abort now hands the word to the fallback.
