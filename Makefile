@@ -215,7 +215,7 @@ rescue-block: venv
 # cover points of the top-level suites, every bin to be hit. Reports go to
 # COV_DIR. The run takes only the suites and tests that reach something no
 # other one does: LEFT_OUT in dv/rtl_coverage/report.py lists the suites it
-# leaves out, and FILTERED the suites it cuts to one test, which run in a
+# leaves out, and FILTERED the suites it cuts to a few tests, which run in a
 # second pass. COV_ALL=1 then runs the left-out suites and the other tests of
 # the filtered ones, and fails if any of them reaches a point or bin that the
 # run missed.

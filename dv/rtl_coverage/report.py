@@ -38,15 +38,12 @@ LEFT_OUT = (
     "rob",
     "rob_ext",
     "rob_flush",
-    "sched",
     "syndrome",
-    # the test-pattern modules are not in cbt_top yet. Of the scored files
-    # tp_front compiles only cbt_gf_mul, which has no points, and tp_core's
-    # solver and Chien instances reached nothing the run below missed: the
-    # CI run with it gave the same 5,190 lines and 2,583 branches as the run
-    # before it existed
-    "tp_front",
-    "tp_core",
+    # cbt_fifo's last arm is now reached by tp_smoke as well
+    "fifo",
+    # tp_core, tp_front and tp_release together reach every point that tp
+    # reaches, and the first two took 130 s under Verilator to tp's 237 s
+    "tp",
     # top-level suites
     "top_combine",
     "top_ext_faults",
@@ -59,15 +56,20 @@ LEFT_OUT = (
     "top_erase_random",
     "top_soft_wrong_word",
     "top_soft",
+    # every point and bin of top_tp is reached by top_tp_faults and the unit
+    # suites of the fallback
+    "top_tp",
 )
 
-# Suites that the CI coverage run cuts to one test, the one that reaches what
-# no other suite of the run reaches. --all runs their other tests as well and
-# fails if those reach anything more.
+# Suites that the CI coverage run cuts to the tests that reach what no other
+# suite of the run reaches. --all runs their other tests as well and fails if
+# those reach anything more.
 FILTERED = {
     "engine_faults": ("test_parity_word_ram",),
     "top_flush": ("test_flush_slots_resident",),
     "top_parity": ("test_parity_engine0_node_ram_once",),
+    # TP_ROUTE 3 (hand-over) and 1 (bypass); the other tests reach nothing more
+    "top_tp_faults": ("test_handover_engine_failure", "test_handover_watchdog", "test_bypass_route"),
 }
 SELECTION_DIR = "selection"
 

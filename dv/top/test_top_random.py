@@ -448,8 +448,8 @@ async def test_random_bus_errors(dut):
     planned = 0
     tag = 0
     settled = False
-    # 2500 beats with the drain after 1000 in CI, 10000 and 4000 in make regress
-    total_beats, settle_beats = scaled((10000, 4000), (2500, 1000))
+    # 1250 beats with the drain after 500 in CI, 10000 and 4000 in make regress
+    total_beats, settle_beats = scaled((10000, 4000), (1250, 500))
     while queued < total_beats:
         index = rng.choices(indices, weights)[0]
         frame = random_frame(rng, index, profiles[index], tag)

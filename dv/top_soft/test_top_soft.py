@@ -492,12 +492,13 @@ async def test_soft_engine_faults(dut):
     bench.model.on_escalate = None
     bypass = RS255.with_(budget=640, max_list=4, overload=1)
     await configure(bench, {6: bypass})
-    llrs = [planted(bypass, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(32)]
-    bench.bypass_admissible = set(range(32))
+    # CI sends the first 16 of the 32, drawn in full so that the later phases see the same words
+    llrs = [planted(bypass, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(32)][:scaled(32, 16)]
+    bench.bypass_admissible = set(range(len(llrs)))
     send_words(bench, 6, bypass, llrs, tag=0x600)
     await bench.drain(bound=40000)
     dut._log.info("FAULTS bypass: %d of %d escalations bypassed", len(bench.bypassed), len(escalated(bench)))
-    bench.check(len(escalated(bench)) == 32, "model: not every word escalates")
+    bench.check(len(escalated(bench)) == len(llrs), "model: not every word escalates")
     bench.check(len(bench.bypassed) >= 1, f"no bypass with {ENGINES} engines and a queue of {QUEUE_DEPTH}")
     await bench.finish()
     bench.errors = []

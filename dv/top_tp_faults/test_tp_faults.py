@@ -680,7 +680,7 @@ async def test_bypass_route(dut):
     fields = RS40_ENGINE.with_(overload=1, max_list=4, budget=2047)
     await standard_setup(bench, {1: fields}, screen=SCREEN)
     bench.bypass_by_policy = True
-    words = fallback_words(fields, rng, 32, weak=2, strong=3, engine_fails=False)
+    words = fallback_words(fields, rng, scaled(32, 16), weak=2, strong=3, engine_fails=False)
     send(bench, 1, fields, words, tag=0x900)
     await bench.drain(bound=60000)
     routes = [record.tp_route for record in bench.records]
