@@ -487,11 +487,12 @@ files of ``rtl/cbt_top.f``, and checks the cover points of the top-level
 suites. Of the Verilator suites that compile at least one of those files, it
 runs with ``make test SIM=verilator COVERAGE=1`` only those that reach a line
 point, branch arm or cover bin that no other suite of the run reaches, unit
-and top-level suites alike. Three of them are cut to the one test that
-reaches what the rest miss (``FILTERED`` in ``dv/rtl_coverage/report.py``)
-and run in a second pass with that test alone. The other 23 suites are left
-out (``LEFT_OUT`` in the same file). They still run in ``make test``, and the
-head of the report lists them beside the tests that the cut suites ran.
+and top-level suites alike. Four of them are cut to the tests that reach
+what the rest miss (``FILTERED`` in ``dv/rtl_coverage/report.py``) and run
+in a second pass with those tests alone. The other 25 suites are left out
+(``LEFT_OUT`` in the same file), each with its reason in a comment there.
+They still run in ``make test``, and the head of the report lists them
+beside the tests that the cut suites ran.
 
 .. list-table::
    :header-rows: 1
@@ -501,7 +502,7 @@ head of the report lists them beside the tests that the cut suites ran.
      - what no other suite or test of the run reaches
    * - ``combine``
      - all
-     - 11 arms of ``cbt_combine``
+     - 11 arms of ``cbt_combine`` and ``cbt_combine_read``
    * - ``encoder``
      - all
      - 1 arm of ``cbt_encoder``
@@ -510,33 +511,45 @@ head of the report lists them beside the tests that the cut suites ran.
      - 2 arms of ``cbt_soft_engine`` and ``cbt_soft_rows``
    * - ``engine_faults``
      - ``test_parity_word_ram``
-     - 16 arms of ``cbt_soft_engine``
+     - 2 arms of ``cbt_soft_engine``
    * - ``factor``
      - all
      - 7 arms of ``cbt_factor`` and ``cbt_select``
-   * - ``fifo``
-     - all
-     - 1 arm of ``cbt_fifo``
    * - ``ingest``
      - all
-     - 6 arms of ``cbt_ingest`` and ``cbt_deinterleave``
+     - 7 arms of ``cbt_ingest`` and ``cbt_deinterleave``
    * - ``reenc``
      - all
      - 2 arms of ``cbt_reencode``
    * - ``regs``
      - all
-     - 5 arms of ``cbt_stats``
+     - 1 arm of ``cbt_stats``
+   * - ``sched``
+     - all
+     - 1 arm of ``cbt_esc_sched`` (a flush that empties the fallback queue)
    * - ``softfe``
      - all
      - 3 arms of ``cbt_mult_assign`` and ``cbt_rel_sort``
+   * - ``tp_core``
+     - all
+     - 1 arm of ``cbt_tp_collect``
+   * - ``tp_front``
+     - all
+     - 1 arm of ``cbt_tp_delta``
+   * - ``tp_release``
+     - all
+     - 4 arms of ``cbt_tp_release``
+   * - ``tp_smoke``
+     - all
+     - 3 arms of ``cbt_tp``, ``cbt_tp_release`` and ``cbt_fifo``
    * - ``top``
      - all
-     - 27 bins (compile reasons, stall kinds, shapes) and 5 arms of
-       ``cbt_out_dma`` and ``cbt_rob``
+     - 29 bins (compile reasons 1 to 9, stall kinds, shapes, TP_ROUTE 2)
+       and 5 arms of ``cbt_out_dma`` and ``cbt_rob``
    * - ``top_erase``
      - all
-     - 15 bins of the erasure points and 5 arms of ``cbt_kes``,
-       ``cbt_kes_pe`` and ``cbt_correct``
+     - 15 bins of the erasure points and 2 arms of ``cbt_correct`` and
+       ``cbt_syndrome``
    * - ``top_ext``
      - all
      - 11 bins of the extrinsic points and 1 arm of ``cbt_soft_feed``
@@ -549,43 +562,73 @@ head of the report lists them beside the tests that the cut suites ran.
      - 1 arm of ``cbt_factor`` (a parity error of its RAM)
    * - ``top_soft_faults``
      - all (one test)
-     - the bins ``timeout`` of ``top.word.flag`` and 2 of ``top.word.path``,
-       and 2 arms of ``cbt_esc_sched``
+     - the bins ``timeout`` of ``top.word.flag`` and 2 of ``top.word.path``
+   * - ``top_tp_faults``
+     - ``test_handover_engine_failure``, ``test_handover_watchdog``,
+       ``test_bypass_route``
+     - the bins 1 and 3 of ``top.word.tp_route``
 
-The counts are from the run of ``make coverage JOBS=3`` below. We picked the
-set from the per-suite coverage files of a full-size run of the 31 suites that
-the target ran before, and from every test of ``top``, ``top_erase``,
-``top_ext``, ``top_flush``, ``top_parity``, ``top_combine``,
-``top_ext_faults``, ``top_soft_corners``, ``engine``, ``engine_faults`` and
-``combine`` run alone with coverage at the CI size. The chosen suites and
-tests reach exactly the points and bins of all 31, and each reaches something
-that the others miss, so none can go without a loss. A suite is cut only
-where one test reaches all that it adds. ``engine``, ``top``, ``top_erase``
-and ``top_ext`` need two tests or more, so they run whole.
+The counts are from the run of ``make coverage JOBS=6`` below. The release
+1.2 set was picked from the per-suite coverage files of a full-size run of
+the 31 suites that the target ran then, and from single tests of the
+suites that are cut. For the fallback we ran ``make coverage`` with that set
+and every new suite whole, then the 25 suites it left out with ``make test
+SIM=verilator COVERAGE=1`` (the second pass of ``COV_ALL=1``), and the three
+chosen tests of ``top_tp_faults`` alone, and compared the per-suite files
+with the merging code of ``report.py``. The chosen suites and tests reach
+exactly the 3,999 line points and branch arms and the 125 bins that all of
+them reach together, and each reaches something that the others miss. A
+suite is cut only where a few tests reach all that it adds. ``engine``,
+``top``, ``top_erase`` and ``top_ext`` need more tests than that, so they run
+whole.
 
-``make coverage JOBS=3`` at the CI size with seed 1 ran these suites and
-tests in 11 min 17 s of wall time and 2,094 CPU seconds (user and system),
-with every Verilator model built from scratch, the ``cbt_top`` one included.
-It gave 99.7% of lines (5,190 of 5,206), 99.5% of branches (2,583 of 2,596)
-and 120 of 120 bins, the figures of the 31 suites at the full size. Every
-top-level suite shares one build group (toplevel, sources and parameters),
-so ``cbt_top`` is built once, and the report fails if a top-level suite ever
-needs a build of its own.
+The comparison changed the set as follows:
+
+* ``tp`` reaches nothing that ``tp_core``, ``tp_front``, ``tp_release``
+  and ``tp_smoke`` miss, and ``top_tp`` nothing that ``top_tp_faults`` and
+  the unit suites miss, so both are left out. ``tp`` took 237 s under
+  Verilator in the first run, ``tp_core`` and ``tp_front`` 130 s together
+  in the second pass, both beside other suites.
+* ``fifo`` is left out, because ``tp_smoke`` now reaches its one arm.
+* ``sched`` is back in the run. It is the only suite that flushes the
+  scheduler with words in the fallback queue (the ``tp_flush_pop`` arm of
+  ``cbt_esc_sched``, 15 lines). The run without it missed them.
+* ``top_tp_faults`` runs its two hand-over tests and ``test_bypass_route``,
+  which give TP_ROUTE 3 and 1. Its other nine tests reach nothing more.
+
+``make coverage JOBS=6`` at the CI size with seed 1, with every Verilator
+model built from scratch and no other work on the machine, ran these suites
+and tests in 5 min 58 s of wall time and 1,793 CPU seconds (user and
+system). It gave 99.7% of lines (6,337 of 6,359), 99.4% of branches (3,121
+of 3,139) and 125 of 125 bins, the figures of all suites together. The
+scored code grew by 1,153 lines and 543 branches. The fallback's six files
+hold 1,028 lines and 491 branches, of which 6 lines and 6 branches are not
+reached: the default arms of the state cases of
+``cbt_tp_load`` (line 141), ``cbt_tp_collect`` (line 609) and
+``cbt_tp_release`` (line 261), the read past the list in ``cbt_tp_collect``
+(line 685), and an abort and a wait for ``finish`` in ``cbt_tp_release``
+(lines 247 and 259). They are the whole drop from 99.5% of branches. We
+have not checked whether the default arms can be excluded, so none of them
+is in ``exclusions.txt``. The other files miss 16 lines and 12 branches
+(16 and 13 before). The same set of suites with ``tp``,
+``top_tp``, ``fifo`` and all of ``top_tp_faults`` in and ``sched`` out
+took 11 min 32 s and 3,335 CPU seconds, beside other work and partly beside
+the second pass above.
+
+Every top-level suite shares one build group (toplevel, sources and
+parameters), so ``cbt_top`` is built once, and the report fails if a
+top-level suite ever needs a build of its own.
 
 ``make coverage COV_ALL=1`` runs the same selection, copies the files of the
 cut suites to ``build/coverage/selection``, and then runs the left-out suites
 and the other tests of the cut suites. It fails when any of them reaches a
 line point, branch arm or cover bin that the selection missed, and the report
 gives for each of them the count of each kind. Such a suite or test must go
-back into the run. This is the check that ``COV_ALL=1`` made before, now
-over the tests that the run cuts as well. Its figures count every suite and
-test. We ran its second pass (the ``make test`` of the rest and
-``report.py --all``) on the files of the run above. None of the 23 left-out
-suites and none of the other tests of ``engine_faults``, ``top_flush`` and
-``top_parity`` reached a line point, branch arm or bin that the selection
-missed, and all of them together gave the same three figures. That pass took
-2,459 CPU seconds with the ``cbt_top`` build reused, so a whole ``COV_ALL=1``
-run costs about 4,550.
+back into the run. Its figures count every suite and test. For this
+selection we have not run the target itself. The second pass was run by
+hand as described above, with the left-out suites of release 1.2 on 3 jobs
+in 1,911 CPU seconds with the ``cbt_top`` build reused, and compared outside
+``report.py --all``.
 
 Each suite writes ``coverage.dat`` into its build folder under
 ``build/verilator``. ``dv/rtl_coverage/report.py`` merges
@@ -1133,6 +1176,21 @@ side takes the freed cores as its suites end. Lint, elab and formal need no
 Python environment and together keep one core busy for about four minutes,
 so they run one after another from the start of the run.
 
+The fallback added five suites to ``make test`` (``tp``, ``tp_release``,
+``tp_smoke``, ``top_tp`` and ``top_tp_faults``) and more work to others. To
+keep CI within its aim, the coverage run leaves out ``tp``, ``top_tp`` and
+``fifo`` and cuts ``top_tp_faults`` to three tests (see Coverage), and three
+tests got a smaller CI size (see Test sizes). On 8 cores with no other
+work, ``make test JOBS=6`` then took 5 min 32 s and 2,045 CPU seconds (869
+passed, one known issue), and ``make coverage JOBS=6`` 5 min 58 s and 1,793
+CPU seconds with every Verilator model built from scratch. Before these
+changes ``make test JOBS=6`` took 8 min 26 s and 2,812 CPU seconds with a
+formal run and an equivalence run on the machine, so the load alone moves
+the figure by about a third. We have not run ``.ci/run`` with these
+changes, so the rest of its time (lint, elab, formal, mutants with the rows
+of the fallback, and the Python environment) is not measured here.
+``make mutants`` now also runs the fallback's rows.
+
 Test sizes
 ^^^^^^^^^^
 
@@ -1167,7 +1225,8 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
    * - ``top_random_bus``
      - ``test_random_bus_errors``
      - 10,000 beats, drain after 4,000
-     - 2,500 beats, drain after 1,000
+     - 1,250 beats, drain after 500 (38 words, 3 data errors and the record
+       error at seed 1)
    * - ``top_random_timeout``
      - ``test_random_timeout_between_copies``
      - 8 rounds from seed 20261
@@ -1194,6 +1253,15 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - ``test_slow_consumer_screened_escalations``
      - 112 words
      - 64 words
+   * - ``top_soft_faults``
+     - ``test_soft_engine_faults``
+     - 32 escalations in the bypass phase
+     - the first 16 of the same 32 (6 bypassed at seed 1), drawn in full so
+       that the later phases get the same words
+   * - ``top_tp_faults``
+     - ``test_bypass_route``
+     - 32 words
+     - the first 16 (six take route 1 at seed 1)
    * - ``top_soft_corners``
      - ``test_k1_hard_and_soft``
      - 16 words per profile
@@ -1294,8 +1362,8 @@ unchanged, ``top_ext_faults::test_ext_line_rate_255_223_depth8`` and the two
 limits (``engine::test_rs255_cycles``, ``test_rs255_list1_occupancy``,
 ``test_erasures_rs255_cycles`` and ``top_soft::test_faded_word_pass_time``),
 and every other test whose figure a document quotes. It also includes
-``top_soft_faults::test_soft_engine_faults``, whose stall phase needs its 32
-words to back up the input, the directed lists of
+the stall phase of ``top_soft_faults::test_soft_engine_faults``, which needs
+its 32 words to back up the input, the directed lists of
 ``test_never_pass_wrong_word`` and ``test_equal_reliabilities``, and
 ``syndrome::test_mixed_profiles``, whose 90 words are kept because mutant m17
 is caught only by an assertion in the tail after its last word. The
@@ -2785,62 +2853,401 @@ On the lock-loss stream, whose wrong words move noise symbols of low
 reliability, it keeps 10 of the 11. None of the three was taken into the
 specification, and the case stays a known issue (README).
 
-Test-pattern decoder
---------------------
+Test-pattern fallback
+---------------------
 
 The test-pattern fallback (``doc/interface.rst``, Test-pattern fallback) is
-being built from its decoding core outward, and what exists so far is
-checked against the model below. The block does not route words to it yet,
-so no top-level test covers it.
+checked at three levels. A model written from the specification is checked
+against reedsolo. Unit benches drive each stage of ``cbt_tp`` and the whole
+decoder, and the units that the fallback changed (scheduler, engine,
+registers, correction stream and reorder buffer) gained cases of their own.
+Two top-level suites on ``cbt_top`` then run the fallback inside the block.
+Every unit suite runs on the simulator and under Verilator. The bound
+checkers ``cbt_tp_load_sva``, ``cbt_tp_delta_sva``, ``cbt_tp_patterns_sva``,
+``cbt_tp_collect_sva``, ``cbt_tp_release_sva`` and ``cbt_tp_sva`` are
+compiled into every bench that holds their module, the top-level suites
+included.
 
-The model (``dv/model/test_pattern.py``) decodes every pattern with the
-model's own errors-and-erasures decoder. Its tests
-(``dv/model/tests/test_test_pattern.py``, in the ``model`` suite) compare
-every pattern of every word with reedsolo's errors-and-erasures decoding
-over nine code shapes with and without erasures. They agree wherever both
-are defined (1,146 codewords and 5,372 failures at the CI size, 5,086 and
-20,817 at the full size). Where only reedsolo decodes, 2 and 17 times, the
-word is out of reach by 2e + f <= n - k, because reedsolo bounds its
-locator by 2e - f. The tests also check the rule that two decoded patterns
-of a word are equal exactly when their symbols at the test positions agree
-(1,918 pairs at the CI size, 8,658 at the full size), and the directed
-cases of the specification.
+Model
+~~~~~
 
-Two unit suites drive the RTL. ``tp_front`` chains ``cbt_tp_load`` and
-``cbt_tp_delta`` and checks the copy, the test positions, the erasure
-points, the deltas and the parity flag word by word. ``tp_core`` chains all
-four modules of the decoding core and checks every pattern's roots, TP_FOUND
-and C in order with metrics, patterns and difference lists. Both run on the
-simulator and under Verilator, with backpressure, parity errors and clear in
-every stage. Their random tests run about a third of their full words at the
-CI size.
+``dv/model/test_pattern.py`` decodes one word as the specification says.
+``tp_decode`` rebuilds the hard decisions, reliabilities and erasure marks
+from the LLR sums, picks the test positions, decodes every pattern with the
+model's own errors-and-erasures decoder and returns a ``TpResult`` (TP_FOUND,
+the winner, C, the screen's verdict, the slot content and the extrinsic
+values). ``tp_record`` turns that into the record of a given route.
+
+Its tests (``dv/model/tests/test_test_pattern.py``) take reedsolo as the
+independent reference. They compare every pattern of every word with
+reedsolo's errors-and-erasures decoding over nine code shapes with and
+without erasures, and the two agree wherever both are defined (1,146
+codewords and 5,372 failures at the CI size, 5,086 and 20,817 at the full
+size). Where only reedsolo decodes, 2 and 17 times, the word is out of reach
+by 2e + f <= n - k, because reedsolo bounds its locator by 2e - f. These
+counts come from ``make test SUITE=model`` and ``make regress SUITE=model``
+when the model was written, and the model's decoding has not changed since.
+Further cases check the rule that two decoded patterns of a word are equal
+exactly when their symbols at the test positions agree (1,918 pairs at the
+CI size, 8,658 at the full size), the test positions against a sorted
+reference, the deltas against reedsolo's syndromes, RS(3,1) with eta 3
+against a search over all 256 codewords, and the directed cases of the
+specification, its 17-error example among them.
+
+The top model places the fallback in the block through five calls in
+``top_model.py``:
 
 .. list-table::
    :header-rows: 1
 
-   * - figure at RS(255,223), eta 4
+   * - call
+     - effect on the model
+   * - ``tp_result(word)``
+     - the word's ``TpResult``, from its LLR sums, its snapshot's TP_ETA and
+       the SCREEN_THR in force when it entered decoding
+   * - ``tp_routes(word)``
+     - the routes by which the word can reach the fallback under some load,
+       empty for TP_ETA 0 and for a word that never escalates
+   * - ``mark_test_pattern(word, route)``
+     - the fallback produced the result: PATH soft with TP_ROUTE and
+       TP_FOUND, the second data write, TP_TAKEN and one outcome counter
+   * - ``mark_turned_away(word, bypass)``
+     - the fallback queue was full: FAILED with path bypass, or the engine's
+       own completion on route 3, and TP_TURNED_AWAY
+   * - ``tp_parity_error(word, stage)``
+     - a parity error in the load, the collector, the release check or the
+       stream, which restarts or poisons the word by the one-retry rule
+
+The model itself sends every escalation of a list-size-0 profile to route 2,
+and every engine failure or watchdog abort on a profile with TP_ETA set to
+route 3. Route 1 and a full fallback queue depend on load, so the bench
+applies them from the record (Top level, below). ``dv/model/tests/test_model_fallback.py`` checks
+these calls on words decoded by reedsolo: PTP and rule 9, the record fields,
+each route with TP_ETA set and clear, words that never escalate, the screen,
+the watchdog hand-over, the extrinsic values of a fallback word, a parity
+error in each stage and on a word retried before, a flush, and the counter
+addresses.
+
+Unit benches
+~~~~~~~~~~~~
+
+The fallback's five benches compare every output of their stages with the
+model, and each has cases with back-pressure on its outputs.
+The other five suites gained the cases named in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - design
+     - what it checks
+   * - ``tp_front``
+     - ``cbt_tp_load`` and ``cbt_tp_delta``
+     - the copy, the test positions (ties, reliability 128, several
+       insertion orders), erasure points, deltas in every primitive field
+       and several FCRs, RS(3,1), the parity flag and clear in every stage
+   * - ``tp_core``
+     - the four stages of the decoding core
+     - every pattern's roots, TP_FOUND and C with metrics, lowest patterns and
+       difference lists, several and no codewords, the 17-error example,
+       parity flags, clear, and the cycles on ordinary words and on the
+       harshest stimulus (``test_cycles_late_roots``)
+   * - ``tp_release``
+     - ``cbt_tp_release``
+     - release OK with and without extrinsic output, the screen and no
+       decoded pattern, erasures, the syndrome re-check against two faults
+       that parity cannot see, restart, poison, flush, back-pressure, and the
+       take-to-result time
+   * - ``tp_smoke``
+     - ``cbt_tp``
+     - two words through the whole decoder with their copy banks, flushes
+       with words in every stage, a waiting restart and a one-cycle flush,
+       and the cycles over five codes
+   * - ``tp``
+     - ``cbt_tp``, written from the specification
+     - five codes with eta 1 to 4, erasures, equal reliabilities, repeated
+       and missing codewords, the screen, RS(3,1), parity once and twice in
+       the load, the copy, the release check and the stream, a request
+       already retried, flush at every stage and with a request waiting,
+       and the take and selection times
+   * - ``sched``
+     - ``cbt_esc_sched``
+     - the three routes beside ordinary words, a full fallback queue on
+       stall and bypass, TP_ETA 0, the retried flag through a hand-over by
+       ask and by watchdog, and a flush with words in both queues
+   * - ``engine``
+     - a soft engine
+     - an ask taken and refused, the retried flag in the ask, no ask from a
+       poisoned word, and an abort while the ask waits
+   * - ``regs``
+     - ``cbt_regs``
+     - PTP bit by bit, rule 9 at its bound and one past it, its place last
+       in the rule order, TP_ETA through a commit, and the five counters
+   * - ``correct``
+     - the correction stream
+     - ``test_list0_fallback``: on MAX_LIST 0 a hard failure escalates only
+       when TP_ETA is set, and poisoned, incomplete and over-ERASE_MAX words
+       never do
+   * - ``rob``
+     - ``cbt_rob``
+     - ``test_ext_three_soft_at_once``: both engines and the fallback
+       (sources 1 to 3) release extrinsic data in the same cycle beside the
+       correction stream at line rate
+
+Top level
+~~~~~~~~~
+
+Which decoder ends a word of a profile with TP_ETA set depends on load, so
+the bench reconciles the model with each record as it arrives
+(``_reconcile_fallback`` in ``dv/top/tb.py``). A record with TP_ROUTE not 0
+is taken as a fallback result when its route is one that ``tp_routes``
+allows for the word, and route 1 only when the test has admitted a bypass
+for that word. The model then applies ``mark_test_pattern`` for that route.
+A record with TP_ROUTE 0 for a word that the model had sent to the fallback
+means the fallback queue was full, provided the test admits that for the
+word. With path bypass the model applies ``mark_turned_away`` as for a
+correction-stream request, and with path soft on route 3 it applies the
+engine's own completion. Any other record is left to the field-by-field
+check, so a route the word cannot take, or a turned-away word on a test
+that admits none, fails there. The data writes
+are checked against the write sequences of every admitted outcome, and the
+slot's last content must equal the model's at the record.
+
+Two helpers in ``dv/top_tp/tp_bench.py`` add checks that do not rest on the
+model's route. ``SlotCheck`` decodes every fallback word released OK on an
+EXT_EN profile again with ``tp_decode``, from the word's LLR sums and its
+profile alone, and compares the extrinsic slot byte for byte and TP_FOUND.
+``QueueWatch`` follows the fallback queue's occupancy from the scheduler's
+``tp_taken`` pulse and the fallback's start handshake, and fails a word
+turned away while the queue held fewer than four words.
+
+.. list-table:: ``make test SUITE=top_tp``
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``test_list_zero_line_rate``
+     - RS(255,223), depth 8, MAX_LIST 0, TP_ETA 4, extrinsic output on, one
+       word in four escalating (words 3 and 7 of every frame). Every
+       escalated record has TP_ROUTE 2 and path soft, every rescuable word
+       completes OK, TP_OK matches, and acceptance, input stalls and frame
+       latency meet the line-rate targets
+   * - ``test_list_zero_random_placement``
+     - the same profile with escalations placed at random, a quarter on
+       average. Acceptance and latency are logged as figures
+   * - ``test_soft_line_rate_with_fallback``
+     - the one-in-16 target at list size 1 and cost 256 with TP_ETA 4
+   * - ``test_burst_of_eight``
+     - every word of a frame escalating, on a stall and a bypass profile.
+       Each escalation goes to the fallback or is turned away (never on the
+       stall profile), with TP_TAKEN and TP_TURNED_AWAY to match
+   * - ``test_queue_full_bypass``, ``test_queue_full_stall``
+     - every word escalating. The queue must fill, on bypass some words are
+       turned away, and on stall none is and the hard writes show the
+       correction stream waiting
+   * - ``test_bypass_route``
+     - MAX_LIST 1 with OVERLOAD bypass and the engine queue driven full.
+       Fallback records carry route 1 with LIST and PASSES 0, engine records
+       route 0, and WORDS_ESCALATED counts the engine records
+   * - ``test_fallback_extrinsic``
+     - RS(40,38) words chosen for 0 to 5 or more codewords found, one of them
+       found by several patterns, each extrinsic slot against ``tp_decode``
+
+``top_tp_faults`` holds the fault, flush and reset cases, each with every
+record against the model:
+
+.. list-table:: ``make test SUITE=top_tp_faults``
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``test_handover_engine_failure``, ``test_handover_watchdog``
+     - route 3 after an engine ends a word without a candidate, and after a
+       watchdog of 8 cycles aborts every pass (LIST 0, no timeout flag)
+   * - ``test_fallback_parity``
+     - a copy parity error at the release check restarts a word once, and a
+       second one poisons it
+   * - ``test_engine_then_fallback_parity``,
+       ``test_fallback_parity_engine_route``
+     - review case TP-3: a word the engine already retried is poisoned by
+       one flip in the fallback's copy, and one not yet retried restarts and
+       completes OK with the retried flag
+   * - ``test_copy_bank_rule``
+     - flips in a bank other than the word's own are never read, before and
+       after a restart and after a flush that starts the count at bank 0
+   * - ``test_queue_full_stall``, ``test_queue_full_bypass``
+     - the queue fills to four words. On stall the correction stream waits
+       and nothing is turned away, on bypass only a word that meets four
+       words is turned away
+   * - ``test_flush_fallback_busy``, ``test_reset_fallback_busy``
+     - CTRL.FLUSH and ``rst_n`` while the fallback decodes with words queued.
+       Every word completes once and in order, an APB read in the first cycle
+       afterwards answers, and later words go through the fallback
+   * - ``test_commit_tp_eta``
+     - rule 9 at commit for RS(3,1) and RS(33,1) with ERASE_MAX 30, and an
+       RS(3,1) word with eta 3 through the fallback
+   * - ``test_bypass_route``
+     - route 1 on an RS(40,32) profile whose engine queue fills
+
+Parity errors are planted by inverting the parity bit of a copy bank entry
+(``flip_tp_copy``), which leaves the data intact. ``test_top_regs`` reads
+and writes PTP with the other profile registers and checks the five counters
+against the model in ``test_fallback_counters_and_stat_clear``, which also
+reads the copy banks back by hierarchy. The random profiles of
+``dv/top/random_traffic.py`` get TP_ETA 1 to 4 on half of those with MAX_LIST
+0 or the bypass policy and a quarter of the others, drawn from the profile
+fields so that the stimulus of every seed stays as it was. Under a halted
+output the random tests bound each fallback counter between the counts of
+the words with a record and those of every word that could still reach the
+fallback.
+
+Timing bound
+~~~~~~~~~~~~
+
+The specification bounds the time from the take to the choice of winner by
+B + w I, with B = 3n - 2k + ceil(n/8) + 75 + 2^eta T, I = max(2n + 40,
+2^eta T) and T = max(n - k + 4, ceil(n/16) + 20), for a word with w words
+ahead of it. At RS(255,223) with eta 4 that gives B = 1,002 and I = 576
+against the 1,200 and 680 cycles required. This settles the question left
+open while only the core existed, whether the bound runs from the take or
+from the start of the word's patterns. It runs from the take and grows with
+the words ahead.
+
+``cbt_tp_sva`` asserts it (``a_selection_bound``). It starts a counter at
+every take, a restart being a take of its own, and stops it at the
+collector's offer. Cycles in which the output holds the release stream or a
+result are not counted. Its limit is B + w I, where w counts the words that
+hold a copy bank and have not left the release stage, and B and I are the
+largest among the word and the words ahead. The bound is not checked from
+the first cycle of a flush to its clear. The parts of B are held by the
+stage checkers: the load and the deltas to exactly n + 5 and n - k + 10
+cycles (``a_offer_delay``), and each Chien instance's Forney values to
+their deadline (``a_value_time``). The tests assert the specification's
+figures on the measured cycles (1,200 from an idle take, 2,400 with one
+restart, 680 between takes from the third interval of a burst on).
+``tp_smoke`` logs the other shapes, whose B only the checker asserts.
+
+Cover points
+~~~~~~~~~~~~
+
+The fallback adds the point ``top.word.tp_route`` to ``dv/top/cover_points.py``,
+sampled from every checked record with bins 0 to 3, and bin 9 (rule 9) to
+``top.compile.reason``. Route 1 is reached by the two ``test_bypass_route``
+tests, route 2 by most of ``top_tp`` and by ``test_top_regs``, route 3 by the
+hand-over and parity tests of ``top_tp_faults``, and reason 9 by
+``test_profile_compile_reject_rules`` and ``test_commit_tp_eta``. No
+coverage run with these bins is reported in this section.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+All at seed 1 and the CI size unless the row says otherwise. The line-rate
+shape is RS(255,223), depth 8, with TP_ETA 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
      - required
      - measured
-     - target
-   * - load, take to offer
-     -
-     - 260 cycles (n + 5)
-     - ``make test SUITE=tp_front``
-   * - deltas, take to offer
-     -
-     - 42 cycles (n - k + 10)
-     - ``make test SUITE=tp_front``
-   * - take to the collector's offer, decoder idle
-     - at most 1,200 to selection
-     - 897 to 967 cycles (asserted)
-     - ``make test SUITE=tp_core``
-   * - take to take, words back to back
-     - at most 680
-     - 556 to 592 cycles (asserted)
-     - ``make test SUITE=tp_core``
+     - make target
+   * - take to selection, RS(255,223), eta 4, decoder idle
+     - at most 1,200 cycles (B = 1,002)
+     - 892 to 927 cycles
+     - ``make test SUITE=tp_smoke TESTS=test_cycles``
+   * - the same for other shapes, decoder idle
+     - at most B
+     - RS(40,32) eta 2 138 (B 228), RS(40,32) eta 4 327 (B 504), RS(24,12)
+       eta 4 348 (B 478), RS(40,8) eta 4 650 (B 760), RS(3,1) eta 3 126
+       (B 251)
+     - same
+   * - take intervals, seven RS(255,223) words back to back
+     - at most 680 cycles from the third interval
+     - 261, 261, 295, 629, 521, 549
+     - same
+   * - take to selection, RS(255,223), eta 4, whole decoder
+     - at most 1,200 cycles, 2,400 with one restart
+     - 894 to 927, 2,046 to 2,088 with one restart
+     - ``make test SUITE=tp TESTS=test_cycles``
+   * - take interval, words back to back, whole decoder
+     - at most 680 cycles from the third interval
+     - 295 to 627
+     - ``make test SUITE=tp TESTS=test_cycles_back_to_back``
+   * - take interval on the harshest stimulus (16 or 28 roots in the last
+       positions of every pattern), chain full
+     - at most 680 cycles (I = 576)
+     - 544, idle take to selection 938 and 949, ordinary words 295 to 544
+     - ``make test SUITE=tp_core TESTS=test_cycles_late_roots``
+   * - release stage, take to result, RS(255,223) with EXT_EN
+     - below the take interval
+     - 523 cycles (2n + 13 without back-pressure)
+     - ``make test SUITE=tp_release TESTS=test_timing_rs255``
+   * - list size 0, extrinsic output on, one word in four escalating
+     - at least 98% acceptance, frame latency at most 600 cycles, every
+       escalation through the fallback
+     - 100%, 574 cycles, every record TP_ROUTE 2, TP_OK 18 of 24 (72 of 96
+       at the full size)
+     - ``make test SUITE=top_tp TESTS=test_list_zero_line_rate``
+   * - the same with escalations placed at random
+     - reported only
+     - 4 escalations of 32 words, 100%, 570 cycles worst (30 of 128, 100%,
+       579 cycles at the full size)
+     - ``make test SUITE=top_tp TESTS=test_list_zero_random_placement``
+   * - one word in 16 escalating at list size 1, cost 256
+     - at least 98%, no stall, at most 600 cycles
+     - 100%, no stall, 570 cycles at both sizes
+     - ``make test SUITE=top_tp TESTS=test_soft_line_rate_with_fallback``
+   * - bypass route, engine queue driven full (engine, fallback, turned away)
+     - a pass for every word that meets the full queue while the fallback has
+       room, each word once and in order
+     - 13, 15, 4 with 87.5% handled (18, 30, 16 and 75.0% at the full size),
+       acceptance 100%
+     - ``make test SUITE=top_tp TESTS=test_bypass_route``
+   * - fallback queue full on bypass (taken, turned away)
+     - turned away only with four words queued
+     - 17, 7 (28, 20 at the full size)
+     - ``make test SUITE=top_tp TESTS=test_queue_full_bypass``
+   * - fallback queue full on stall
+     - none turned away
+     - all taken, none turned away, acceptance 100% (76.6% at the full
+       size, where acceptance is not required)
+     - ``make test SUITE=top_tp TESTS=test_queue_full_stall``
+   * - extrinsic slots of fallback words
+     - every byte equal to ``tp_decode``
+     - 17 words released OK and checked, 1 to 5 codewords found, one
+       codeword found by 8 patterns
+     - ``make test SUITE=top_tp TESTS=test_fallback_extrinsic``
+   * - both engines and the fallback releasing extrinsic data at once
+     - no source stalled
+     - none stalled, at most 22 chunks queued for the correction stream,
+       whose queue holds 32, and 10 for each soft source
+     - ``make test SUITE=rob TESTS=test_ext_three_soft_at_once``
 
-With words back to back, the time from a word's take to its offer reached
-1,859 cycles in ``tp_core``, because the load takes the next word while the
-previous one still decodes. The bench logs that figure and does not assert
-it. Whether the specification's bound is read from the take or from the
-start of the word's patterns is open (README, known issues).
+Full-size figures come from the same targets with ``SIZE=full``.
+
+Weaknesses
+~~~~~~~~~~
+
+* One take interval at the start of a burst can exceed I. The decoder holds
+  four words, so the fifth take waits for the first word to leave the
+  release stage. It measured 629 cycles in ``tp_smoke``, but by the bound it
+  could reach about 708 against the 680 required.
+* T is derived from the stages' cycle counts and checked by assertions and
+  measurements. The bound is not proved.
+* The scheduler proof ties the engines' asks off, so the engine hand-overs
+  are checked in simulation only.
+* ``top_tp::test_bypass_route`` does not check that the engine queue was
+  full when a word took route 1, and neither does the ``top_tp_faults`` test
+  of that name. Both rely on the bench admitting a bypass for every word of
+  a bypass profile.
+* No test of ``top_tp`` or ``top_tp_faults`` produces a fallback word refused
+  by the screen. At the top level only
+  ``test_top_regs::test_fallback_counters_and_stat_clear`` has one, and the
+  unit suites ``tp``, ``tp_release`` and ``tp_core`` cover the screen's
+  cases.
+* The queue probes of ``top_tp`` and ``top_tp_faults`` read ports inside the
+  block (``u_esc_sched`` and ``u_tp``), so they must follow any change to
+  those units.
+* The model has no case for a word whose recomputed syndromes fail at the
+  top level. Only a fault after the release check can cause one, and only
+  ``tp_release::test_recheck`` reaches it.
