@@ -1374,9 +1374,13 @@ Runs at the CI size
 ^^^^^^^^^^^^^^^^^^^
 
 Each run below is ``.ci/run`` in a fresh clone with an empty HOME, and each
-passed every target with 99.7% of lines (5,190 of 5,206), 99.5% of branches
-(2,583 of 2,596) and 120 of 120 cover point bins, nine formal tasks, and 54
-mutant rows (51 killed, m14 proved, m12 and m25 waived). CPU time is user
+passed every target. The first four, before the test-pattern fallback was
+in the block, had 99.7% of lines (5,190 of 5,206), 99.5% of branches (2,583
+of 2,596) and 120 of 120 cover point bins, nine formal tasks, and 54 mutant
+rows (51 killed, m14 proved, m12 and m25 waived). The last, with the
+fallback, had 99.7% of lines (6,337 of 6,359), 99.4% of branches (3,121 of
+3,139), 125 of 125 bins, nine formal tasks and 60 mutant rows (57 killed,
+m14 proved, m12 and m25 waived). CPU time is user
 plus system of the whole run from ``/usr/bin/time``. It grows with the
 machine's load, because two simulations that share a core both run slower
 and both count their time, so the same targets gave 6,800 s in one run and
@@ -1420,6 +1424,13 @@ and both count their time, so the same targets gave 6,800 s in one run and
        mutants 213 s, formal 422 s
      - 8,512 s
      - 771 passed, one known issue
+     - none
+   * - with the test-pattern fallback in the block
+     - 8
+     - 726 s (12.1 minutes): test 408 s, coverage 709 s, mutants 104 s,
+       formal 173 s, lint 96 s
+     - 4,480 s
+     - 869 passed, one known issue
      - none
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
