@@ -192,7 +192,9 @@ erasure-study: venv
 
 # Use case 1 on the block at full size, every record and slot against the
 # model, outside CI. RESCUE_TESTS=test_rescue_rs40_32_list_size_1 runs list
-# size 1, and an empty RESCUE_TESTS runs both. RESCUE_BETA=64 runs the rescue
+# size 1, test_rescue_rs40_32_fallback_only the test-pattern fallback alone
+# (list size 0, TP_ETA 4) and test_rescue_rs40_32_engines_then_fallback the
+# engines at list size 4 with TP_ETA 4. RESCUE_BETA=64 runs the rescue
 # profile with the extrinsic output on at that BETA, every slot against the model.
 # RESCUE_LOCK_LOSS=1 runs the same words with lock-loss bursts on an ERASE_EN
 # profile instead, here and in make rescue.

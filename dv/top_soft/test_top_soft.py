@@ -7,6 +7,8 @@ which runs the bit-exact soft pass model, and from galois and reedsolo.
 
 import math
 import os
+import time
+from collections import Counter
 from dataclasses import dataclass
 
 import cocotb
@@ -15,9 +17,10 @@ from cocotb.triggers import RisingEdge
 
 import soft_bench  # noqa: F401  (puts dv/top on the path)
 from model import rescue_run
-from model.hard import PATH_HARD, STATUS_OK
+from model.hard import PATH_BYPASS, PATH_HARD, PATH_SOFT, STATUS_OK
 from model.profiles import CompiledProfile, ProfileFields
 from model.records import FLAG_SCREENED
+from model.test_pattern import ROUTE_ENGINE_FAILURE, ROUTE_LIST_ZERO
 from model.top_model import frame_beats
 from sizes import scaled
 from soft_bench import (GALOIS_COMPILE, WATCHDOG, escalated, reference_code, soft_path, start_soft_bench,
@@ -124,6 +127,98 @@ async def test_rescue_rs40_32_list_size_1(dut):
     """Use case 1 at list size 1: every word equal to the model, the fraction reported.
     The one-third target applies to the full engine, so it is not asserted here."""
     await run_rescue(dut, RS40.with_(max_list=1), third_required=False)
+
+
+def release_class(record):
+    """Where a record says its word was decided: hard, bypass, engine, or fallback route N."""
+    if record.tp_route:
+        return f"fallback route {record.tp_route}"
+    return {PATH_HARD: "hard", PATH_SOFT: "engine", PATH_BYPASS: "bypass"}.get(record.path, "none")
+
+
+async def run_rescue_with_fallback(dut, fields, routes, third_required):
+    """Use case 1 on a profile with TP_ETA set, every record and slot against the model.
+
+    Rescued and wrong words are counted from the bus alone: a record with
+    STATUS OK whose last data write is, or is not, the message sent.
+    """
+    if RESCUE_BETA:
+        fields = fields.with_(ext_en=1, beta=int(RESCUE_BETA, 0))
+    started = time.monotonic()
+    bench = await start_soft_bench(dut)
+    await standard_setup(bench, {1: fields})
+    _, _, codewords, llrs = rescue_run.make_words(math.ceil(RESCUE_WORDS / fields.depth) * fields.depth,
+                                                  RESCUE_EBN0_DB, RESCUE_SEED, compile=GALOIS_COMPILE)
+    words = math.ceil(RESCUE_SENT / fields.depth) * fields.depth
+    send_words(bench, 1, fields, list(llrs[:words]))
+    await bench.drain(bound=20000)
+
+    # from the bus
+    released, rescued, wrong = Counter(), Counter(), Counter()
+    for seq, record in enumerate(bench.records[:words]):
+        if record.status != STATUS_OK:
+            continue
+        writes = bench.writes.get(seq, [])
+        slot = burst_message(writes[-1], fields.k) if writes else None
+        where = release_class(record)
+        released[where] += 1
+        if slot != [int(v) for v in codewords[seq][:fields.k]]:
+            wrong[where] += 1
+    failures = escalated(bench)
+    taken = Counter()
+    for w in failures:
+        record = bench.records[w.seq] if w.seq < len(bench.records) else None
+        if record is None:
+            continue
+        where = release_class(record)
+        if record.status == STATUS_OK:
+            slot = burst_message(bench.writes[w.seq][-1], fields.k) if bench.writes.get(w.seq) else None
+            if slot == [int(v) for v in codewords[w.seq][:fields.k]]:
+                rescued[where] += 1
+        if record.tp_route:
+            taken[w.tp.outcome] += 1
+    total = sum(rescued.values())
+    share = total / len(failures) if failures else 0.0
+    dut._log.info("RESCUE_TP max list %d, TP_ETA %d: %d words, hard failures %d (%.2f%%), rescued %d (%.1f%%) "
+                  "by %s, released wrong %d (%s), fallback outcomes %s, TP_FOUND %s, %.0f s",
+                  fields.max_list, fields.tp_eta, words, len(failures), 100.0 * len(failures) / words, total,
+                  100.0 * share, dict(sorted(rescued.items())), sum(wrong.values()), dict(sorted(released.items())),
+                  dict(sorted(taken.items())),
+                  dict(sorted(Counter(w.record.tp_found for w in failures if w.record.tp_route).items())),
+                  time.monotonic() - started)
+    if fields.ext_en:
+        dut._log.info("RESCUE_TP extrinsic at BETA %d: %d records with EXT_VALID, %d extrinsic slots checked",
+                      fields.beta, sum(1 for record in bench.records if record.ext_valid), bench.ext_checked)
+
+    seen = [w for w in failures if getattr(w, "seen", None) is not None]
+    bench.check(len(seen) == len(failures), "an escalated word has no record")
+    bench.check(all(w.seen.path == w.record.path and w.seen.list_size == w.record.list_size
+                    and w.seen.tp_route == w.record.tp_route for w in seen),
+                "path, list size or route of an escalated word differs from the model")
+    bench.check(all(w.seen.tp_route in routes or (w.seen.path == PATH_SOFT and w.seen.status == STATUS_OK)
+                    for w in seen), f"an escalated word ended outside the fallback routes {sorted(routes)} "
+                "without an engine's OK")
+    bench.check(not wrong, f"released wrong: {dict(wrong)}")
+    bench.check(failures, "no hard failure in the run")
+    if third_required:
+        bench.check(3 * total >= len(failures), f"rescued {total} of {len(failures)}, target a third")
+    if words >= 2000:
+        bench.check(0.01 <= len(failures) / words <= 0.04, "hard failure rate is not about 2%")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_rescue_rs40_32_fallback_only(dut):
+    """Use case 1 at list size 0 with TP_ETA 4, so every escalation goes to the fallback. Figure only,
+    since the one-third target belongs to the engines."""
+    await run_rescue_with_fallback(dut, RS40.with_(max_list=0, tp_eta=4), {ROUTE_LIST_ZERO}, third_required=False)
+
+
+@cocotb.test()
+async def test_rescue_rs40_32_engines_then_fallback(dut):
+    """Use case 1 at maximum list size 4 with TP_ETA 4: a word that the engines end without a candidate
+    goes to the fallback."""
+    await run_rescue_with_fallback(dut, RS40.with_(tp_eta=4), {ROUTE_ENGINE_FAILURE}, third_required=True)
 
 
 @cocotb.test()
