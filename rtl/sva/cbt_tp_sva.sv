@@ -110,9 +110,12 @@ module cbt_tp_sva
   default disable iff (!rst_n);
 
   // Handshakes
+  // The scheduler withdraws a waiting request in the first cycle of
+  // flush_abort, so the exemption is in the cycle after the wait.
   a_start_stable :
-  assert property (sched_tp_start_valid && !tp_sched_start_ready && !flush_abort
-                   |=> sched_tp_start_valid && $stable(sched_tp_start_req));
+  assert property (sched_tp_start_valid && !tp_sched_start_ready
+                   |=> (sched_tp_start_valid && $stable(sched_tp_start_req))
+                       || (flush_abort && !sched_tp_start_valid));
 
   a_done_stable :
   assert property (tp_sched_done_valid && !tp_sched_done_ready

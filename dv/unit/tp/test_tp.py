@@ -111,6 +111,8 @@ class Bench:
         self.flush = False
         self.flush_cycle = None
         self.flushes = 0
+        self.offer_waiting = False
+        self.withdrawn = []
         self.takes = []
         self.selection_valid = find_signal(dut.u_tp, "collect_release_valid")
         self.selection_ready = find_signal(dut.u_tp, "collect_release_ready")
@@ -290,11 +292,14 @@ class Bench:
     # main loop
 
     async def run(self, words, dma_rate=1.0, ext_rate=1.0, done_rate=1.0, stall_burst=0, serial=False,
-                  flush_at=None, present_in_flush=False, limit=None, on_cycle=None, no_wait=False):
+                  flush_at=None, present_in_flush=False, limit=None, on_cycle=None, no_wait=False,
+                  withdraw_in_flush=False):
         """Send the words and check every one. serial waits for each word to complete before
         the next; flush_at(bench) returns True in a cycle that raises flush_abort, which then
         stays high until every word taken has completed. no_wait offers a word only in a
-        cycle whose start ready is already high."""
+        cycle whose start ready is already high. withdraw_in_flush drops a waiting request
+        in the first cycle of flush_abort, as the scheduler does, and offers it again after
+        the flush."""
         dut, rng = self.dut, self.rng
         pending = deque(words)
         presented = None
@@ -329,6 +334,11 @@ class Bench:
             elif self.flush and not self.flight:
                 self.flush = False
             dut.flush_abort.value = int(self.flush)
+
+            if self.flush and withdraw_in_flush and presented is not None:
+                self.withdrawn.append((self.cycle, presented))
+                pending.appendleft(presented)
+                presented = None
 
             if presented is None and pending and (not self.flush or present_in_flush):
                 # no_wait raises valid only while ready is already high, so no request waits
@@ -366,6 +376,7 @@ class Bench:
                     self.problem(f"rob {word.rob_idx} taken twice")
                 self.flight[word.rob_idx] = word
                 junk_due = True
+            self.offer_waiting = presented is not None
             self.check_stream("dma", int(dut.dma_valid.value), readies["dma"])
             self.check_stream("ext", int(dut.ext_valid.value), readies["ext"])
             self.check_done(readies["done"])
@@ -378,6 +389,7 @@ class Bench:
         dut.start_valid.value = 0
         dut.flush_abort.value = 0
         self.flush = False
+        self.offer_waiting = False
         for kind in ("dma", "ext", "done"):
             getattr(dut, f"{kind}_ready").value = 0
         for word in words:
@@ -959,6 +971,46 @@ async def test_flush_offered(dut):
     rng = seeded("flush offered")
     bench = Bench(dut, rng)
     await flush_stages(dut, rng, bench, offered=True)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_flush_withdrawn(dut):
+    """A request that has waited at the start handshake for 1, 4 or 60 cycles, behind an
+    RS(255,223) or RS(40,32) word and the words taken after it, is withdrawn in the first
+    cycle of flush_abort, as the scheduler withdraws it: it is not taken during the flush, the
+    words in flight complete ABORTED, and the request offered again after the flush completes
+    as the model says."""
+    await start(dut)
+    rng = seeded("flush withdrawn")
+    bench = Bench(dut, rng)
+    for waited in (1, 4, 60):
+        for entry in (RS255, RS40):
+            words = [planted_word(rng, ext_code(rng, entry), 4, SCREEN_THR, repair=2, whole=code(*entry).t,
+                                  name="in flight")]
+            words += [planted_word(rng, code(*RS40), 2, SCREEN_THR, repair=1, whole=4, name="waiting")
+                      for _ in range(5)]
+            request_fields(rng, words)
+            waits = {"cycles": 0, "flushed": False}
+
+            def flush_at(bench, waits=waits, waited=waited):
+                waits["cycles"] = waits["cycles"] + 1 if bench.offer_waiting else 0
+                if waits["flushed"] or waits["cycles"] < waited:
+                    return False
+                waits["flushed"] = True
+                return True
+
+            withdrawn, flushes = len(bench.withdrawn), bench.flushes
+            await bench.run(words, flush_at=flush_at, withdraw_in_flush=True, limit=40000)
+            need(bench.flushes == flushes + 1, f"one flush with a request waiting {waited} cycles")
+            need(len(bench.withdrawn) == withdrawn + 1, "the flush withdrew a waiting request")
+            cycle, word = bench.withdrawn[-1]
+            need(cycle == bench.flush_cycle, "the request was withdrawn in the first cycle of the flush")
+            dut._log.info(f"{label_entry(entry)}: request withdrawn after waiting {waited} cycles, flush in cycle "
+                          f"{bench.flush_cycle}; " + ", ".join(
+                              f"{item.name} {item.done['status'] if item.done else None}" for item in words))
+            assert word.done is not None and word.done["status"] != STATUS_ABORTED, \
+                f"{word.describe()}: the withdrawn request did not complete normally after the flush"
     await bench.finish()
 
 
