@@ -436,6 +436,9 @@ RAM. ``test_clear`` pulses the assigner's ``clear`` during the load, early and
 late greedy steps, a waiting result and the rows of an RS(255,223) word, and
 checks that the assigner is idle one cycle later, offers nothing and reads no
 RAM for 40 cycles, and that the next two passes match the model.
+``test_clear_waiting_offer`` does the same on RS(40,32) with the clear timed
+as the engine's flop drives it, from one rising edge to the next, while the
+result or a row waits untaken. That clear withdraws the offer.
 
 The bound checkers hold the handshake rules and, for the assigner, that the
 cost never exceeds C_L and that the need of the spec's basis plan for the

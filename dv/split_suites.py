@@ -41,6 +41,7 @@ SUITE_OF = {
     "test_engine": {
         "test_abort": "engine_faults",
         "test_abort_in_solver": "engine_faults",
+        "test_abort_in_rows": "engine_faults",
         "test_parity_retention": "engine_faults",
         "test_parity_engine_ram": "engine_faults",
         "test_parity_word_ram": "engine_faults",

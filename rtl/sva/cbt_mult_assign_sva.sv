@@ -11,6 +11,8 @@ module cbt_mult_assign_sva
     input logic                                        ctrl_assign_valid,
     input logic                                        ctrl_assign_ready,
     input assign_cmd_t                                 ctrl_assign_cmd,
+    input logic                                        list_read,
+    input logic                                        rel_read,
     input logic                                        assign_ctrl_valid,
     input logic                                        assign_ctrl_ready,
     input assign_result_t                              assign_ctrl_result,
@@ -115,15 +117,23 @@ module cbt_mult_assign_sva
       ctrl_assign_cmd
   ));
 
+  // A result or row that waits in a clear cycle is withdrawn by the clear.
+  // The engine's clear is a flop that falls at that very edge, where disable
+  // iff no longer sees it, so the antecedent leaves the clear cycle out.
   a_result_stable :
-  assert property (assign_ctrl_valid && !assign_ctrl_ready |=> assign_ctrl_valid && $stable(
+  assert property (assign_ctrl_valid && !assign_ctrl_ready && !clear |=> assign_ctrl_valid && $stable(
       assign_ctrl_result
   ));
 
   a_row_stable :
-  assert property (assign_mult_valid && !assign_mult_ready |=> assign_mult_valid && $stable(
+  assert property (assign_mult_valid && !assign_mult_ready && !clear |=> assign_mult_valid && $stable(
       assign_mult_row
   ));
+
+  // Idle after a clear
+  a_clear_quiet :
+  assert property (disable iff (!rst_n) clear |=> ctrl_assign_ready && !assign_ctrl_valid
+                   && !assign_mult_valid && !list_read && !rel_read && !limit_start_q && !limit_busy);
 
   // Pass budget C_L = min(B, (k - 1)(L + 1)(L + 2)/2 - 1), or B when k = 1
   int unsigned budget_bound;
@@ -269,6 +279,8 @@ bind cbt_mult_assign cbt_mult_assign_sva u_cbt_mult_assign_sva (
     .ctrl_assign_valid(ctrl_assign_valid),
     .ctrl_assign_ready(ctrl_assign_ready),
     .ctrl_assign_cmd(ctrl_assign_cmd),
+    .list_read(assign_list_rd_en),
+    .rel_read(assign_rel_rd_en),
     .assign_ctrl_valid(assign_ctrl_valid),
     .assign_ctrl_ready(assign_ctrl_ready),
     .assign_ctrl_result(assign_ctrl_result),

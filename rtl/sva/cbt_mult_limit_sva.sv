@@ -78,6 +78,10 @@ module cbt_mult_limit_sva
   a_limit_start :
   assert property (start |-> !busy);
 
+  // Idle after a clear
+  a_limit_clear_quiet :
+  assert property (disable iff (!rst_n) clear |=> !busy && !done);
+
   // The search works on the floor and command it was started with
   a_limit_inputs :
   assert property (busy || done |-> k_q == k && below_max_q == floor_level &&

@@ -719,6 +719,52 @@ async def test_abort_in_solver(dut):
 
 
 @cocotb.test()
+async def test_abort_in_rows(dut):
+    """Abort while the assigner offers a row of the matrix (the first, a middle and the next to
+    last), so that the next row is still offered, and not taken, in the cycle of the units'
+    clear, which withdraws it. The engine is idle within the bound and the next word decodes as
+    the model says."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=4, stop_rule="A")
+    engine = dut.u_engine
+    for rank in (0, 17, code.n - 2):
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        await bench.request(prof, llr, 5)
+        dut.start_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.start_valid.value = 0
+        waited = 0
+        while not (int(engine.state_q.value) == 7 and int(engine.assign_mult_valid.value)
+                   and int(engine.u_assign.row_rank_q.value) == rank):
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < WORD_LIMIT, f"the rows never reached rank {rank}"
+        dut.tb_abort.value = 1
+        await FallingEdge(dut.clk)
+        dut.tb_abort.value = 0
+        await Timer(1, unit="ns")
+        withdrawn = (int(engine.units_clear_q.value) and int(engine.assign_mult_valid.value)
+                     and not int(engine.assign_mult_ready.value))
+        assert withdrawn, f"stimulus: no row waits in the clear cycle of the abort at rank {rank}"
+        cleared_rank = int(engine.u_assign.row_rank_q.value)
+        waited = 1
+        while not int(dut.start_ready.value):
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited <= 10 * ABORT_CYCLES, "engine not idle after the abort"
+        assert waited <= ABORT_CYCLES, f"idle {waited} cycles after the abort"
+        assert not int(engine.assign_mult_valid.value), "a row offered after the clear"
+        dut._log.info(f"abort on the row of rank {rank}: row {cleared_rank} withdrawn by the clear, "
+                      f"idle after {waited}")
+        llr = channel_word(code, rng, 6.2, code.t + 1, code.t + 3)
+        got = await bench.run(prof, llr)
+        compare(dut, prof, llr, got, f"word after the abort on the row of rank {rank}")
+
+
+@cocotb.test()
 async def test_parity_retention(dut):
     """A retention parity error once restarts the word (retried); one on every
     read of an address fails it poisoned with the hard decisions."""

@@ -5,7 +5,7 @@ import random
 import cocotb
 import numpy as np
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from model import channel, encoder, profiles
 from model import soft_pass as sp
@@ -502,6 +502,76 @@ async def test_clear(dut):
             problems += [f"after a clear at {at}: {line}"
                          for line in assign_problems(rel, order, k, list_size, budget, result, rows)]
         dut._log.info(f"clear at {at} after {waited} cycles")
+    problems += bench.failures
+    for line in problems[:20]:
+        dut._log.error(line)
+    assert not problems, f"{len(problems)} problems after a clear"
+
+
+@cocotb.test()
+async def test_clear_waiting_offer(dut):
+    """A one-cycle clear driven as the engine's clear flop drives it, rising and falling just
+    after a rising edge, while the result or the row of rank 0, 20 or 38 of RS(40,32) waits
+    untaken: the clear withdraws the offer, the assigner is idle one cycle later, and the next
+    passes match the model."""
+    bench = Bench(dut, ready_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    n, k = 40, 32
+    llr = random_llrs(rng, n, "awgn")
+    await check_word(bench, llr, k, [(4, 640)], "clear RS(40,32) set-up")
+    rel = sp.reliabilities(llr)
+    order = sp.sort_positions(rel)
+    problems = []
+    for at in ("result", 0, 20, n - 2):
+        await bench.command(dut.assign_cmd_valid, dut.assign_cmd_ready,
+                            {"assign_cmd_n": n, "assign_cmd_k": k, "assign_cmd_budget": 640,
+                             "assign_cmd_list_size": 4})
+
+        # take the result and the rows ahead of the target
+        waited = 0
+        while True:
+            await Timer(1, unit="ns")
+            if at == "result" and int(dut.assign_result_valid.value):
+                break
+            if (at != "result" and int(dut.assign_row_valid.value)
+                    and int(dut.u_assign.row_rank_q.value) == at):
+                break
+            dut.assign_result_ready.value = int(at != "result")
+            dut.assign_row_ready.value = 1
+            await FallingEdge(dut.clk)
+            waited += 1
+            assert waited < CYCLE_LIMIT, f"clear at {at}: never reached"
+        dut.assign_result_ready.value = 0
+        dut.assign_row_ready.value = 0
+
+        # the offer waits a cycle, then the clear
+        await RisingEdge(dut.clk)
+        dut.assign_clear.value = 1
+        await FallingEdge(dut.clk)
+        valid = dut.assign_result_valid if at == "result" else dut.assign_row_valid
+        assert int(valid.value), f"stimulus: clear at {at}: the offer is gone before the clear takes effect"
+        await RisingEdge(dut.clk)
+        dut.assign_clear.value = 0
+        await FallingEdge(dut.clk)
+        await Timer(1, unit="ns")
+        if not int(dut.assign_cmd_ready.value):
+            problems.append(f"clear at {at}: not idle one cycle after the clear")
+        for cycle in range(40):
+            if int(dut.assign_result_valid.value) or int(dut.assign_row_valid.value):
+                problems.append(f"clear at {at}: a result or row {cycle} cycles after the clear")
+                break
+            if int(dut.u_assign.assign_list_rd_en.value) or int(dut.u_assign.assign_rel_rd_en.value):
+                problems.append(f"clear at {at}: a RAM read {cycle} cycles after the clear")
+                break
+            await FallingEdge(dut.clk)
+            await Timer(1, unit="ns")
+        await FallingEdge(dut.clk)
+        for list_size, budget in ((1, 256), (4, 640)):
+            result, rows, _ = await bench.run_assign(n, k, budget, list_size)
+            problems += [f"after a clear at {at}: {line}"
+                         for line in assign_problems(rel, order, k, list_size, budget, result, rows)]
+        dut._log.info(f"clear on the waiting {'result' if at == 'result' else f'row of rank {at}'}")
     problems += bench.failures
     for line in problems[:20]:
         dut._log.error(line)
