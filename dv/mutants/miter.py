@@ -8,6 +8,7 @@ import signal
 import subprocess
 import sys
 from pathlib import Path
+from typing import NamedTuple
 
 from equiv import ROOT, WORK, read_row, sources
 
@@ -17,13 +18,45 @@ ENV = ROOT / "dv" / "mutants" / "env"
 # outputs by their valids, one per module that has one
 ENVIRONMENTS = {
     "cbt_word_entry": ("cbt_word_entry_env", ENV / "cbt_word_entry_env.sv"),
+    "cbt_esc_sched": ("cbt_esc_sched_env", ENV / "cbt_esc_sched_env.sv"),
+    "cbt_out_dma": ("cbt_out_dma_env", ENV / "cbt_out_dma_env.sv"),
+    # The extrinsic queue's slot goes to the DMA's burst FIFO, so its mutants
+    # are compared at the output DMA
+    "cbt_ext_queue": ("cbt_out_dma_env", ENV / "cbt_out_dma_env.sv"),
 }
+
+
+class Lockstep(NamedTuple):
+    top: str
+    harness: Path
+    # Modules between the wrapper and the mutated one, copied for the gate
+    # side with their names ending in _gate
+    parents: tuple = ()
+    # Files of the file list replaced by a stand-in in both copies
+    stand_ins: dict = {}
+    # Where set, every register pair of the two copies is asserted equal,
+    # except those whose gold name matches one of these patterns (the
+    # harness gives their invariant), and both copies start alike
+    state_equal: tuple | None = None
+
 
 # Hand-written lockstep miters of two wrapped copies, gold and a copy whose
 # module names end in _gate, that also assert the invariants an induction
 # proof needs
 LOCKSTEP = {
-    "cbt_word_entry": ("cbt_word_entry_lockstep", ENV / "cbt_word_entry_lockstep.sv"),
+    "cbt_word_entry": Lockstep("cbt_word_entry_lockstep", ENV / "cbt_word_entry_lockstep.sv"),
+    "cbt_esc_sched": Lockstep("cbt_esc_sched_lockstep", ENV / "cbt_esc_sched_lockstep.sv"),
+    "cbt_out_dma": Lockstep(
+        "cbt_out_dma_lockstep", ENV / "cbt_out_dma_lockstep.sv",
+        stand_ins={"rtl/cbt_ram_1r1w.sv": ENV / "cbt_ram_1r1w_free.sv"},
+        state_equal=(),
+    ),
+    "cbt_ext_queue": Lockstep(
+        "cbt_out_dma_lockstep", ENV / "cbt_out_dma_lockstep.sv",
+        parents=("cbt_out_dma",),
+        stand_ins={"rtl/cbt_ram_1r1w.sv": ENV / "cbt_ram_1r1w_free.sv"},
+        state_equal=(r"\.u_ext_queue\.ext_head_slot$", r"\.u_burst_fifo\.entry_q\[\d+\]$"),
+    ),
 }
 
 
@@ -71,26 +104,112 @@ def run_sby(work, name, options, engine, timeout):
 def lockstep(row, module, lines, work, args):
     """Gold and the mutant side by side in one design, proved by k-induction
     with the miter's own invariants as further assertions."""
-    top, harness = LOCKSTEP[module]
+    setup = LOCKSTEP[module]
     env_top, environment = ENVIRONMENTS[module]
+    names = [env_top, module, *setup.parents]
     gate_module = work / f"{module}_gate.sv"
-    gate_module.write_text(renamed("\n".join(lines), [module]))
+    gate_module.write_text(renamed("\n".join(lines), names))
+    gate_parents = []
+    for parent in setup.parents:
+        gate_parent = work / f"{parent}_gate.sv"
+        gate_parent.write_text(renamed((ROOT / "rtl" / f"{parent}.sv").read_text(), names))
+        gate_parents.append(gate_parent)
     gate_env = work / f"{env_top}_gate.sv"
-    gate_env.write_text(renamed(environment.read_text(), [env_top, module]))
-    files = [ROOT / name for name in sources()] + [environment, gate_module, gate_env, harness]
+    gate_env.write_text(renamed(environment.read_text(), names))
+    files = [setup.stand_ins.get(name, ROOT / name) for name in sources()]
+    files += [environment, gate_module, *gate_parents, gate_env, setup.harness]
     script = [
-        f"read_slang --top {top} {' '.join(str(path) for path in files)}",
-        f"prep -top {top}",
+        f"read_slang --top {setup.top} {' '.join(str(path) for path in files)}",
+        f"prep -top {setup.top}",
         "flatten",
         "memory_map",
         "opt_clean",
-        "write_rtlil lockstep.il",
     ]
+    if setup.stand_ins:
+        script.append("cutpoint -blackbox")
+    script.append("write_rtlil lockstep.il")
     (work / "lockstep.ys").write_text("\n".join(script) + "\n")
     built = subprocess.run(["yosys", "-ql", "lockstep.log", "lockstep.ys"], cwd=work)
     if built.returncode != 0:
         sys.exit(f"miter.py: yosys failed, see {work / 'lockstep.log'}")
+    if setup.state_equal is not None:
+        asserted, assumed = add_state_equality(work / "lockstep.il", setup.top, setup.state_equal)
+        print(f"{row['id']}: {asserted} register pairs asserted equal, {assumed} without reset alike at power-up")
     return run_sby(work, "lockstep", ["mode prove", f"depth {args.depth}"], args.lockstep_engine, args.timeout)
+
+
+FLOP_TYPES = re.compile(r"^\$(dffe?|sdffc?e?|ff|adffe?|aldffe?|dffsre?)$")
+# Flops with an asynchronous reset or load. The wrapper holds reset in the
+# first cycle, where these show their reset values, so they are not assumed
+# alike then. Assuming it would contradict a mutated reset value and leave
+# the proof without a trace to check.
+ASYNC_TYPES = re.compile(r"^\$(adffe?|aldffe?|dffsre?)$")
+
+
+def add_state_equality(path, top, exceptions):
+    """Append to the flattened miter an assertion that each gold register
+    equals its gate twin, except the registers matching the exceptions, and
+    an assumption that each pair without an asynchronous reset is equal in
+    the initial state. A register whose output is not named wires of one
+    copy, or whose twin is missing, stops the run."""
+    text = path.read_text()
+    header = f"module \\{top}\n"
+    begin = text.index(header)
+    finish = text.index("\nend\n", begin)
+    body = text[begin:finish]
+    wires = {line.split()[-1] for line in body.splitlines() if line.startswith("  wire ")}
+    pairs = []
+    for cell in re.finditer(r"^  cell (\S+) (\S+)\n(.*?)^  end$", body, re.MULTILINE | re.DOTALL):
+        kind, name, inside = cell.groups()
+        if not FLOP_TYPES.match(kind):
+            continue
+        width = int(re.search(r"^    parameter \\WIDTH (\d+)$", inside, re.MULTILINE).group(1))
+        output = re.search(r"^    connect \\Q (.+)$", inside, re.MULTILINE).group(1).strip()
+        chunks = [token for token in output.split() if token not in "{}" and not token.startswith("[")]
+        sides = {chunk.split(".")[0] for chunk in chunks}
+        if sides not in ({"\\gold"}, {"\\gate"}):
+            sys.exit(f"miter.py: register {name} drives {output}, not named wires of one copy")
+        if sides == {"\\gate"}:
+            continue
+        twin = " ".join(token.replace("\\gold.", "\\gate.", 1) for token in output.split())
+        for chunk in chunks:
+            if chunk.replace("\\gold.", "\\gate.", 1) not in wires:
+                sys.exit(f"miter.py: register {chunk} has no twin in the gate copy")
+        checked = not any(re.search(pattern, chunk) for pattern in exceptions for chunk in chunks)
+        pairs.append((output, twin, width, checked, not ASYNC_TYPES.match(kind)))
+
+    added = ["  wire $lockstep$initial", "  cell $initstate $lockstep$initstate",
+             "    connect \\Y $lockstep$initial", "  end"]
+    for index, (gold, gate, width, checked, alike) in enumerate(pairs):
+        added += [
+            f"  wire $lockstep$equal${index}",
+            f"  cell $eq $lockstep$compare${index}",
+            "    parameter \\A_SIGNED 0",
+            f"    parameter \\A_WIDTH {width}",
+            "    parameter \\B_SIGNED 0",
+            f"    parameter \\B_WIDTH {width}",
+            "    parameter \\Y_WIDTH 1",
+            f"    connect \\A {gold}",
+            f"    connect \\B {gate}",
+            f"    connect \\Y $lockstep$equal${index}",
+            "  end",
+        ]
+        if alike:
+            added += [
+                f"  cell $assume $lockstep$alike${index}",
+                f"    connect \\A $lockstep$equal${index}",
+                "    connect \\EN $lockstep$initial",
+                "  end",
+            ]
+        if checked:
+            added += [
+                f"  cell $assert $lockstep$in_step${index}",
+                f"    connect \\A $lockstep$equal${index}",
+                "    connect \\EN 1'1",
+                "  end",
+            ]
+    path.write_text(text[:finish] + "\n" + "\n".join(added) + text[finish:])
+    return sum(1 for pair in pairs if pair[3]), sum(1 for pair in pairs if pair[4])
 
 
 def main():
