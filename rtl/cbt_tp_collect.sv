@@ -196,9 +196,9 @@ module cbt_tp_collect
   tp_diff_t list_q[BANKS][BUFFERS][TP_DIFF_MAX];
 
   // List reads
-  logic read_in_list;
-  logic [BUFFER_W-1:0] read_buffer;
-  logic [TP_DIFF_W-1:0] read_length;
+  tp_diff_t buffer_entry[BUFFERS];
+  logic [TP_KEEP-1:0] rank_in_list;
+  tp_diff_t [TP_KEEP-1:0] rank_entry;
   tp_diff_t read_entry;
   tp_diff_t read_data_q;
 
@@ -658,31 +658,42 @@ module cbt_tp_collect
 
   // List reads of the oldest word not yet freed. Entries past a list's
   // length, and lists past the number kept, read as zero.
+  // Every rank's entry is looked up from the address in parallel and the
+  // candidate only picks one at the end. With the candidate choosing the
+  // buffer ahead of the lookup, the path from list_cand_q to read_data_q was
+  // 32 cells deep and missed the slack margin.
   always_comb begin
-    read_buffer = '0;
-    read_length = '0;
-    for (int unsigned rank = 0; rank < TP_KEEP; rank++) begin
-      if (release_collect_rd_cand == EXT_CAND_W'(rank)) begin
-        read_buffer = buffer_q[read_bank_q][rank];
-        read_length = length_q[read_bank_q][rank];
+    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+      buffer_entry[buffer] = '0;
+      for (int unsigned entry = 0; entry < TP_DIFF_MAX; entry++) begin
+        if (release_collect_rd_addr == TP_DIFF_W'(entry)) begin
+          buffer_entry[buffer] = list_q[read_bank_q][buffer][entry];
+        end
       end
     end
-    read_in_list = (release_collect_rd_cand < kept_q[read_bank_q])
-        && (release_collect_rd_addr < read_length);
+
+    for (int unsigned rank = 0; rank < TP_KEEP; rank++) begin
+      rank_in_list[rank] = (EXT_CAND_W'(rank) < kept_q[read_bank_q])
+          && (release_collect_rd_addr < length_q[read_bank_q][rank]);
+      rank_entry[rank] = '0;
+      for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (buffer_q[read_bank_q][rank] == BUFFER_W'(buffer)) begin
+          rank_entry[rank] = buffer_entry[buffer];
+        end
+      end
+    end
 
     read_entry = '0;
-    for (int unsigned buffer = 0; buffer < BUFFERS; buffer++) begin
-      for (int unsigned entry = 0; entry < TP_DIFF_MAX; entry++) begin
-        if ((read_buffer == BUFFER_W'(buffer)) && (release_collect_rd_addr == TP_DIFF_W'(entry))) begin
-          read_entry = list_q[read_bank_q][buffer][entry];
-        end
+    for (int unsigned rank = 0; rank < TP_KEEP; rank++) begin
+      if ((release_collect_rd_cand == EXT_CAND_W'(rank)) && rank_in_list[rank]) begin
+        read_entry = rank_entry[rank];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (release_collect_rd_en) begin
-      read_data_q <= read_in_list ? read_entry : '0;
+      read_data_q <= read_entry;
     end
   end
 
