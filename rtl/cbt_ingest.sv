@@ -316,8 +316,11 @@ module cbt_ingest
     end
   end
 
+  // These load on every offered beat, taken or not, which keeps the tuser
+  // lookup off their enable. The frame buffer looks at them only with
+  // ingest_buffer_write_valid.
   always_ff @(posedge clk) begin
-    if (do_write) begin
+    if (s_axis_soft_tvalid) begin
       ingest_buffer_write_bank    <= write_bank;
       ingest_buffer_write_address <= write_address;
       ingest_buffer_write_data    <= beat_erase ? '0 : s_axis_soft_tdata;

@@ -29,7 +29,9 @@ module cbt_ingest_sva
     input logic                                       do_write,
     input logic                                       write_bank,
     input logic        [ SUBBANK_W-1:0]               write_subbank,
+    input logic        [BEAT_IDX_W-1:0]               write_address,
     input logic                                       ingest_buffer_write_valid,
+    input logic                                       ingest_buffer_write_bank,
     input logic        [BEAT_IDX_W-1:0]               ingest_buffer_write_address,
     input logic        [SOFT_TDATA_W-1:0]             ingest_buffer_write_data,
     input logic                                       ingest_buffer_close_valid,
@@ -88,6 +90,12 @@ module cbt_ingest_sva
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     do_write |-> buffer_ingest_subbank_free[write_bank][write_subbank]);
+
+  // A written beat lands where it was placed
+  a_write_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    do_write |=> (ingest_buffer_write_bank == $past(write_bank))
+        && (ingest_buffer_write_address == $past(write_address)));
 
   // A flagged beat of an ERASE_EN frame is stored as eight zero LLRs
   a_write_data :
@@ -174,7 +182,9 @@ bind cbt_ingest cbt_ingest_sva #(
     .do_write                   (do_write),
     .write_bank                 (write_bank),
     .write_subbank              (write_address[SUBBANK_LSB+:SUBBANK_W]),
+    .write_address              (write_address),
     .ingest_buffer_write_valid  (ingest_buffer_write_valid),
+    .ingest_buffer_write_bank   (ingest_buffer_write_bank),
     .ingest_buffer_write_address(ingest_buffer_write_address),
     .ingest_buffer_write_data   (ingest_buffer_write_data),
     .ingest_buffer_close_valid  (ingest_buffer_close_valid),
