@@ -10,18 +10,22 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 # The top-level bench and the erasure and extrinsic stimulus live beside the RTL suites
 DV_DIR = Path(__file__).resolve().parent.parent
-for name in ("top", "top_erase", "top_ext"):
+for name in ("top", "top_erase", "top_ext", "top_tp"):
     sys.path.insert(0, str(DV_DIR / name))
 
 from model import channel  # noqa: E402
+from model import hard as hard_decoder  # noqa: E402
 from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK  # noqa: E402
-from model.profiles import ProfileFields  # noqa: E402
+from model.profiles import CompiledProfile, ProfileFields  # noqa: E402
+from model.records import FLAG_SCREENED  # noqa: E402
+from model.test_pattern import OUTCOME_SCREENED, ROUTE_LIST_ZERO, tp_decode  # noqa: E402
 from model.top_model import frame_beats  # noqa: E402
 
 import ext_stimulus  # noqa: E402
-from codes import encode  # noqa: E402
+from codes import codec, encode  # noqa: E402
 from erase_stimulus import FramePlan, reach  # noqa: E402
 from tb import CLOCK_PS, ID, random_message, standard_setup, start_bench  # noqa: E402
+from tp_bench import SlotCheck  # noqa: E402
 
 ID_VALUE = 0x43520100
 RESET_SYNC_STAGES = 2
@@ -280,4 +284,120 @@ async def test_rs24_12_soft_extrinsic(dut):
     bench.check(ext_records == 1 and bench.ext_checked == 1 and groups is not None and len(groups) == 2,
                 f"{ext_records} records with EXT_VALID, {bench.ext_checked} slots checked and extrinsic writes "
                 f"{groups and len(groups)}, expected one record, one slot and two writes")
+    await bench.finish()
+
+
+# One RS(40,32) frame of depth 2 on a list-size-0 profile with TP_ETA 4 and the extrinsic output
+# on: a word that the fallback releases OK and one whose winner its screen refuses
+FALLBACK = ProfileFields(poly=0x1D, fcr=0, n=40, k=32, depth=2, max_list=0, overload=0, ext_en=1, beta=21,
+                         tp_eta=4)
+FALLBACK_SCREEN = 16
+STRONG = 20
+
+
+def fallback_outcomes(fields, llrs):
+    """(hard path result, fallback result) of one word from the models."""
+    profile = CompiledProfile(fields)
+    hard = hard_decoder.decode(profile, [int(v) for v in hard_decoder.hard_decisions(llrs)],
+                               [int(v) for v in hard_decoder.reliabilities(llrs)], FALLBACK_SCREEN)
+    return hard, tp_decode(profile, llrs, fields.tp_eta, FALLBACK_SCREEN)
+
+
+def between_word(fields, rng):
+    """LLRs of a word more than t symbols from every codeword, with patterns within t of two of them.
+
+    c and c' = c + w differ in the n - k + 1 positions of w, a codeword of least weight that erasure
+    decoding builds from one set bit. The hard word holds c' at t of those positions and c at the
+    others, with the set bit made weak, and one weak wrong bit outside w, so it is t + 1 symbols from
+    c and t + 2 from c'. The pattern that rights the weak bit reaches c, and the one that also
+    inverts the set bit reaches c'.
+    """
+    n, k = fields.n, fields.k
+    t = (n - k) // 2
+    first = np.asarray(encode(fields, [int(v) for v in rng.integers(0, 256, k)]), dtype=np.int64)
+    positions = [int(p) for p in rng.choice(n, n - k + 2, replace=False)]
+    support, outside = positions[:-1], positions[-1]
+    bit = int(rng.integers(0, 8))
+    seed = bytearray(n)
+    seed[support[0]] = 1 << bit
+    _, weight, _ = codec(n, k, fields.poly, fields.fcr).decode(seed, erase_pos=support[1:])
+    second = first ^ np.asarray(list(weight), dtype=np.int64)
+
+    hard = first.copy()
+    hard[support[1:1 + t]] = second[support[1:1 + t]]
+    llrs = channel.clean_llrs(hard, STRONG)
+    llrs[support[0]][bit] = np.sign(llrs[support[0]][bit]) * int(rng.integers(1, 3))
+    weak_bit = int(rng.integers(0, 8))
+    llrs[outside][weak_bit] = -np.sign(llrs[outside][weak_bit]) * int(rng.integers(1, 3))
+    return llrs
+
+
+def screened_word(fields, rng, errors=2):
+    """LLRs of a codeword with ``errors`` symbol errors at full strength, which the hard path corrects and
+    screens."""
+    codeword = encode(fields, [int(v) for v in rng.integers(0, 256, fields.k)])
+    positions = rng.choice(fields.n, errors, replace=False)
+    return channel.plant_errors(channel.clean_llrs(codeword, STRONG), codeword, positions, rng, magnitude=STRONG)
+
+
+def fallback_pick(fields, make, wanted, tries=200):
+    for _ in range(tries):
+        llrs = make()
+        if wanted(*fallback_outcomes(fields, llrs)):
+            return llrs
+    return None
+
+
+@cocotb.test()
+async def test_rs40_32_depth2_fallback(dut):
+    bench = await start_bench(dut)
+    cocotb.start_soon(log_write_beats(dut))
+
+    fields = FALLBACK
+    await standard_setup(bench, {2: fields}, screen=FALLBACK_SCREEN)
+    slots = SlotCheck(bench, lambda word: word.profile.fields.tp_eta)
+    generator = np.random.default_rng(bench.rng.randrange(1 << 30))
+
+    # Two patterns decode to different codewords, so the released extrinsic has a competitor
+    released = fallback_pick(fields, lambda: between_word(fields, generator),
+                             lambda hard, tp: hard.status == STATUS_FAILED and not hard.screened
+                             and tp.status == STATUS_OK and not tp.screened and tp.found == 2)
+    # Pattern 0 repeats the hard path's screened correction
+    refused = fallback_pick(fields, lambda: screened_word(fields, generator),
+                            lambda hard, tp: hard.screened and tp.outcome == OUTCOME_SCREENED)
+    bench.check(released is not None and refused is not None,
+                "stimulus: no word in 200 tries for the released or the refused case")
+    if released is None or refused is None:
+        await bench.finish()
+        return
+    bench.send_beats(frame_beats([released, refused], tag=0x44, profile=2))
+    await bench.drain(bound=20000)
+
+    words = bench.model.words
+    bench.check(len(words) == 2 and all(word.outcome == "test-pattern" for word in words),
+                f"model: outcomes {[word.outcome for word in words]}, expected two test-pattern words")
+    if len(words) == 2:
+        record = words[0].record
+        bench.check((record.status, record.path, record.tp_route, record.tp_found, record.flags & FLAG_SCREENED,
+                     record.ext_valid) == (STATUS_OK, PATH_SOFT, ROUTE_LIST_ZERO, 2, 0, 1),
+                    f"model: released word is {record}, expected OK, path soft, TP_ROUTE 2, TP_FOUND 2 and "
+                    "EXT_VALID")
+        record = words[1].record
+        bench.check((record.status, record.path, record.tp_route, record.flags & FLAG_SCREENED, record.ext_valid)
+                    == (STATUS_FAILED, PATH_SOFT, ROUTE_LIST_ZERO, FLAG_SCREENED, 0),
+                    f"model: refused word is {record}, expected FAILED, screened, path soft and TP_ROUTE 2")
+    stats = {name: bench.model.stats[name] for name in ("TP_TAKEN", "TP_OK", "TP_SCREENED", "TP_FAILED")}
+    bench.check(stats == {"TP_TAKEN": 2, "TP_OK": 1, "TP_SCREENED": 1, "TP_FAILED": 0}, f"model: counters {stats}")
+
+    # The released word's extrinsic slot is written by the hard path, then by the fallback
+    ext_records = sum(1 for record in bench.records if record.ext_valid)
+    groups = [bench.ext_write_groups(seq) for seq in range(len(words))]
+    writes = [len(group) if group else group for group in groups]
+    dut._log.info("%d records with EXT_VALID, %d extrinsic slots checked, %d against tp_decode, extrinsic writes "
+                  "per word %s, TP_FOUND %s, data writes per word %s", ext_records, bench.ext_checked,
+                  len(slots.checked), writes, [record.tp_found for record in bench.records],
+                  [len(bench.writes.get(seq, [])) for seq in range(len(words))])
+    bench.check(ext_records == 1 and bench.ext_checked == 1 and len(slots.checked) == 1 and writes == [2, 1],
+                f"{ext_records} records with EXT_VALID, {bench.ext_checked} slots checked, {len(slots.checked)} "
+                f"against tp_decode and extrinsic writes {writes}, expected 1, 1, 1 and [2, 1]")
     await bench.finish()
