@@ -70,16 +70,23 @@ Instances                                  Wrapper    Words x bits  Macros per i
 =========================================  =========  ============  ==========================  ======
 ``u_deinterleave`` banks (8)               single     512 x 49      7 ``fakeram_512x8``         56
 ``u_combine`` slot quarters (16)           single     256 x 131     4 ``fakeram7_256x34``       64
-``u_retention`` slots (16)                 single     256 x 65      2 ``fakeram7_256x34``       32
+``u_retention`` slots (22)                 single     256 x 65      2 ``fakeram7_256x34``       44
+``u_tp`` copy banks (4)                    single     256 x 65      2 ``fakeram7_256x34``       8
 ``u_correct.u_hard_buf`` slots (4)         single     256 x 18      1 ``fakeram7_256x34``       4
-``u_out_dma`` queue RAMs (3)               1R1W       64 x 129      3 ``fakeregfile_64x64``     9
+``u_out_dma`` queue RAMs (4)               1R1W       64 x 129      3 ``fakeregfile_64x64``     12
+``u_ext_queue`` of the correction stream   1R1W       256 x 129     6 ``fakeregfile_128x64``    6
+``u_ext_queue`` of the soft sources (3)    1R1W       128 x 129     3 ``fakeregfile_128x64``    9
 ``u_frontend.u_position_ram`` (2)          single     256 x 101     3 ``fakeram7_256x34``       6
 ``u_reencode.u_rank_ram`` (2)              single     256 x 65      2 ``fakeram7_256x34``       4
 ``u_table_ram`` of each engine (2)         single     256 x 18      1 ``fakeram7_256x34``       2
 ``u_row_ram`` of each engine (2)           1R1W       256 x 33      2 ``fakeregfile_128x64``    4
 ``u_sort.u_list_ram`` (2)                  1R1W       256 x 17      2 ``fakeregfile_128x64``    4
-Total                                                                                           185
+Total                                                                                           223
 =========================================  =========  ============  ==========================  ======
+
+The table is that of release 1.3, whose synthesis reports these 223 macros.
+Release 1.0 had 16 retention slots, three output sources and no extrinsic
+queue or test-pattern decoder, 185 macros in all.
 
 The combining store holds each of its four slots as four wrappers of 256
 pair words, one per quarter of the slot's address range, so a slot takes
@@ -150,16 +157,17 @@ against flop area that has not been decided.
 Results
 -------
 
-The figures below were measured by ``make synth`` on the release RTL, with
-``SYNTH_THREADS=4`` on a machine shared with layout runs, in about 8
-minutes. The run before the last three RTL changes (the per-memory parity
-counts of the soft engines, defined reads past the end of arrays, and the
-soft input's ready taken off the idle beat with the combining store's
-snapshot compare) gave +303.2 ps and two endpoints below 312 ps, both from
-``s_axis_soft_tuser[21]`` to ``u_ingest/row_q``, and the run between gave
-+338.7 ps. That shows again how far the paths near the aim move between
-runs. Two runs of one RTL gave the same netlist and the same reports, so the
-spread comes from changes of the RTL, not from the tool.
+The figures below are those of release 1.0, measured by ``make synth`` on its
+release RTL, with ``SYNTH_THREADS=4`` on a machine shared with layout runs, in
+about 8 minutes. Releases 1.1 and 1.2 are under Erasure flags and release 1.3
+under Test-pattern fallback. The run before the last three RTL changes (the
+per-memory parity counts of the soft engines, defined reads past the end of
+arrays, and the soft input's ready taken off the idle beat with the combining
+store's snapshot compare) gave +303.2 ps and two endpoints below 312 ps, both
+from ``s_axis_soft_tuser[21]`` to ``u_ingest/row_q``, and the run between gave
++338.7 ps. That shows again how far the paths near the aim move between runs.
+Two runs of one RTL gave the same netlist and the same reports, so the spread
+comes from changes of the RTL, not from the tool.
 
 =================================  =================================
 Figure                             Value
@@ -185,8 +193,9 @@ the PDK gives for the macros (0.7 V, 25 C), not from a slow corner.
 Per unit
 ~~~~~~~~
 
-Each line counts the instance with everything below it, from ``units.txt``.
-The two soft engines are the same, so only engine 0 is broken down.
+Each line counts the instance with everything below it, from ``units.txt``
+of the release 1.0 run. The two soft engines are the same, so only engine 0
+is broken down.
 
 =============================================  =========  ===================  ========  ======
 Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
@@ -236,7 +245,7 @@ flops.
 Slack margin
 ~~~~~~~~~~~~
 
-No endpoint is below 312 ps in the release run. The first run with the
+No endpoint is below 312 ps in the release 1.0 run. The first run with the
 combining store and the flush, before the fixes under Timing fixes, had
 five, all at the soft input. A second run with only the APB fix still had two. Every
 endpoint below the margin in those runs of ``make synth`` is listed here:
@@ -253,7 +262,7 @@ Slack      Start                             End                             RTL
 240.9 ps   ``s_axis_soft_tuser[20]``         ``u_ingest/row_q[6]``           APB fix only
 =========  ================================  ==============================  ===============
 
-These are the closest groups of the release run, from ``timing_ends.txt``,
+These are the closest groups of the release 1.0 run, from ``timing_ends.txt``,
 with the endpoints of each group:
 
 =========  =========  ====================================  ==========================================
@@ -401,7 +410,8 @@ Erasure flags
 On the RTL with the erasure flags, one run of ``make synth SYNTH_THREADS=3``
 missed the clock by 73.4 ps and left 25 endpoints in two groups below the
 312 ps aim. The block grew by 67,893 cells, mostly in the Chien search and
-the solver, whose locator and evaluator now hold 33 and 32 terms.
+the solver, whose locator and evaluator now hold 33 and 32 terms. The table
+sets it beside the run of release 1.1 with the extrinsic output.
 
 =================================  ======================  ========================
 Figure                             Extrinsic output        Erasure flags
@@ -415,13 +425,13 @@ Endpoints below 312 ps             0                       25
 Timing met                         yes                     no
 =================================  ======================  ========================
 
-The run reports 194 macros. These are the 185 of the table under Memories
+The run reports 194 macros. These are the 185 of release 1.0 (see Memories)
 and the nine register files of the output DMA's extrinsic queue
 (``u_out_dma/u_ext_queue``). The tool's own estimate of the layout calls the
 clock met with 5 ps to spare.
 
 These are the units that the erasure flags changed, from ``units.txt``. The
-release run's figures are under Per unit.
+release 1.0 figures are under Per unit.
 
 =============================================  =========  ===================  ========  ======
 Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
@@ -503,12 +513,12 @@ about 100 ps.
 
 Two changes followed on the way to the release. The correction stream's
 decision stage moved into ``cbt_correct_decide``, and the output DMA's byte
-packer now writes zeros to its queue in the lanes past a word's last byte
-(see Gate-level simulation). ``make synth SYNTH_THREADS=4`` on that final
-RTL took 993 s of wall time. The layout of ``cbt_out_dma`` ran beside it
-for the first 13 minutes, and other work shared the machine, at a load
-average between 1.6 and 16.8 (one-minute figure, sampled every 30 s). The
-run met the clock with no endpoint below the aim.
+packer now writes zeros to its queue in the lanes past a word's last byte (see
+Gate-level simulation). ``make synth SYNTH_THREADS=4`` on that final RTL,
+which is release 1.2, took 993 s of wall time. The layout of ``cbt_out_dma``
+ran beside it for the first 13 minutes, and other work shared the machine, at
+a load average between 1.6 and 16.8 (one-minute figure, sampled every 30 s).
+The run met the clock with no endpoint below the aim.
 
 =================================  ========================
 Figure                             Final RTL
@@ -548,6 +558,116 @@ estimate of the layout calls the clock met with 42 ps to spare, against
 140 ps in the previous run, with its latest path in the interpolation
 engine, from ``u_weight`` into ``memory_q``.
 
+Test-pattern fallback
+~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.3 adds the test-pattern fallback (``u_tp``) and changes the
+scheduler, the output DMA, the reorder buffer, the registers, retention, the
+correction stream and the soft engines. Every run here was ``make synth
+SYNTH_THREADS=3``, the one of the RTL as merged on a copy named by
+``SYNTH_FILELIST``. That run met the clock with +213.9 ps but left 16
+endpoints in one group below the 312 ps aim, all from the release stage's
+``list_cand_q`` to the collector's ``read_data_q`` through 30 to 33 cells. A
+second run with that path fixed left 48 endpoints in ingest. The release RTL
+has both fixes, which are described after the tables.
+
+=================================  ======================  ======================  ======================
+Figure                             As merged               List read fixed         Release 1.3
+=================================  ======================  ======================  ======================
+Cells                              1,563,218               1,562,460               1,563,891
+Area                               283,353.7 um\ :sup:`2`  283,401.6 um\ :sup:`2`  283,495.4 um\ :sup:`2`
+Flops                              255,095                 255,095                 255,095
+Macros                             223                     223                     223
+Worst slack (setup, SS)            +213.9 ps               +243.5 ps               +382.2 ps
+Total negative slack               0 ps                    0 ps                    0 ps
+Endpoints below 312 ps             16                      48                      0
+Unconstrained endpoints            0                       0                       0
+Timing met                         yes                     yes                     yes
+=================================  ======================  ======================  ======================
+
+Against the final RTL of release 1.2 the block grew by 428,177 cells and
+52,642 flops, and the fallback takes 395,433 of those cells. The 223 macros
+are the 194 of release 1.2, the fallback's four copy banks (8), six more
+retention slots (44 macros against 32) and, in the output DMA, a fourth source
+and a deeper extrinsic queue for the correction stream (27 against 18). The
+run of the release RTL took 615 s of wall time, and the machine's load average
+was 24.7 when it started (one-minute figure). We ran the same RTL once more,
+differing only in comments and white space, and both runs gave the same
+reports. The tool's estimate of the layout calls the clock met with 113 ps to
+spare (20 ps on the RTL as merged), with its latest path in the interpolation
+engine, from ``u_weight`` into ``memory_q``.
+
+These are the fallback and the units it changed, from ``units.txt`` of the
+release run. The three Chien search instances of ``u_patterns`` are the
+same, so only the first is listed.
+
+=============================================  =========  ===================  ========  ======
+Instance                                       Cells      Area (um\ :sup:`2`)  Flops     Macros
+=============================================  =========  ===================  ========  ======
+``u_tp``                                       395,433    55,426.8             45,396    8
+``u_tp/u_patterns``                            316,166    41,161.5             26,858    0
+``u_tp/u_patterns/g_chien[0].u_chien``         82,225     10,647.0             5,928     0
+``u_tp/u_patterns/u_kes``                      45,667     5,711.1              2,574     0
+``u_tp/u_collect``                             36,930     5,382.2              9,792     0
+``u_tp/u_release``                             25,293     3,574.7              4,979     0
+``u_tp/u_load``                                6,566      1,026.4              1,396     0
+``u_tp/u_delta``                               6,312      1,086.4              2,201     0
+``u_tp/g_copy[*].u_ram`` (4)                   74         2,933.1              4         8
+``u_tp`` controller and smaller units          4,092      262.5                166       0
+``g_engine[0].u_engine``                       392,336    58,020.6             70,946    10
+``u_regs``                                     50,930     7,681.9              14,029    0
+``u_out_dma``                                  32,896     11,829.4             8,534     27
+``u_esc_sched``                                29,632     4,535.3              9,515     0
+``u_rob``                                      25,620     3,731.3              5,914     0
+``u_correct``                                  21,062     4,492.8              4,277     4
+``u_retention``                                1,166      16,220.3             68        44
+=============================================  =========  ===================  ========  ======
+
+The collector's list read chose the candidate's buffer with ``list_cand_q``
+first and then looked up the entry by address in that buffer, so the
+candidate led a chain through the buffer compare and the whole list
+multiplexer. The collector now looks up every rank's entry from the address
+in parallel, and the candidate picks one of them at the end. Every read
+returns the same value in the same cycle. We checked that with the
+equivalence checker, which proved the netlist of ``make pnr-synth
+UNIT=cbt_tp_collect`` on the changed RTL equal to the collector as merged
+(a job like that of ``make equivalence``, run by hand). The suites
+``tp_core``, ``tp`` and ``tp_smoke`` pass on both simulators.
+
+The run with only the list read fixed put every bit of ingest's
+``ingest_buffer_write_data`` at 243.5 ps from ``s_axis_soft_tuser[20]``. The
+same register had 554.5 ps in the run before, and ingest has not changed
+since release 1.2, so the spread between runs moved it. Its enable was the
+write decision, which waits on the profile lookup of tuser and then drove
+nets of 31, 85 and 48 loads. Ingest now loads the frame buffer's bank,
+address and data registers on every offered beat, taken or not, so the
+lookup no longer reaches their enable. Between writes these registers can
+hold a beat that was never taken. The frame buffer does not see it, because
+it uses them only with ``ingest_buffer_write_valid``, which is unchanged.
+The new check ``a_write_place`` ties bank and address to the written beat's
+place, as ``a_write_data`` does for the data.
+
+==========================================================  ==========  ==========
+Worst slack of the register (``flops.txt``)                 Before      After
+==========================================================  ==========  ==========
+``u_tp/u_collect/read_data_q``                               213.9 ps    1,171.8 ps
+``u_ingest/ingest_buffer_write_data``                       243.5 ps    1,181.3 ps
+==========================================================  ==========  ==========
+
+The "before" figures are from the run as merged and from the run with the
+list read fixed. In the release run the closest groups are the soft
+engines' factorizer (``gamma_cube_q`` from ``u_roots/want_two_q``, +382.2 ps
+in each engine), the encoder's ``snap_gtop_q`` from ``s_axis_enc_tuser``
+(394.8 ps) and the assigner's queue (403.5 ps). The RTL of these three has
+not changed since release 1.2. The fallback's worst registers are the
+set-up powers of its Chien instances (``power_q``, 433.1 ps), which are
+425.5 ps in the block's own Chien search. The collector's worst register
+has 692.2 ps, and the load, delta and release stages have more than
+1,100 ps. Of the other changed units the output DMA's worst register has
+700.2 ps, the correction stream's 768.4 ps, the reorder buffer's 800.9 ps,
+the registers' 844.5 ps, retention's 924.4 ps and the scheduler's
+1,367.2 ps. The tuser path to ``s_axis_soft_tready`` has 476.6 ps.
+
 Gate-level simulation
 ---------------------
 
@@ -570,7 +690,7 @@ written returns the old word.
 
 Gate-level names differ from the RTL, so only tests that work at the ports
 can run there. Tests that deposit parity flips into a memory cannot. The
-suite holds five:
+suite holds six:
 
 ==================================  ==============================================
 Test                                Checks
@@ -618,6 +738,25 @@ Test                                Checks
                                     record carries ``EXT_VALID``, one slot was
                                     compared and two whole extrinsic writes
                                     were seen
+``test_rs40_32_depth2_fallback``    one RS(40,32) frame of depth 2 on a profile
+                                    with ``MAX_LIST`` 0, ``TP_ETA`` 4, ``EXT_EN``
+                                    and ``BETA`` 21, with ``SCREEN_THR`` at 16.
+                                    Word 0 is five symbols from one codeword and
+                                    six from another nine symbols away, so the
+                                    hard path fails and two patterns decode, one
+                                    to each. The fallback releases it OK with
+                                    ``TP_FOUND`` 2, and its extrinsic carries
+                                    the other codeword's metric. Word 1 has two
+                                    strong symbol errors, whose correction both
+                                    screens refuse (FAILED, screened). Both must
+                                    come through ``TP_ROUTE`` 2 with path soft.
+                                    Every record, data write and extrinsic write
+                                    is compared with the model, and the
+                                    released slot also with a fresh
+                                    ``tp_decode``. The test fails unless exactly
+                                    one record carries ``EXT_VALID`` and word 0
+                                    got two whole extrinsic writes and word 1
+                                    one
 ==================================  ==============================================
 
 These are the results of ``make gls`` on the netlist of the release RTL
@@ -750,6 +889,90 @@ ingest took the else branch on X and hid this, while the netlist passed the
 X to the port. Ingest now uses ``tvalid`` to choose between the beat's
 acceptance and one worked out from the frame state alone, and the run above
 is the first with the idle X left on the bench's inputs.
+
+Release with the test-pattern fallback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the netlist of release 1.3 from Test-pattern fallback under Results
+(1,563,891 cells). ``make gls`` passed all six tests on it with seed 1 in
+1,771 s of wall time, at a load average between 4.3 and 16.2. The simulator
+held up to 11.6 GiB.
+
+==================================  ======  ========  ============  ==================================
+Test                                Result  Wall      Load average  Notes
+==================================  ======  ========  ============  ==================================
+``test_reset_from_unknown_state``   pass    25 s      12.4          ``ID`` read with one wait state,
+                                                                    control outputs known from the
+                                                                    first cycle after ``rst_n``
+                                                                    rises, 60 bits of
+                                                                    ``m_axi_awaddr``, all 128 of
+                                                                    ``m_axi_wdata`` and all 8 of
+                                                                    ``m_axis_enc_tdata`` X in reset
+``test_rs40_32_depth2_decoded``     pass    295 s     8.4 to 16.2
+``test_rs40_32_depth2_extrinsic``   pass    239 s     9.3 to 10.2   2 records with ``EXT_VALID``,
+                                                                    2 slots compared, 6 extrinsic
+                                                                    bursts
+``test_rs24_16_depth2_erasures``    pass    207 s     8.4 to 9.3    9 erased symbols, 2 words
+                                                                    erased, 1 over ``ERASE_MAX``
+``test_rs24_12_soft_extrinsic``     pass    563 s     7.8 to 13.7   1 record with ``EXT_VALID``,
+                                                                    1 slot compared, 2 whole
+                                                                    extrinsic writes
+``test_rs40_32_depth2_fallback``    pass    412 s     4.3 to 8.1    1 record with ``EXT_VALID``,
+                                                                    1 slot compared with the model
+                                                                    and with ``tp_decode``,
+                                                                    ``TP_FOUND`` 2 and 1, extrinsic
+                                                                    writes 2 and 1, data writes 2
+                                                                    and 2
+==================================  ======  ========  ============  ==================================
+
+Wall times and load are taken as for the previous table. Reset from X
+leaves every control output known here too. All nine are 0 in reset and
+known from the first cycle after ``rst_n`` rises. The two tests that log
+the accepted W beats saw 97 of them, and no lane of any held X.
+
+A first ``make gls`` on this netlist was stopped by the kernel for lack of
+memory during the decode test, after the reset test had passed, while other
+jobs held the rest of the machine's 23 GiB. Before the run above, each test
+was also run alone with ``make gls GLS_THREADS=1 TESTS=name``, and all six
+passed. Those runs took 37 s (reset), 323 s (decode), 256 s (extrinsic),
+292 s (erasures), 611 s (soft extrinsic) and 655 s (fallback) at a load of
+5 to 48, with up to 12.3 GiB for the simulator. Three of them had been
+stopped for lack of memory and were started again. The netlist needs about
+12 GiB free, so a machine shared with other large jobs can stop the run.
+
+Before the netlist runs, the five tests after the reset test passed on the
+RTL with the checkers and a random two-state start (seeds 1, 2 and 3), and
+all six passed on the RTL from X without the checkers, as on the netlist
+(seeds 1 and 2). The reset test cannot pass from a two-state start, because
+it checks that the run began from X. The fallback test also failed on the
+RTL against two wrong expectations and one planted bug, each in a copy of
+the tree, from X and with the checkers left out. These are deliberate test
+bugs, never part of the product:
+
+=============================================  ===============================
+Wrong expectation or planted bug               Result
+=============================================  ===============================
+the model's fallback extrinsic uses BETA - 1   fails, 288 values of word 0's
+                                               last extrinsic write and slot
+                                               differ, and so does the
+                                               ``tp_decode`` check
+the model's fallback extrinsic leaves the      fails, 32 values of word 0
+other codewords out of C                       differ (those with a
+                                               competitor)
+the pattern stage's release condition is       fails, no record after 36,385
+negated (m70)                                  cycles without progress
+the collector's merge entry takes OR for AND   passes
+(m68)
+=============================================  ===============================
+
+The test does not catch m68, which the mutant table lists as killed by
+``tp_core::test_codes``. Only one seed ran on the netlist, and every
+netlist run was without delays. At gate level the fallback runs on route 2
+only, with two outcomes (OK and screened) and up to two codewords found.
+Routes 1 and 3, the poisoned, aborted and no-pattern outcomes and a full
+fallback queue have no gate-level test and run on the RTL alone. Parity
+flips in the fallback's copy cannot run on the netlist, because they are
+deposits into a memory whose name the netlist does not keep.
 
 Layout
 ------
@@ -1664,7 +1887,7 @@ Not run
 * Hold repair after the detailed route. The flow repairs hold on the global
   route's estimates only, so the routed slack is what is left of the 20 ps
   margin.
-* Gate-level runs beyond the five tests under Gate-level simulation, of
+* Gate-level runs beyond the six tests under Gate-level simulation, of
   the layout's netlists or with delays. The SRAM macro models are ours and
   have not been compared with any model from the macros' source, because
   the PDK gives none.
