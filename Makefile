@@ -271,7 +271,9 @@ FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_tp_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sche
   rtl/cbt_correct_decide.sv rtl/cbt_correct.sv rtl/cbt_gf_inv.sv rtl/cbt_chien.sv \
   dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv \
   dv/formal/cbt_out_dma_formal.sv dv/formal/cbt_correct_formal.sv \
-  dv/formal/cbt_chien_formal.sv
+  dv/formal/cbt_chien_formal.sv \
+  rtl/cbt_kes_pe.sv rtl/cbt_kes.sv rtl/cbt_tp_load.sv rtl/cbt_tp_delta.sv rtl/cbt_tp_patterns.sv \
+  rtl/cbt_tp_collect.sv rtl/cbt_tp_release.sv rtl/cbt_tp.sv dv/formal/cbt_tp_formal.sv
 
 .PHONY: formal formal-faults formal-src
 
