@@ -1690,9 +1690,8 @@ The bound checker ``cbt_esc_sched_sva`` keeps its own order model of both
 queues and checks that every word sits in exactly one place (a queue, an
 engine, the fallback, a completion register or the output), that a result
 carries a route exactly when its word entered the fallback queue, and that it
-carries its own retention slot. The proof harness ties the engines' ask off
-and gives every engine word TP_ETA 0, so it proves the fallback queue's order
-and the no-loss property for the correction stream's two routes only
-(``cbt_esc_sched:prove`` of ``make formal``). The hand-over routes are
-exercised by the ``sched`` unit tests (``make test SUITE=sched``) against
-their reference model.
+carries its own retention slot. The proof harness leaves the engines' asks
+and watchdog hand-overs free, so ``cbt_esc_sched:prove`` of ``make formal``
+proves the fallback queue's order, the no-loss property and the slot owners
+over all three routes (``doc/formal.rst``). The ``sched`` unit tests (``make
+test SUITE=sched``) check the same routes against their reference model.

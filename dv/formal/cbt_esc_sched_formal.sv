@@ -27,6 +27,10 @@ module cbt_esc_sched_formal
     input logic         [ENGINES-1:0] engine_sched_dma_last,
     input logic         [ENGINES-1:0] engine_sched_done_valid,
     input word_result_t [ENGINES-1:0] engine_sched_done_result,
+    // engine hand-over
+    input logic         [ENGINES-1:0] engine_sched_ask_valid,
+    input word_result_t [ENGINES-1:0] engine_sched_ask_result,
+    input esc_req_t     [ENGINES-1:0] engine_sched_word_req,
     // fallback
     input logic                       tp_sched_start_ready,
     input logic                       tp_sched_done_valid,
@@ -67,15 +71,6 @@ module cbt_esc_sched_formal
   logic                          tp_taken;
   logic                          tp_turned_away;
 
-  // The engines' hand-over is tied off: no ask, and a word request of
-  // TP_ETA 0, so a watchdog abort completes here. The fallback queue still
-  // fills from the correction stream's bypass and list-size-0 routes.
-  esc_req_t     [   ENGINES-1:0] engine_sched_word_req;
-  word_result_t [   ENGINES-1:0] engine_sched_ask_result;
-
-  assign engine_sched_word_req   = '0;
-  assign engine_sched_ask_result = '0;
-
   cbt_esc_sched #(
       .ENGINES    (ENGINES),
       .QUEUE_DEPTH(QUEUE_DEPTH)
@@ -96,7 +91,7 @@ module cbt_esc_sched_formal
       .engine_sched_done_valid (engine_sched_done_valid),
       .engine_sched_done_ready (engine_sched_done_ready),
       .engine_sched_done_result(engine_sched_done_result),
-      .engine_sched_ask_valid  ('0),
+      .engine_sched_ask_valid  (engine_sched_ask_valid),
       .engine_sched_ask_result (engine_sched_ask_result),
       .engine_sched_word_req   (engine_sched_word_req),
       .sched_engine_ask_done   (sched_engine_ask_done),
@@ -125,6 +120,7 @@ module cbt_esc_sched_formal
   logic               queue_pop;
   logic [ENGINES-1:0] start_fire;
   logic [ENGINES-1:0] done_fire;
+  logic [ENGINES-1:0] ask_taken;
   logic [   ID_W-1:0] accept_id;
   logic [   ID_W-1:0] result_id;
   logic [   ID_W-1:0] head_id;
@@ -141,7 +137,8 @@ module cbt_esc_sched_formal
   assign accept     = correct_esc_valid && correct_esc_ready;
   assign queue_push = accept && ((correct_esc_req.ctx.hdr.prof.user.max_list != '0) || flush_abort) &&
                       (u_sched.queue_count_q != QUEUE_DEPTH);
-  assign tp_stream_push = accept && !queue_push && u_sched.tp_push;
+  // an engine's word may enter the fallback queue beside an accept
+  assign tp_stream_push = accept && u_sched.stream_sel && u_sched.tp_push;
   assign bypass     = accept && !queue_push && !tp_stream_push;
   assign tp_start_fire = sched_tp_start_valid && tp_sched_start_ready;
   assign tp_done_fire = tp_sched_done_valid && tp_sched_done_ready;
@@ -152,16 +149,20 @@ module cbt_esc_sched_formal
   assign queue_pop  = (start_fire != '0) || u_sched.flush_pop;
   assign start_fire = sched_engine_start_valid & sched_engine_start_ready;
   assign done_fire  = engine_sched_done_valid & engine_sched_done_ready;
+  assign ask_taken  = engine_sched_ask_valid & sched_engine_ask_done & sched_engine_ask_taken;
   assign accept_id  = ID_W'(correct_esc_req.ctx.rob_idx);
   assign result_id  = ID_W'(soft_rob_result.rob_idx);
   assign head_id    = ID_W'(u_sched.queue_head.ctx.rob_idx);
 
   // Abstract engines
-  // An engine is busy from its start handshake to its done handshake or,
-  // after an abort pulse, to its first start_ready. Pass starts, data bytes
-  // and done beats come only while it runs, a done beat is held until taken,
-  // and start_ready comes at most ABORT_CYCLES cycles after the pulse. The
-  // top level masks the byte stream in the abort cycle.
+  // An engine is busy from its start handshake to its done handshake, to an
+  // ask the scheduler takes or, after an abort pulse, to its first
+  // start_ready. Pass starts, data bytes, asks and done beats come only while
+  // it runs, a done beat or an ask is held until answered, and start_ready
+  // comes at most ABORT_CYCLES cycles after the pulse. The top level masks
+  // the byte stream in the abort cycle. From its first start, the word
+  // request the engine shows is the one it was last started with, except
+  // for its flags.
 
   logic [ENGINES-1:0]            busy_q;
   logic [ENGINES-1:0][ ID_W-1:0] busy_id_q;
@@ -171,6 +172,12 @@ module cbt_esc_sched_formal
   logic [ENGINES-1:0]            running;
   logic [ENGINES-1:0]            done_wait_q;
   logic [ENGINES-1:0]            ready_q;
+  logic [ENGINES-1:0]            ask_wait_q;
+  logic [ENGINES-1:0]            ask_answered_q;
+  word_result_t [ENGINES-1:0]    ask_result_q;
+  esc_req_t [ENGINES-1:0]        word_q;
+  logic [ENGINES-1:0]            word_shown_q;
+  logic [ENGINES-1:0]            wdog_aborted_q;
 
   // Watchdog view: a pass open since its start with no byte or done beat
   logic [ENGINES-1:0]            pass_open_q;
@@ -184,6 +191,11 @@ module cbt_esc_sched_formal
       if (!rst_n) begin
         busy_q[e]      <= 1'b0;
         busy_id_q[e]   <= '0;
+        word_q[e]      <= '0;
+        word_shown_q[e] <= 1'b0;
+        wdog_aborted_q[e] <= 1'b0;
+        ask_wait_q[e]  <= 1'b0;
+        ask_answered_q[e] <= 1'b0;
         aborting_q[e]  <= 1'b0;
         abort_age_q[e] <= '0;
         done_wait_q[e] <= 1'b0;
@@ -193,8 +205,19 @@ module cbt_esc_sched_formal
         if (start_fire[e]) begin
           busy_q[e]    <= 1'b1;
           busy_id_q[e] <= ID_W'(sched_engine_start_req[e].ctx.rob_idx);
-        end else if (done_fire[e] || abort_end[e]) begin
+        end else if (done_fire[e] || ask_taken[e] || abort_end[e]) begin
           busy_q[e] <= 1'b0;
+        end
+        if (start_fire[e]) begin
+          word_q[e]       <= sched_engine_start_req[e];
+          word_shown_q[e] <= 1'b1;
+        end
+
+        // a watchdog abort, not a flush
+        if (start_fire[e]) begin
+          wdog_aborted_q[e] <= 1'b0;
+        end else if (sched_engine_abort[e]) begin
+          wdog_aborted_q[e] <= pass_open_q[e] && (pass_age_q[e] == 25'(watchdog) + 1'b1);
         end
 
         if (sched_engine_abort[e]) begin
@@ -207,13 +230,18 @@ module cbt_esc_sched_formal
         end
 
         done_wait_q[e] <= engine_sched_done_valid[e] && !done_fire[e] && !sched_engine_abort[e];
+        ask_wait_q[e] <= engine_sched_ask_valid[e] && !sched_engine_ask_done[e] &&
+            !sched_engine_abort[e];
+        ask_answered_q[e] <= engine_sched_ask_valid[e] && sched_engine_ask_done[e];
+        ask_result_q[e] <= engine_sched_ask_result[e];
 
         if (start_fire[e] || done_fire[e] || sched_engine_abort[e]) begin
           pass_open_q[e] <= 1'b0;
         end else if (engine_sched_pass_start[e] && running[e] && !sched_engine_abort[e]) begin
           pass_open_q[e] <= 1'b1;
           pass_age_q[e]  <= 25'd1;
-        end else if (engine_sched_dma_fire[e] || engine_sched_done_valid[e]) begin
+        end else if (engine_sched_dma_fire[e] || engine_sched_done_valid[e] ||
+                     engine_sched_ask_valid[e]) begin
           pass_open_q[e] <= 1'b0;
         end else if (pass_open_q[e] && (pass_age_q[e] != '1)) begin
           pass_age_q[e] <= pass_age_q[e] + 1'b1;
@@ -254,6 +282,27 @@ module cbt_esc_sched_formal
     a_abort_idle :
     assume property (@(posedge clk) !rst_n || !aborting_q[e] ||
                      (abort_age_q[e] < ABORT_READY) || sched_engine_start_ready[e]);
+
+    // an ask comes alone, from a running engine, and is held until answered
+    a_ask_running :
+    assume property (@(posedge clk) !rst_n || !engine_sched_ask_valid[e] ||
+                     (running[e] && !engine_sched_pass_start[e] && !engine_sched_dma_fire[e] &&
+                      !engine_sched_done_valid[e]));
+
+    a_ask_hold :
+    assume property (@(posedge clk) !rst_n || !ask_wait_q[e] ||
+                     (engine_sched_ask_valid[e] && (engine_sched_ask_result[e] == ask_result_q[e])));
+
+    a_ask_answered :
+    assume property (@(posedge clk) !rst_n || !ask_answered_q[e] || !engine_sched_ask_valid[e]);
+
+    a_word_req :
+    assume property (@(posedge clk) !rst_n || !word_shown_q[e] ||
+                     ((engine_sched_word_req[e].ctx == word_q[e].ctx) &&
+                      (engine_sched_word_req[e].syndromes == word_q[e].syndromes) &&
+                      (engine_sched_word_req[e].reason == word_q[e].reason) &&
+                      (engine_sched_word_req[e].corrected == word_q[e].corrected) &&
+                      (engine_sched_word_req[e].erasures == word_q[e].erasures)));
   end
 
   // Correction stream
@@ -272,6 +321,8 @@ module cbt_esc_sched_formal
   logic [    IDS-1:0]                 tp_held_q;
   logic [    IDS-1:0]                 tp_entered_q;
   logic                               slot_in_use;
+  logic [(1 << RET_SLOT_W)-1:0]       slot_owned_q;
+  logic [(1 << RET_SLOT_W)-1:0][ID_W-1:0] slot_word_q;
 
   always_comb begin
     slot_in_use = 1'b0;
@@ -298,7 +349,8 @@ module cbt_esc_sched_formal
 
   // Scoreboard
   // One row per word name. A row is set at the accept and cleared by the
-  // word's result. The order field numbers the queued words in accept order.
+  // word's result. The order fields number the words of each queue in entry
+  // order. A retention slot is owned from the accept to its release.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -310,7 +362,14 @@ module cbt_esc_sched_formal
       tp_popped_count_q <= '0;
       tp_held_q      <= '0;
       tp_entered_q   <= '0;
+      slot_owned_q   <= '0;
     end else begin
+      if (sched_ret_free_valid) slot_owned_q[sched_ret_free_slot] <= 1'b0;
+      if (accept) begin
+        slot_owned_q[correct_esc_req.ctx.ret_slot] <= 1'b1;
+        slot_word_q[correct_esc_req.ctx.ret_slot]  <= accept_id;
+      end
+
       if (soft_rob_valid) begin
         held_q[result_id] <= 1'b0;
       end
@@ -325,6 +384,7 @@ module cbt_esc_sched_formal
       end
       if (queue_pop) popped_count_q <= popped_count_q + 1'b1;
       if (u_sched.tp_push) begin
+        tp_entered_q[tp_push_id] <= 1'b1;
         tp_order_q[tp_push_id] <= tp_queued_count_q;
         tp_queued_count_q      <= tp_queued_count_q + 1'b1;
       end
@@ -378,7 +438,6 @@ module cbt_esc_sched_formal
     end
     for (int e = 0; e < ENGINES; e++) begin
       place_valid[QUEUE_DEPTH+e] = (u_sched.eng_state_q[e] != 2'd0);
-      // engine words never entered the fallback here, as the hand-over is tied off
       place_rob[QUEUE_DEPTH+e]   = u_sched.eng_ctx_q[e].rob_idx;
       place_slot[QUEUE_DEPTH+e]  = u_sched.eng_ctx_q[e].ret_slot;
     end
@@ -422,6 +481,46 @@ module cbt_esc_sched_formal
     end
   end
 
+  // Owners of the retention slots: the places above and the fallback's
+  // words. Every owner's slot is owned and names the owner's word in the
+  // slot table, and every owned slot names a held word that carries it. With
+  // p_located, which puts every held word in exactly one place, each owned
+  // slot then has exactly one owner. With a count of owners per slot the
+  // induction step had no result after 15 minutes.
+  localparam int unsigned OWNERS = PLACES + IDS;
+  localparam int unsigned SLOTS = 1 << RET_SLOT_W;
+
+  logic [OWNERS-1:0]                 owner_valid;
+  logic [OWNERS-1:0][RET_SLOT_W-1:0] owner_slot;
+  logic [OWNERS-1:0][      ID_W-1:0] owner_word;
+  logic                              slot_owner_ok;
+
+  always_comb begin
+    for (int p = 0; p < PLACES; p++) begin
+      owner_valid[p] = place_valid[p];
+      owner_slot[p]  = place_slot[p];
+      owner_word[p]  = ID_W'(place_rob[p]);
+    end
+    for (int i = 0; i < IDS; i++) begin
+      owner_valid[PLACES+i] = tp_held_q[i];
+      owner_slot[PLACES+i]  = slot_q[i];
+      owner_word[PLACES+i]  = ID_W'(i);
+    end
+    slot_owner_ok = 1'b1;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (owner_valid[o] && !(slot_owned_q[owner_slot[o]] &&
+                              (slot_word_q[owner_slot[o]] == owner_word[o]))) begin
+        slot_owner_ok = 1'b0;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_owned_q[slot] && !(held_q[slot_word_q[slot]] &&
+                                  (slot_q[slot_word_q[slot]] == RET_SLOT_W'(slot)))) begin
+        slot_owner_ok = 1'b0;
+      end
+    end
+  end
+
   // Properties
 
   // Nothing lost or duplicated inside
@@ -461,6 +560,36 @@ module cbt_esc_sched_formal
   p_tp_route :
   assert property (@(posedge clk) !rst_n || !soft_rob_valid ||
                    (tp_entered_q[result_id] == (soft_rob_result.tp_route != TP_ROUTE_NONE)));
+
+  // With p_located, a retention slot has exactly one owner from the accept
+  // to its release, and none after it
+  p_slot_owner :
+  assert property (@(posedge clk) !rst_n || slot_owner_ok);
+
+  // A word enters the fallback queue from the stream on its bypass or
+  // list-size-0 route, or from its engine on the engine route with TP_ETA
+  // 1 or more, when the scheduler takes its ask or after a watchdog abort
+  // (never a flush abort)
+  logic [ENGINES-1:0] engine_entry;
+
+  always_comb begin
+    for (int e = 0; e < ENGINES; e++) begin
+      engine_entry[e] = (u_sched.eng_state_q[e] != 2'd0) && (busy_id_q[e] == tp_push_id) &&
+          (ask_taken[e] || (wdog_aborted_q[e] && (abort_end[e] || !busy_q[e])));
+    end
+  end
+
+  p_tp_entry :
+  assert property (@(posedge clk) !rst_n || !u_sched.tp_push ||
+                   (tp_stream_push ? ((tp_push_id == accept_id) &&
+                                      (u_sched.tp_push_req.route inside {TP_ROUTE_BYPASS, TP_ROUTE_LIST0})) :
+                                     ((engine_entry != '0) && (u_sched.tp_push_req.eta != '0) &&
+                                      (u_sched.tp_push_req.route == TP_ROUTE_ENGINE))));
+
+  // A taken ask moves the engine's word into the fallback queue
+  p_ask_entry :
+  assert property (@(posedge clk) !rst_n || (ask_taken == '0) ||
+                   (u_sched.tp_push && !tp_stream_push && ((ask_taken & engine_entry) != '0)));
 
   // Nothing enters the fallback queue or starts in the fallback during a flush
   p_tp_flush :
@@ -509,10 +638,10 @@ module cbt_esc_sched_formal
 
   // Completion paths. A done beat or a bypass word is in its completion
   // register in the next cycle, and an aborted word leaves its engine at
-  // most ABORT_CYCLES cycles after the pulse. With the grant wait above and
-  // the output register, a result follows a done handshake or a bypass
-  // accept within SOURCES + 1 cycles and an abort pulse within
-  // ABORT_CYCLES + SOURCES + 1 cycles.
+  // most ABORT_CYCLES + ENGINES - 1 cycles after the pulse. With the grant
+  // wait above and the output register, a result follows a done handshake or
+  // a bypass accept within SOURCES + 1 cycles and an abort pulse within
+  // ABORT_CYCLES + ENGINES + SOURCES cycles.
   logic [ENGINES-1:0]            done_fire_q;
   logic [ENGINES-1:0][ ID_W-1:0] done_id_q;
   logic                          bypass_q;
@@ -542,9 +671,11 @@ module cbt_esc_sched_formal
     assert property (@(posedge clk) !rst_n || !done_fire_q[e] || (u_sched.comp_valid_q[e] &&
                      (32'(u_sched.comp_result_q[e].rob_idx) == 32'(done_id_q[e]))));
 
+    // An engine whose abort ends beside a lower engine's can wait a cycle
+    // per lower engine for its hand-over
     p_abort_leave :
     assert property (@(posedge clk) !rst_n || (u_sched.eng_state_q[e] != 2'd2) ||
-                     u_sched.abort_q[e] || (abort_span_q[e] < AGE_W'(ABORT_CYCLES)));
+                     u_sched.abort_q[e] || (abort_span_q[e] < AGE_W'(ABORT_CYCLES + ENGINES - 1)));
   end
 
 `ifndef CBT_FORMAL_NO_HELPERS
@@ -577,7 +708,16 @@ module cbt_esc_sched_formal
     h_abort_wait :
     assert property (@(posedge clk) !rst_n || (u_sched.eng_state_q[e] != 2'd2) || busy_q[e] ||
                      (ready_q[e] && !u_sched.comp_valid_q[e] && (abort_span_q[e] != '0) &&
-                      (abort_span_q[e] < ABORT_READY)));
+                      (abort_span_q[e] < ABORT_READY + AGE_W'(ENGINES - 1))));
+
+    h_engine_word :
+    assert property (@(posedge clk) !rst_n || (u_sched.eng_state_q[e] == 2'd0) ||
+                     (32'(u_sched.eng_ctx_q[e].rob_idx) == 32'(busy_id_q[e])));
+
+    h_word_copy :
+    assert property (@(posedge clk) !rst_n || ((32'(word_q[e].ctx.rob_idx) == 32'(busy_id_q[e])) &&
+                     ((u_sched.eng_state_q[e] == 2'd0) ||
+                      (word_shown_q[e] && (word_q[e].ctx.ret_slot == u_sched.eng_ctx_q[e].ret_slot)))));
 
     h_busy_word :
     assert property (@(posedge clk) !rst_n || !busy_q[e] ||
@@ -590,10 +730,31 @@ module cbt_esc_sched_formal
                        (25'(u_sched.wdog_count_q[e]) == pass_age_q[e]) :
                        (25'(u_sched.wdog_count_q[e]) + 1'b1 == pass_age_q[e]))));
 
+    // a word is handed over after a watchdog abort and completed here after a flush
+    h_flushed :
+    assert property (@(posedge clk) !rst_n || (u_sched.eng_state_q[e] == 2'd0) ||
+                     ((u_sched.eng_state_q[e] == 2'd1) ? !u_sched.flushed_q[e] :
+                      u_sched.flushed_q[e] == (u_sched.abort_q[e] ?
+                      !(pass_open_q[e] && (pass_age_q[e] == 25'(watchdog) + 1'b1)) :
+                      !wdog_aborted_q[e])));
+
     h_wdog_count :
     assert property (@(posedge clk) !rst_n || (u_sched.eng_state_q[e] != 2'd1) ||
                      !u_sched.wdog_armed_q[e] || (u_sched.wdog_count_q[e] <= watchdog));
 
+  end
+
+  // Round robin: each cycle a full register is passed over, the grant
+  // pointer moves at least one source closer to it
+  for (genvar src = 0; src < SOURCES; src++) begin : g_rr
+    logic [31:0] rr_distance;
+
+    assign rr_distance = (src >= 32'(u_sched.rr_next_q)) ? src - 32'(u_sched.rr_next_q) :
+        src + SOURCES - 32'(u_sched.rr_next_q);
+
+    h_grant_order :
+    assert property (@(posedge clk) !rst_n || !u_sched.comp_valid_q[src] ||
+                     (32'(comp_wait_q[src]) + rr_distance < SOURCES));
   end
 
   // Completion registers and the output keep the bypass mark in the path
@@ -628,6 +789,21 @@ module cbt_esc_sched_formal
   h_tp_held :
   assert property (@(posedge clk) !rst_n || (((tp_held_q & ~held_q) == '0) &&
                    ((tp_held_q & bypassed_q) == '0) && ((tp_held_q & ~tp_entered_q) == '0)));
+
+  // Every held word's slot is owned and names the word
+  logic held_slots_ok;
+
+  always_comb begin
+    held_slots_ok = 1'b1;
+    for (int i = 0; i < IDS; i++) begin
+      if (held_q[i] && !(slot_owned_q[slot_q[i]] && (slot_word_q[slot_q[i]] == ID_W'(i)))) begin
+        held_slots_ok = 1'b0;
+      end
+    end
+  end
+
+  h_slots :
+  assert property (@(posedge clk) !rst_n || held_slots_ok);
 
   h_tp_count :
   assert property (@(posedge clk) !rst_n || (u_sched.tp_count_q <= TP_QUEUE_DEPTH));
@@ -684,5 +860,8 @@ module cbt_esc_sched_formal
   cover property (@(posedge clk) rst_n && soft_rob_valid && (soft_rob_result.tp_route != TP_ROUTE_NONE) &&
                   (soft_rob_result.status == STATUS_ABORTED) && (soft_rob_result.path == PATH_HARD));
   cover property (@(posedge clk) rst_n && tp_turned_away);
+  cover property (@(posedge clk) rst_n && (ask_taken != '0));
+  cover property (@(posedge clk) rst_n && ((engine_entry & ~ask_taken) != '0) && u_sched.tp_push);
+  cover property (@(posedge clk) rst_n && soft_rob_valid && (soft_rob_result.tp_route == TP_ROUTE_ENGINE));
 
 endmodule

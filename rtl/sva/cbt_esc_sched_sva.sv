@@ -66,6 +66,10 @@ module cbt_esc_sched_sva
     input logic                                  word_escalated,
     input logic                                  word_timeout,
     input logic         [QUEUE_COUNT_W-1:0]      queue_count_q,
+    input esc_req_t     [  QUEUE_DEPTH-1:0]      queue_q,
+    input logic         [  QUEUE_PTR_W-1:0]      queue_rd_ptr_q,
+    input tp_req_t      [TP_QUEUE_DEPTH-1:0]     tp_queue_q,
+    input logic         [     TP_PTR_W-1:0]      tp_rd_ptr_q,
     input logic         [      ENGINES-1:0][1:0] eng_state_q,
     input logic         [      ENGINES-1:0]      abort_q,
     input logic         [      ENGINES+1:0]      comp_valid_q,
@@ -146,6 +150,7 @@ module cbt_esc_sched_sva
   logic [      ENGINES-1:0]                  mid_word_q;
   logic [    ROB_DEPTH-1:0]                  flushed_q;
   logic [      ENGINES-1:0]                  pass_due_q;
+  logic [      ENGINES-1:0]                  wdog_aborted_q;
 
   assign accept      = correct_esc_valid && correct_esc_ready;
   assign accept_full = (order_count_q == QUEUE_FULL);
@@ -306,10 +311,18 @@ module cbt_esc_sched_sva
   // Words that a flush took from the queue or from an engine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flushed_q  <= '0;
-      pass_due_q <= '0;
+      flushed_q      <= '0;
+      pass_due_q     <= '0;
+      wdog_aborted_q <= '0;
     end else begin
       pass_due_q <= pass_due;
+      for (int e = 0; e < ENGINES; e++) begin
+        if (start_fire[e]) begin
+          wdog_aborted_q[e] <= 1'b0;
+        end else if (sched_engine_abort[e]) begin
+          wdog_aborted_q[e] <= pass_due_q[e];
+        end
+      end
       if (soft_rob_valid) flushed_q[soft_rob_result.rob_idx] <= 1'b0;
       if (flush_pop) flushed_q[order_rob_q[order_rd_q]] <= 1'b1;
       if (tp_flush_pop) flushed_q[tp_order_rob_q[tp_order_rd_q]] <= 1'b1;
@@ -542,6 +555,37 @@ module cbt_esc_sched_sva
       (tp_push_req.list_size == '0) && !tp_push_req.esc.flags.timeout);
   end
 
+  // What the proof assumes of an engine: an ask comes alone and never after
+  // the abort pulse, and the word request is the one started, flags aside
+  esc_req_t [ENGINES-1:0] started_req_q;
+  logic     [ENGINES-1:0] started_q;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_word
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        started_q[e] <= 1'b0;
+      end else if (start_fire[e]) begin
+        started_q[e] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (start_fire[e]) started_req_q[e] <= sched_engine_start_req[e];
+    end
+
+    a_ask_alone :
+    assert property (engine_sched_ask_valid[e] |-> !aborting_q[e] && !engine_sched_pass_start[e] &&
+      !engine_sched_dma_fire[e] && !engine_sched_done_valid[e]);
+
+    a_word_req :
+    assert property (started_q[e] |->
+      (engine_sched_word_req[e].ctx == started_req_q[e].ctx) &&
+      (engine_sched_word_req[e].syndromes == started_req_q[e].syndromes) &&
+      (engine_sched_word_req[e].reason == started_req_q[e].reason) &&
+      (engine_sched_word_req[e].corrected == started_req_q[e].corrected) &&
+      (engine_sched_word_req[e].erasures == started_req_q[e].erasures));
+  end
+
   // Retention: one release with every result, of a slot held here
   a_accept_slot_new :
   assert property (accept |-> !slot_held_q[correct_esc_req.ctx.ret_slot]);
@@ -592,6 +636,102 @@ module cbt_esc_sched_sva
   a_located :
   assert property (held_count == place_count);
 
+  // The same by name: every word held here is in exactly one place, and so
+  // is every retention slot held here. The queues are read from the design.
+  logic [ROB_DEPTH-1:0] word_once;
+  logic [ROB_DEPTH-1:0] word_twice;
+  logic [RET_SLOTS-1:0] slot_once;
+  logic [RET_SLOTS-1:0] slot_twice;
+
+  localparam int unsigned OUT_PLACE = QUEUE_DEPTH + ENGINES + SOURCES;
+  localparam int unsigned TP_PLACE = OUT_PLACE + 1;
+  localparam int unsigned HELD_PLACE = TP_PLACE + TP_QUEUE_DEPTH;
+
+  always_comb begin
+    int unsigned           offset;
+    logic                  used;
+    logic [ROB_IDX_W-1:0]  rob;
+    logic [RET_SLOT_W-1:0] slot;
+    word_once  = '0;
+    word_twice = '0;
+    slot_once  = '0;
+    slot_twice = '0;
+    for (int unsigned place = 0; place < HELD_PLACE + ROB_DEPTH; place++) begin
+      offset = 0;
+      used = 1'b0;
+      rob  = '0;
+      slot = '0;
+      if (place < QUEUE_DEPTH) begin
+        offset = (place >= 32'(queue_rd_ptr_q)) ? place - 32'(queue_rd_ptr_q) :
+            place + QUEUE_DEPTH - 32'(queue_rd_ptr_q);
+        used = (offset < 32'(queue_count_q));
+        rob  = queue_q[place].ctx.rob_idx;
+        slot = queue_q[place].ctx.ret_slot;
+      end else if (place < QUEUE_DEPTH + ENGINES) begin
+        used = (eng_state_q[place-QUEUE_DEPTH] != STATE_IDLE);
+        rob  = busy_rob_q[place-QUEUE_DEPTH];
+        slot = busy_slot_q[place-QUEUE_DEPTH];
+      end else if (place < QUEUE_DEPTH + ENGINES + SOURCES) begin
+        used = comp_valid_q[place-QUEUE_DEPTH-ENGINES];
+        rob  = comp_result_q[place-QUEUE_DEPTH-ENGINES].rob_idx;
+        slot = comp_result_q[place-QUEUE_DEPTH-ENGINES].ret_slot;
+      end else if (place == OUT_PLACE) begin
+        used = rob_valid_q;
+        rob  = soft_rob_result.rob_idx;
+        slot = soft_rob_result.ret_slot;
+      end else if (place < HELD_PLACE) begin
+        offset = place - TP_PLACE;
+        offset = (offset >= 32'(tp_rd_ptr_q)) ? offset - 32'(tp_rd_ptr_q) :
+            offset + TP_QUEUE_DEPTH - 32'(tp_rd_ptr_q);
+        used = (offset < 32'(tp_count_q));
+        rob  = tp_queue_q[place-TP_PLACE].esc.ctx.rob_idx;
+        slot = tp_queue_q[place-TP_PLACE].esc.ctx.ret_slot;
+      end else begin
+        // words the fallback holds
+        used = tp_out_q[place-HELD_PLACE];
+        rob  = ROB_IDX_W'(place - HELD_PLACE);
+        slot = slot_of_q[rob];
+      end
+      if (used) begin
+        if (word_once[rob]) word_twice[rob] = 1'b1;
+        word_once[rob] = 1'b1;
+        if (32'(slot) < RET_SLOTS) begin
+          if (slot_once[slot]) slot_twice[slot] = 1'b1;
+          slot_once[slot] = 1'b1;
+        end else begin
+          slot_twice = '1;
+        end
+      end
+    end
+  end
+
+  a_word_located :
+  assert property ((word_once == in_flight_q) && (word_twice == '0));
+
+  a_slot_owner :
+  assert property ((slot_once == slot_held_q) && (slot_twice == '0));
+
+  // A word enters the fallback queue from the stream on its bypass or
+  // list-size-0 route, or from its engine on the engine route with TP_ETA 1
+  // or more, when its ask is taken or after a watchdog abort, never after a
+  // flush abort
+  logic [ENGINES-1:0] engine_entry;
+
+  for (genvar e = 0; e < ENGINES; e++) begin : g_entry
+    assign engine_entry[e] = (eng_state_q[e] != STATE_IDLE) &&
+        (busy_rob_q[e] == tp_push_req.esc.ctx.rob_idx) &&
+        (ask_taken[e] || (wdog_aborted_q[e] && (abort_end[e] || !busy_q[e])));
+  end
+
+  a_tp_entry :
+  assert property (tp_push |-> (tp_push_req.route == TP_ROUTE_ENGINE) ?
+    ((engine_entry != '0) && (tp_push_req.eta != '0)) :
+    (accept && !queue_push && (tp_push_req.esc.ctx.rob_idx == correct_esc_req.ctx.rob_idx) &&
+     (tp_push_req.route inside {TP_ROUTE_BYPASS, TP_ROUTE_LIST0})));
+
+  a_ask_entry :
+  assert property ((ask_taken != '0) |-> tp_push && ((ask_taken & engine_entry) != '0));
+
   // The flush drain also takes the queue in order
   a_flush_order :
   assert property (flush_pop |->
@@ -601,7 +741,7 @@ module cbt_esc_sched_sva
   // Completion paths: a bypass word and a done beat are in their registers
   // in the next cycle, a full register waits at most SOURCES - 1 cycles for
   // its grant, and an aborted word leaves its engine at most
-  // ENGINE_ABORT_CYCLES cycles after the pulse
+  // ENGINE_ABORT_CYCLES + ENGINES - 1 cycles after the pulse
   logic [WAIT_W-1:0] comp_wait_q[SOURCES];
   logic [ENGINES-1:0][ABORT_AGE_W-1:0] abort_span_q;
 
@@ -651,9 +791,10 @@ module cbt_esc_sched_sva
         busy_rob_q[e]
     )));
 
+    // one more cycle per lower engine whose hand-over goes first
     a_abort_leave :
     assert property ((eng_state_q[e] == STATE_ABORT) && !abort_q[e] |->
-      32'(abort_span_q[e]) < ENGINE_ABORT_CYCLES);
+      32'(abort_span_q[e]) < ENGINE_ABORT_CYCLES + ENGINES - 1);
   end
 
   // Statistics
@@ -722,6 +863,10 @@ bind cbt_esc_sched cbt_esc_sched_sva #(
     .word_escalated          (word_escalated),
     .word_timeout            (word_timeout),
     .queue_count_q           (queue_count_q),
+    .queue_q                 (queue_q),
+    .queue_rd_ptr_q          (queue_rd_ptr_q),
+    .tp_queue_q              (tp_queue_q),
+    .tp_rd_ptr_q             (tp_rd_ptr_q),
     .eng_state_q             (eng_state_q),
     .abort_q                 (abort_q),
     .comp_valid_q            (comp_valid_q),
