@@ -11,6 +11,7 @@ from pathlib import Path
 
 HERE = Path(__file__).absolute().parent
 FAILED = re.compile(r"failed assertion \w+_formal\.(?:\S*\.)?(\w+) at")
+FAILED_NOW = re.compile(r"Assert failed in \w+_formal: (?:\S*\.)?(\w+)")
 DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
 
 # Bounded check of each unit's proof file, run on the planted copy
@@ -27,18 +28,53 @@ UNIT_TASKS = {
 }
 
 
+def run_check(sby_file, task, run_dir, expected):
+    """Run the bounded check, and stop it once every expected property has failed."""
+    # A check with --keep-going would otherwise go on to the last step for
+    # the properties that the fault leaves intact, which took up to 15
+    # minutes per scheduler fault
+    process = subprocess.Popen(["sby", "-f", sby_file, task], cwd=run_dir, text=True,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+    output = []
+    seen = set()
+    stopped = False
+    for line in process.stdout:
+        output.append(line)
+        match = FAILED_NOW.search(line)
+        if match:
+            seen.add(match.group(1))
+            if all(prop in seen for prop in expected):
+                stopped = True
+                break
+    if stopped:
+        process.terminate()
+        try:
+            rest, _ = process.communicate(timeout=120)
+        except subprocess.TimeoutExpired:
+            process.kill()
+            rest, _ = process.communicate()
+        output.append(rest or "")
+    else:
+        process.wait()
+    return "".join(output), sorted(seen), stopped
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", type=Path, required=True,
                         help="folder holding the prepared src/ and the .sby files")
     parser.add_argument("--unit", action="append",
                         help="run the rows of this unit only (repeatable)")
+    parser.add_argument("--fault", action="append",
+                        help="run the row of this name only (repeatable)")
     args = parser.parse_args()
 
     with open(HERE / "faults.csv", newline="") as table:
         rows = list(csv.DictReader(table))
     if args.unit:
         rows = [row for row in rows if row["unit"].split(":")[0] in args.unit]
+    if args.fault:
+        rows = [row for row in rows if row["name"] in args.fault]
     if not rows:
         print("faults: no rows to run")
         return 1
@@ -70,14 +106,17 @@ def main():
         (run_dir / "src" / f"{unit}.sv").write_text(
             source.replace(row["original"], row["replacement"]))
 
-        result = subprocess.run(["sby", "-f", sby_file, task], cwd=run_dir,
-                                capture_output=True, text=True)
-        (run_dir / "sby.log").write_text(result.stdout + result.stderr)
-        done = DONE.search(result.stdout)
-        status = done.group(1) if done else "no status"
-        failed = sorted(set(FAILED.findall(result.stdout)))
         expected = row["expected"].split()
-        caught = status == "FAIL" and all(prop in failed for prop in expected)
+        output, seen, stopped = run_check(sby_file, task, run_dir, expected)
+        (run_dir / "sby.log").write_text(output)
+        if stopped:
+            status = "FAIL, stopped once every expected property failed"
+            failed = seen
+        else:
+            done = DONE.search(output)
+            status = done.group(1) if done else "no status"
+            failed = sorted(set(FAILED.findall(output)))
+        caught = status.startswith("FAIL") and all(prop in failed for prop in expected)
         print(f"faults: {name}: {status}, failed {', '.join(failed) or 'nothing'}"
               f"{'' if caught else ', expected ' + ', '.join(expected)}", flush=True)
         if not caught:
