@@ -3,12 +3,15 @@ Formal proofs
 
 Six units are proved with SymbiYosys by ``make formal``: the reorder
 buffer at depths of 2 and 4 entries, the escalation scheduler with two
-engines and the product's queue of eight, the multiplicity assigner's
-pass budget and interpolation capacity at its real size with constrained
-commands, the output DMA's write order at small sizes, and the Chien stage
-and correction stream for the decoding bound and the erasure limit. The
-scheduler, assigner, output DMA and decoding bound proofs are described in
-their own sections below.
+engines, the product's queue of eight and the test-pattern fallback's
+queue, the multiplicity assigner's pass budget and interpolation capacity
+at its real size with constrained commands, the output DMA's write order at
+small sizes, and the Chien stage and correction stream for the decoding
+bound and the erasure limit. The fallback's selection bound is checked on
+the whole fallback by a bounded check of one word at the smallest code,
+which is not a proof for traces of any length, and runs only when
+``FORMAL_TASKS`` names it. The scheduler, fallback, assigner, output DMA
+and decoding bound checks are described in their own sections below.
 
 The reorder buffer harness ``dv/formal/cbt_rob_formal.sv`` instantiates
 ``cbt_rob`` with three data sources, drives its inputs freely under a set of
@@ -165,27 +168,27 @@ Runs
    * - ``cbt_rob:prove_depth2``
      - smtbmc yices, k-induction
      - PASS
-     - 5 s
+     - 9 s
    * - ``cbt_rob:prove_depth4``
      - smtbmc yices, k-induction
      - PASS
-     - 16 s
+     - 38 s
    * - ``cbt_rob:cover_depth4``
      - smtbmc yices, 24 steps
      - PASS, all 6 covers reached
-     - 3 s
+     - 7 s
    * - ``cbt_esc_sched:prove``
      - smtbmc bitwuzla, k-induction depth 6, queue of eight
      - PASS
-     - 47 s
+     - 254 s
    * - ``cbt_esc_sched:cover``
      - smtbmc bitwuzla, 14 steps, queue of eight
-     - PASS, all 5 covers reached
-     - 24 s
+     - PASS, all 11 covers reached by step 10
+     - 30 s
    * - ``cbt_mult_assign:prove_capacity``
      - smtbmc bitwuzla, k-induction depth 4, queue outputs cut
      - PASS
-     - 66 s
+     - 27 s
    * - ``cbt_mult_assign:prove_capacity_whole``
      - smtbmc bitwuzla, k-induction depth 4
      - PASS
@@ -199,12 +202,19 @@ Runs
      - PASS (earlier run, not repeated)
      - 177 s
 
-The first six tasks were the default list of ``make formal`` before the
-output DMA's order proof and the erasure proofs joined it (see their
-sections), and took
-161 s in all on the RTL of that time, on an 8-core machine shared with other
-jobs (load average about 10). An earlier run of the same list at a load
-average of about 12 took 173 s. The tools it needs (sby, yosys, yices and
+The first six tasks are in the default list of ``make formal`` with
+``cbt_out_dma:prove_order``, ``cbt_chien:prove`` and ``cbt_correct:prove``
+(see their sections), and their times above are from one run of that list
+with the fallback routes in the scheduler proof. ``make formal`` passed
+all nine tasks in 416 s of wall time, one task after the other on the
+8-core machine shared with other jobs (load average about 15).
+``/usr/bin/time`` counted 243 s of user and 7 s of system time, which
+leaves out solver processes that the tools do not wait for, so the CPU
+time is somewhat higher. The other three took 20, 5 and 26 s there. Before
+the fallback routes the list took about 161 s, of which the scheduler
+proof was 47 s. The formal job of ``.ci/run`` runs the list on one core
+beside the test suites, so the extra 3.5 minutes stay well within its 30
+minutes, but ``.ci/run`` itself was not run. The tools it needs (sby, yosys, yices and
 bitwuzla) are checked first, and a missing one fails the target. The other
 tasks run with ``FORMAL_TASKS``, for example ``make formal
 FORMAL_TASKS=cbt_rob:prove_depth8``. ``prove_capacity_whole`` proves the
@@ -227,7 +237,9 @@ rewind, a second lap of the sequence numbers, a data write queued in the
 cycle its result arrives, three writes outstanding on one entry, and a
 FAILED record after a failed data response. The scheduler covers reach a
 bypass result, a timeout result, an ABORTED word from an engine and one
-from the queue, and all three completion registers full at once.
+from the queue, all four completion registers full at once, a fallback
+result and an ABORTED one from the fallback queue, a word turned away, a
+taken ask, a watchdog hand-over and a result of the engine route.
 
 Planted faults
 --------------
@@ -246,17 +258,34 @@ helpers (task ``faults_budget``), and the capacity faults of
 ``cbt_mult_limit`` run with them on the whole assigner (task
 ``faults_capacity``).
 
+A check stops as soon as every property named in its row has failed. The
+scheduler and assigner tasks run with ``--keep-going``, which otherwise
+goes on to the last step for the properties that the fault leaves intact,
+and with the fallback routes in the scheduler proof that took up to 15
+minutes per scheduler fault. The lists of failed properties that the
+target prints are therefore the ones seen up to that point. ``--fault
+NAME`` of ``dv/formal/faults.py`` runs single rows.
+
 Every fault in the table is caught. ``make formal-faults`` ran the 24 rows
 of that time one after the other in 1,097 s, on the shared 8-core
 machine. In an earlier run with ``FAULT_UNITS`` set to one unit at a time
 and the three runs side by side, the 13 reorder buffer faults took 551 s,
 the 5 scheduler faults 247 s and the 4 assigner budget faults 124 s. The 2
 capacity faults alone (``FAULT_UNITS=cbt_mult_limit``) took 208 to 235 s
-beside other proofs. Six of the scheduler and budget properties are broken
-by none of the planted faults: ``p_release``, ``p_bypass_path``,
-``p_grant_wait``, ``p_done_register``, ``p_abort_leave`` and
-``p_result_budget``. Nor are ``p_capacity`` and the capacity helpers other
-than ``h_limit_tables`` and ``h_limit_count``.
+beside other proofs.
+
+With the fallback routes in the scheduler proof the scheduler has ten
+rows, five of them for the routes and the slot owners. ``make formal-faults
+FAULT_UNITS="cbt_esc_sched cbt_chien"`` caught all ten and the three Chien
+faults, each on the properties of its row, in 461 s on the shared machine,
+stopping each check once its row's properties had failed. Of the scheduler
+properties, ``p_place_fields``, ``p_result_once``, ``p_bypass_path``,
+``p_tp_fresh``, ``p_tp_route``, ``p_tp_flush``, ``p_watchdog_only``,
+``p_grant_wait``, ``p_done_register`` and ``p_abort_leave`` are named in no
+row, and neither is the assigner's ``p_result_budget``. Nor are
+``p_capacity`` and the capacity helpers other than ``h_limit_tables`` and
+``h_limit_count``. The other units' rows were not run again after the
+change to ``dv/formal/faults.py``.
 
 .. list-table::
    :header-rows: 1
@@ -319,6 +348,18 @@ The faults of the scheduler, the assigner and its limit unit:
    * - dispatch from the queue's tail
      - ``cbt_esc_sched``
      - ``p_order``
+   * - a watchdog hand-over leaves the engine busy
+     - ``cbt_esc_sched``
+     - ``p_slot_owner``, ``p_located``
+   * - a flushed word handed over to the fallback
+     - ``cbt_esc_sched``
+     - ``p_tp_entry``
+   * - a taken ask that does not enter the fallback queue
+     - ``cbt_esc_sched``
+     - ``p_ask_entry``, ``p_located``
+   * - the fallback started from the queue's tail
+     - ``cbt_esc_sched``
+     - ``p_tp_order``
    * - every R position preassigned, even when C_L < k
      - ``cbt_mult_assign``
      - ``p_cost_budget``
@@ -419,13 +460,18 @@ never fills the queue. In a trial run of ``dv/formal/faults.py`` on a copy
 of the task file set to 8, four of the five scheduler faults were caught in
 506 s, and the fault that drops bypass words was not. The queue depth must be a power of two for the
 harness's offset arithmetic. The correction stream, the two
-engines and ``flush_abort`` are free inputs, and the watchdog setting is any
-value from 1 to 3, held. As in the reorder buffer proof, reset is applied in
-the first cycle only.
+engines (their asks and word requests included), the fallback and
+``flush_abort`` are free inputs, and the watchdog setting is any
+value from 1 to 3, held. So words reach the fallback queue by all three
+routes, from the stream, by an engine's ask and by a watchdog hand-over. As
+in the reorder buffer proof, reset is applied in the first cycle only.
 
 Each engine is modelled by the harness as busy from its start handshake to
-its done handshake or, after an abort pulse, to its first ``start_ready``.
-The assumptions describe what a soft engine and the top level do:
+its done handshake, to an ask that the scheduler takes or, after an abort
+pulse, to its first ``start_ready``. The fallback is modelled as a set of
+words it has taken and not yet answered.
+The assumptions describe what a soft engine, the fallback and the top level
+do:
 
 .. list-table::
    :header-rows: 1
@@ -452,16 +498,35 @@ The assumptions describe what a soft engine and the top level do:
        word held by the scheduler uses
    * - ``a_watchdog``
      - the watchdog register is 1 to 3 and does not change
+   * - ``a_ask_running``
+     - an ask comes only while the engine runs, never with a pass start, a
+       data byte or a done beat
+   * - ``a_ask_hold``, ``a_ask_answered``
+     - an ask and its result are held until answered, unless the engine is
+       aborted, and the ask drops after the answer
+   * - ``a_word_req``
+     - from its first start, the engine's word request is the request it
+       was last started with, except for its flags
+   * - ``a_tp_done_word``, ``a_tp_done_hold``
+     - a fallback result names a word the fallback has taken, with its
+       slot, path soft and a route, and is held until taken
 
-The 16 rob indices are more than the scheduler can hold at once (8 queued,
-2 running, 3 completion registers and the output register, 14 in all), so
-the window refuses no request that the scheduler could take. The accept
-order numbers of the scoreboard count modulo 16, so the 8 queued words
-always carry distinct numbers.
+The harness names words by rob indices below 16, so at most 16 words are
+in the scheduler and the fallback at once. Before the fallback that was
+more than the scheduler could hold (8 queued, 2 running, the completion
+registers and the output register). With the fallback queue of four and
+the words the fallback holds it is not, so the proof does not reach a state
+in which the engine queue, the fallback queue, both engines and every
+completion register are full at once, nor one with more than 16 words
+beyond the correction stream. The order numbers of the scoreboard count
+modulo 16, so the 8 words of the engine queue and the 4 of the fallback
+queue always carry distinct numbers.
 
 The scoreboard keeps one row per rob index: whether the word is held, its
-retention slot, whether it was bypassed and, for a queued word, its number
-in accept order.
+retention slot, whether it was bypassed, whether it entered the fallback
+queue, whether the fallback holds it and, for a word in either queue, its
+number in entry order. A second table has one row per retention slot, set
+at the accept and cleared at the release, with the word that owns it.
 
 .. list-table::
    :header-rows: 1
@@ -469,9 +534,14 @@ in accept order.
    * - name
      - property
    * - ``p_located``
-     - every held word sits in exactly one place (queue entry, engine,
-       completion register or output register), and no place holds a word
-       that is not held (nothing lost or duplicated inside)
+     - every held word sits in exactly one place (engine queue entry,
+       engine, fallback queue entry, the fallback, completion register or
+       output register), and no place holds a word that is not held
+       (nothing lost or duplicated inside, whichever route it takes)
+   * - ``p_slot_owner``
+     - every place and every word the fallback holds carries an owned slot
+       whose row names its word, and every owned slot names a held word
+       with that slot, so a released slot is carried by none
    * - ``p_place_fields``
      - every place carries its word's own retention slot
    * - ``p_result_once``
@@ -484,7 +554,22 @@ in accept order.
      - a result has path bypass exactly when its word was taken into a full
        queue
    * - ``p_order``
-     - dispatch and the flush drain take the queue in accept order
+     - dispatch and the flush drain take the engine queue in accept order
+   * - ``p_tp_order``
+     - the fallback and the flush drain take the fallback queue in entry
+       order, whichever route each word came by
+   * - ``p_tp_entry``
+     - a word enters the fallback queue from the stream on the bypass or
+       list-size-0 route, or from the engine that holds it on the engine
+       route with TP_ETA 1 or more, when its ask is taken or after a
+       watchdog abort, never after a flush abort
+   * - ``p_ask_entry``
+     - a taken ask moves the engine's word into the fallback queue in the
+       same cycle
+   * - ``p_tp_route``, ``p_tp_fresh``, ``p_tp_flush``
+     - a result carries a route exactly when its word entered the fallback
+       queue, the fallback is never started on a word it holds, and nothing
+       enters the fallback queue or starts in the fallback during a flush
    * - ``p_dispatch_idle``
      - a word is started only on an engine that is idle in the engine
        model
@@ -494,45 +579,197 @@ in accept order.
        c + WATCHDOG + 1, and an abort comes only then or one cycle after
        ``flush_abort``
    * - ``p_grant_wait``
-     - a full completion register is granted within 2 cycles (SOURCES - 1)
+     - a full completion register is granted within 3 cycles (SOURCES - 1)
    * - ``p_done_register``, ``p_bypass_register``
      - a done handshake and a bypass accept put the word in its completion
        register in the next cycle
    * - ``p_abort_leave``
-     - an aborted word leaves its engine at most ``ENGINE_ABORT_CYCLES``
-       cycles after the pulse
+     - an aborted word leaves its engine at most ``ENGINE_ABORT_CYCLES`` +
+       ENGINES - 1 cycles after the pulse
 
 Together these give the completion bound. A word whose pass stalls with no
 byte and no done beat for WATCHDOG cycles is aborted in the next cycle
-(``p_watchdog_due``), leaves the engine at most 16 cycles later
-(``p_abort_leave``) and waits at most 2 cycles for the grant
+(``p_watchdog_due``), leaves the engine at most 17 cycles later
+(``p_abort_leave``) and waits at most 3 cycles for the grant
 (``p_grant_wait``), and the output register shows it in the cycle after the
-grant. So its result comes at most WATCHDOG + 1 + 16 + 3 cycles after its
-last pass start. A done beat or a bypass word reaches the reorder buffer at
-most 4 cycles after its handshake, as the latency table in
-``doc/design.rst`` states. For example, with WATCHDOG = 2000 and a pass
-started in cycle 100 that never ends, the abort pulse comes in cycle 2101
-and the FAILED result with the timeout flag by cycle 2120. The words that a
+grant. So its result comes at most WATCHDOG + 1 + 17 + 4 cycles after its
+last pass start, unless it is handed to the fallback, which it then enters
+at most WATCHDOG + 1 + 17 cycles after that pass start. A done beat or a
+bypass word reaches the reorder buffer at most 5 cycles after its
+handshake, as the latency table in ``doc/design.rst`` states. For example,
+with WATCHDOG = 2000 and a pass started in cycle 100 that never ends, the
+abort pulse comes in cycle 2101 and the FAILED result with the timeout flag
+by cycle 2122.
+
+The extra cycle of ``p_abort_leave`` was found by this proof once the
+hand-overs were free. When both engines' aborts end in the same cycle and
+both words are to be handed over, engine 0's word enters first and engine
+1's waits a cycle, which is the fallback queue's one entry per cycle. With
+an engine that takes all 16 cycles to go idle, engine 1's word then leaves
+17 cycles after its pulse. The bound of 16 held before only because the
+harness tied the hand-over off. This is the behaviour that
+``doc/design.rst`` (Fallback queue and hand-over) specifies: one word
+enters per cycle, a lower engine's hand-over goes first and the other waits
+a cycle. The 16 cycles of ``ENGINE_ABORT_CYCLES`` there are the engine's
+time to go idle, not the time the word takes to leave, so the design and
+its specification agree and the bound of the property and of
+``a_abort_leave`` is now ``ENGINE_ABORT_CYCLES`` + ENGINES - 1. The real
+soft engine is idle 2 cycles after the pulse, so no test reaches the 17th
+cycle.
+
+Together, ``p_located``, ``p_slot_owner``, ``p_result_once`` and
+``p_release`` mean that nothing is lost or duplicated across the engines,
+the fallback queue and the fallback, and that each slot is owned by one
+place at a time until its release. Every owner of a slot carries the word
+that the slot's row names, and ``p_located`` puts that word in exactly one
+place, so no slot has two owners. The simulation checker tests the same
+thing directly, by counting the owners of each slot (``a_slot_owner``). We
+first wrote the proof's property that way too, and its induction step had
+no result after 15 minutes. They are safety properties. That every
+accepted word gets its result at all also needs the fallback to answer
+every word it takes, which this harness does not assume, and the engine
+queue to drain, which depends on the engines' word times. The words that a
 flush takes from the queue are covered by ``p_located``, ``p_order`` and
 ``p_result_once``, but their drain time is not bounded by a property.
 
 The proof is k-induction at depth 6 with bitwuzla. Helper assertions
 (``h_*``) tie the scheduler's engine states, watchdog counters, queue
-pointers, completion paths and queue order to the harness, and are proved
-in the same run. Yices did not finish the induction step within five minutes
-while bitwuzla took seconds, and a bounded check beyond about 8 steps
-without the helpers was slow with either solver. The same properties and
-helpers prove at every queue depth we tried. With a queue of two the proof
-took 16 s and the cover 10 s in earlier runs of ``make formal``. With a
-queue of four the proof took 39 s, run by sby on a copy of the task file
-with ``QUEUE_DEPTH=4``. With eight, the depth now in ``make formal``, it
-took 47 s and the cover 24 s, and the cover still reaches a bypass result
-within its 14 steps.
+pointers, completion paths, queue order and slot rows to the harness, and
+are proved in the same run. ``h_grant_order`` says that a full completion
+register plus its distance from the round-robin pointer never exceeds
+SOURCES - 1 cycles of wait, because each grant that passes over it moves
+the pointer closer. Yices did not finish the induction step within five
+minutes while bitwuzla took seconds, and a bounded check beyond about 8
+steps without the helpers was slow with either solver.
+
+The hand-over routes made the proof slower. Before them it took 16 s with
+a queue of two and 47 s with eight. With them, and with the slot rows and
+``h_grant_order``, sby took 3.5 min with a queue of two and 5.6 min with
+eight on the shared machine (load average about 15). Without
+``h_grant_order`` the queue of two took 5.5 min. Induction at depth 3 or 4
+fails on helpers that need the longer window (``p_grant_wait`` without
+``h_grant_order``, then ``h_abort_wait`` and ``h_flushed``), so the depth
+stays 6.
 
 The proof found no fault in the scheduler. While the harness was written,
 the first bounded runs failed only on slips of the harness itself (a pass
 start and a done beat in one cycle, and a done result whose path the
-engine left free), which were corrected in the harness.
+engine left free), which were corrected in the harness. With the hand-overs
+free it found the extra cycle of ``p_abort_leave`` described above, which
+the specification allows.
+
+Fallback selection bound
+------------------------
+
+The fallback must reach its choice of winner within B = 3n - 2k +
+ceil(n/8) + 75 + 2^eta T cycles of taking a word when it is idle, and within
+B + w I with w words ahead of it (``doc/interface.rst``, Parity, flush and
+timing). The harness ``dv/formal/cbt_tp_formal.sv`` checks this on the
+whole ``cbt_tp`` by a bounded check from reset. Its ``p_selection_bound``
+is ``a_selection_bound`` of ``rtl/sva/cbt_tp_sva.sv`` written again as one
+expression, with the same functions for B, T and I, the same counter per
+word from its take to the collector's offer, paused in every cycle in which
+the output holds the release stream or a result, and the same choice of the
+largest B and I among the word and the words ahead. A restart counts as a
+take of its own, as in the checker. ``p_offer_has_word`` checks that no
+offer comes without a word taken.
+
+The control of every stage is kept exactly: the state machines and
+counters of the load, the deltas, the pattern stage with its solver and
+three Chien stages, the collector and the release stage, their FIFOs and
+every handshake between them. The datapath is cut, so the following take
+any value in every cycle:
+
+* the product of every field multiplier (``cbt_gf_mul``) and the value out
+  of every field inverter (``cbt_gf_inv``), whose valid and tag pipeline is
+  kept
+* the word read from a copy bank (``read_word_q`` of ``cbt_ram_sp``), so
+  the read data and its parity error are free, the latter only in a cycle
+  after a read
+* the solver's results to the Chien stages (locator, evaluator, syndromes,
+  length and erasure count), while its valid and ready timing is kept
+* the lane hits and lane values of the three Chien stages, as in the Chien
+  stage's own harness
+* the collector's codeword signatures and the metric of each difference
+  and codeword (``metric_s4`` and ``metric_acc_q``)
+
+Every trace of the real unit is also a trace of the cut one, so a bound
+that holds on the cut unit holds on the real one for the same inputs. The
+specification makes the time depend only on n, k and eta, so a correct
+design meets the bound whatever values the cuts take. A failure could
+also come from values that the real datapath never produces, and its trace
+would need a look before the design is blamed. The inputs are free under
+these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - rule
+   * - (driven)
+     - the retention store answers every read in the next cycle, with free
+       data and parity, as the read return register of ``cbt_retention``
+       does
+   * - ``a_offer_hold``
+     - the fallback queue's offer stays up until taken, as the scheduler
+       holds it (its data may change, which only adds traces)
+   * - ``a_offer_count``
+     - the scheduler offers ``OFFERS`` words after reset, one in the task
+   * - ``a_profile``
+     - every word has the task's n, k and TP_ETA, with n - k and t to
+       match, and a legal profile otherwise (poly[0] set, ERASE_MAX + 2 <=
+       n - k, a route)
+   * - (tied)
+     - ``flush_abort`` is 0, and the output readies are free
+
+The tasks of ``dv/formal/cbt_tp.sby`` run ``abc bmc3`` on RS(3, 1) with
+eta 1, the smallest code a profile allows, where B = 125 and I = 46, to a
+depth of 140 steps. The sizes are constants of the harness (parameters
+``N``, ``K`` and ``ETA``), so the solver keeps only the counters that these
+sizes need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - what it checks
+     - result
+   * - ``cbt_tp:bmc_n3_eta1``
+     - ``p_selection_bound`` and ``p_offer_has_word``, output readies free
+     - no result: stopped at step 95 after 29 minutes, at about 100 s a
+       step, with no failure up to there. The bound cannot fail before
+       step 127, so this run checks nothing of it
+   * - ``cbt_tp:bmc_n3_eta1_first_word``
+     - the same with the output never stalled (``a_no_stall``) and the
+       release stage held off (``a_release_held``)
+     - PASS, no failure in 140 steps (811 s, one core of the shared
+       machine)
+   * - ``cbt_tp:reach_n3_eta1``
+     - ``r_no_offer``, which must fail, so that a word is known to reach
+       the offer under the rules above
+     - FAIL as expected in step 45, so the earliest offer comes 43 cycles
+       after a take in step 1, against B = 125 (218 s)
+
+The two assumptions of ``bmc_n3_eta1_first_word`` only remove traces that
+cannot break the bound of the one word offered. Before that word reaches the
+release stage there is no output, so ``a_no_stall`` changes nothing up to
+then. ``a_release_held`` ends every trace in the cycle in which the word
+would enter the release stage, which is never before the collector's
+offer, so a trace in which the word is late is kept. The only other take
+would be a restart, which needs the word in the release stage. Without
+them the solver spent most of its time on the release stream, restarts
+and stalls after the offer, which cannot affect this word's bound. A run
+with ``a_no_stall`` alone reached step 88 in 14 minutes and was stopped.
+
+The check is bounded, not a proof for every trace. Its word is the only
+one offered (``OFFERS`` = 1), so it finds the fallback idle, and the bound
+of a word taken in cycle c is checked only if c + 126 <= 140. Only B is
+checked, and the w I part of the bound is not. With words offered freely
+the solver slowed to over a minute a step by step 60. It does not reach a
+restart's own bound, a flush or the product's sizes. A k-induction proof
+would need helpers that tie every stage's counters to the monitor, which
+we have not written. None of the three tasks is in the default list of
+``make formal``.
 
 Multiplicity assigner
 ---------------------
@@ -986,6 +1223,25 @@ assigner checker ``rtl/sva/cbt_mult_assign_sva.sv`` had
 ``a_cost_in_budget`` and ``a_constraints_in_capacity`` and now also checks
 ``a_budget_value`` and ``a_result_budget``.
 
+For the fallback routes the scheduler checker adds ``a_word_located`` and
+``a_slot_owner``, which find every word and every retention slot held in
+the scheduler by name (engine queue entry, engine, completion register,
+output register, fallback queue entry, or the fallback) and fail when one
+is missing or found twice, ``a_tp_entry`` and ``a_ask_entry`` for the
+routes into the fallback queue, and ``a_ask_alone`` and ``a_word_req`` for
+the two engine assumptions of the proof that no checker asserted before.
+Its ``a_abort_leave`` allows ``ENGINE_ABORT_CYCLES`` + ENGINES - 1 cycles,
+as the proof does. With these, ``make test SUITE=sched JOBS=1`` passed its
+18 tests on the simulator (20 s) and under Verilator (56 s), ``make test
+SUITE=tp,tp_release JOBS=1`` its 27 tests on the simulator (65 s) and
+under Verilator (177 s), and ``make test SUITE=top_tp,top_tp_faults
+JOBS=1`` its 24 tests on the simulator (305 s), all at seed 1 with no
+assertion failure. ``test_bypass_route_flush`` of ``top_tp_faults`` is
+listed as a known issue in the working tree and passed in that run. The
+``tp`` and ``tp_release`` benches do not hold the scheduler, so there only
+``cbt_tp_sva`` with its unchanged ``a_selection_bound`` ran. The top-level
+suites were not run under Verilator.
+
 The capacity helpers run in simulation too, each under its harness name with
 ``a_`` in place of ``h_``. The assigner checker has ``a_limit_chain``,
 ``a_limit_order``, ``a_limit_cmd``, ``a_limit_quiet``, ``a_stored_limit``
@@ -1034,10 +1290,27 @@ Not proved
   compares passes at budget 640 that end on the capacity test with the
   model.
 * The scheduler is proved with two engines and the product's queue of
-  eight, with rob indices below 16 and a watchdog of 1 to 3. Its planted
-  faults run with a queue of two. The engines are abstract, so the proof
-  holds for any engine that keeps the assumptions, which the simulation
-  checkers assert against the real engines.
+  eight, with rob indices below 16 and a watchdog of 1 to 3. With the
+  fallback queue, 16 names are fewer than the places, so states with every
+  place full are not reached (see Escalation scheduler). Its planted faults
+  run with a queue of two. The engines and the fallback are abstract, so
+  the proof holds for any engine and fallback that keep the assumptions.
+  The simulation checkers assert them against the real units
+  (``a_ask_alone``, ``a_word_req``, ``a_ask_hold`` and ``a_tp_done_held``
+  in ``cbt_esc_sched_sva``, ``a_ask_answered`` in ``cbt_soft_engine_sva``
+  and ``a_done_stable`` and ``a_result_soft`` in ``cbt_tp_sva``).
+* That every word the fallback takes gets its result is not proved by the
+  scheduler harness, whose fallback may hold a word for ever. The
+  selection bound is not proved. A bounded check shows B for one word at
+  RS(3, 1) with eta 1, taken by an idle fallback within 14 cycles of reset,
+  with the output never stalled, and without a restart or a flush (see
+  Fallback selection bound). The part w I for words ahead, the restart,
+  eta above 1 and every larger code are asserted in simulation only. The
+  release stream after the selection is outside the bound and is not
+  bounded by any check.
+* The fallback harness takes the retention store's answer one cycle after
+  each read as given. ``cbt_retention`` answers that way by construction,
+  but no assertion checks it at the fallback's port.
 * How long a word waits in the scheduler's queue depends on the engines'
   word times and is not bounded by a proof, nor is the time of a flush
   drain. A word whose engine has started its data output is no longer
