@@ -1236,8 +1236,8 @@ as the proof does. With these, ``make test SUITE=sched JOBS=1`` passed its
 SUITE=tp,tp_release JOBS=1`` its 27 tests on the simulator (65 s) and
 under Verilator (177 s), and ``make test SUITE=top_tp,top_tp_faults
 JOBS=1`` its 24 tests on the simulator (305 s), all at seed 1 with no
-assertion failure. ``test_bypass_route_flush`` of ``top_tp_faults`` is
-listed as a known issue in the working tree and passed in that run. The
+assertion failure, ``test_bypass_route_flush`` of ``top_tp_faults``
+among them. The
 ``tp`` and ``tp_release`` benches do not hold the scheduler, so there only
 ``cbt_tp_sva`` with its unchanged ``a_selection_bound`` ran. The top-level
 suites were not run under Verilator.
