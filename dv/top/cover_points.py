@@ -4,7 +4,8 @@ import atexit
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
-from model.records import FLAG_NAMES, FLAG_POISONED
+from model.hard import STATUS_OK
+from model.records import FLAG_NAMES, FLAG_POISONED, FLAG_SCREENED
 
 
 def _nk_bin(word, record):
@@ -45,6 +46,55 @@ def sample_record(word, record):
     for bit, name in enumerate(FLAG_NAMES):
         if record.flags >> bit & 1:
             sample_flag(name)
+    if record.tp_route:
+        sample_tp_outcome(record.tp_route, tp_outcome(record))
+        sample_tp_word(word, record)
+
+
+# Test-pattern fallback
+
+TP_OUTCOMES = ["ok", "failed", "screened", "poisoned", "aborted"]
+
+
+def tp_outcome(record):
+    """Outcome of a record with TP_ROUTE set. A word that the fallback held at a flush is sampled by the
+    bench instead, since its ABORTED record carries TP_ROUTE 0."""
+    if record.status == STATUS_OK:
+        return "ok"
+    if record.flags & FLAG_POISONED:
+        return "poisoned"
+    if record.tp_found and record.flags & FLAG_SCREENED:
+        return "screened"
+    return "failed"
+
+
+@CoverPoint("top.tp.route", xf=lambda route, outcome: route, bins=[1, 2, 3])
+@CoverPoint("top.tp.outcome", xf=lambda route, outcome: outcome, bins=TP_OUTCOMES)
+@CoverCross("top.tp.route_x_outcome", items=["top.tp.route", "top.tp.outcome"])
+def sample_tp_outcome(route, outcome):
+    pass
+
+
+def _winner_bin(word, record):
+    # released words only; pattern 0 never wins a released word, because the hard path
+    # escalates its codeword only when the screen refused it
+    if record.status != STATUS_OK or word.tp is None or word.tp.winner is None:
+        return None
+    return word.tp.winner.pattern
+
+
+@CoverPoint("top.tp.eta", xf=lambda word, record: word.profile.tp_eta, bins=[1, 2, 3, 4])
+@CoverPoint("top.tp.found", xf=lambda word, record: record.tp_found, bins=list(range(17)))
+@CoverPoint("top.tp.winner", xf=_winner_bin, bins=list(range(1, 16)))
+def sample_tp_word(word, record):
+    pass
+
+
+# A word that met four words in the fallback queue: turned away on a bypass
+# profile, or a request of the correction stream waiting on a stall profile
+@CoverPoint("top.tp.queue_full", xf=lambda policy: policy, bins=["stall", "bypass"])
+def sample_tp_queue_full(policy):
+    pass
 
 
 def errata_weight(word, sent):

@@ -16,6 +16,7 @@ from model.profiles import CompiledProfile, ProfileFields  # noqa: E402
 from model.test_pattern import tp_decode  # noqa: E402
 from model.top_model import STATISTICS  # noqa: E402
 
+import cover_points as coverage  # noqa: E402
 from tb import EXT_FILL, RING_BASE  # noqa: E402
 
 ACCEPT_TARGET = 0.98
@@ -187,6 +188,8 @@ class QueueWatch:
                 self.away += 1
                 if self.occupancy < TP_QUEUE_DEPTH:
                     self.away_with_room.append((bench.cycle, self.occupancy))
+                else:
+                    coverage.sample_tp_queue_full("bypass")
             self.entries += taken
             self.takes += start
             self.occupancy += taken - start

@@ -16,12 +16,13 @@ from model import channel  # noqa: E402
 from model import hard as hard_decoder  # noqa: E402
 from model.profiles import REJECT_NONE, REJECT_TP_ETA, STATE_INVALID, STATE_VALID, CompiledProfile  # noqa: E402
 from model.profiles import ProfileFields  # noqa: E402
-from model.hard import PATH_BYPASS, PATH_SOFT, STATUS_FAILED, STATUS_OK  # noqa: E402
-from model.records import FLAG_POISONED, FLAG_RETRIED  # noqa: E402
+from model.hard import PATH_BYPASS, PATH_SOFT, STATUS_ABORTED, STATUS_FAILED, STATUS_OK  # noqa: E402
+from model.records import FLAG_POISONED, FLAG_RETRIED, FLAG_SCREENED  # noqa: E402
 from model.soft_pass import soft_decode_memo  # noqa: E402
 from model.test_pattern import ROUTE_BYPASS, ROUTE_ENGINE_FAILURE, ROUTE_LIST_ZERO, tp_decode  # noqa: E402
 from model.top_model import IRQ_PARITY, TP_STAGE_CHECK, frame_beats  # noqa: E402
 
+import cover_points as coverage  # noqa: E402
 import tb  # noqa: E402
 from codes import encode  # noqa: E402
 from flush_bench import FlushDriver  # noqa: E402
@@ -107,6 +108,83 @@ def send(bench, index, fields, words, tag=0):
 
 def fallback_records(bench, route=None):
     return [record for record in bench.records if record.tp_route and (route is None or record.tp_route == route)]
+
+
+# Words in the fallback
+
+# Fields of tp_req_t from its low end: passes 4, list size 4 to 6, route 7 and
+# 8, eta 9 to 11, then the escalation request (erasures 8, corrected 8, flags
+# 7, reason 2, syndromes 256, hard slot 2, retention slot 5, ROB index 6) and
+# the sequence number at 306
+REQ_ROUTE_LSB = 7
+REQ_SEQ_LSB = 306
+
+
+class HeldWatch:
+    """Sequence number and route of every word pushed into the fallback queue, from the scheduler's push.
+
+    A word that was pushed before a flush and completes ABORTED was held by
+    the fallback at the flush, since a word the fallback had finished is
+    final and keeps its result. Its record carries TP_ROUTE 0, so the route
+    comes from the push.
+    """
+
+    def __init__(self, bench):
+        self.bench = bench
+        sched = bench.dut.u_esc_sched
+        self.push = sched.tp_push
+        self.request = sched.tp_push_req
+        self.routes = {}
+        self.at_flush = {}
+        self.wrong = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        bench = self.bench
+        while True:
+            await FallingEdge(bench.dut.clk)
+            if bench.in_reset:
+                self.routes = {}
+                continue
+            if not int(self.push.value):
+                continue
+            value = int(self.request.value)
+            route = value >> REQ_ROUTE_LSB & 3
+            seq = value >> REQ_SEQ_LSB & 0xFFFFFFFF
+            # a misread field shows up as a word the model never sends to the fallback by that route
+            if seq >= len(bench.model.words) or route not in bench.model.tp_routes(bench.model.words[seq]):
+                self.wrong.append((bench.cycle, seq, route))
+                continue
+            self.routes[seq] = route
+            # Route 1 depends on load, so the model takes it here rather than at the record, in time for
+            # a parity error in the fallback and for the counters of a flush.
+            word = bench.model.words[seq]
+            if (route == ROUTE_BYPASS and (word.outcome != "test-pattern" or word.tp_route != route)
+                    and bench.bypass_allowed(word)):
+                bench.model.mark_test_pattern(word, ROUTE_BYPASS)
+
+    def pushed(self, route):
+        return [seq for seq, pushed_route in self.routes.items() if pushed_route == route]
+
+    def flush(self):
+        """At the flush write: the words pushed so far that have no record yet."""
+        issued = len(self.bench.records)
+        self.at_flush = {seq: route for seq, route in self.routes.items() if seq >= issued}
+
+    def stop(self):
+        self.task.cancel()
+        self.bench.check(not self.wrong, f"pushes (cycle, seq, route) that the model rules out: {self.wrong[:4]}")
+
+    def aborted(self):
+        """Routes of the words held at the flush that completed ABORTED, each sampled as a cover point."""
+        bench = self.bench
+        self.stop()
+        routes = {}
+        for seq, route in sorted(self.at_flush.items()):
+            if seq < len(bench.records) and bench.records[seq].status == STATUS_ABORTED:
+                coverage.sample_tp_outcome(route, "aborted")
+                routes[seq] = route
+        return routes
 
 
 async def cycles(bench, count):
@@ -506,12 +584,17 @@ async def test_flush_fallback_busy(dut):
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     await standard_setup(bench, {1: RS255_LIST0}, screen=SCREEN)
     driver = FlushDriver(bench)
+    held = HeldWatch(bench)
     await busy_fallback(bench, rng)
     await driver.write()
+    held.flush()
     end = await driver.wait_end(bound=20000)
     await first_cycle_read(bench, "the flush")
     dut._log.info(f"flush written at {driver.write_cycle}, ended at {end}")
     await bench.drain(bound=20000)
+    aborted = held.aborted()
+    dut._log.info(f"held by the fallback at the flush and aborted (seq: route): {aborted}")
+    bench.check(aborted, "no word held by the fallback completed ABORTED")
     after = fallback_words(RS255_LIST0, rng, 2, weak=2, strong=16, engine_fails=False)
     first = len(bench.model.words)
     send(bench, 1, RS255_LIST0, after, tag=0x580)
@@ -556,8 +639,9 @@ class QueueProbe:
     pulse, against the occupancy at the start of that cycle.
     """
 
-    def __init__(self, bench):
+    def __init__(self, bench, policy):
         self.bench = bench
+        self.policy = policy
         dut = bench.dut
         sched = dut.u_esc_sched
         self.entered = sched.tp_taken
@@ -585,8 +669,12 @@ class QueueProbe:
             occupancy = self.entries - self.takes
             if int(self.turned.value):
                 self.away.append((bench.cycle, self.previous))
+                if self.previous == TP_QUEUE_DEPTH and self.policy == "bypass":
+                    coverage.sample_tp_queue_full("bypass")
             if int(self.request[0].value) and not int(self.request[1].value):
                 self.waits[occupancy] = self.waits.get(occupancy, 0) + 1
+                if occupancy == TP_QUEUE_DEPTH and self.policy == "stall":
+                    coverage.sample_tp_queue_full("stall")
             self.takes += int(self.start[0].value) and int(self.start[1].value)
             self.lowest = min(self.lowest, occupancy)
             self.highest = max(self.highest, occupancy)
@@ -620,7 +708,7 @@ async def queue_burst(bench, rng, overload):
     await standard_setup(bench, {1: long_fields, 2: short_fields}, screen=SCREEN)
     if overload:
         bench.bypass_by_policy = True
-    probe = QueueProbe(bench)
+    probe = QueueProbe(bench, "bypass" if overload else "stall")
     long_words = fallback_words(long_fields, rng, TP_COPY_BANKS + 1, weak=2, strong=16, engine_fails=False)
     short_words = fallback_words(short_fields, rng, scaled(32, 16), weak=2, strong=3, engine_fails=False)
     send(bench, 1, long_fields, long_words, tag=0x700)
@@ -687,3 +775,226 @@ async def test_bypass_route(dut):
     dut._log.info(f"bypass route: routes {routes}")
     bench.check(ROUTE_BYPASS in routes, "no word reached the fallback by route 1")
     await bench.finish()
+
+
+# Outcomes by route
+
+# Every bit of a clean position at this magnitude is over SCREEN_THR, so a
+# correction there alone fires the screen
+FIRM = 28
+
+
+def firm_word(fields, rng, errors, weak):
+    """A codeword at magnitude FIRM with ``weak`` positions holding one weak bit (magnitude 1 or 2, either
+    sign) and ``errors`` whole-symbol errors at magnitude FIRM."""
+    codeword = np.asarray(encode(fields, [int(v) for v in rng.integers(0, 256, fields.k)]), dtype=np.int64)
+    llrs = channel.clean_llrs(codeword, FIRM).astype(np.int64)
+    positions = rng.choice(fields.n, weak + errors, replace=False)
+    for position in positions[:weak]:
+        bit = int(rng.integers(0, 8))
+        llrs[position][bit] = int(rng.choice([-1, 1])) * int(rng.integers(1, 3))
+    for position in positions[weak:]:
+        value = int(codeword[position]) ^ int(rng.integers(1, 256))
+        llrs[position] = np.where(channel.symbol_bits([value])[0] == 1, -FIRM, FIRM)
+    return llrs
+
+
+def pick(fields, rng, make, accept, tries=400):
+    """The first word from ``make`` whose (hard, soft, fallback) results ``accept`` takes."""
+    for _ in range(tries):
+        llrs = make()
+        results = outcomes(fields, llrs)
+        if results[0].status != STATUS_OK and accept(*results):
+            return llrs
+    raise AssertionError(f"stimulus: no word accepted in {tries} draws for {fields}")
+
+
+def screened_word(fields, rng):
+    """t firm errors: the hard path's correction and the fallback's winner both fire the screen."""
+    return pick(fields, rng, lambda: firm_word(fields, rng, (fields.n - fields.k) // 2, 0),
+                lambda hard, soft, tp: hard.screened and tp.screened)
+
+
+def hopeless_word(fields, rng):
+    """No pattern decodes (TP_FOUND 0)."""
+    return pick(fields, rng, lambda: chase_word(fields, rng, 0, (fields.n - fields.k) // 2 + 3),
+                lambda hard, soft, tp: tp.found == 0)
+
+
+def engine_word(fields, rng):
+    """A word that an engine decodes (route 0), to keep the engines and their queue busy."""
+    return pick(fields, rng, lambda: chase_word(fields, rng, 2, (fields.n - fields.k) // 2 - 1),
+                lambda hard, soft, tp: soft is not None and soft.status == "OK")
+
+
+def rescued_word(fields, rng):
+    return pick(fields, rng, lambda: chase_word(fields, rng, 2, (fields.n - fields.k) // 2 - 1),
+                lambda hard, soft, tp: tp.status == STATUS_OK)
+
+
+def count_plan(rng, profiles):
+    """Words of list-size-0 profiles with eta 4 that together give every TP_FOUND from 0 to 16, every
+    winning pattern from 1 to 15 among the words released OK, a screened word and a word without a
+    decoded pattern. Each profile of ``profiles`` (index, fields) is drawn from in turn, with two firm
+    errors (beyond t = 1) and four weak positions, and a word is kept when it adds a value."""
+    found, winners, kinds = set(range(17)), set(range(1, 16)), {"screened", "failed"}
+    plan = []
+    for _ in range(300):
+        for index, fields in profiles:
+            llrs = firm_word(fields, rng, 2, 4)
+            hard, _, tp = outcomes(fields, llrs)
+            if hard.status == STATUS_OK:
+                continue
+            kind = "screened" if tp.screened else "failed" if not tp.found else "ok" if tp.status == STATUS_OK else ""
+            winner = tp.winner.pattern if tp.status == STATUS_OK else None
+            if tp.found in found or winner in winners or kind in kinds:
+                found.discard(tp.found)
+                winners.discard(winner)
+                kinds.discard(kind)
+                plan.append((index, fields, llrs, tp))
+        if not (found or winners or kinds):
+            return plan
+    raise AssertionError(f"stimulus: TP_FOUND {sorted(found)}, winners {sorted(winners)} and {sorted(kinds)} "
+                         "not reached")
+
+
+@cocotb.test()
+async def test_codewords_found(dut):
+    """List-size-0 words chosen with the model for every TP_FOUND from 0 to 16, every winning pattern
+    from 1 to 15, a winner refused by the screen and no decoded pattern (route 2), on RS(n, n - 2)
+    shapes with eta 4, and words released OK with eta 1, 2 and 3."""
+    bench = await start_bench(dut)
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    shape = ProfileFields(poly=0x1D, fcr=0, n=40, k=38, depth=1, max_list=0, overload=0, tp_eta=4)
+    profiles = [(1, shape), (2, shape.with_(n=128, k=126)), (3, shape.with_(n=192, k=190)),
+                (4, shape.with_(n=255, k=253))]
+    small_eta = [(5, shape.with_(tp_eta=1)), (6, shape.with_(tp_eta=2)), (7, shape.with_(tp_eta=3))]
+    await standard_setup(bench, dict(profiles + small_eta), screen=SCREEN)
+    plan = count_plan(rng, profiles)
+    for index, fields in small_eta:
+        llrs = pick(fields, rng, lambda: firm_word(fields, rng, 2, 4), lambda hard, soft, tp: tp.status == STATUS_OK)
+        plan.append((index, fields, llrs, outcomes(fields, llrs)[2]))
+    for number, (index, fields, llrs, _) in enumerate(plan):
+        send(bench, index, fields, [llrs], tag=0xC00 + number)
+    await bench.drain(bound=40000)
+    found = [record.tp_found for record in bench.records]
+    expected = [tp.found for _, _, _, tp in plan]
+    winners = sorted({tp.winner.pattern for _, _, _, tp in plan if tp.status == STATUS_OK})
+    dut._log.info(f"{len(plan)} words: TP_FOUND {found}, winners released {winners}")
+    bench.check(found == expected, f"TP_FOUND {found}, the model gives {expected}")
+    bench.check(all(record.tp_route == ROUTE_LIST_ZERO for record in bench.records), "a word not by route 2")
+    bench.check(any(record.status == STATUS_FAILED and record.tp_found and record.flags & FLAG_SCREENED
+                    for record in bench.records), "no winner refused by the screen")
+    await bench.finish()
+
+
+async def engine_queue_full(bench, fields, rng, targets, fillers=10):
+    """``fillers`` words that the engines decode, enough for both engines and the eight places of their
+    queue, then ``targets`` right behind them, which meet the full queue and take route 1."""
+    first = len(bench.model.words)
+    words = [engine_word(fields, rng) for _ in range(fillers)] + targets
+    send(bench, 1, fields, words, tag=0xD00 + first)
+    return list(range(first + fillers, first + len(words)))
+
+
+async def bypass_bench(dut):
+    bench = await start_bench(dut)
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    fields = RS40_ENGINE.with_(depth=1, overload=1, max_list=4, budget=2047)
+    await standard_setup(bench, {1: fields}, screen=SCREEN)
+    bench.bypass_by_policy = True
+    return bench, rng, fields
+
+
+@cocotb.test()
+async def test_bypass_route_outcomes(dut):
+    """Route 1 with each outcome. Ten words that the engines decode fill both engines and their queue on a
+    bypass profile, and the words right behind them go to the fallback: one released OK, one without a
+    decoded pattern and one refused by the screen, then one poisoned by two copy flips (restart, then
+    poison)."""
+    bench, rng, fields = await bypass_bench(dut)
+    flipper = start_flipper(bench)
+    held = HeldWatch(bench)
+
+    words = [rescued_word(fields, rng), hopeless_word(fields, rng), screened_word(fields, rng)]
+    targets = await engine_queue_full(bench, fields, rng, words)
+    await bench.drain(bound=60000)
+    records = [bench.records[seq] for seq in targets]
+    dut._log.info(f"route 1 targets {targets}: {records}")
+    bench.check([record.tp_route for record in records] == [ROUTE_BYPASS] * 3,
+                f"targets took routes {[record.tp_route for record in records]}, expected route 1")
+    kinds = [coverage.tp_outcome(record) for record in records]
+    bench.check(kinds == ["ok", "failed", "screened"], f"target outcomes {kinds}")
+
+    # the watch gives the target route 1 in the model at its push, ahead of the flips
+    seq = len(bench.model.words) + 10
+    flipper.plan += [(seq, int(rng.integers(0, fields.n)), 0), (seq, int(rng.integers(0, fields.n)), 0)]
+    await engine_queue_full(bench, fields, rng, [rescued_word(fields, rng)])
+    await bench.drain(bound=60000)
+    record = bench.records[seq]
+    dut._log.info(f"copy flips (cycle, seq, bank, index, outcome): {flipper.flips}; record {record}")
+    bench.check(record.tp_route == ROUTE_BYPASS and record.flags & (FLAG_RETRIED | FLAG_POISONED)
+                == FLAG_RETRIED | FLAG_POISONED, f"word {seq}: {record}, expected route 1, retried and poisoned")
+    held.stop()
+    aborted = [record.seq for record in bench.records if record.status == STATUS_ABORTED]
+    bench.check(not aborted, f"words {aborted} ABORTED without a flush")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_bypass_route_flush(dut):
+    """CTRL.FLUSH while the fallback holds two words of route 1 and the engines and their queue are full:
+    every word completes once and in order, the two held words ABORTED."""
+    bench, rng, fields = await bypass_bench(dut)
+    driver = FlushDriver(bench)
+    held = HeldWatch(bench)
+    targets = await engine_queue_full(bench, fields, rng, [rescued_word(fields, rng), rescued_word(fields, rng)])
+    await bench.wait_for(lambda: any(seq in held.pushed(ROUTE_BYPASS) for seq in targets), "a push by route 1",
+                         bound=20000)
+    await cycles(bench, 40)
+    await driver.write()
+    held.flush()
+    await driver.wait_end(bound=60000)
+    await bench.drain(bound=60000)
+    aborted = held.aborted()
+    dut._log.info(f"held by the fallback at the flush and aborted (seq: route): {aborted}")
+    bench.check(ROUTE_BYPASS in aborted.values(), "no word held by the fallback on route 1 was aborted")
+    seqs = [record.seq for record in bench.records]
+    bench.check(seqs == list(range(len(seqs))), f"records out of order or repeated: {seqs}")
+    await driver.check_counters()
+
+
+@cocotb.test()
+async def test_engine_route_screen_flush(dut):
+    """Route 3 after watchdog aborts (WATCHDOG 8): a winner refused by the screen beside a word released
+    OK, then RS(255,223) words held by the fallback when a flush aborts them."""
+    bench = await start_bench(dut)
+    rng = np.random.default_rng(bench.rng.randrange(1 << 30))
+    short = RS40_ENGINE.with_(depth=1)
+    long = RS255_LIST0.with_(max_list=1, budget=256)
+    await standard_setup(bench, {1: short, 2: long}, screen=SCREEN)
+    await bench.write(WATCHDOG, 8)
+    bench.model.on_escalate = lambda word: "timeout"
+    driver = FlushDriver(bench)
+    held = HeldWatch(bench)
+
+    send(bench, 1, short, [screened_word(short, rng), rescued_word(short, rng), screened_word(short, rng)], tag=0xE00)
+    await bench.drain(bound=40000)
+    outcomes_seen = [(record.tp_route, coverage.tp_outcome(record)) for record in bench.records]
+    dut._log.info(f"route 3: {outcomes_seen}")
+    bench.check(outcomes_seen == [(ROUTE_ENGINE_FAILURE, "screened"), (ROUTE_ENGINE_FAILURE, "ok"),
+                                  (ROUTE_ENGINE_FAILURE, "screened")], f"outcomes {outcomes_seen}")
+
+    # drawn on the list-size-0 shape, which spares the soft pass model; the engine never decodes them
+    words = fallback_words(RS255_LIST0, rng, 6, weak=2, strong=16, engine_fails=False)
+    send(bench, 2, long, words, tag=0xE10)
+    await bench.wait_for(lambda: len(held.pushed(ROUTE_ENGINE_FAILURE)) >= 5, "route 3 pushes", bound=20000)
+    await cycles(bench, 300)
+    await driver.write()
+    held.flush()
+    await driver.wait_end(bound=40000)
+    await bench.drain(bound=40000)
+    aborted = held.aborted()
+    dut._log.info(f"held by the fallback at the flush and aborted (seq: route): {aborted}")
+    bench.check(ROUTE_ENGINE_FAILURE in aborted.values(), "no word held by the fallback on route 3 was aborted")
+    await driver.check_counters()
