@@ -59,6 +59,8 @@ LEFT_OUT = (
     # every point and bin of top_tp is reached by top_tp_faults and the unit
     # suites of the fallback
     "top_tp",
+    # the earlier targets measured again with TP_ETA set, which reach nothing more
+    "top_tp_targets",
 )
 
 # Suites that the CI coverage run cuts to the tests that reach what no other
@@ -68,8 +70,13 @@ FILTERED = {
     "engine_faults": ("test_parity_word_ram",),
     "top_flush": ("test_flush_slots_resident",),
     "top_parity": ("test_parity_engine0_node_ram_once",),
-    # TP_ROUTE 3 (hand-over) and 1 (bypass); the other tests reach nothing more
-    "top_tp_faults": ("test_handover_engine_failure", "test_handover_watchdog", "test_bypass_route"),
+    # TP_ROUTE 3 (hand-over) and 1 (bypass), and every bin of the fallback's
+    # cover points (route by outcome, eta, TP_FOUND, winning pattern, full
+    # queue on each policy). The other four tests reach nothing more.
+    "top_tp_faults": ("test_handover_engine_failure", "test_handover_watchdog", "test_bypass_route",
+                      "test_codewords_found", "test_fallback_parity", "test_flush_fallback_busy",
+                      "test_bypass_route_outcomes", "test_bypass_route_flush", "test_engine_then_fallback_parity",
+                      "test_engine_route_screen_flush", "test_queue_full_stall", "test_queue_full_bypass"),
 }
 SELECTION_DIR = "selection"
 
