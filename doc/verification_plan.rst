@@ -418,6 +418,100 @@ erasures, the compile reason of every commit and the kinds of stall a test
 applied. The database is written to ``coverage_top.yml`` in the suite's build
 folder.
 
+Test-pattern fallback
+~~~~~~~~~~~~~~~~~~~~~
+
+Every checked record with TP_ROUTE set is sampled for its route and outcome,
+the word's TP_ETA, TP_FOUND and, for a word released OK, the lowest pattern
+that found the winner in the model's ``TpResult``. The outcome is read from
+the record as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - record
+   * - ``ok``
+     - status OK
+   * - ``poisoned``
+     - status FAILED with the poisoned flag
+   * - ``screened``
+     - status FAILED, not poisoned, TP_FOUND at least 1 and the screened flag
+   * - ``failed``
+     - any other FAILED record, in practice TP_FOUND 0
+   * - ``aborted``
+     - ABORTED, sampled by the bench (below)
+
+A winner that fails the syndrome re-check on a word that the hard path had
+screened would also read as ``screened``. Only a fault after the release
+check causes that, and no top-level test has one. An ABORTED record carries
+TP_ROUTE 0, so ``HeldWatch`` in ``test_tp_faults.py`` takes the sequence
+number and route of every push into the fallback queue from the scheduler's
+``tp_push_req``. A word pushed before a flush whose record is ABORTED was
+held by the fallback, because a word that the fallback had finished is final
+and keeps its result. The watch also gives the model route 1 at the push,
+where the record would give it too late for a parity error or a flush. The
+full queue is sampled by the queue probes of both suites, on a stall profile
+when a request of the correction stream waits with four words queued, and on
+a bypass profile when a word is turned away against four.
+
+The specification rules out none of the fifteen pairs of route and outcome,
+so the cross has no excluded bin. Every route takes any escalation,
+including a word whose hard result the screen refused, so the fallback's
+screen can refuse a winner on each of them. Two parity errors in the
+fallback's copy poison a word of any route, and a flush aborts every word
+that the fallback holds. The route 3 words under the screen reach the
+fallback after a watchdog abort (WATCHDOG 8), which hands over every word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+     - hit by (``top_tp_faults`` unless named)
+   * - ``top.tp.route_x_outcome``
+     - routes 1 to 3 by the five outcomes (15), with the points
+       ``top.tp.route`` and ``top.tp.outcome``
+     - route 1: ``test_bypass_route_outcomes`` (ok, failed, screened,
+       poisoned) and ``test_bypass_route_flush`` (aborted). Route 2:
+       ``test_codewords_found`` (ok, failed, screened),
+       ``test_fallback_parity`` (poisoned), ``test_flush_fallback_busy``
+       (aborted). Route 3: ``test_handover_engine_failure`` (ok, failed),
+       ``test_engine_route_screen_flush`` (screened, aborted),
+       ``test_engine_then_fallback_parity`` (poisoned)
+   * - ``top.tp.eta``
+     - 1 to 4
+     - ``test_codewords_found``
+   * - ``top.tp.found``
+     - 0 to 16
+     - ``test_codewords_found``
+   * - ``top.tp.winner``
+     - 1 to 15
+     - ``test_codewords_found``
+   * - ``top.tp.queue_full``
+     - stall, bypass
+     - ``test_queue_full_stall``, ``test_queue_full_bypass``, and the
+       bypass bin in ``top_tp``
+
+Route 1 with ``aborted`` is hit by ``test_bypass_route_flush`` alone.
+
+Pattern 0 never wins a word that the fallback releases, so it has no bin.
+Pattern 0 decodes the hard decisions with the hard path's own decoder, so a
+word whose pattern 0 decodes reached the fallback only because the screen
+refused that codeword, and the fallback's screen refuses it again when it
+wins.
+
+``test_codewords_found`` draws words on list-size-0 profiles RS(40,38),
+RS(128,126), RS(192,190) and RS(255,253) with eta 4, each a codeword with
+two wrong symbols and four positions holding one weak bit, at magnitude 28
+elsewhere, which is above SCREEN_THR. It keeps a word when the model gives
+it a TP_FOUND, a winner or an outcome not yet drawn, until all are there (28
+words at seed 1), and adds a word released OK on RS(40,38) with eta 1, 2
+and 3. The route 1 tests send ten words that the engines decode on a bypass
+profile with MAX_LIST 4, enough for both engines and their queue of eight,
+and the words under test right behind them. The poisoned word takes two
+copy flips, a restart and then the poison.
+
 Open items
 ----------
 
@@ -593,8 +687,10 @@ The comparison changed the set as follows:
 * ``sched`` is back in the run. It is the only suite that flushes the
   scheduler with words in the fallback queue (the ``tp_flush_pop`` arm of
   ``cbt_esc_sched``, 15 lines). The run without it missed them.
-* ``top_tp_faults`` runs its two hand-over tests and ``test_bypass_route``,
-  which give TP_ROUTE 3 and 1. Its other nine tests reach nothing more.
+* ``top_tp_faults`` runs twelve of its sixteen tests: the two hand-over
+  tests and ``test_bypass_route`` for TP_ROUTE 3 and 1, and nine that hit the
+  fallback's cover bins. Its other four tests reach nothing more.
+  ``top_tp_targets`` is left out, and reaches nothing more.
 
 ``make coverage JOBS=6`` at the CI size with seed 1, with every Verilator
 model built from scratch and no other work on the machine, ran these suites
@@ -1521,9 +1617,9 @@ own in ``dv/top_soft_corners``:
      - every test of ``dv/unit/engine/test_engine.py`` except those of
        ``engine_faults``
    * - ``engine_faults``
-     - ``test_abort``, ``test_abort_in_solver``, ``test_parity_retention``,
-       ``test_parity_engine_ram``, ``test_parity_word_ram``,
-       ``test_ext_parity``, ``test_ext_abort``
+     - ``test_abort``, ``test_abort_in_solver``, ``test_abort_in_rows``,
+       ``test_parity_retention``, ``test_parity_engine_ram``,
+       ``test_parity_word_ram``, ``test_ext_parity``, ``test_ext_abort``
 
 No test was dropped or shortened. Every test builds its bench from the suite
 seed, so its stimulus does not depend on the tests that ran before it in the
@@ -2264,6 +2360,25 @@ size and the first 168 of those 480 at the CI size when it is unset, 4,000
 for the full run, which ``make rescue-block`` sets through
 ``RESCUE_WORDS``).
 
+Two more rescue tests send the same words with TP_ETA 4.
+``test_rescue_rs40_32_fallback_only`` sets the maximum list size to 0, so
+each hard failure goes to the fallback on the list-size-0 route.
+``test_rescue_rs40_32_engines_then_fallback`` keeps list size 4, and a word
+that the engines end without a candidate goes to the fallback on the
+engine-failure route. The bench compares each record and slot with the
+model as before. The tests count rescued and wrong words from the bus
+alone, as records with STATUS OK whose last data write is or is not the
+message sent, and fail on any wrong word. The one-third target is asserted
+only where the engines run. On the 4,000 words the fallback alone rescued
+83 of the 87 hard failures (95.4%), and the engines then the fallback
+rescued 83 as well, 59 by the engines and 24 of their 28 failures by the
+fallback. No word was released wrong. The 4 words left FAILED are the same
+in both runs, with no pattern decoded, and every other fallback word found
+exactly one codeword. The runs took 254 s and 539 s side by side on a
+shared machine (``make rescue-block
+RESCUE_TESTS=test_rescue_rs40_32_fallback_only`` and
+``RESCUE_TESTS=test_rescue_rs40_32_engines_then_fallback``).
+
 ``dv/top_soft/test_corner_cases.py`` holds the decode corners. At k = 1 tau
 is 1, so rule A stops when the pass winner differs from the hard decisions
 in n - 1 places and raises L when it differs in all n.
@@ -2979,8 +3094,9 @@ The other five suites gained the cases named in the table.
      - five codes with eta 1 to 4, erasures, equal reliabilities, repeated
        and missing codewords, the screen, RS(3,1), parity once and twice in
        the load, the copy, the release check and the stream, a request
-       already retried, flush at every stage and with a request waiting,
-       and the take and selection times
+       already retried, flush at every stage, with a request waiting
+       through the flush or withdrawn in its first cycle as the scheduler
+       does, and the take and selection times
    * - ``sched``
      - ``cbt_esc_sched``
      - the three routes beside ordinary words, a full fallback queue on
@@ -3144,10 +3260,25 @@ Cover points
 The fallback adds the point ``top.word.tp_route`` to ``dv/top/cover_points.py``,
 sampled from every checked record with bins 0 to 3, and bin 9 (rule 9) to
 ``top.compile.reason``. Route 1 is reached by the two ``test_bypass_route``
-tests, route 2 by most of ``top_tp`` and by ``test_top_regs``, route 3 by the
-hand-over and parity tests of ``top_tp_faults``, and reason 9 by
-``test_profile_compile_reject_rules`` and ``test_commit_tp_eta``. No
-coverage run with these bins is reported in this section.
+tests and the two route 1 tests of ``top_tp_faults``, route 2 by most of
+``top_tp`` and by ``test_top_regs``, route 3 by the hand-over, parity and
+screen tests of ``top_tp_faults``, and reason 9 by
+``test_profile_compile_reject_rules`` and ``test_commit_tp_eta``. The
+points of the fallback's own words (route by outcome, eta, TP_FOUND, the
+winning pattern and a full queue on each policy) and the tests that hit
+them are in Cover points, Test-pattern fallback, near the top of this plan.
+
+``make coverage JOBS=3`` at seed 1 and the CI size, with ``top_tp_faults``
+cut to the twelve tests of ``FILTERED``, hit all 186 bins, the 61 bins of
+the fallback's points among them. It gave 99.7% of lines (6,341 of 6,362)
+and 99.5% of branches (3,122 of 3,139). Its two passes took 409 s and 176 s
+of wall time beside other work, and ``top_tp_faults`` took 176 s of the
+second, 77 s of it in ``test_bypass_route_outcomes``. With ``COV_ALL=1`` the
+left-out suites (``top_tp_targets`` among them) and the other four tests of
+``top_tp_faults`` reached no line, branch or bin that the run missed. The
+rest filter also drops the three ``top_tp`` tests that share a name with a
+test of ``FILTERED``, so ``top_tp`` was run again whole under coverage, and
+it reached nothing more either.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -3244,18 +3375,20 @@ Weaknesses
   release stage. It measured 629 cycles in ``tp_smoke``, but by the bound it
   could reach about 708 against the 680 required.
 * T is derived from the stages' cycle counts and checked by assertions and
-  measurements. The bound is not proved.
-* The scheduler proof ties the engines' asks off, so the engine hand-overs
-  are checked in simulation only.
+  measurements. The bound is not proved. ``doc/formal.rst`` gives its
+  bounded check of one word at RS(3,1).
 * ``top_tp::test_bypass_route`` does not check that the engine queue was
-  full when a word took route 1, and neither does the ``top_tp_faults`` test
-  of that name. Both rely on the bench admitting a bypass for every word of
-  a bypass profile.
-* No test of ``top_tp`` or ``top_tp_faults`` produces a fallback word refused
-  by the screen. At the top level only
-  ``test_top_regs::test_fallback_counters_and_stat_clear`` has one, and the
-  unit suites ``tp``, ``tp_release`` and ``tp_core`` cover the screen's
-  cases.
+  full when a word took route 1, and neither do the ``top_tp_faults`` tests
+  ``test_bypass_route``, ``test_bypass_route_outcomes`` and
+  ``test_bypass_route_flush``. They rely on the bench admitting a bypass for
+  every word of a bypass profile.
+* Route 3 with a screened winner is reached only after a watchdog
+  hand-over, not after an engine that ended without a candidate.
+* ``make coverage COV_ALL=1`` filters the rest of the filtered suites by test
+  name, so it also skips the three ``top_tp`` tests that share a name with
+  tests of ``top_tp_faults`` in the selection (``test_bypass_route``,
+  ``test_queue_full_stall`` and ``test_queue_full_bypass``). Those three
+  were run alone under Verilator coverage and reached nothing more.
 * The queue probes of ``top_tp`` and ``top_tp_faults`` read ports inside the
   block (``u_esc_sched`` and ``u_tp``), so they must follow any change to
   those units.
