@@ -2374,8 +2374,8 @@ only where the engines run. On the 4,000 words the fallback alone rescued
 rescued 83 as well, 59 by the engines and 24 of their 28 failures by the
 fallback. No word was released wrong. The 4 words left FAILED are the same
 in both runs, with no pattern decoded, and every other fallback word found
-exactly one codeword. The runs took 254 s and 539 s side by side on a
-shared machine (``make rescue-block
+exactly one codeword. On the release 1.3 RTL the runs took 277 s and 584 s
+of simulation on a shared machine, with the same figures (``make rescue-block
 RESCUE_TESTS=test_rescue_rs40_32_fallback_only`` and
 ``RESCUE_TESTS=test_rescue_rs40_32_engines_then_fallback``).
 
