@@ -9,4 +9,6 @@ UNIT_MACROS_cbt_rel_sort = fakeregfile_128x64
 UNIT_MACROS_cbt_reencode = fakeram7_256x34
 UNIT_MACROS_cbt_soft_rows = fakeregfile_128x64
 UNIT_MACROS_cbt_soft_table = fakeram7_256x34
+UNIT_MACROS_cbt_soft_engine = fakeram7_256x34 fakeregfile_128x64
+UNIT_MACROS_cbt_tp = fakeram7_256x34
 UNIT_MACROS = $(UNIT_MACROS_$(UNIT))
