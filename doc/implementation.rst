@@ -1862,12 +1862,229 @@ routed design grew from 33,197 to 33,776 cells. The hold repair inserted
 669 buffers after the clock tree and 20 after the global route, where the
 previous run inserted 648 and 117.
 
+Layout after the test-pattern fallback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fallback adds the test-pattern decoder (``cbt_tp``) and changed the
+files of six units that are laid out alone: ``cbt_esc_sched``, ``cbt_rob``,
+``cbt_retention``, ``cbt_out_dma`` (also through ``cbt_ext_queue``),
+``cbt_regs`` (also through ``cbt_profile_compile`` and ``cbt_stats``) and
+``cbt_correct`` (through ``cbt_correct_decide``). It also changed the
+engine's controller in ``cbt_soft_engine`` and the shared package.
+``prof_user_t`` gains ``tp_eta``, so ``prof_snap_t``, ``frame_desc_t``,
+``word_hdr_t``, ``word_ctx_t`` and ``esc_req_t`` grow by 3 bits. The
+retention store grows from 16 to 22 slots, so a slot number takes 5 bits
+instead of 4. ``word_result_t`` gains the route and the count of distinct
+codewords, and ``stat_events_t`` gains five events.
+
+To find every unit that these types reach, we elaborated each unit that is
+laid out alone with slang, on the RTL before the fallback and on the RTL
+with it, and compared the two designs with every type written out in full.
+Nine more units have wider ports: ``cbt_ingest``, ``cbt_deinterleave``,
+``cbt_combine``, ``cbt_word_entry``, ``cbt_syndrome``, ``cbt_kes``,
+``cbt_chien``, ``cbt_encoder`` and ``cbt_rel_frontend``. ``cbt_select``
+keeps its ports, but the solver of its rebuild stage holds a ``word_ctx_t``
+that is zero apart from three fields of the code, so we laid it out again
+as well. Its figures equal those of its run under Layout after the erasure
+flags in every column but the time, because synthesis removes the constant
+bits. The other nine units of the soft engine, ``cbt_flush``,
+``cbt_soft_release`` and ``cbt_extrinsic`` elaborate exactly as before.
+The whole engine below holds all of them but ``cbt_flush``, which we laid
+out alone again. Its figures equal those of its run under Layout after the
+extrinsic output in every column but the time (51 s), so it is not in the
+tables.
+
+The decoder comes to 386,201 cells in synthesis, and 310,154 of them are in
+its pattern stage, which has a solver and three Chien stages of its own. We
+laid out its five modules one at a time and then the whole decoder, which
+is the only run that holds the decoder's own logic: the copy banks on eight
+``fakeram7_256x34`` macros, the clear, the abort path and the result
+multiplexer. ``cbt_extrinsic`` is laid out inside ``cbt_tp_release`` here,
+as it is inside ``cbt_soft_release``. The decoder's run reached 7.4 GB
+(largest process), far less than the rate of ``cbt_interp`` predicts (see
+Coverage of the block), so we also laid out the soft engine whole, with its
+controller, for the first time. Its run reached 7.7 GB. ``syn/pnr/macros.mk``
+now names the macros of ``cbt_tp`` and ``cbt_soft_engine``, and no other
+setting or constraint changed.
+
+Every run used ``make pnr UNIT=name SYNTH_THREADS=2 PNR_CORES=2``, with at
+most two runs side by side, except the soft engine, which ran alone. Other
+work shared the machine's 8 cores during these runs, and the load average
+stood between 5.5 and 53.1 (one-minute figure, sampled every 30 s), so the
+flow times are not comparable with those above. ``cbt_ingest`` changed
+while these runs went on, and its run in the tables is on the RTL whose
+write registers load on every offered beat. Every other unit was checked
+after the last run, and none of its RTL files had changed since its own run
+began.
+
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+``cbt_tp_load``       0       5,242            8,157           947.6                8,349        0          68 s
+``cbt_tp_delta``      0       8,132            13,087          1,485.1              13,005       0          201 s
+``cbt_tp_patterns``   0       312,523          347,999         42,676.9             341,940      0          756 s
+``cbt_tp_collect``    0       41,158           47,014          6,332.1              46,666       0          135 s
+``cbt_tp_release``    0       24,834           29,251          3,799.8              29,261       0          154 s
+``cbt_tp``            8       386,201          424,615         56,644.2             414,994      0          861 s
+``cbt_esc_sched``     0       35,834           44,747          5,885.1              44,803       0          188 s
+``cbt_rob``           0       24,921           28,301          4,010.1              27,826       0          101 s
+``cbt_retention``     44      4,214            10,091          17,391.3             7,676        0          110 s
+``cbt_out_dma``       27      34,598           45,525          12,725.7             42,893       0          184 s
+``cbt_regs``          0       52,295           79,285          9,398.7              68,866       0          161 s
+``cbt_correct``       4       21,458           25,933          4,781.3              25,349       0          71 s
+``cbt_ingest``        0       4,979            17,934          1,457.2              19,948       0          103 s
+``cbt_deinterleave``  56      5,620            11,489          11,026.7             9,358        0          106 s
+``cbt_combine``       64      37,606           53,808          30,448.8             46,304       0          290 s
+``cbt_word_entry``    0       14,313           17,117          2,374.4              16,912       0          94 s
+``cbt_syndrome``      0       13,863           16,619          1,992.1              16,421       0          95 s
+``cbt_kes``           0       45,673           53,129          6,202.6              52,480       0          277 s
+``cbt_chien``         0       82,343           93,461          11,346.0             91,908       0          293 s
+``cbt_encoder``       0       11,473           28,511          2,347.0              24,205       0          184 s
+``cbt_rel_frontend``  3       4,213            5,410           1,781.7              4,716        0          89 s
+``cbt_select``        0       107,081          117,768         15,144.9             114,973      0          386 s
+``cbt_soft_engine``   10      391,396          446,576         61,625.1             436,910      0          574 s
+====================  ======  ===============  ==============  ===================  ===========  =========  ======
+
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+``cbt_tp_load``       +1,067.9 ps    0.0 ps         +20.5 ps      0.0 ps        +26.1 ps     0    0        proven       pass
+``cbt_tp_delta``      +1,072.1 ps    0.0 ps         +20.2 ps      0.0 ps        +20.2 ps     0    0        proven       pass
+``cbt_tp_patterns``   +1,013.4 ps    0.0 ps         +18.2 ps      0.0 ps        +73.8 ps     0    0        proven       pass
+``cbt_tp_collect``    +208.2 ps      0.0 ps         +18.6 ps      0.0 ps        +25.2 ps     0    0        proven       pass
+``cbt_tp_release``    +1,001.3 ps    0.0 ps         +18.3 ps      0.0 ps        +27.7 ps     0    0        proven       pass
+``cbt_tp``            +730.7 ps      0.0 ps         +17.4 ps      0.0 ps        +99.1 ps     0    0        proven       pass
+``cbt_esc_sched``     +639.5 ps      0.0 ps         +20.7 ps      0.0 ps        +42.5 ps     0    0        proven       pass
+``cbt_rob``           +926.6 ps      0.0 ps         +19.9 ps      0.0 ps        +42.4 ps     0    0        proven       pass
+``cbt_retention``     +995.0 ps      0.0 ps         +18.4 ps      0.0 ps        +18.4 ps     0    0        proven       pass
+``cbt_out_dma``       +355.6 ps      0.0 ps         +18.4 ps      0.0 ps        +40.6 ps     0    0        proven       pass
+``cbt_regs``          +785.6 ps      0.0 ps         +20.8 ps      0.0 ps        +23.1 ps     0    0        proven       pass
+``cbt_correct``       +698.7 ps      0.0 ps         +19.4 ps      0.0 ps        +27.1 ps     0    0        proven       pass
+``cbt_ingest``        +631.9 ps      0.0 ps         +20.5 ps      0.0 ps        +23.0 ps     0    0        proven       pass
+``cbt_deinterleave``  +1,338.1 ps    0.0 ps         +18.9 ps      0.0 ps        +25.9 ps     0    0        proven       pass
+``cbt_combine``       +816.4 ps      0.0 ps         +17.7 ps      0.0 ps        +34.4 ps     0    0        proven       pass
+``cbt_word_entry``    +905.2 ps      0.0 ps         +18.4 ps      0.0 ps        +27.6 ps     0    0        proven       pass
+``cbt_syndrome``      +1,086.4 ps    0.0 ps         +21.3 ps      0.0 ps        +21.3 ps     0    0        proven       pass
+``cbt_kes``           +1,639.7 ps    0.0 ps         +17.8 ps      0.0 ps        +17.8 ps     0    0        proven       pass
+``cbt_chien``         +1,274.8 ps    0.0 ps         +17.4 ps      0.0 ps        +26.0 ps     0    0        proven       pass
+``cbt_encoder``       +668.5 ps      0.0 ps         +21.6 ps      0.0 ps        +77.4 ps     0    0        proven       pass
+``cbt_rel_frontend``  +1,463.0 ps    0.0 ps         +18.9 ps      0.0 ps        +21.0 ps     0    0        proven       pass
+``cbt_select``        +1,079.8 ps    0.0 ps         +17.4 ps      0.0 ps        +35.0 ps     0    0        proven       pass
+``cbt_soft_engine``   +952.1 ps      0.0 ps         +12.9 ps      0.0 ps        +76.9 ps     0    0        proven       pass
+====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
+
+====================  =================  =================  =================  =================
+Unit                  Clock latency, BC  Clock latency, WC  Hold buffers, CTS  Hold buffers, GRT
+====================  =================  =================  =================  =================
+``cbt_tp_load``       91.0 to 100.9 ps   169.6 to 187.9 ps  8                  1
+``cbt_tp_delta``      102.7 to 115.5 ps  193.8 to 215.4 ps  1                  0
+``cbt_tp_patterns``   210.8 to 251.1 ps  386.6 to 425.3 ps  2804               580
+``cbt_tp_collect``    124.4 to 144.3 ps  222.7 to 249.9 ps  138                27
+``cbt_tp_release``    102.3 to 117.0 ps  190.7 to 210.7 ps  441                2
+``cbt_tp``            216.4 to 251.9 ps  380.0 to 425.3 ps  4861               785
+``cbt_esc_sched``     154.1 to 171.1 ps  271.9 to 300.0 ps  14                 1
+``cbt_rob``           109.6 to 125.8 ps  201.8 to 223.3 ps  3                  1
+``cbt_retention``     149.3 to 310.3 ps  256.3 to 591.2 ps  1                  515
+``cbt_out_dma``       118.4 to 259.4 ps  212.0 to 478.9 ps  251                129
+``cbt_regs``          194.5 to 237.2 ps  337.8 to 397.0 ps  8                  39
+``cbt_correct``       59.2 to 185.8 ps   117.0 to 351.3 ps  80                 101
+``cbt_ingest``        143.7 to 165.5 ps  258.3 to 286.4 ps  18                 5
+``cbt_deinterleave``  121.2 to 299.3 ps  201.5 to 547.0 ps  252                842
+``cbt_combine``       160.6 to 197.5 ps  288.0 to 331.3 ps  643                214
+``cbt_word_entry``    87.9 to 103.1 ps   171.6 to 194.6 ps  94                 14
+``cbt_syndrome``      80.3 to 91.4 ps    153.6 to 171.9 ps  4                  0
+``cbt_kes``           125.9 to 143.0 ps  229.0 to 249.9 ps  38                 8
+``cbt_chien``         130.8 to 146.6 ps  237.8 to 263.6 ps  752                57
+``cbt_encoder``       110.7 to 128.6 ps  204.6 to 226.7 ps  4                  0
+``cbt_rel_frontend``  51.2 to 127.3 ps   96.4 to 242.7 ps   14                 2
+``cbt_select``        149.0 to 169.7 ps  269.9 to 298.8 ps  1134               103
+``cbt_soft_engine``   249.6 to 294.6 ps  443.6 to 502.4 ps  9700               418
+====================  =================  =================  =================  =================
+
+Every unit passes. Every net is routed, the router's final DRC report is
+empty, no endpoint has negative setup or recovery slack at the slow corner
+or negative hold or removal slack at the fast corner, and every final
+netlist was proven equal to its RTL (exit 0 of the checker). Every merged
+GDS left only the units' SRAM macros empty. The worst setup slack is
++208.2 ps in ``cbt_tp_collect``, on the path through the unit from
+``patterns_collect_beat[21]`` to ``patterns_collect_ready``, which is
+charged both port budgets. In the whole decoder that path runs from the
+pattern stage's output register through the collector and back into the
+pattern stage, and every path of the decoder's ``clk`` group has at least
++730.7 ps. The next is +355.6 ps in ``cbt_out_dma``, from
+``rob_dma_rec[0]`` to ``rec_distance_q[31]``.
+
+The worst hold slack is +12.9 ps in ``cbt_soft_engine``, from
+``u_rows/row_b_q[18]`` through one buffer and one inverter to the write
+data of a register file of the row store. The register file's write clock
+arrives 23.5 ps after the launching flop's, and it asks for 50 ps of hold
+time, so the path is 7.1 ps under the 20 ps that the repair aims at.
+``cbt_soft_rows`` alone has +20.1 ps. Apart from the engine the worst is
++17.4 ps, between two stages of a field inverter (``u_gf_inv/red_q`` in
+``cbt_chien``, ``u_rebuild/u_inv/red_q`` in ``cbt_select``) and in
+``cbt_tp`` from ``u_patterns/collect_req_q[290]`` to
+``u_collect/req_q[0][290]``.
+
+The units' own syntheses left endpoints below the 312 ps aim in five of
+these runs. Synthesis times the ports from the ideal clock with the whole
+940 ps budget, and four of the five are on paths from an input port. The
+decoder's is inside it, from the pattern stage's output register through
+the collector's ready logic to the pattern stage's live FIFO, 36 cells
+deep. The pattern stage's and the collector's own syntheses cut that path
+at their ports. After layout every path of these units has a positive
+setup slack.
+
+==================  ===========  ===========  =========================  ===================================================  ============
+Unit                Endpoints    Worst slack  Start                      End                                                  After layout
+==================  ===========  ===========  =========================  ===================================================  ============
+``cbt_out_dma``     2,131 in 11  +119.2 ps    ``rob_dma_rec_valid``      ``u_ext_queue/g_src[2].u_pack.u_meta_fifo/entry_q``  +355.6 ps
+``cbt_tp_collect``  10 in 2      +68.8 ps     ``patterns_collect_beat``  ``patterns_collect_ready``                           +208.2 ps
+``cbt_combine``     499 in 4     +234.5 ps    ``comb_timeout``           ``released_tag_q``                                   +816.4 ps
+``cbt_tp``          18 in 2      +244.1 ps    ``u_patterns/out_beat_q``  ``u_patterns/u_live_fifo.entry_q``                   +730.7 ps
+``cbt_ingest``      23 in 3      +286.6 ps    ``s_axis_soft_tuser``      ``ingest_buffer_close_desc``                         +631.9 ps
+==================  ===========  ===========  =========================  ===================================================  ============
+
+The endpoints are counted in register groups as in ``margin.txt``, and the
+last column is the unit's worst setup slack after layout, on whatever path.
+
+The die rule now gives a larger die to six units. ``cbt_esc_sched`` has
+5,022 ports with the fallback's queue and hand-over, against 2,372 before,
+and the decoder's load and delta stages carry the escalation request with
+its syndromes and the word's erasure points on their ports.
+
+===================  ======  ========================  ===========  ===========  ===========  ==========
+Unit                 Ports   Cell area (um\ :sup:`2`)  Core at 45%  Core chosen  Utilization  Pin places
+===================  ======  ========================  ===========  ===========  ===========  ==========
+``cbt_tp_load``      2,122   754.7                     41.0 um      59.7 um      21.20%       2,592
+``cbt_tp_delta``     3,389   1,164.4                   50.9 um      97.7 um      12.21%       4,176
+``cbt_esc_sched``    5,022   5,287.6                   108.4 um     146.7 um     24.58%       6,220
+``cbt_ingest``       7,394   707.1                     39.6 um      217.8 um     1.49%        9,184
+``cbt_encoder``      10,895  1,516.0                   58.0 um      322.8 um     1.45%        13,560
+``cbt_regs``         11,351  7,808.1                   131.7 um     336.5 um     6.89%        14,132
+===================  ======  ========================  ===========  ===========  ===========  ==========
+
+The output DMA grew from 18 to 27 register files. Each of the four byte
+packers holds three ``fakeregfile_64x64``, and the extrinsic queue holds
+three ``fakeregfile_128x64`` for each source and six for the correction
+stream's deeper queue. The retention store holds 44 macros for its 22
+slots, against 32 before.
+
+On every run the timer warns that the fast corner's XOR2 and XNOR2 cells
+have an arc group that the slow corner's cells lack, and it passes that
+group by. The fast-corner library gives these cells an unconditional arc
+from each input beside the conditional arcs that both libraries have, so
+every path through them is still timed at both corners.
+
 Not run
 -------
 
-* Layout of the whole block, of a whole soft engine, and of the three
-  modules listed under Coverage of the block as not laid out alone. The
-  figures under Results, before Layout, are from synthesis alone.
+* Layout of the whole block, about 1.5 million cells with the fallback,
+  which at the rate of the decoder's and the engine's runs would take about
+  30 GB, more than the machine's 24 GB. The top level's own logic and the
+  reset synchronizer are therefore not laid out (see Coverage of the
+  block). The soft engine and the decoder were laid out whole under Layout
+  after the test-pattern fallback. The figures under Results, before
+  Layout, are from synthesis alone.
 * Hold and the fast corner outside the layout tables. Synthesis times
   setup at the slow corner only.
 * Equivalence of the whole block's synthesis netlist. Only the final
