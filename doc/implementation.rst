@@ -1395,14 +1395,15 @@ that still need wires.
 Coverage of the block
 ~~~~~~~~~~~~~~~~~~~~~
 
-The soft engine (``cbt_soft_engine``, 384,206 cells in synthesis) and the
-top level (``cbt_top``, 1,038,260 cells) are too large to lay out whole in
-this flow on the shared machine. ``cbt_interp``, the largest unit laid out,
-has 107,595 cells and its run reached 2.9 GB. At that rate the engine would
-take about 10.5 GB, more than the 10 GB that one run may take here, and the
-top level about 28 GB, more than the machine's 24 GB. Every module of the
-block is laid out inside one of the units in the first table below, except
-the three in the second.
+The top level (``cbt_top``, 1,563,891 cells in the synthesis of release
+1.3) is too large to lay out whole in this flow on the shared machine. The
+largest runs so far, the whole soft engine (391,396 cells) and the whole
+test-pattern decoder (386,201 cells), reached 7.7 GB and 7.4 GB, and at
+that rate the top level would take about 30 GB, more than the machine's 24
+GB. Every module of the block is laid out inside one of the units in the
+first table below, except the two in the second. Until release 1.3 the
+soft engine was laid out only unit by unit, with its controller not laid
+out alone.
 
 ==========================  ==================================================
 Unit laid out alone         Modules inside it
@@ -1437,6 +1438,17 @@ Unit laid out alone         Modules inside it
 ``cbt_soft_feed``
 ``cbt_soft_chunks``
 ``cbt_flush``
+``cbt_soft_engine``         every unit of the engine above from
+                            ``cbt_rel_frontend`` to ``cbt_soft_chunks``, with
+                            ``cbt_soft_release``, ``cbt_extrinsic`` and the
+                            engine's controller
+``cbt_tp``                  ``cbt_tp_load``, ``cbt_tp_delta``,
+                            ``cbt_tp_patterns`` (with a ``cbt_kes``, three
+                            ``cbt_chien`` and a ``cbt_fifo``),
+                            ``cbt_tp_collect``, ``cbt_tp_release`` (with
+                            ``cbt_extrinsic``, ``cbt_fifo`` and
+                            ``cbt_gf_mul``) and ``cbt_ram_sp``, each module
+                            also laid out alone
 ==========================  ==================================================
 
 ==============================  =============================================
@@ -1444,8 +1456,6 @@ Not laid out alone              Contents
 ==============================  =============================================
 ``cbt_top``                     the unit instances, the wiring between them
                                 and its own glue logic
-``cbt_soft_engine``             the engine's controller, which sequences the
-                                units of a pass, around its units
 ``cbt_reset_sync``              the reset synchronizer, two flops, whose core
                                 is too small for the power grid (the flow
                                 stops at PDN generation)
