@@ -1528,6 +1528,14 @@ and both count their time, so the same targets gave 6,800 s in one run and
      - 4,480 s
      - 869 passed, one known issue
      - none
+   * - release 1.3, with the fallback's cover-point tests, the earlier
+       targets with TP_ETA and the scheduler proof over the fallback's routes
+     - 8
+     - 998 s (16.6 minutes): test 523 s, coverage 979 s, mutants 214 s,
+       formal 313 s, lint 123 s
+     - 5,284 s
+     - 888 passed, 1 skipped at the CI size, one known issue
+     - one formal run of the fallback's bound and a few simulations
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
 beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
