@@ -2,13 +2,19 @@
 bmc_n3_eta1 n3_eta1 free_stall
 reach_n3_eta1 n3_eta1 reach
 bmc_n3_eta1_first_word n3_eta1 first_word
+prove_n3_eta1_first_word n3_eta1 first_word pdr
+prove_n3_eta1 n3_eta1 free_stall pdr
 
 [options]
-mode bmc
-n3_eta1: depth 140
+~pdr: mode bmc
+~pdr: depth 140
+pdr: mode prove
+prove_n3_eta1: timeout 1200
+prove_n3_eta1_first_word: timeout 2700
 
 [engines]
-abc bmc3
+~pdr: abc bmc3
+pdr: abc pdr
 
 [script]
 free_stall: read_slang --no-implicit-memories -G N=3 -G K=1 -G ETA=1 --top cbt_tp_formal cbt_pkg.sv cbt_gf_pkg.sv cbt_tp_pkg.sv cbt_gf_mul.sv cbt_gf_inv.sv cbt_ram_sp.sv cbt_fifo.sv cbt_kes_pe.sv cbt_kes.sv cbt_chien.sv cbt_extrinsic.sv cbt_tp_load.sv cbt_tp_delta.sv cbt_tp_patterns.sv cbt_tp_collect.sv cbt_tp_release.sv cbt_tp.sv cbt_tp_formal.sv
