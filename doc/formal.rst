@@ -722,11 +722,14 @@ these rules:
    * - (tied)
      - ``flush_abort`` is 0, and the output readies are free
 
-The tasks of ``dv/formal/cbt_tp.sby`` run ``abc bmc3`` on RS(3, 1) with
-eta 1, the smallest code a profile allows, where B = 125 and I = 46, to a
-depth of 140 steps. The sizes are constants of the harness (parameters
-``N``, ``K`` and ``ETA``), so the solver keeps only the counters that these
-sizes need.
+The tasks of ``dv/formal/cbt_tp.sby`` run on RS(3, 1) with eta 1, the
+smallest code a profile allows, where B = 125 and I = 46. The ``bmc`` and
+``reach`` tasks run ``abc bmc3`` to a depth of 140 steps. The ``prove``
+tasks run ABC's property-directed reachability (``abc pdr``, IC3), which
+has no depth and would cover a take in any cycle, each under a time limit
+set in the task (SymbiYosys ``timeout``). The sizes are constants of the
+harness (parameters ``N``, ``K`` and ``ETA``), so the solver keeps only
+the counters that these sizes need.
 
 .. list-table::
    :header-rows: 1
@@ -742,13 +745,23 @@ sizes need.
    * - ``cbt_tp:bmc_n3_eta1_first_word``
      - the same with the output never stalled (``a_no_stall``) and the
        release stage held off (``a_release_held``)
-     - PASS, no failure in 140 steps (811 s, one core of the shared
-       machine)
+     - PASS, no failure in 140 steps (811 s, and 930 s in a second run,
+       one core of the shared machine)
    * - ``cbt_tp:reach_n3_eta1``
      - ``r_no_offer``, which must fail, so that a word is known to reach
        the offer under the rules above
      - FAIL as expected in step 45, so the earliest offer comes 43 cycles
        after a take in step 1, against B = 125 (218 s)
+   * - ``cbt_tp:prove_n3_eta1_first_word``
+     - the assertions and assumptions of ``bmc_n3_eta1_first_word``, by
+       ``abc pdr`` with a limit of 2,700 s
+     - no result: TIMEOUT after 2,700 s, no further than frame 98, with
+       the bound undecided
+   * - ``cbt_tp:prove_n3_eta1``
+     - the assertions and assumptions of ``bmc_n3_eta1``, by ``abc pdr``
+       with a limit of 1,200 s
+     - no result: stopped by hand after 789 s in frame 36, at about two
+       minutes a frame, with neither property decided
 
 The two assumptions of ``bmc_n3_eta1_first_word`` only remove traces that
 cannot break the bound of the one word offered. Before that word reaches the
@@ -761,15 +774,36 @@ them the solver spent most of its time on the release stream, restarts
 and stalls after the offer, which cannot affect this word's bound. A run
 with ``a_no_stall`` alone reached step 88 in 14 minutes and was stopped.
 
-The check is bounded, not a proof for every trace. Its word is the only
-one offered (``OFFERS`` = 1), so it finds the fallback idle, and the bound
-of a word taken in cycle c is checked only if c + 126 <= 140. Only B is
-checked, and the w I part of the bound is not. With words offered freely
-the solver slowed to over a minute a step by step 60. It does not reach a
-restart's own bound, a flush or the product's sizes. A k-induction proof
-would need helpers that tie every stage's counters to the monitor, which
-we have not written. None of the three tasks is in the default list of
-``make formal``.
+The bound is not proved. What passes is the bounded check, which is not a
+proof for every trace. Its word is the only one offered (``OFFERS`` = 1),
+so it finds the fallback idle, and the bound of a word taken in cycle c is
+checked only if c + 126 <= 140. Only B is checked, and the w I part of the
+bound is not. With words offered freely the solver slowed to over a minute
+a step by step 60. It does not reach a restart's own bound, a flush or the
+product's sizes.
+
+Neither ``prove`` task closed, and both count as failed. After folding,
+the first-word model still has about 13,900 latches and 26,200 inputs. A
+first run of the first-word task with a limit of 1,200 s reached frame 119
+and ended TIMEOUT, and its last passes of pdr each gave up on
+``p_selection_bound`` in frame 118. The run with 2,700 s reached only
+frame 98. ABC reported ``p_offer_has_word`` proved (converged in an early
+frame) in both first-word runs, but SymbiYosys records no status for a
+task that times out, so it is not counted as proved either. With the
+stalls free, pdr was still in frame 36 when it was stopped.
+
+No k-induction proof has been run. Without helpers we expect the
+induction step to start from unreachable states, such as a stage stuck in
+the middle of a word, and a take into such a state can come at any step,
+so no depth alone would close it. The helpers would have to tie the state
+machines and counters of the load, the deltas, the solver, the three Chien
+stages and the collector to the word's age in the monitor. For the first
+word alone it would do to show that all 239 bits of flops with a reset in
+``cbt_tp`` hold their reset values until the first take, but the
+induction would then need a depth above B, which costs about as much as
+the bounded check of 140 steps. These helpers have not been written. None
+of the five tasks is in the default list of ``make formal``, because none
+proves the bound.
 
 Multiplicity assigner
 ---------------------
