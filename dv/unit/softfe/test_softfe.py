@@ -442,6 +442,30 @@ async def test_parity_errors(dut):
     assert parity == 1, "sort done without the parity flag"
 
 
+async def after_clear_problems(bench, at, rel, order, n, k):
+    """Checks from one cycle after a clear of the assigner: idle, no offer or RAM read for 40
+    cycles, and the next passes at list sizes 1 and 4 equal to the model."""
+    dut = bench.dut
+    problems = []
+    if not int(dut.assign_cmd_ready.value):
+        problems.append(f"clear at {at}: not idle one cycle after the clear")
+    for cycle in range(40):
+        if int(dut.assign_result_valid.value) or int(dut.assign_row_valid.value):
+            problems.append(f"clear at {at}: a result or row {cycle} cycles after the clear")
+            break
+        if int(dut.u_assign.assign_list_rd_en.value) or int(dut.u_assign.assign_rel_rd_en.value):
+            problems.append(f"clear at {at}: a RAM read {cycle} cycles after the clear")
+            break
+        await FallingEdge(dut.clk)
+        await Timer(1, unit="ns")
+    await FallingEdge(dut.clk)
+    for list_size, budget in ((1, 256), (4, 640)):
+        result, rows, _ = await bench.run_assign(n, k, budget, list_size)
+        problems += [f"after a clear at {at}: {line}"
+                     for line in assign_problems(rel, order, k, list_size, budget, result, rows)]
+    return problems
+
+
 @cocotb.test()
 async def test_clear(dut):
     """A one-cycle clear of the assigner during the load, the greedy steps, the
@@ -485,22 +509,7 @@ async def test_clear(dut):
         await FallingEdge(dut.clk)
         dut.assign_clear.value = 0
         await Timer(1, unit="ns")
-        if not int(dut.assign_cmd_ready.value):
-            problems.append(f"clear at {at}: not idle one cycle after the clear")
-        for cycle in range(40):
-            if int(dut.assign_result_valid.value) or int(dut.assign_row_valid.value):
-                problems.append(f"clear at {at}: a result or row {cycle} cycles after the clear")
-                break
-            if int(dut.u_assign.assign_list_rd_en.value) or int(dut.u_assign.assign_rel_rd_en.value):
-                problems.append(f"clear at {at}: a RAM read {cycle} cycles after the clear")
-                break
-            await FallingEdge(dut.clk)
-            await Timer(1, unit="ns")
-        await FallingEdge(dut.clk)
-        for list_size, budget in ((1, 256), (4, 640)):
-            result, rows, _ = await bench.run_assign(n, k, budget, list_size)
-            problems += [f"after a clear at {at}: {line}"
-                         for line in assign_problems(rel, order, k, list_size, budget, result, rows)]
+        problems += await after_clear_problems(bench, at, rel, order, n, k)
         dut._log.info(f"clear at {at} after {waited} cycles")
     problems += bench.failures
     for line in problems[:20]:
@@ -555,22 +564,7 @@ async def test_clear_waiting_offer(dut):
         dut.assign_clear.value = 0
         await FallingEdge(dut.clk)
         await Timer(1, unit="ns")
-        if not int(dut.assign_cmd_ready.value):
-            problems.append(f"clear at {at}: not idle one cycle after the clear")
-        for cycle in range(40):
-            if int(dut.assign_result_valid.value) or int(dut.assign_row_valid.value):
-                problems.append(f"clear at {at}: a result or row {cycle} cycles after the clear")
-                break
-            if int(dut.u_assign.assign_list_rd_en.value) or int(dut.u_assign.assign_rel_rd_en.value):
-                problems.append(f"clear at {at}: a RAM read {cycle} cycles after the clear")
-                break
-            await FallingEdge(dut.clk)
-            await Timer(1, unit="ns")
-        await FallingEdge(dut.clk)
-        for list_size, budget in ((1, 256), (4, 640)):
-            result, rows, _ = await bench.run_assign(n, k, budget, list_size)
-            problems += [f"after a clear at {at}: {line}"
-                         for line in assign_problems(rel, order, k, list_size, budget, result, rows)]
+        problems += await after_clear_problems(bench, at, rel, order, n, k)
         dut._log.info(f"clear on the waiting {'result' if at == 'result' else f'row of rank {at}'}")
     problems += bench.failures
     for line in problems[:20]:
