@@ -318,7 +318,8 @@ A word that is not final as OK escalates to a soft-decision engine when its
 profile's maximum list size is at least 1. A word whose profile has maximum
 list size 0 completes FAILED with path hard, unless the profile turns on the
 test-pattern fallback (see Test-pattern fallback). A word with more erased
-positions than its profile's ERASE_MAX never escalates (see Erasures).
+positions than its profile's ERASE_MAX never escalates, and neither does a
+word at f = n - k - 2 (see Erasures).
 
 A word that was poisoned by a memory parity error, or is incomplete, completes
 FAILED and is not escalated.
@@ -391,7 +392,8 @@ The locator is accepted when all of the following hold:
 
 * f <= ERASE_MAX (always true without ERASE_EN),
 * deg Psi = L,
-* 2 L - f <= n - k, that is 2e + f <= n - k for e = L - f errors.
+* 2 L - f <= n - k, that is 2e + f <= n - k for e = L - f errors,
+* on a word with f >= 1, L <= n - k - 2, which is the erasure guard below.
 
 The roots are the stream indices s < n with Psi(X_s^-1) = 0, and the value
 at a root is
@@ -424,7 +426,8 @@ A word with f > ERASE_MAX is not decoded. Its locator is rejected, so its
 data slot holds the hard decisions (0 at erased positions) and no symbol is
 corrected, and it completes FAILED with path hard and the ERASE_LIMIT flag.
 It never escalates, whatever the profile's MAX_LIST and OVERLOAD. A word with
-f <= ERASE_MAX that is not final as OK escalates like any other word.
+f <= ERASE_MAX that is not final as OK escalates like any other word,
+unless f = n - k - 2 (see Erasure guard).
 
 ERASE_MAX is at most n - k - 2 (checked at commit). At f = n - k the
 erasures alone use up every redundant symbol, erasure decoding always returns
@@ -432,8 +435,59 @@ a codeword, and a wrong symbol that was not flagged (a lock detector one beat
 late) can no longer be seen, by the hard decoder or by an engine, whose
 re-encoded word then agrees with every informative hard decision. Keeping f
 two below n - k leaves a distance of at least 3 over the informative
-positions, which the screen watches. A lock loss also hits all D words of a
-frame at once, so escalating words over the limit would flood the engines.
+positions, which the erasure guard uses. A lock loss also hits all D words
+of a frame at once, so escalating words over the limit would flood the
+engines.
+
+Erasure guard
+~~~~~~~~~~~~~
+
+A lock detector that flags its beats late leaves wrong symbols among the
+informative ones. Near the limit two of them are enough to bring the word
+within decoding reach of another codeword: at f = n - k - 2 the informative
+positions have a distance of 3, so the received word can lie one symbol from
+a codeword that was not sent, and the screen passes the correction when that
+symbol is weak.
+
+Every decoder of the block therefore takes a codeword c as the result of a
+word with f >= 1 only when c differs from the hard decisions in at most
+g = n - k - 2 - f positions that are not erased. Any other codeword differs
+from the one sent in at least n - k + 1 - f of those positions, so a wrong
+release needs at least three wrong symbols that were not flagged. The guard
+does not apply to a word with f = 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - decoder
+     - guard
+   * - hard path
+     - the locator is accepted only when L <= n - k - 2, that is at most g
+       errors outside the erasures. Below f = n - k - 2 the rule
+       2L - f <= n - k already keeps L there, so the guard changes the hard
+       path only at f = n - k - 2, where it allows no correction outside the
+       erasures.
+   * - soft engine
+     - a candidate that differs from the hard decisions in more than g
+       positions that are not erased is dropped, as one with a nonzero
+       syndrome is (``soft_pass.rst``, Candidate rebuild)
+   * - test-pattern decoder
+     - a codeword that differs from h in more than g positions that are not
+       erased is dropped, as if its pattern had not decoded (see Decoding of
+       a pattern)
+
+A word with f = n - k - 2 that is not final as OK on the hard path completes
+FAILED with path hard and never escalates, as a word over the limit does
+but without the ERASE_LIMIT flag. With g = 0 only a codeword that agrees
+with every informative hard decision could be released, and the hard path
+has already looked for that one. ERASE_MAX is at most n - k - 2, so f = n -
+k - 2 is the only erasure count with f >= n - k - 2 that is decoded.
+
+For example, take RS(40,32) with ERASE_MAX 6 and a word with f = 6 whose
+informative symbols lie one symbol from a codeword. The locator has L = 7,
+over n - k - 2 = 6, so it is rejected and the word completes FAILED with the
+hard decisions in its data slot. At f = 5 the guard is g = 1, and a single
+unflagged wrong symbol is still corrected with L = 6.
 
 Soft path
 ~~~~~~~~~
@@ -519,8 +573,8 @@ fallback queue (four words) has room. The route is written in the record.
 
 An escalation is a word that is not final as OK on the hard path, with the
 exceptions of Decoding and outcome of a word: poisoned words, incomplete
-words and words over ERASE_MAX never escalate, so they never reach the
-fallback. Neither does a word that a flush aborts. On a profile with
+words, words over ERASE_MAX and words at f = n - k - 2 never escalate, so
+they never reach the fallback. Neither does a word that a flush aborts. On a profile with
 MAX_LIST 0 and TP_ETA 0 a hard failure completes FAILED with path hard, as
 before.
 
@@ -570,7 +624,9 @@ locator is accepted under the same rules (deg Psi = L and 2L - f <= n - k;
 f <= ERASE_MAX holds for every word here), and the pattern is decoded when
 the number of distinct roots below n equals L. Its codeword c is the pattern
 with the value Y_s added at every root s. A pattern whose locator is
-rejected or whose root count differs from L gives no codeword.
+rejected or whose root count differs from L gives no codeword. On a word
+with f >= 1 neither does a pattern whose codeword differs from h in more than
+n - k - 2 - f positions that are not erased (see Erasure guard).
 
 The metric of a codeword is M(c) of Extrinsic output, the sum of
 ``|lambda(j, b)|`` over every j < n and bit b in which c(j) differs from
@@ -810,6 +866,10 @@ of the record (SEQ[7:0]) on ``wdata[7:0]``.
      - FAILED
      - hard
      - ERASE_LIMIT (record bit 104)
+   * - f = n - k - 2 and not final as OK on the hard path (erasure guard)
+     - FAILED
+     - hard
+     -
    * - memory word poisoned (see memory parity errors)
      - FAILED
      - hard (none if incomplete), or soft when poisoned in a soft pass
@@ -842,7 +902,8 @@ is always issued after the first. The slot's final content is:
 * OK on the hard path: the corrected message,
 * OK on the soft path: the released candidate's message,
 * FAILED on the hard path: the hard decisions if the locator was rejected
-  (f over ERASE_MAX, 2L - f over n - k, or a degree that differs from L) or
+  (f over ERASE_MAX, 2L - f over n - k, L over n - k - 2 with f >= 1, or a
+  degree that differs from L) or
   its root count differs from L, else the corrected message,
 * FAILED on the soft path after the passes: the hard decisions, which the
   engine writes,

@@ -506,7 +506,10 @@ The inverse transform then gives the word
    c_e = psi_e + ( sum_{l in E} a_l / (x_e - x_l) ) / F_e    open positions
 
 The word is a codeword by construction. The engine still computes its n - k
-syndromes and drops it when any is nonzero. Two series never give the same
+syndromes and drops it when any is nonzero. On a profile with ERASE_EN and
+a word with f >= 1 erasures it also drops a word that differs from the hard
+decisions in more than n - k - 2 - f positions whose LLR sums are not all
+zero (the erasure guard of ``interface.rst``). Two series never give the same
 word, because two different patterns of weight t or less have different
 syndromes.
 
