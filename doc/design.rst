@@ -147,10 +147,18 @@ Key-equation solver
 The solver runs Berlekamp-Massey without inversions, started from the erasure
 locator Gamma(x) as ``interface.rst`` describes under Erasures. Every word
 takes n - k steps of one cycle whatever its erasure count f, and the result
-is valid n - k + 1 cycles after the syndromes are taken. The next word's
-syndromes are taken in the cycle after the Chien search takes the result, so
-back-to-back words are n - k + 2 cycles apart (both measured by ``make test
-SUITE=kes TESTS=cycles``, for f = 0, 0 < f <= n - k and f > n - k).
+is valid n - k + 1 cycles after the syndromes are taken. On the hard path
+the next word's syndromes are taken in the same cycle as the Chien search
+takes the result, so back-to-back words are n - k + 1 cycles apart. That is
+at most n cycles for every code, and exactly n for k = 1 (both measured by
+``make test SUITE=kes TESTS='cycles|period'``, for f = 0, 0 < f <= n - k and
+f > n - k). The state arrays are loaded at that edge while the Chien search
+samples their old contents, so the result needs no register of its own.
+
+The test-pattern decoder and the candidate rebuild instantiate the solver
+with ``TAKE_AT_HANDOVER`` = 0, which takes the next syndromes only in the
+cycle after the hand-over, n - k + 2 cycles per word. The fallback's pattern
+timing (Test-pattern decoder, Timing) is built on that pace.
 
 The first min(f, n - k) steps are erasure steps, and each multiplies the
 state by (1 - X x) for the next erasure point X. The syndrome unit hands over

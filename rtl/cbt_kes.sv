@@ -10,7 +10,11 @@ module cbt_kes
 #(
     // 0 gives the errors-only solver of the candidate rebuild, with a locator
     // of degree T_MAX and no erasure input
-    parameter bit ERASURES = 1'b1
+    parameter bit ERASURES = 1'b1,
+    // 1 takes the next syndromes in the cycle the result is handed over, so
+    // words can follow each other every nk + 1 cycles. The test-pattern
+    // decoder's pattern timing is built on the nk + 2 pace and keeps 0.
+    parameter bit TAKE_AT_HANDOVER = 1'b0
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -81,7 +85,8 @@ module cbt_kes
   gf_t                                delta0;
 
   // Control
-  assign syn_kes_ready = (state_q == KES_IDLE);
+  assign syn_kes_ready = (state_q == KES_IDLE)
+      || (TAKE_AT_HANDOVER && (state_q == KES_DONE) && kes_chien_ready);
   assign accept        = syn_kes_valid && syn_kes_ready;
   assign run_step      = (state_q == KES_RUN);
   assign run_last      = run_step && (step_q == word_nk - 1'b1);
@@ -105,7 +110,9 @@ module cbt_kes
           end
         end
         KES_DONE: begin
-          if (kes_chien_ready) begin
+          if (accept) begin
+            state_q <= (in_nk == '0) ? KES_DONE : KES_RUN;
+          end else if (kes_chien_ready) begin
             state_q <= KES_IDLE;
           end
         end

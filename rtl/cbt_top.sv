@@ -623,7 +623,9 @@ module cbt_top
       .syn_kes_ctx      (syn_kes_ctx)
   );
 
-  cbt_kes u_kes (
+  cbt_kes #(
+      .TAKE_AT_HANDOVER(1'b1)
+  ) u_kes (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .syn_kes_valid      (syn_kes_valid),

@@ -4,7 +4,9 @@
 /* verilator lint_off SYNCASYNCNET */
 module cbt_kes_sva
   import cbt_pkg::*;
-(
+#(
+    parameter bit TAKE_AT_HANDOVER = 1'b0
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         syn_kes_valid,
@@ -105,10 +107,14 @@ module cbt_kes_sva
       kes_chien_ctx
   ));
 
-  // One word in flight
+  // One word in flight. The next one can come in only as the result leaves.
   a_ready_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    syn_kes_ready |-> !kes_chien_valid && !pending_q);
+    syn_kes_ready |-> (kes_chien_valid ? (TAKE_AT_HANDOVER && kes_chien_ready) : !pending_q));
+
+  a_take_at_handover :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    TAKE_AT_HANDOVER && kes_chien_valid && kes_chien_ready |-> syn_kes_ready);
 
   a_result_follows_accept :
   assert property (@(posedge clk) disable iff (!rst_n) kes_chien_valid |-> pending_q || $past(
@@ -159,7 +165,9 @@ module cbt_kes_sva
 
 endmodule
 
-bind cbt_kes cbt_kes_sva u_cbt_kes_sva (
+bind cbt_kes cbt_kes_sva #(
+    .TAKE_AT_HANDOVER(TAKE_AT_HANDOVER)
+) u_cbt_kes_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .syn_kes_valid      (syn_kes_valid),

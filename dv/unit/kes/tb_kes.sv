@@ -1,7 +1,9 @@
 // Testbench top for the key-equation solver, word context in plain ports
 module tb_kes
   import cbt_pkg::*;
-(
+#(
+    parameter bit TAKE_AT_HANDOVER = 1'b1
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               in_valid,
@@ -36,7 +38,9 @@ module tb_kes
   assign in_ctx  = ctx;
   assign out_ctx = kes_ctx;
 
-  cbt_kes u_kes (
+  cbt_kes #(
+      .TAKE_AT_HANDOVER(TAKE_AT_HANDOVER)
+  ) u_kes (
       .clk                (clk),
       .rst_n              (rst_n),
       .syn_kes_valid      (in_valid),

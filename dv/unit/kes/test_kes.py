@@ -620,3 +620,25 @@ async def test_erasures_cycles(dut):
     spare = sorted({period - word.nk for word, period in zip(done, periods)})
     dut._log.info(f"word period at full rate: nk + {'/'.join(map(str, spare))} cycles")
     assert max(spare) <= LATENCY_EXTRA_MAX
+
+
+@cocotb.test()
+async def test_period_k1_codes(dut):
+    """Words of k = 1 codes (n = nk + 1) back to back with the output always
+    ready, with and without erasures: every word must be taken within n cycles
+    of the previous one, or the solver falls behind one symbol per cycle."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = []
+    for nk in range(2, ref.NK_MAX + 1):
+        profile = (rng.choice(ref.EXHAUSTIVE_POLYS), rng.randrange(256), nk, nk + 1)
+        words.append(error_word(rng, rng.randint(0, nk // 2), profile))
+        erasures = rng.randint(1, nk)
+        words.append(errata_word(rng, (nk - erasures) // 2, erasures, profile))
+        words.append(error_word(rng, nk // 2, profile))
+    done = await run_words(dut, words)
+    periods = [(b.accept_cycle - a.accept_cycle, a) for a, b in zip(done, done[1:])]
+    late = [f"n {word.n}: {period}" for period, word in periods if period > word.n]
+    offsets = sorted({period - word.n for period, word in periods})
+    dut._log.info(f"k = 1 word period: n {' / '.join(f'{o:+d}' for o in offsets)} cycles")
+    assert not late, f"{len(late)} words taken later than n cycles apart: {late[:6]}"
