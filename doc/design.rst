@@ -102,11 +102,20 @@ Life of a word
    descriptor at the start-of-frame beat, and writes the beats in arrival
    order into the free bank of the frame buffer. Each bank holds 2,048 raw
    48-bit beats and is split into four sub-banks of 512 by the top address
-   bits.
+   bits. Banks are used in turn. A frame of at most 512 beats (n x depth) is
+   a slot frame and takes only the next sub-bank of its bank, the four
+   sub-banks of a bank in turn, so up to eight short frames can be written,
+   waiting or read out at once.
 2. When a frame closes, the deinterleaver reads its bank codeword by codeword
    (beat i D + c for symbol i of codeword c), one symbol per cycle and with
    no gap between codewords or frames. Positions that a short frame never
-   received read as zero LLRs. The combining store judges the frame by its
+   received read as zero LLRs. A frame that is not a slot frame hands each
+   sub-bank back once its last codeword has passed it, and a slot frame hands
+   its sub-bank back with its last symbol. Slot frames hide the turnaround
+   from a frame's last beat to the end of its read-out, which would otherwise
+   cost two cycles per frame with two banks, so frames of 3 to 512 beats
+   stream at one beat per cycle as longer ones do (``make test SUITE=ingest
+   TESTS=test_short_code_rate``). The combining store judges the frame by its
    tag and copy number. A single copy goes on with its LLRs sign-extended to
    8-bit sums, while the copies of a multi-copy frame are summed in a slot
    and released as one frame (see the combining store below).
@@ -248,7 +257,7 @@ for dual ports.
      - ``cbt_deinterleave``
      - 2 banks x 4 sub-banks x 512 x 48 bits
      - one bank written in arrival order while the other is read in codeword
-       order
+       order, or for slot frames one sub-bank written while others are read
    * - retention store
      - ``cbt_retention``
      - 22 slots x 256 x 64 bits, one single-port RAM per slot
@@ -484,9 +493,11 @@ Backpressure travels from the AXI write channels to the input and never drops
 a word. The output DMA stalls its sources only when its data queue is full,
 the correction stream then stalls, its credits run out, word entry stops
 taking symbols, the deinterleaver stops, and ingest finally drops
-``s_axis_soft_tready`` when both frame banks are in use. The ring window is a
-second brake: the DMA never writes a slot or record more than N sequence
-numbers ahead of the consumer index that software writes.
+``s_axis_soft_tready`` when the bank or sub-bank that the next frame needs
+is still in use, or when the deinterleaver's queue of two closed frames is
+full. The ring window is a second brake: the DMA never writes a slot or
+record more than N sequence numbers ahead of the consumer index that
+software writes.
 
 Root search and correction
 --------------------------

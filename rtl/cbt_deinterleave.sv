@@ -5,7 +5,9 @@
 // last codeword of a frame, whose addresses rise, is done with the low
 // sub-banks long before its read-out ends. We hand a sub-bank to the next
 // frame's writes once a symbol of the last codeword above it has left the
-// pipeline, so a reader and a writer never meet in one RAM.
+// pipeline, so a reader and a writer never meet in one RAM. A slot frame fits
+// in one sub-bank and owns only that one, so several of them can be closed
+// in a bank at once.
 module cbt_deinterleave
   import cbt_pkg::*;
 #(
@@ -26,6 +28,8 @@ module cbt_deinterleave
     output logic                                         buffer_ingest_close_ready,
     input  frame_desc_t                                  ingest_buffer_close_desc,
     input  logic                                         ingest_buffer_close_bank,
+    input  logic                                         ingest_buffer_close_slot,
+    input  logic        [   SUBBANK_W-1:0]               ingest_buffer_close_subbank,
     input  logic        [       POS_W-1:0]               ingest_buffer_close_row,
     input  logic        [     DEPTH_W-1:0]               ingest_buffer_close_column,
     // Bank state
@@ -55,10 +59,15 @@ module cbt_deinterleave
   localparam int unsigned CLOSE_DEPTH = 2;
   localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1);
   localparam int unsigned SUB_ADDR_W = $clog2(SUB_DEPTH);
+  // A bank holds at most one frame that is not a slot frame and one slot
+  // frame per sub-bank
+  localparam int unsigned BANK_COUNT_W = $clog2(SUBBANKS + 2);
 
   typedef struct packed {
     frame_desc_t        desc;
     logic               bank;
+    logic               slot;
+    logic [SUBBANK_W-1:0] subbank;
     logic [POS_W-1:0]   row;
     logic [DEPTH_W-1:0] column;
   } closed_frame_t;
@@ -66,6 +75,9 @@ module cbt_deinterleave
   // Read-out parameters of one frame
   typedef struct packed {
     logic                bank;
+    logic                slot;
+    logic [BEAT_IDX_W-1:0] base;
+    logic [SUBBANK_W-1:0] top;
     logic [DEPTH_W-1:0]  depth;
     logic [CW_IDX_W-1:0] last_cw;
     logic [POS_W-1:0]    last_symbol;
@@ -76,6 +88,8 @@ module cbt_deinterleave
   // One position in the read pipeline
   typedef struct packed {
     logic                  bank;
+    logic                  slot;
+    logic [SUBBANK_W-1:0]  top;
     logic [BEAT_IDX_W-1:0] address;
     logic                  present;
     logic                  retried;
@@ -105,9 +119,13 @@ module cbt_deinterleave
   logic          [CLOSE_COUNT_W-1:0]                                 close_count;
 
   // Sub-bank ownership
-  logic          [              1:0]                                 busy_q;
+  logic          [              1:0][BANK_COUNT_W-1:0]               busy_q;
   logic          [              1:0][SUBBANKS-1:0]                   free_q;
   logic          [    SUBBANK_W-1:0]                                 close_top;
+  logic          [    SUBBANK_W-1:0]                                 head_top;
+  logic          [    SUBBANK_W-1:0]                                 address_sub_s2;
+  logic          [              1:0]                                 close_into;
+  logic          [              1:0]                                 leave_from;
 
   // Frame plans
   logic                                                              pending_valid_q;
@@ -161,6 +179,8 @@ module cbt_deinterleave
   // Closed frame queue
   assign close_entry.desc   = ingest_buffer_close_desc;
   assign close_entry.bank   = ingest_buffer_close_bank;
+  assign close_entry.slot   = ingest_buffer_close_slot;
+  assign close_entry.subbank = ingest_buffer_close_subbank;
   assign close_entry.row    = ingest_buffer_close_row;
   assign close_entry.column = ingest_buffer_close_column;
 
@@ -200,6 +220,9 @@ module cbt_deinterleave
   always_ff @(posedge clk) begin
     if (close_pop) begin
       pending_q.bank          <= close_head.bank;
+      pending_q.slot          <= close_head.slot;
+      pending_q.base          <= close_head.slot ? {close_head.subbank, (SUBBANK_LSB)'(0)} : '0;
+      pending_q.top           <= head_top;
       pending_q.depth         <= close_head.desc.prof.user.depth;
       pending_q.last_cw       <= CW_IDX_W'(close_head.desc.prof.user.depth - 1'b1);
       pending_q.last_symbol   <= close_head.desc.prof.user.n - 1'b1;
@@ -208,12 +231,24 @@ module cbt_deinterleave
     end
   end
 
-  // Bank and sub-bank ownership. A closed frame holds its bank until its last
-  // position has left stage 2, and the sub-banks up to its last beat until
-  // the last codeword has passed them. The bank flag is needed on top of the
-  // sub-bank mask because a short frame frees all its sub-banks while its
-  // missing positions still stream as zeros.
+  // Bank and sub-bank ownership. A closed frame counts in its bank until its
+  // last position has left stage 2. A frame that is not a slot frame holds
+  // the sub-banks up to its last beat until the last codeword has passed
+  // them, and only the count tells that its bank is free, because a short
+  // frame frees all its sub-banks while its missing positions still stream
+  // as zeros. Slot frames may be written into those sub-banks meanwhile, so
+  // its last position frees only the sub-banks up to its top. A slot frame
+  // holds its one sub-bank until its last position leaves.
   assign close_top = SUBBANK_W'((ingest_buffer_close_desc.beats - 1'b1) >> SUBBANK_LSB);
+  assign head_top  = SUBBANK_W'((close_head.desc.beats - 1'b1) >> SUBBANK_LSB);
+  assign address_sub_s2 = position_s2_q.address[SUBBANK_LSB+:SUBBANK_W];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      close_into[bank] = ingest_buffer_close_valid && (ingest_buffer_close_bank == bank[0]);
+      leave_from[bank] = push_s2 && position_s2_q.frame_last && (position_s2_q.bank == bank[0]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,17 +256,21 @@ module cbt_deinterleave
       free_q <= '1;
     end else begin
       for (int unsigned bank = 0; bank < 2; bank++) begin
-        if (ingest_buffer_close_valid && (ingest_buffer_close_bank == bank[0])) begin
-          busy_q[bank] <= 1'b1;
-        end else if (push_s2 && position_s2_q.frame_last && (position_s2_q.bank == bank[0])) begin
-          busy_q[bank] <= 1'b0;
+        if (close_into[bank] != leave_from[bank]) begin
+          busy_q[bank] <= close_into[bank] ? busy_q[bank] + 1'b1 : busy_q[bank] - 1'b1;
         end
         for (int unsigned sub = 0; sub < SUBBANKS; sub++) begin
-          if (ingest_buffer_close_valid && (ingest_buffer_close_bank == bank[0])) begin
+          if (close_into[bank] && !ingest_buffer_close_slot) begin
             free_q[bank][sub] <= (sub > 32'(close_top));
+          end else if (close_into[bank] && (32'(ingest_buffer_close_subbank) == sub)) begin
+            free_q[bank][sub] <= 1'b0;
           end else if (push_s2 && position_s2_q.last_cw && (position_s2_q.bank == bank[0])) begin
-            if (position_s2_q.frame_last
-                || (sub < 32'(position_s2_q.address[SUBBANK_LSB+:SUBBANK_W]))) begin
+            if (position_s2_q.slot) begin
+              if (position_s2_q.frame_last && (32'(address_sub_s2) == sub)) begin
+                free_q[bank][sub] <= 1'b1;
+              end
+            end else if ((sub <= 32'(position_s2_q.top))
+                && (position_s2_q.frame_last || (sub < 32'(address_sub_s2)))) begin
               free_q[bank][sub] <= 1'b1;
             end
           end
@@ -241,7 +280,11 @@ module cbt_deinterleave
   end
 
   assign buffer_ingest_subbank_free = free_q;
-  assign buffer_ingest_bank_free = ~busy_q;
+  always_comb begin
+    for (int unsigned bank = 0; bank < 2; bank++) begin
+      buffer_ingest_bank_free[bank] = (busy_q[bank] == '0);
+    end
+  end
 
   // Empty once no closed frame holds a bank and the output FIFO has drained
   assign buffer_idle = (busy_q == '0) && (out_count == '0);
@@ -252,6 +295,8 @@ module cbt_deinterleave
 
   always_comb begin
     position_s0.bank = plan_s0_q.bank;
+    position_s0.slot = plan_s0_q.slot;
+    position_s0.top = plan_s0_q.top;
     position_s0.address = address_s0_q;
     position_s0.present    = (symbol_s0_q < plan_s0_q.stored_row)
         || ((symbol_s0_q == plan_s0_q.stored_row) && (DEPTH_W'(cw_s0_q) <= plan_s0_q.stored_column));
@@ -275,14 +320,14 @@ module cbt_deinterleave
       active_s0_q  <= 1'b1;
       cw_s0_q      <= '0;
       symbol_s0_q  <= '0;
-      address_s0_q <= '0;
+      address_s0_q <= pending_q.base;
     end else if (issue_s0) begin
       if (final_s0) begin
         active_s0_q <= 1'b0;
       end else if (symbol_s0_q == plan_s0_q.last_symbol) begin
         cw_s0_q      <= cw_s0_q + 1'b1;
         symbol_s0_q  <= '0;
-        address_s0_q <= BEAT_IDX_W'(cw_s0_q) + 1'b1;
+        address_s0_q <= (BEAT_IDX_W'(cw_s0_q) + 1'b1) | plan_s0_q.base;
       end else begin
         symbol_s0_q  <= symbol_s0_q + 1'b1;
         address_s0_q <= address_s0_q + BEAT_IDX_W'(plan_s0_q.depth);

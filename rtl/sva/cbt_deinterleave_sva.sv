@@ -13,12 +13,18 @@ module cbt_deinterleave_sva
     input logic        [             1:0][SUBBANKS-1:0] ram_write_enable,
     input logic                                         ingest_buffer_close_valid,
     input logic                                         ingest_buffer_close_bank,
+    input logic                                         ingest_buffer_close_slot,
+    input logic        [   $clog2(SUBBANKS)-1:0]        ingest_buffer_close_subbank,
     input logic                                         close_in_ready,
     input logic        [             1:0]               buffer_ingest_bank_free,
+    input logic        [             1:0][SUBBANKS-1:0] buffer_ingest_subbank_free,
+    input logic        [             1:0][$clog2(SUBBANKS + 2)-1:0] busy_q,
     input logic                                         push_s2,
     input logic                                         out_in_ready,
     input logic                                         frame_last_s2,
     input logic                                         bank_s2,
+    input logic                                         slot_s2,
+    input logic        [   $clog2(SUBBANKS)-1:0]        subbank_s2,
     input logic                                         retry_s2,
     input logic                                         valid_held_q,
     input logic                                         valid_s1_q,
@@ -64,16 +70,31 @@ module cbt_deinterleave_sva
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) push_s2 |-> out_in_ready);
 
-  // Frames close only into a bank that is fully read, and the last symbol frees it
+  // A frame other than a slot frame closes only into a bank that is fully
+  // read. A slot frame closes into a sub-bank that no closed frame holds, and
+  // its last symbol hands that sub-bank back.
   a_close_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingest_buffer_close_valid |-> buffer_ingest_bank_free[ingest_buffer_close_bank]);
+    ingest_buffer_close_valid && !ingest_buffer_close_slot
+        |-> buffer_ingest_bank_free[ingest_buffer_close_bank]);
 
-  a_frame_release :
+  a_slot_close_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    push_s2 && frame_last_s2 |=> buffer_ingest_bank_free[$past(
-      bank_s2
-  )]);
+    ingest_buffer_close_valid && ingest_buffer_close_slot
+        |-> buffer_ingest_subbank_free[ingest_buffer_close_bank][ingest_buffer_close_subbank]);
+
+  a_slot_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_s2 && frame_last_s2 && slot_s2
+        |=> buffer_ingest_subbank_free[$past(bank_s2)][$past(subbank_s2)]);
+
+  // One frame other than a slot frame and one slot frame per sub-bank at most
+  a_bank_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (32'(busy_q[0]) <= SUBBANKS + 1) && (32'(busy_q[1]) <= SUBBANKS + 1));
+
+  c_slot_frames_in_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) 32'(busy_q[0]) >= 3);
 
   // Retries: one at a time, straight back into stage 1
   a_retry_alone :
@@ -119,12 +140,18 @@ bind cbt_deinterleave cbt_deinterleave_sva #(
     .ram_write_enable         (ram_write_enable),
     .ingest_buffer_close_valid(ingest_buffer_close_valid),
     .ingest_buffer_close_bank (ingest_buffer_close_bank),
+    .ingest_buffer_close_slot (ingest_buffer_close_slot),
+    .ingest_buffer_close_subbank(ingest_buffer_close_subbank),
     .close_in_ready           (close_in_ready),
     .buffer_ingest_bank_free  (buffer_ingest_bank_free),
+    .buffer_ingest_subbank_free(buffer_ingest_subbank_free),
+    .busy_q                   (busy_q),
     .push_s2                  (push_s2),
     .out_in_ready             (out_in_ready),
     .frame_last_s2            (position_s2_q.frame_last),
     .bank_s2                  (position_s2_q.bank),
+    .slot_s2                  (position_s2_q.slot),
+    .subbank_s2               (position_s2_q.address[SUBBANK_LSB+:SUBBANK_W]),
     .retry_s2                 (retry_s2),
     .valid_held_q             (valid_held_q),
     .valid_s1_q               (valid_s1_q),

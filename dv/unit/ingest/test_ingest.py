@@ -586,3 +586,68 @@ async def test_erase_snapshot_and_copies(dut):
     combined = words[2:4]
     erased = [i for w in combined for i, symbol in enumerate(w.llrs) if symbol == zero]
     assert erased, "no position flagged in both copies came out zero"
+
+
+RATE_TARGET = 0.98
+SHORT_CODES = [(3, 1, 1), (3, 1, 8), (4, 2, 1), (4, 2, 8), (16, 8, 1), (16, 8, 8), (33, 1, 1),
+               (33, 1, 8)]
+
+
+@cocotb.parametrize(code=SHORT_CODES)
+async def test_short_code_rate(dut, code):
+    """Single copies of a short code back to back with word entry always
+    ready: the input must take a beat in at least 98% of its cycles and the
+    words must leave with no gap between them."""
+    n, k, depth = code
+    env = Env(dut, 27 + n * 10 + depth)
+    await env.start()
+    profile = env.add_profile(3, n, k, depth)
+    beats = n * depth
+    frames = scaled(max(40, 4000 // beats), max(24, 720 // beats))
+    for tag in range(frames):
+        env.send(frame_beats(env.rng, profile, beats, tag=tag, profile_index=3))
+    await env.finish()
+
+    cycles = env.accept_cycles
+    span = cycles[-1] - cycles[0] + 1
+    fraction = len(cycles) / span
+    starts = [cycle for (beat, _), cycle in zip(env.accepted, cycles) if beat.sof]
+    frame_periods = sorted({b - a for a, b in zip(starts, starts[1:])})
+    firsts = env.first_cycles
+    word_periods = sorted({b - a for a, b in zip(firsts, firsts[1:])})
+    symbols = env.symbol_cycles
+    gaps = [b - a - 1 for a, b in zip(symbols, symbols[1:]) if b - a != 1]
+    dut._log.info(f"RS({n},{k}) depth {depth}: {len(cycles)} beats in {span} cycles, input "
+                  f"fraction {fraction:.4f} (target {RATE_TARGET}), frame period "
+                  f"{'/'.join(map(str, frame_periods))} cycles for {beats} beats, word period "
+                  f"{'/'.join(map(str, word_periods))} cycles, {sum(gaps)} idle cycles in "
+                  f"{len(gaps)} read-out gaps")
+    assert fraction >= RATE_TARGET, f"input fraction {fraction:.4f} under {RATE_TARGET}"
+    assert not gaps, f"{len(gaps)} gaps in the read-out, {sum(gaps)} idle cycles"
+
+
+@cocotb.test()
+async def test_slot_frames_beside_truncated_frames(dut):
+    """Slot frames written into the sub-banks that a truncated large frame has
+    already given up while its missing positions still stream as zeros, and
+    into a bank that still holds earlier slot frames, with word entry slow, so
+    that every sub-bank of both banks holds a closed frame at times."""
+    env = Env(dut, 28)
+    await env.start()
+    large = env.add_profile(0, 255, 223, 8)
+    tiny = env.add_profile(1, 3, 1, 1)
+    small = env.add_profile(2, 64, 56, 8)
+    rng = env.rng
+    tag = 0
+    for _ in range(scaled(12, 6)):
+        env.send(frame_beats(rng, large, rng.randint(1, 600), tag=tag, profile_index=0))
+        tag += 1
+        for _ in range(rng.randint(4, 12)):
+            profile, index = rng.choice(((tiny, 1), (small, 2)))
+            length = profile.n * profile.depth
+            if rng.random() < 0.2:
+                length = rng.randint(1, length)
+            env.send(frame_beats(rng, profile, length, tag=tag, profile_index=index))
+            tag += 1
+    env.ready_prob = 0.6
+    await env.finish(limit=400000)
