@@ -150,9 +150,12 @@ def drive_idle(dut, ctx_width):
     dut.in_ctx_fill.value = random.getrandbits(ctx_width)
 
 
-async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
+async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0, solver_extra=None):
     """Stream the words back to back, take the results under the given
-    backpressure and check each. Returns the number of stalled symbols."""
+    backpressure and check each. Returns the number of stalled symbols.
+
+    solver_extra paces the output as the solver does: after taking a word it
+    is ready again nk + solver_extra cycles later."""
     ctx_width = len(dut.in_ctx_fill)
     word_index = 0
     sym_index = 0
@@ -165,6 +168,7 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
     held = None
     stalled = False
     limit = sum(len(w.symbols) + 4 for w in words) * 20 + 1000
+    solver_free = 0
 
     while (word_index < len(words) or in_flight) and cycle < limit:
         # A stalled symbol stays on the input until it is taken
@@ -181,6 +185,8 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
             ready = int(random.random() < out_ready_rate)
             if not ready and stall_burst:
                 stall_left = random.randint(0, stall_burst)
+        if solver_extra is not None:
+            ready = int(cycle >= solver_free)
         dut.out_ready.value = ready
 
         await Timer(1, unit="ns")
@@ -207,6 +213,8 @@ async def run_words(dut, words, in_gap=0.0, out_ready_rate=1.0, stall_burst=0):
             if ready:
                 in_flight.pop(0)
                 seen_valid = False
+                if solver_extra is not None:
+                    solver_free = cycle + word.nk + solver_extra
                 syndromes, poisoned, ctx_other, erase_count, erase_points = payload
                 label = f"poly {word.poly:#x} fcr {word.fcr} nk {word.nk} n {len(word.symbols)}"
                 got = ref.unpack(syndromes, ref.NK_MAX)
@@ -412,3 +420,22 @@ async def test_erasures_back_to_back(dut):
                        rng.choice([0.0, 0.3, 1.0]))
              for profile in (rng.choice(profiles) for _ in range(150))]
     await run_words(dut, words[:kept], out_ready_rate=0.2, stall_burst=10)
+
+
+@cocotb.test()
+async def test_hand_over_at_solver_pace(dut):
+    """k = 1 words (n = nk + 1) back to back into a consumer paced as the hard
+    path's solver, which takes a word every nk + 1 cycles: no symbol may
+    stall. The same words at the nk + 2 pace of a solver that takes its next
+    word only after the hand-over are measured for comparison."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    profiles = [(ref.EXHAUSTIVE_POLYS[nk % len(ref.EXHAUSTIVE_POLYS)], rng.randrange(256), nk, nk + 1)
+                for nk in range(2, ref.NK_MAX + 1)]
+    words = [random_word(rng, profile) for profile in profiles for _ in range(4)]
+    slow = [random_word(rng, profile) for profile in profiles for _ in range(4)]
+    stalls = await run_words(dut, words, solver_extra=1)
+    slow_stalls = await run_words(dut, slow, solver_extra=2)
+    dut._log.info(f"k = 1 words: {stalls} stalled symbols in {len(words)} words at the nk + 1 "
+                  f"pace, {slow_stalls} in {len(slow)} at the nk + 2 pace")
+    assert stalls == 0, f"{stalls} symbols stalled at the solver's pace"
