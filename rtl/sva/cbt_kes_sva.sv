@@ -112,9 +112,11 @@ module cbt_kes_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     syn_kes_ready |-> (kes_chien_valid ? (TAKE_AT_HANDOVER && kes_chien_ready) : !pending_q));
 
-  a_take_at_handover :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    TAKE_AT_HANDOVER && kes_chien_valid && kes_chien_ready |-> syn_kes_ready);
+  if (TAKE_AT_HANDOVER) begin : g_take_at_handover
+    a_take_at_handover :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kes_chien_valid && kes_chien_ready |-> syn_kes_ready);
+  end
 
   a_result_follows_accept :
   assert property (@(posedge clk) disable iff (!rst_n) kes_chien_valid |-> pending_q || $past(
