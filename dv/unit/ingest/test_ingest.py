@@ -651,3 +651,23 @@ async def test_slot_frames_beside_truncated_frames(dut):
             tag += 1
     env.ready_prob = 0.6
     await env.finish(limit=400000)
+
+
+@cocotb.test()
+async def test_slot_frame_behind_truncated_frame(dut):
+    """A truncated RS(255,223) depth-8 frame of 100 beats holds sub-bank 0 of
+    its bank and gives the others up at its close. A slot frame then goes into
+    sub-bank 1 of that bank, and a full frame follows it there while the
+    truncated frame still streams zeros. The full frame's writes must wait for
+    the slot frame's read-out, though the truncated frame's last codeword
+    passes sub-bank 1 before that."""
+    env = Env(dut, 29)
+    await env.start()
+    large = env.add_profile(0, 255, 223, 8)
+    small = env.add_profile(1, 64, 56, 8)
+    rng = env.rng
+    plan = [(small, 1, 512), (small, 1, 512), (large, 0, 100), (small, 1, 512), (small, 1, 512),
+            (small, 1, 512), (large, 0, 2040)]
+    for tag, (profile, index, length) in enumerate(plan):
+        env.send(frame_beats(rng, profile, length, tag=tag, profile_index=index))
+    await env.finish(limit=100000)
