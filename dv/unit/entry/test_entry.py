@@ -520,3 +520,18 @@ async def test_erasures_back_to_back(dut):
     bench = Bench(dut, rng, words, credit_delay=(0, 1))
     await bench.run()
     assert bench.event_totals["word_erased"] == sum(1 for _, _, count in bench.word_counts if count)
+
+
+@cocotb.test()
+async def test_short_words_back_to_back(dut):
+    """Words of 3, 4, 16 and 33 symbols back to back with every resource
+    ready: word entry itself must take one symbol a cycle with no gap between
+    words, so each word costs exactly n cycles."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    words = [random_word(rng, len(dut.in_hdr), n) for n in (3, 4, 16, 33) for _ in range(20)]
+    bench = Bench(dut, rng, words)
+    await bench.run()
+    assert len(bench.entered) == len(words)
+    dut._log.info(f"{len(words)} words of 3, 4, 16 and 33 symbols, {bench.stall_cycles} stalled cycles")
+    assert bench.stall_cycles == 0, f"{bench.stall_cycles} stalled cycles with every resource ready"
