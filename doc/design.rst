@@ -103,15 +103,17 @@ Life of a word
    order into the free bank of the frame buffer. Each bank holds 2,048 raw
    48-bit beats and is split into four sub-banks of 512 by the top address
    bits. Banks are used in turn. A frame of at most 512 beats (n x depth) is
-   a slot frame and takes only the next sub-bank of its bank, the four
-   sub-banks of a bank in turn, so up to eight short frames can be written,
-   waiting or read out at once.
+   a small frame and takes only the next sub-bank of its bank, the four
+   sub-banks of a bank in turn, so it waits for one sub-bank to be read
+   rather than the whole bank. A frame being read, one waiting to be read,
+   two in the deinterleaver's queue and the one being written can then all
+   be small frames.
 2. When a frame closes, the deinterleaver reads its bank codeword by codeword
    (beat i D + c for symbol i of codeword c), one symbol per cycle and with
    no gap between codewords or frames. Positions that a short frame never
-   received read as zero LLRs. A frame that is not a slot frame hands each
-   sub-bank back once its last codeword has passed it, and a slot frame hands
-   its sub-bank back with its last symbol. Slot frames hide the turnaround
+   received read as zero LLRs. A frame that is not a small frame hands each
+   sub-bank back once its last codeword has passed it, and a small frame hands
+   its sub-bank back with its last symbol. Small frames hide the turnaround
    from a frame's last beat to the end of its read-out, which would otherwise
    cost two cycles per frame with two banks, so frames of 3 to 512 beats
    stream at one beat per cycle as longer ones do (``make test SUITE=ingest
@@ -257,7 +259,7 @@ for dual ports.
      - ``cbt_deinterleave``
      - 2 banks x 4 sub-banks x 512 x 48 bits
      - one bank written in arrival order while the other is read in codeword
-       order, or for slot frames one sub-bank written while others are read
+       order, or for small frames one sub-bank written while others are read
    * - retention store
      - ``cbt_retention``
      - 22 slots x 256 x 64 bits, one single-port RAM per slot

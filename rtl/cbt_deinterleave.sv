@@ -5,7 +5,7 @@
 // last codeword of a frame, whose addresses rise, is done with the low
 // sub-banks long before its read-out ends. We hand a sub-bank to the next
 // frame's writes once a symbol of the last codeword above it has left the
-// pipeline, so a reader and a writer never meet in one RAM. A slot frame fits
+// pipeline, so a reader and a writer never meet in one RAM. A small frame fits
 // in one sub-bank and owns only that one, so several of them can be closed
 // in a bank at once.
 module cbt_deinterleave
@@ -28,7 +28,7 @@ module cbt_deinterleave
     output logic                                         buffer_ingest_close_ready,
     input  frame_desc_t                                  ingest_buffer_close_desc,
     input  logic                                         ingest_buffer_close_bank,
-    input  logic                                         ingest_buffer_close_slot,
+    input  logic                                         ingest_buffer_close_small,
     input  logic        [   SUBBANK_W-1:0]               ingest_buffer_close_subbank,
     input  logic        [       POS_W-1:0]               ingest_buffer_close_row,
     input  logic        [     DEPTH_W-1:0]               ingest_buffer_close_column,
@@ -59,36 +59,36 @@ module cbt_deinterleave
   localparam int unsigned CLOSE_DEPTH = 2;
   localparam int unsigned CLOSE_COUNT_W = $clog2(CLOSE_DEPTH + 1);
   localparam int unsigned SUB_ADDR_W = $clog2(SUB_DEPTH);
-  // A bank holds at most one frame that is not a slot frame and one slot
+  // A bank holds at most one frame that is not a small frame and one small
   // frame per sub-bank
   localparam int unsigned BANK_COUNT_W = $clog2(SUBBANKS + 2);
 
   typedef struct packed {
-    frame_desc_t        desc;
-    logic               bank;
-    logic               slot;
+    frame_desc_t          desc;
+    logic                 bank;
+    logic                 small_frame;
     logic [SUBBANK_W-1:0] subbank;
-    logic [POS_W-1:0]   row;
-    logic [DEPTH_W-1:0] column;
+    logic [POS_W-1:0]     row;
+    logic [DEPTH_W-1:0]   column;
   } closed_frame_t;
 
   // Read-out parameters of one frame
   typedef struct packed {
-    logic                bank;
-    logic                slot;
+    logic                  bank;
+    logic                  small_frame;
     logic [BEAT_IDX_W-1:0] base;
-    logic [SUBBANK_W-1:0] top;
-    logic [DEPTH_W-1:0]  depth;
-    logic [CW_IDX_W-1:0] last_cw;
-    logic [POS_W-1:0]    last_symbol;
-    logic [POS_W-1:0]    stored_row;
-    logic [DEPTH_W-1:0]  stored_column;
+    logic [SUBBANK_W-1:0]  top;
+    logic [DEPTH_W-1:0]    depth;
+    logic [CW_IDX_W-1:0]   last_cw;
+    logic [POS_W-1:0]      last_symbol;
+    logic [POS_W-1:0]      stored_row;
+    logic [DEPTH_W-1:0]    stored_column;
   } frame_plan_t;
 
   // One position in the read pipeline
   typedef struct packed {
     logic                  bank;
-    logic                  slot;
+    logic                  small_frame;
     logic [SUBBANK_W-1:0]  top;
     logic [BEAT_IDX_W-1:0] address;
     logic                  present;
@@ -112,74 +112,74 @@ module cbt_deinterleave
   } out_symbol_t;
 
   // Closed frame queue
-  closed_frame_t                                                     close_entry;
-  closed_frame_t                                                     close_head;
-  logic                                                              close_head_valid;
-  logic                                                              close_pop;
-  logic          [CLOSE_COUNT_W-1:0]                                 close_count;
+  closed_frame_t                                                         close_entry;
+  closed_frame_t                                                         close_head;
+  logic                                                                  close_head_valid;
+  logic                                                                  close_pop;
+  logic          [CLOSE_COUNT_W-1:0]                                     close_count;
 
   // Sub-bank ownership
-  logic          [              1:0][BANK_COUNT_W-1:0]               busy_q;
-  logic          [              1:0][SUBBANKS-1:0]                   free_q;
-  logic          [    SUBBANK_W-1:0]                                 close_top;
-  logic          [    SUBBANK_W-1:0]                                 head_top;
-  logic          [    SUBBANK_W-1:0]                                 address_sub_s2;
-  logic          [              1:0]                                 close_into;
-  logic          [              1:0]                                 leave_from;
+  logic          [              1:0][BANK_COUNT_W-1:0]                   busy_q;
+  logic          [              1:0][    SUBBANKS-1:0]                   free_q;
+  logic          [    SUBBANK_W-1:0]                                     close_top;
+  logic          [    SUBBANK_W-1:0]                                     head_top;
+  logic          [    SUBBANK_W-1:0]                                     address_sub_s2;
+  logic          [              1:0]                                     close_into;
+  logic          [              1:0]                                     leave_from;
 
   // Frame plans
-  logic                                                              pending_valid_q;
-  frame_plan_t                                                       pending_q;
-  logic                                                              active_s0_q;
-  frame_plan_t                                                       plan_s0_q;
-  logic          [     CW_IDX_W-1:0]                                 cw_s0_q;
-  logic          [        POS_W-1:0]                                 symbol_s0_q;
-  logic          [   BEAT_IDX_W-1:0]                                 address_s0_q;
+  logic                                                                  pending_valid_q;
+  frame_plan_t                                                           pending_q;
+  logic                                                                  active_s0_q;
+  frame_plan_t                                                           plan_s0_q;
+  logic          [     CW_IDX_W-1:0]                                     cw_s0_q;
+  logic          [        POS_W-1:0]                                     symbol_s0_q;
+  logic          [   BEAT_IDX_W-1:0]                                     address_s0_q;
 
   // Read pipeline
-  position_t                                                         position_s0;
-  logic                                                              final_s0;
-  logic                                                              issue_s0;
-  logic                                                              start_s0;
-  logic                                                              valid_s1_q;
-  position_t                                                         position_s1_q;
-  logic                                                              valid_s2_q;
-  position_t                                                         position_s2_q;
-  logic          [ SOFT_TDATA_W-1:0]                                 llr_s2_q;
-  logic                                                              error_s2_q;
-  logic                                                              valid_held_q;
-  position_t                                                         position_held_q;
-  logic          [ SOFT_TDATA_W-1:0]                                 llr_held_q;
-  logic                                                              error_held_q;
-  logic                                                              retry_s2;
-  logic                                                              push_s2;
-  logic          [ SOFT_TDATA_W-1:0]                                 llr_s1;
-  logic                                                              error_s1;
-  logic          [  OUT_COUNT_W-1:0]                                 out_count;
-  logic                                                              out_space;
-  out_symbol_t                                                       out_entry;
-  out_symbol_t                                                       out_head;
+  position_t                                                             position_s0;
+  logic                                                                  final_s0;
+  logic                                                                  issue_s0;
+  logic                                                                  start_s0;
+  logic                                                                  valid_s1_q;
+  position_t                                                             position_s1_q;
+  logic                                                                  valid_s2_q;
+  position_t                                                             position_s2_q;
+  logic          [ SOFT_TDATA_W-1:0]                                     llr_s2_q;
+  logic                                                                  error_s2_q;
+  logic                                                                  valid_held_q;
+  position_t                                                             position_held_q;
+  logic          [ SOFT_TDATA_W-1:0]                                     llr_held_q;
+  logic                                                                  error_held_q;
+  logic                                                                  retry_s2;
+  logic                                                                  push_s2;
+  logic          [ SOFT_TDATA_W-1:0]                                     llr_s1;
+  logic                                                                  error_s1;
+  logic          [  OUT_COUNT_W-1:0]                                     out_count;
+  logic                                                                  out_space;
+  out_symbol_t                                                           out_entry;
+  out_symbol_t                                                           out_head;
 
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                              close_in_ready;
-  logic                                                              out_in_ready;
+  logic                                                                  close_in_ready;
+  logic                                                                  out_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // RAM ports
-  logic          [              1:0][SUBBANKS-1:0]                   ram_read_enable;
-  logic          [              1:0][SUBBANKS-1:0]                   ram_write_enable;
-  logic          [              1:0][SUBBANKS-1:0][  SUB_ADDR_W-1:0] ram_address;
-  logic          [              1:0][SUBBANKS-1:0][SOFT_TDATA_W-1:0] ram_read_data;
-  logic          [              1:0][SUBBANKS-1:0]                   ram_parity_error;
-  logic                                                              read_request;
-  logic                                                              read_bank;
-  logic          [   BEAT_IDX_W-1:0]                                 read_address;
+  logic          [              1:0][    SUBBANKS-1:0]                   ram_read_enable;
+  logic          [              1:0][    SUBBANKS-1:0]                   ram_write_enable;
+  logic          [              1:0][    SUBBANKS-1:0][  SUB_ADDR_W-1:0] ram_address;
+  logic          [              1:0][    SUBBANKS-1:0][SOFT_TDATA_W-1:0] ram_read_data;
+  logic          [              1:0][    SUBBANKS-1:0]                   ram_parity_error;
+  logic                                                                  read_request;
+  logic                                                                  read_bank;
+  logic          [   BEAT_IDX_W-1:0]                                     read_address;
 
   // Closed frame queue
   assign close_entry.desc   = ingest_buffer_close_desc;
   assign close_entry.bank   = ingest_buffer_close_bank;
-  assign close_entry.slot   = ingest_buffer_close_slot;
+  assign close_entry.small_frame   = ingest_buffer_close_small;
   assign close_entry.subbank = ingest_buffer_close_subbank;
   assign close_entry.row    = ingest_buffer_close_row;
   assign close_entry.column = ingest_buffer_close_column;
@@ -219,28 +219,28 @@ module cbt_deinterleave
 
   always_ff @(posedge clk) begin
     if (close_pop) begin
-      pending_q.bank          <= close_head.bank;
-      pending_q.slot          <= close_head.slot;
-      pending_q.base          <= close_head.slot ? {close_head.subbank, (SUBBANK_LSB)'(0)} : '0;
-      pending_q.top           <= head_top;
-      pending_q.depth         <= close_head.desc.prof.user.depth;
-      pending_q.last_cw       <= CW_IDX_W'(close_head.desc.prof.user.depth - 1'b1);
-      pending_q.last_symbol   <= close_head.desc.prof.user.n - 1'b1;
-      pending_q.stored_row    <= close_head.row;
+      pending_q.bank <= close_head.bank;
+      pending_q.small_frame <= close_head.small_frame;
+      pending_q.base <= close_head.small_frame ? {close_head.subbank, (SUBBANK_LSB)'(0)} : '0;
+      pending_q.top <= head_top;
+      pending_q.depth <= close_head.desc.prof.user.depth;
+      pending_q.last_cw <= CW_IDX_W'(close_head.desc.prof.user.depth - 1'b1);
+      pending_q.last_symbol <= close_head.desc.prof.user.n - 1'b1;
+      pending_q.stored_row <= close_head.row;
       pending_q.stored_column <= close_head.column;
     end
   end
 
   // Bank and sub-bank ownership. A closed frame counts in its bank until its
-  // last position has left stage 2. A frame that is not a slot frame holds
+  // last position has left stage 2. A frame that is not a small frame holds
   // the sub-banks up to its last beat until the last codeword has passed
   // them, and only the count tells that its bank is free, because a short
   // frame frees all its sub-banks while its missing positions still stream
-  // as zeros. Slot frames may be written into those sub-banks meanwhile, so
-  // its last position frees only the sub-banks up to its top. A slot frame
+  // as zeros. Small frames may be written into those sub-banks meanwhile, so
+  // its last position frees only the sub-banks up to its top. A small frame
   // holds its one sub-bank until its last position leaves.
   assign close_top = SUBBANK_W'((ingest_buffer_close_desc.beats - 1'b1) >> SUBBANK_LSB);
-  assign head_top  = SUBBANK_W'((close_head.desc.beats - 1'b1) >> SUBBANK_LSB);
+  assign head_top = SUBBANK_W'((close_head.desc.beats - 1'b1) >> SUBBANK_LSB);
   assign address_sub_s2 = position_s2_q.address[SUBBANK_LSB+:SUBBANK_W];
 
   always_comb begin
@@ -260,12 +260,12 @@ module cbt_deinterleave
           busy_q[bank] <= close_into[bank] ? busy_q[bank] + 1'b1 : busy_q[bank] - 1'b1;
         end
         for (int unsigned sub = 0; sub < SUBBANKS; sub++) begin
-          if (close_into[bank] && !ingest_buffer_close_slot) begin
+          if (close_into[bank] && !ingest_buffer_close_small) begin
             free_q[bank][sub] <= (sub > 32'(close_top));
           end else if (close_into[bank] && (32'(ingest_buffer_close_subbank) == sub)) begin
             free_q[bank][sub] <= 1'b0;
           end else if (push_s2 && position_s2_q.last_cw && (position_s2_q.bank == bank[0])) begin
-            if (position_s2_q.slot) begin
+            if (position_s2_q.small_frame) begin
               if (position_s2_q.frame_last && (32'(address_sub_s2) == sub)) begin
                 free_q[bank][sub] <= 1'b1;
               end
@@ -295,7 +295,7 @@ module cbt_deinterleave
 
   always_comb begin
     position_s0.bank = plan_s0_q.bank;
-    position_s0.slot = plan_s0_q.slot;
+    position_s0.small_frame = plan_s0_q.small_frame;
     position_s0.top = plan_s0_q.top;
     position_s0.address = address_s0_q;
     position_s0.present    = (symbol_s0_q < plan_s0_q.stored_row)

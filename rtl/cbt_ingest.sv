@@ -6,8 +6,8 @@
 // looks at tuser and tlast of the beat on offer, and at the frame state alone
 // while tvalid is low. A flush holds the input and closes an open frame with
 // the beats it has, as a tlast would. A frame of at most one sub-bank's worth
-// of beats is a slot frame: it goes into the next sub-bank of its bank in
-// turn, so up to eight short frames can wait or stream out at once.
+// of beats is a small frame, which goes into the next sub-bank of its bank in
+// turn and so waits for one sub-bank to be read rather than a whole bank.
 module cbt_ingest
   import cbt_pkg::*;
 #(
@@ -39,7 +39,7 @@ module cbt_ingest
     input  logic                                         buffer_ingest_close_ready,
     output frame_desc_t                                  ingest_buffer_close_desc,
     output logic                                         ingest_buffer_close_bank,
-    output logic                                         ingest_buffer_close_slot,
+    output logic                                         ingest_buffer_close_small,
     output logic        [   SUBBANK_W-1:0]               ingest_buffer_close_subbank,
     output logic        [       POS_W-1:0]               ingest_buffer_close_row,
     output logic        [     DEPTH_W-1:0]               ingest_buffer_close_column,
@@ -69,7 +69,7 @@ module cbt_ingest
   logic                           close_due_q;
   logic                           bank_q;
   logic                           next_bank_q;
-  logic                           slot_q;
+  logic                           small_q;
   logic          [ SUBBANK_W-1:0] subbank_q;
   logic          [           1:0][SUBBANK_W-1:0] next_subbank_q;
   frame_desc_t                    desc_q;
@@ -90,10 +90,10 @@ module cbt_ingest
   logic                           write_free;
   logic                           close_free;
   logic                           open_free;
-  logic                           open_slot_free;
-  logic          [  PROFILES-1:0] table_slot;
-  logic                           open_slot;
-  logic          [BEAT_IDX_W-1:0] slot_base;
+  logic                           open_small_free;
+  logic          [  PROFILES-1:0] table_small;
+  logic                           open_small;
+  logic          [BEAT_IDX_W-1:0] small_base;
   logic          [BEAT_IDX_W-1:0] open_base;
   logic                           beat_ok;
   logic                           idle_ok;
@@ -137,11 +137,11 @@ module cbt_ingest
   always_comb begin
     for (int unsigned profile = 0; profile < PROFILES; profile++) begin
       table_valid[profile]   = (prof_state[profile] == PROF_VALID);
-      table_slot[profile]    = (32'(prof_table[profile].user.n) * 32'(prof_table[profile].user.depth))
-          <= SUB_DEPTH;
+      table_small[profile]   = (32'(prof_table[profile].user.n)
+          * 32'(prof_table[profile].user.depth)) <= SUB_DEPTH;
       table_sof_ok[profile]  = (prof_state[profile] != PROF_COMPILING)
           && ((prof_state[profile] != PROF_VALID)
-              || (table_slot[profile] ? open_slot_free : open_free));
+              || (table_small[profile] ? open_small_free : open_free));
       table_row_end[profile] = ((prof_table[profile].user.depth - 1'b1) == '0);
       table_erase_en[profile] = prof_table[profile].user.erase_en;
     end
@@ -151,16 +151,17 @@ module cbt_ingest
 
   // Room in the frame buffer
   assign frame_full         = (row_q == last_row_q) && (column_q == last_column_q);
-  assign write_free         = buffer_ingest_subbank_free[bank_q][slot_q ? subbank_q
+  assign write_free         = buffer_ingest_subbank_free[bank_q][small_q ? subbank_q
       : address_q[SUBBANK_LSB+:SUBBANK_W]];
-  assign close_free         = (slot_q || buffer_ingest_bank_free[bank_q]) && buffer_ingest_close_ready;
+  assign close_free         = (small_q || buffer_ingest_bank_free[bank_q])
+      && buffer_ingest_close_ready;
   assign open_free          = buffer_ingest_subbank_free[next_bank_q][0];
-  assign open_slot_free     = buffer_ingest_subbank_free[next_bank_q][next_subbank_q[next_bank_q]];
-  assign open_slot          = table_slot[beat_profile];
+  assign open_small_free    = buffer_ingest_subbank_free[next_bank_q][next_subbank_q[next_bank_q]];
+  assign open_small         = table_small[beat_profile];
 
-  // A slot frame's offsets stay below SUB_DEPTH, so its sub-bank goes on top
-  assign slot_base = slot_q ? {subbank_q, (SUBBANK_LSB)'(0)} : '0;
-  assign open_base = open_slot ? {next_subbank_q[next_bank_q], (SUBBANK_LSB)'(0)} : '0;
+  // A small frame's offsets stay below SUB_DEPTH, so its sub-bank goes on top
+  assign small_base         = small_q ? {subbank_q, (SUBBANK_LSB)'(0)} : '0;
+  assign open_base          = open_small ? {next_subbank_q[next_bank_q], (SUBBANK_LSB)'(0)} : '0;
 
   // Erased beat
   // An opening beat takes ERASE_EN from the profile it names, picked as a
@@ -253,7 +254,7 @@ module cbt_ingest
 
   // Position of the beat in its frame
   assign write_bank = do_open ? next_bank_q : bank_q;
-  assign write_address = do_open ? open_base : (address_q | slot_base);
+  assign write_address = do_open ? open_base : (address_q | small_base);
 
   // Row ends, for a beat that opens a frame and for one that continues it
   assign open_last_column = beat_snap.user.depth - 1'b1;
@@ -268,7 +269,7 @@ module cbt_ingest
       close_due_q <= 1'b0;
       bank_q      <= 1'b0;
       next_bank_q <= 1'b0;
-      slot_q      <= 1'b0;
+      small_q     <= 1'b0;
       subbank_q   <= '0;
       next_subbank_q <= '0;
     end else begin
@@ -286,9 +287,9 @@ module cbt_ingest
       if (do_open) begin
         bank_q      <= next_bank_q;
         next_bank_q <= !next_bank_q;
-        slot_q      <= open_slot;
+        small_q     <= open_small;
         subbank_q   <= next_subbank_q[next_bank_q];
-        if (open_slot) begin
+        if (open_small) begin
           next_subbank_q[next_bank_q] <= next_subbank_q[next_bank_q] + 1'b1;
         end
       end
@@ -364,7 +365,7 @@ module cbt_ingest
     ingest_buffer_close_valid = do_close_previous || do_close_current || do_close_due
         || do_close_flush;
     ingest_buffer_close_bank = bank_q;
-    ingest_buffer_close_slot = slot_q;
+    ingest_buffer_close_small   = small_q;
     ingest_buffer_close_subbank = subbank_q;
     ingest_buffer_close_desc = desc_q;
     ingest_buffer_close_desc.length_error = !close_normal;

@@ -111,7 +111,7 @@ module cbt_top
   logic buffer_ingest_close_ready;
   frame_desc_t ingest_buffer_close_desc;
   logic ingest_buffer_close_bank;
-  logic ingest_buffer_close_slot;
+  logic ingest_buffer_close_small;
   logic [$clog2(SUBBANKS)-1:0] ingest_buffer_close_subbank;
   logic [POS_W-1:0] ingest_buffer_close_row;
   logic [DEPTH_W-1:0] ingest_buffer_close_column;
@@ -452,7 +452,7 @@ module cbt_top
       .buffer_ingest_close_ready  (buffer_ingest_close_ready),
       .ingest_buffer_close_desc   (ingest_buffer_close_desc),
       .ingest_buffer_close_bank   (ingest_buffer_close_bank),
-      .ingest_buffer_close_slot   (ingest_buffer_close_slot),
+      .ingest_buffer_close_small  (ingest_buffer_close_small),
       .ingest_buffer_close_subbank (ingest_buffer_close_subbank),
       .ingest_buffer_close_row    (ingest_buffer_close_row),
       .ingest_buffer_close_column (ingest_buffer_close_column),
@@ -480,7 +480,7 @@ module cbt_top
       .buffer_ingest_close_ready  (buffer_ingest_close_ready),
       .ingest_buffer_close_desc   (ingest_buffer_close_desc),
       .ingest_buffer_close_bank   (ingest_buffer_close_bank),
-      .ingest_buffer_close_slot   (ingest_buffer_close_slot),
+      .ingest_buffer_close_small  (ingest_buffer_close_small),
       .ingest_buffer_close_subbank (ingest_buffer_close_subbank),
       .ingest_buffer_close_row    (ingest_buffer_close_row),
       .ingest_buffer_close_column (ingest_buffer_close_column),

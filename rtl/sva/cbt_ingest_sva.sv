@@ -41,7 +41,7 @@ module cbt_ingest_sva
     input logic        [   DEPTH_W-1:0]               close_depth,
     input logic        [     POS_W-1:0]               close_n,
     input logic                                       ingest_buffer_close_bank,
-    input logic                                       ingest_buffer_close_slot,
+    input logic                                       ingest_buffer_close_small,
     input logic        [           1:0]               buffer_ingest_bank_free,
     input logic        [           1:0][SUBBANKS-1:0] buffer_ingest_subbank_free,
     input logic                                       flush_close,
@@ -114,18 +114,18 @@ module cbt_ingest_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     ingest_buffer_write_valid |-> 32'(ingest_buffer_write_address) < FRAME_SYMS);
 
-  // A frame other than a slot frame closes into a bank that is fully read.
-  // Every frame has a length inside the frame, and a slot frame fits its
+  // A frame other than a small frame closes into a bank that is fully read.
+  // Every frame has a length inside the frame, and a small frame fits its
   // sub-bank.
   a_close_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     ingest_buffer_close_valid
-        |-> (ingest_buffer_close_slot || buffer_ingest_bank_free[ingest_buffer_close_bank])
+        |-> (ingest_buffer_close_small || buffer_ingest_bank_free[ingest_buffer_close_bank])
             && buffer_ingest_close_ready);
 
-  a_slot_fits :
+  a_small_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingest_buffer_close_valid && ingest_buffer_close_slot
+    ingest_buffer_close_valid && ingest_buffer_close_small
         |-> 32'(frame_beats) <= FRAME_SYMS / SUBBANKS);
 
   a_close_length :
@@ -203,7 +203,7 @@ bind cbt_ingest cbt_ingest_sva #(
     .close_depth                (ingest_buffer_close_desc.prof.user.depth),
     .close_n                    (ingest_buffer_close_desc.prof.user.n),
     .ingest_buffer_close_bank   (ingest_buffer_close_bank),
-    .ingest_buffer_close_slot   (ingest_buffer_close_slot),
+    .ingest_buffer_close_small   (ingest_buffer_close_small),
     .buffer_ingest_bank_free    (buffer_ingest_bank_free),
     .buffer_ingest_subbank_free (buffer_ingest_subbank_free),
     .flush_close                (do_close_flush),

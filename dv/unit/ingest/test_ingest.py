@@ -627,10 +627,10 @@ async def test_short_code_rate(dut, code):
 
 
 @cocotb.test()
-async def test_slot_frames_beside_truncated_frames(dut):
-    """Slot frames written into the sub-banks that a truncated large frame has
+async def test_small_frames_beside_truncated_frames(dut):
+    """Small frames written into the sub-banks that a truncated large frame has
     already given up while its missing positions still stream as zeros, and
-    into a bank that still holds earlier slot frames, with word entry slow, so
+    into a bank that still holds earlier small frames, with word entry slow, so
     that every sub-bank of both banks holds a closed frame at times."""
     env = Env(dut, 28)
     await env.start()
@@ -654,12 +654,12 @@ async def test_slot_frames_beside_truncated_frames(dut):
 
 
 @cocotb.test()
-async def test_slot_frame_behind_truncated_frame(dut):
+async def test_small_frame_behind_truncated_frame(dut):
     """A truncated RS(255,223) depth-8 frame of 100 beats holds sub-bank 0 of
-    its bank and gives the others up at its close. A slot frame then goes into
+    its bank and gives the others up at its close. A small frame then goes into
     sub-bank 1 of that bank, and a full frame follows it there while the
     truncated frame still streams zeros. The full frame's writes must wait for
-    the slot frame's read-out, though the truncated frame's last codeword
+    the small frame's read-out, though the truncated frame's last codeword
     passes sub-bank 1 before that."""
     env = Env(dut, 29)
     await env.start()
