@@ -768,7 +768,7 @@ Test                                Result  Notes
 ==================================  ======  ==================================================
 ``test_reset_from_unknown_state``   pass    control outputs 0 throughout reset and known from
                                             the first cycle after ``rst_n`` rises, ``ID`` read
-                                            with one wait state. In reset 60 bits of
+                                            with two wait states. In reset 60 bits of
                                             ``m_axi_awaddr``, all of ``m_axi_wdata`` and all of
                                             ``m_axis_enc_tdata`` were X
 ``test_rs40_32_depth2_decoded``     pass    both words corrected, records, slots, ``PROD_IDX``,
@@ -832,7 +832,7 @@ average between 1.2 and 20.6 over the run.
 ==================================  ======  ========  ============  ==================================
 Test                                Result  Wall      Load average  Notes
 ==================================  ======  ========  ============  ==================================
-``test_reset_from_unknown_state``   pass    46 s      1.7           ``ID`` read with one wait state,
+``test_reset_from_unknown_state``   pass    46 s      1.7           ``ID`` read with two wait states,
                                                                     control outputs known from the
                                                                     first cycle after ``rst_n``
                                                                     rises, 60 bits of
@@ -901,7 +901,7 @@ held up to 11.6 GiB.
 ==================================  ======  ========  ============  ==================================
 Test                                Result  Wall      Load average  Notes
 ==================================  ======  ========  ============  ==================================
-``test_reset_from_unknown_state``   pass    25 s      12.4          ``ID`` read with one wait state,
+``test_reset_from_unknown_state``   pass    25 s      12.4          ``ID`` read with two wait states,
                                                                     control outputs known from the
                                                                     first cycle after ``rst_n``
                                                                     rises, 60 bits of

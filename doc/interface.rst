@@ -26,8 +26,9 @@ Clock and reset
 There is one clock, ``clk`` (320 MHz target), and one active-low asynchronous
 reset, ``rst_n``. The reset is the reset of the whole clock domain, so the AXI
 interconnect and the APB requester attached to the block must be reset with
-it. Inside the block the release of ``rst_n`` is synchronized, and the
-internal reset ends on the second rising edge of ``clk`` after ``rst_n`` rises.
+it. Inside the block the release of ``rst_n`` is synchronized. The internal
+reset ends on the second rising edge of ``clk`` after ``rst_n`` rises, and the
+block's registers first change on the third.
 
 While ``rst_n`` is low or the internal reset is active:
 
@@ -37,12 +38,14 @@ While ``rst_n`` is low or the internal reset is active:
 * no transfer is accepted on any port.
 
 A reset clears every unit, the profile table, the ring pointers, the sequence
-counter and all statistics. Words in flight produce no completion. After the
-internal reset ends, an APB access is served normally. An access whose setup
-phase falls in the first cycle after ``rst_n`` rises is held with ``pready``
-low until the internal reset ends and then completes normally, so software
-needs no delay after reset. The two stream inputs stay not-ready until
-software sets ``CTRL.IN_EN`` or ``CTRL.ENC_EN``, both of which reset to 0.
+counter and all statistics. Words in flight produce no completion. An APB
+access whose setup phase falls in the first two cycles after ``rst_n`` rises
+is held with ``pready`` low and completes on the fourth rising edge, so
+software needs no delay after reset. An access set up in the first cycle
+therefore has two wait states and one set up in the second cycle has one.
+Later accesses are served normally. The two stream inputs stay not-ready
+until software sets ``CTRL.IN_EN`` or ``CTRL.ENC_EN``, both of which reset
+to 0.
 
 Ports
 -----
@@ -1220,8 +1223,9 @@ Every register is 32 bits. Reserved bits read 0 and ignore writes. An access
 to an address that is not in the map, a write with ``pstrb`` other than
 4'b1111, and the specific cases named below answer with ``pslverr`` and change
 nothing. Writes to read-only registers are ignored without an error. Every
-access completes in two cycles (no wait states) outside reset, and a read
-returns the register's value in the cycle of its access phase.
+access set up from the third cycle after ``rst_n`` rises completes in two
+cycles (no wait states), and a read returns the register's value in the
+cycle of its access phase.
 
 .. list-table::
    :header-rows: 1
