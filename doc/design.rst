@@ -803,11 +803,11 @@ into the data head or settling there, so a data word that is about to be
 ready is never passed. A data head that the consumer window holds does not
 block extrinsic. An extrinsic burst is issued only once the previous one has
 had its last beat read into the 4-beat W buffer (the stage register counts
-as part of that buffer). A data burst that is ready therefore waits for at
-most the rest of one extrinsic burst, the W buffer and one record, 13 beats,
-and back-to-back chunks still leave without a gap. Extrinsic bursts use at
-most six of the eight outstanding bursts, so a data burst and a record can
-always be issued.
+as part of that buffer). A data burst that is ready therefore waits only
+for the records and earlier data bursts that are ready with it, the rest of
+one extrinsic burst and the W buffer, and back-to-back chunks still leave
+without a gap. Extrinsic bursts use at most six of the eight outstanding
+bursts, so a data burst and a record can always be issued.
 
 Sizing. At RS(255,223) with extrinsic on every word, the correction stream
 produces 128 extrinsic beats, 14 data beats and a record every 255 cycles.

@@ -342,7 +342,9 @@ The extrinsic suites run with ``make test SUITE=top_ext`` and
        a record that won the issue first, 13 beats rather than the 12 the
        specification gave.
      - minor
-     - The specification gives 13 beats.
+     - The specification names what a ready data burst's W beats follow
+       (the records and data bursts ready with it, the rest of one
+       extrinsic burst and the W buffer) and gives no beat count.
      - ``rob_ext::test_ext_backpressure`` measures the extrinsic beats ahead of
        a data burst (at most 12, the record excluded).
    * - E-10

@@ -1054,9 +1054,9 @@ burst never waits on the W channel for a source.
 
 An extrinsic burst is issued only when no other extrinsic burst has beats
 that are not yet in the block's 4-beat W buffer. A data burst that is ready
-to issue therefore goes out at the next issue cycle, or after one record,
-and its W beats follow at most the rest of one extrinsic burst, the W
-buffer and that record, 13 beats at most.
+to issue therefore goes out behind the records and earlier data bursts that
+are ready with it, and its W beats follow theirs, the rest of one extrinsic
+burst and the W buffer.
 
 Every slot's writes land in order. The hard path's data and extrinsic for a
 word are produced while the word passes the correction stream, before the
