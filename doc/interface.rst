@@ -586,7 +586,9 @@ failure data. When the fallback queue takes the word, the engine sends
 nothing and completes nothing, and the word moves to the fallback with its
 retention slot and its retried flag. Otherwise the engine sends the hard
 decisions and the word completes as before. After a watchdog abort the
-scheduler makes the same request on the engine's behalf.
+engine sends nothing. The scheduler makes the same request on the engine's
+behalf, and when the queue is full the word completes FAILED with the
+timeout flag and its data slot keeps what the hard path wrote.
 
 The fallback takes words from its queue in the order they entered it and
 completes each word once, in sequence order through the reorder buffer like
