@@ -1023,15 +1023,16 @@ Writers and validity
 Every word of an extrinsic-enabled profile passes the correction stream and
 gets its slot written there by the hard path, n symbols computed with C =
 {d}, where d is the word the correction stream sends: the corrected word
-when the locator was accepted, otherwise the hard decisions (zero symbols
-where an incomplete codeword has no data). The hard path thus writes the
-extrinsic of exactly the words whose data it writes. Like the data, this
-write is speculative. A word that a soft engine releases OK gets its slot
-written again by the engine, with the soft path's candidate set, and the
-engine's write is always issued after every chunk of the hard path's write
-for that slot. An engine starts an extrinsic write only for a word that it
-releases OK. A parity error in that release still completes the word FAILED
-after the whole write (see Memory parity errors).
+when the locator was accepted and its root count equals L, otherwise the
+hard decisions (zero symbols where an incomplete codeword has no data), as
+for the data slot. The hard path thus writes the extrinsic of exactly the
+words whose data it writes. Like the data, this write is speculative. A
+word that a soft engine releases OK gets its slot written again by the
+engine, with the soft path's candidate set, and the engine's write is always
+issued after every chunk of the hard path's write for that slot. An engine
+starts an extrinsic write only for a word that it releases OK. A parity
+error in that release still completes the word FAILED after the whole write
+(see Memory parity errors).
 
 On the hard path C holds d alone, so every value is s BETA and depends on
 the corrected symbol only. The correction stream reads no LLR sums for it,
