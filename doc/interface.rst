@@ -1264,7 +1264,7 @@ cycle of its access phase.
      - WATCHDOG
      - RW
      - 0x4000
-     - [23:0] cycles allowed per soft pass
+     - [23:0] cycles allowed per soft pass (0 aborts every pass)
    * - 0x014
      - COMB_TIMEOUT
      - RW
@@ -1353,7 +1353,7 @@ cycle of its access phase.
      - STAT_CLEAR
      - WO
      - 
-     - write 1 to bit 0 clears every statistics counter
+     - write 1 to bit 0 clears every statistics counter, reads 0
    * - 0x080 to 0x0F0
      - statistics
      - RO
