@@ -1627,7 +1627,8 @@ Requests that meet
    * - recommit with other values between two copies of one tag
      - the later copy has another snapshot and is dropped as a mismatch,
        and the slot goes on with copy 0's snapshot. A change of EXT_EN,
-       BETA, ERASE_EN or ERASE_MAX alone counts as another snapshot too
+       BETA, ERASE_EN, ERASE_MAX or TP_ETA alone counts as another snapshot
+       too
    * - commit while a compile runs
      - ``pslverr``, nothing changes
    * - APB access during a compile
@@ -1650,7 +1651,11 @@ Requests that meet
    * - ``IRQ_STATUS`` clear in the same cycle as a new event of that bit
      - the bit stays set
    * - ``STAT_CLEAR`` in the same cycle as an event
-     - the counter reads 0 afterwards
+     - the counter reads 0 afterwards. An event from a transfer at the
+       ports is counted on the edge after that transfer (the second edge
+       after a record's response, and the edge after the close of a frame
+       whose close waits), and a clear whose access phase ends on that edge
+       clears it
    * - two data writes for one slot
      - the later write is always the later burst on the bus, so memory holds
        the later data once both are answered
@@ -1661,3 +1666,10 @@ Requests that meet
      - as for ``SLOT_BASE``
    * - a data burst and an extrinsic burst both ready to issue
      - the data burst is issued first (see Extrinsic output)
+   * - ``SCREEN_THR`` or ``WATCHDOG`` written while words are in decoding
+     - any of those words may see the new value, and every word that
+       enters decoding after the write sees it
+   * - ``IRQ_COAL_COUNT`` or ``IRQ_COAL_TIME`` written on the edge of a
+       record's response or the edge after it
+     - that record may be judged against the old or the new value, and
+       both are correct
