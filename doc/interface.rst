@@ -935,9 +935,13 @@ software has not consumed. A codeword also gets its sequence number s, and
 enters decoding, only when s - ``CONS_IDX`` < N, so every write the block
 queues is inside the window. A write outside it would hold up the later
 writes of its class, an escalated word's second write among them, while that
-word's record held ``CONS_IDX`` back. A slow consumer backs up the block, which then stops the input,
-and nothing is dropped. ``PROD_IDX`` is the free-running count of records
-answered OKAY, and it advances after each record's response.
+word's record held ``CONS_IDX`` back. While ``CONS_IDX`` is held, words keep
+entering up to s = ``CONS_IDX`` + N - 1, so software that waits for records
+gets N of them. A slow consumer backs up the block, which then stops the
+input, and nothing is dropped. ``PROD_IDX`` is the free-running count of
+records answered OKAY. It advances on the edge of each record's response, so
+a read whose access phase ends on the next edge counts it, ahead of the
+RECORD interrupt.
 
 Bus errors. A data or extrinsic write answered with any response other than
 OKAY makes its word FAILED with the bus-error flag, even if it was about to
@@ -949,7 +953,9 @@ set. Only a flush restarts a halted output, and the flush issues that record
 again first. Records that were already issued when the error response
 arrived may still be written to memory, but they do not advance
 ``PROD_IDX``, are not counted and raise no interrupt, and the restart issues
-them again.
+them again. A record answered other than OKAY while the output is halted
+changes nothing. ``DMA_ERR_SEQ`` keeps the sequence number of the record
+that halted the output, and no interrupt is raised.
 
 Extrinsic output
 ----------------
