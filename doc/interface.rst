@@ -1115,14 +1115,16 @@ partly received frame is closed there as if its last beat had carried
 
 Until step 2 starts, a slot can still be evicted or time out as usual and is
 then counted as usual. Every codeword released during the flush, and every
-codeword that gets its sequence number during the flush, completes ABORTED. The escalation queue and both soft engines abort. Every
-word that had a sequence number when the flush started and is not yet final
-completes ABORTED, and a word that is final keeps its outcome. A word is
-final when the correction stream has decided it (OK, FAILED, or FAILED with
-path bypass) or an engine has reported it. Whether a word in decoding at the
-flush is final at that cycle depends on timing, so such a word completes
-either with its normal outcome or ABORTED, and both are correct. A word that
-would escalate is never final before its engine reports.
+codeword that gets its sequence number during the flush, completes ABORTED.
+The escalation queue, both soft engines and the test-pattern fallback abort.
+Every word that had a sequence number when the flush started and is not yet
+final completes ABORTED, and a word that is final keeps its outcome. A word
+is final when the correction stream has decided it (OK, FAILED, or FAILED
+with path bypass), or an engine or the test-pattern decoder has reported it.
+Whether a word in decoding at the flush is final at that cycle depends on
+timing, so such a word completes either with its normal outcome or ABORTED,
+and both are correct. A word that would escalate is never final before its
+engine or the test-pattern decoder reports.
 
 An ABORTED record has PATH none, FLAGS 0, CORRECTED 0, LIST 0 and PASSES 0,
 with its own SEQ, TAG, CW, PROFILE, COPIES and K. Its data slot may or may not
@@ -1142,7 +1144,8 @@ cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect, except
 when a record write has failed again during the flush: the output has then
 halted again, and the flush waits until a write of 1 to ``CTRL.FLUSH``
 restarts the output, which issues that record again first. The flush does
-not end until every record is answered OKAY.
+not end until every record is answered OKAY. The flush completes its words
+through the ring, so software keeps consuming records until it ends.
 
 A word that is ABORTED by the flush and also poisoned in the output data
 queue completes ABORTED. An ABORTED word whose data write fails completes
