@@ -294,8 +294,9 @@ sum that the port can produce. A sum of four copies of -32 is exactly -128.
 Decoding and outcome of a word
 ------------------------------
 
-The codewords of released frames enter decoding one after another, in
-release order, as the decoder takes them. Each codeword gets the next 32-bit
+The codewords of released frames enter decoding one after another as the
+decoder takes them, the frames in release order and the codewords of a
+frame in codeword index order. Each codeword gets the next 32-bit
 sequence number when it enters decoding, starting at 0 after reset, and
 produces exactly one completion record, in sequence order. While the output
 is stalled or halted, a released frame can wait in the frame buffer, and its
