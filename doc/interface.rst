@@ -749,11 +749,13 @@ pattern. Each word ahead adds at most I = max(2n + 40, 2^eta T) cycles,
 because the fallback loads the next word and streams out the last one while
 it decodes the patterns of the current one. A word taken with w words ahead
 of it in the fallback therefore reaches its choice within B + w I cycles.
-For example, RS(40,32) with eta 2 gives T = 23 and B = 228. At RS(255,223)
-with eta 4 it is at most 1,200 cycles, and the fallback takes a new word at
-least every 680 cycles. The formulas give B = 1,002 and I = 576 there. A
-restart after a parity error at most doubles the time to selection. The
-release stream can wait on the output and is outside that bound.
+B and I run from the take to the choice of winner, neither of which is
+visible at a port. For example, RS(40,32) with eta 2 gives T = 23 and B =
+228. At RS(255,223) with eta 4 it is at most 1,200 cycles, and the fallback
+takes a new word at least every 680 cycles. The formulas give B = 1,002 and
+I = 576 there. A restart after a parity error at most doubles the time to
+selection. The release stream can wait on the output and is outside that
+bound.
 
 Statistics count the words that enter the fallback queue (``TP_TAKEN``), the
 fallback's results released OK (``TP_OK``), refused by the screen
