@@ -833,7 +833,10 @@ Record fields
      - distinct codewords that the test-pattern decoder found, 0 to 16
 
 Every other bit is 0. The record is written as one 16-byte beat, with byte 0
-of the record (SEQ[7:0]) on ``wdata[7:0]``.
+of the record (SEQ[7:0]) on ``wdata[7:0]``. The screened flag is set on
+every OK or FAILED record of a word on which the hard path's screen fired,
+whatever its route, and on a fallback record whose winner the fallback's
+screen refused.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -849,11 +852,11 @@ of the record (SEQ[7:0]) on ``wdata[7:0]``.
    * - hard failure, maximum list size 0 or no engine
      - FAILED
      - hard
-     - screened if the screen fired
+     -
    * - soft result released
      - OK
      - soft
-     - screened if the screen fired
+     -
    * - soft passes found no candidate
      - FAILED
      - soft
