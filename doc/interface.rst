@@ -1523,7 +1523,9 @@ record's response: a record that completes the count makes ``IRQ_STATUS.RECORD``
 read 1 and ``irq`` rise (when enabled) 4 cycles after that edge, and the time
 rule does so ``IRQ_COAL_TIME`` + 4 cycles after the edge of the oldest
 record counted. A write to either register is used from the cycle after its
-APB access edge, and the rules are checked every cycle, so a lowered value
+APB access edge, except that a record answered on that edge or the edge
+after it may be judged against either value (see Requests that meet). The
+rules are checked every cycle, so a lowered value
 that the pending count or age already meets sets ``IRQ_STATUS.RECORD`` and
 raises ``irq`` 2 cycles after that edge. A record answered ``IRQ_COAL_TIME``
 cycles after the oldest is counted in that event, and one answered a cycle
