@@ -21,6 +21,12 @@ ENDS_ROW = re.compile(
 )
 
 
+# Setup and hold at the slow (WC) and the fast (BC) corner
+CHECKS = [(check, corner) for corner in ("WC", "BC") for check in ("setup", "hold")]
+GROUPS = ("clk", "asynchronous")
+ASYNCHRONOUS_CHECK = {"setup": "recovery", "hold": "removal"}
+
+
 class ReportError(Exception):
     pass
 
@@ -35,6 +41,7 @@ def worst_paths(path, corner):
     """Worst slack of each path group in a full report at one corner."""
     slacks = {}
     group = None
+    corner_named = False
     for number, line in enumerate(read(path), 1):
         stripped = line.strip()
         header = PATH_HEADER.match(line)
@@ -45,11 +52,17 @@ def worst_paths(path, corner):
             elif header.group(1) in ("Corner", "Scene"):
                 if line.split(":", 1)[1].strip() != corner:
                     raise ReportError(f"{path}:{number}: not at corner {corner}")
+                corner_named = True
         elif slack:
             if group is None:
                 raise ReportError(f"{path}:{number}: slack without a path group")
+            if not corner_named:
+                raise ReportError(f"{path}:{number}: slack of a path that names no corner")
+            if group in slacks:
+                raise ReportError(f"{path}:{number}: second path in group {group}")
             slacks[group] = float(slack.group(1))
             group = None
+            corner_named = False
         elif (
             not stripped
             or set(stripped) == {"-"}
@@ -219,10 +232,12 @@ def main():
         if not spef.is_file() or spef.stat().st_size == 0:
             raise ReportError(f"{spef}: missing or empty, so the timing saw no extracted wires")
         violations = route_violations(reports / "5_route_drc.rpt", logs / "5_2_route.log")
-        setup = worst_paths(reports / "5_route_setup_wc.rpt", "WC")
-        hold = worst_paths(reports / "5_route_hold_bc.rpt", "BC")
-        setup_count, setup_tns = negative_ends(reports / "5_route_setup_wc_ends.rpt")
-        hold_count, hold_tns = negative_ends(reports / "5_route_hold_bc_ends.rpt")
+        timing = {}
+        for check, corner in CHECKS:
+            prefix = f"5_route_{check}_{corner.lower()}"
+            worst = worst_paths(reports / f"{prefix}.rpt", corner)
+            count, tns = negative_ends(reports / f"{prefix}_ends.rpt")
+            timing[check, corner] = (worst, count, tns)
         antenna_violations = antennas(reports / "drt_antennas.log", logs / "5_2_route.log")
         rules = antenna_rules(unit_dir / "flow" / "objects" / "asap7" / unit / "base" / "klayout_tech.lef")
         empty_cells = gds_merge(logs / "6_1_merge.log", results / "6_final.gds")
@@ -236,26 +251,24 @@ def main():
         print(f"check_reports: {error}", file=sys.stderr)
         return 1
 
-    # The data paths must be timed at both corners, and so must recovery and
-    # removal, or a cut in the constraints has crept back.
+    # Recovery and removal must be timed at both corners as well as the data
+    # paths, or a cut in the constraints has crept back.
     failures = []
-    for name, groups in (("setup at WC", setup), ("hold at BC", hold)):
-        for group in ("clk", "asynchronous"):
-            if group not in groups:
-                failures.append(f"{name}: no path in group {group}")
+    for (check, corner), (worst, count, tns) in timing.items():
+        for group in GROUPS:
+            if group not in worst:
+                failures.append(f"{check} at {corner}: no path in group {group}")
 
-    setup_wns = min(setup.values())
-    hold_wns = min(hold.values())
     if nets["nets_open"]:
         failures.append(f"{nets['nets_open']:.0f} nets not routed")
     if violations:
         failures.append(f"{violations} router DRC violations")
     if antenna_violations:
         failures.append(f"{antenna_violations} antenna violations")
-    if setup_wns < 0 or setup_count:
-        failures.append(f"setup at WC: WNS {setup_wns:.1f} ps over {setup_count} endpoints")
-    if hold_wns < 0 or hold_count:
-        failures.append(f"hold at BC: WNS {hold_wns:.1f} ps over {hold_count} endpoints")
+    for (check, corner), (worst, count, tns) in timing.items():
+        wns = min(worst.values())
+        if wns < 0 or count:
+            failures.append(f"{check} at {corner}: WNS {wns:.1f} ps over {count} endpoints")
 
     lines = [
         f"unit {unit}",
@@ -263,12 +276,19 @@ def main():
         f"synth_area_um2 {synth['area_um2']:.1f}",
         f"cells {nets['cells']:.0f}",
         f"area_um2 {nets['area_um2']:.1f}",
-        f"setup_wns_wc_ps {setup_wns:.1f}",
-        f"setup_tns_wc_ps {setup_tns:.1f}",
-        f"recovery_wns_wc_ps {setup['asynchronous']:.1f}" if "asynchronous" in setup else "recovery_wns_wc_ps none",
-        f"hold_wns_bc_ps {hold_wns:.1f}",
-        f"hold_tns_bc_ps {hold_tns:.1f}",
-        f"removal_wns_bc_ps {hold['asynchronous']:.1f}" if "asynchronous" in hold else "removal_wns_bc_ps none",
+    ]
+    for (check, corner), (worst, count, tns) in timing.items():
+        suffix = f"{corner.lower()}_ps"
+        asynchronous = ASYNCHRONOUS_CHECK[check]
+        lines += [
+            f"{check}_wns_{suffix} {min(worst.values()):.1f}",
+            f"{check}_tns_{suffix} {tns:.1f}",
+            f"{check}_failing_ends_{corner.lower()} {count}",
+            f"{asynchronous}_wns_{suffix} {worst['asynchronous']:.1f}"
+            if "asynchronous" in worst
+            else f"{asynchronous}_wns_{suffix} none",
+        ]
+    lines += [
         f"drc_violations {violations}",
         f"antenna_violations {antenna_violations}",
         f"antenna_rules {'yes' if rules else 'none'}",

@@ -25,7 +25,9 @@ export MACRO_PLACE_HALO = 2 2
 # a track pitch so that its pin column sits between those tracks.
 export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)/macro_pin_tracks.tcl
 
-# Setup at the slow corner, hold at the fast one
+# Corners
+# Setup and hold are repaired and reported at both. CORNER picks the slow one
+# for the platform's settings of a single corner.
 export CORNER  = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -52,8 +54,8 @@ export PIN_DIE_V_LAYERS = $(IO_PLACER_V)
 export PLACE_PINS_ARGS = -min_distance $(PIN_MIN_TRACKS) -min_distance_in_tracks
 export PRE_FLOORPLAN_TCL = $(PNR_CONFIG_DIR)/pin_die.tcl
 
-# Hold is repaired to 20 ps before the route, to leave room for the routed
-# wires, which change hold at the fast corner by a few picoseconds
+# Hold is repaired to 20 ps at both corners before the route, to leave room
+# for the routed wires, which can take a few picoseconds off it
 export HOLD_SLACK_MARGIN = 20
 export NUM_CORES ?= 4
 

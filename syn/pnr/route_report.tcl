@@ -40,23 +40,27 @@ close $channel
 
 # Timing on extracted wires
 # The timer sees the extracted wires only once they are read back from SPEF,
-# as in the flow's final report. Setup is judged at the slow corner and hold
-# at the fast one. Each report lists every endpoint below zero, so the sum
-# gives the TNS.
+# as in the flow's final report. Setup and hold are both reported at every
+# corner, because a macro has the same timing at both while the clock tree
+# does not. The lists of endpoints below zero give the TNS.
 extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/5_route.spef
 read_spef $::env(RESULTS_DIR)/5_route.spef
-report_checks -corner WC -path_delay max -group_path_count 1 \
-  -fields {slew cap fanout} > $::env(REPORTS_DIR)/5_route_setup_wc.rpt
-report_checks -corner BC -path_delay min -group_path_count 1 \
-  -fields {slew cap fanout} > $::env(REPORTS_DIR)/5_route_hold_bc.rpt
-report_checks -corner WC -path_delay max -format end -slack_max 0 \
-  -group_path_count 1000000 > $::env(REPORTS_DIR)/5_route_setup_wc_ends.rpt
-report_checks -corner BC -path_delay min -format end -slack_max 0 \
-  -group_path_count 1000000 > $::env(REPORTS_DIR)/5_route_hold_bc_ends.rpt
+
+foreach corner $::env(CORNERS) {
+  set name [string tolower $corner]
+  foreach {check delay} {setup max hold min} {
+    set prefix $::env(REPORTS_DIR)/5_route_${check}_$name
+    report_checks -corner $corner -path_delay $delay -group_path_count 1 \
+      -fields {slew cap fanout} > $prefix.rpt
+    report_checks -corner $corner -path_delay $delay -format end -slack_max 0 \
+      -group_path_count 1000000 > ${prefix}_ends.rpt
+  }
+}
 
 # Clock tree latency
 # The port delays count from one flop of the tree, so the spread of the
 # latency over the register clock pins shows how far that choice can be off.
-report_clock_latency -corner BC > $::env(REPORTS_DIR)/5_route_latency_bc.rpt
-report_clock_latency -corner WC > $::env(REPORTS_DIR)/5_route_latency_wc.rpt
+foreach corner $::env(CORNERS) {
+  report_clock_latency -corner $corner > $::env(REPORTS_DIR)/5_route_latency_[string tolower $corner].rpt
+}
