@@ -269,6 +269,8 @@ def main():
         wns = min(worst.values())
         if wns < 0 or count:
             failures.append(f"{check} at {corner}: WNS {wns:.1f} ps over {count} endpoints")
+        if (wns < 0) != (count > 0):
+            failures.append(f"{check} at {corner}: the worst path and the list of endpoints disagree")
 
     lines = [
         f"unit {unit}",
