@@ -994,25 +994,27 @@ figures below. ``tools/README.rst`` says which tool runs each step.
 Setting                     Value
 ==========================  ==========================================
 Clock                       320 MHz (3,125 ps) on ``clk``
-Setup                       slow corner (``WC``), RVT cells and macros
-Hold                        fast corner (``BC``), RVT cells and macros
+Corners                     slow (``WC``) and fast (``BC``), RVT cells
+                            and macros, setup and hold at both
 Floorplan                   ``CORE_UTILIZATION`` 45%, aspect ratio 1
 Pins                        M4 and M5, two tracks apart, die enlarged
                             where the ports need it (see below)
 Macro halo                  2 um on each side (``MACRO_PLACE_HALO``)
 Macro pins                  pin column halfway between the tracks of
                             the layer above (``POST_MACRO_PLACE_TCL``)
-Hold repair margin          20 ps (``HOLD_SLACK_MARGIN``)
+Hold repair margin          20 ps at both corners (``HOLD_SLACK_MARGIN``)
 Last stage                  ``finish`` (fill, final report, GDS merge)
 Threads                     ``PNR_CORES``, 4 unless given
 ==========================  ==========================================
 
 The macro Liberty and LEF files of the unit are added to both corners
 (``ADDITIONAL_LIBS``, ``ADDITIONAL_LEFS``). They are the PDK's single
-characterization, so a macro has the same timing at both corners. The
-macros have no GDS, which ``GDS_ALLOW_EMPTY = fake.*`` allows, so their
-cells stay empty in the merged GDS. The report check makes sure that no
-other cell is left empty.
+characterization, so a macro has the same timing at both corners while the
+clock tree is about twice as slow at ``WC``. The skew between a macro and
+the registers it feeds therefore grows at the slow corner, and hold there is
+judged as well as at the fast one. The macros have no GDS, which
+``GDS_ALLOW_EMPTY = fake.*`` allows, so their cells stay empty in the merged
+GDS. The report check makes sure that no other cell is left empty.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
@@ -1031,12 +1033,11 @@ the ideal edge at the ``clk`` port. The constraints take the first flop by
 instance name (a flop, never a macro), so one file serves every unit
 without a list of names.
 Before the clock tree is built that pin sees the ideal edge. Afterwards it
-sees the propagated latency of each corner, so input and output hold at the
-fast corner and setup at the slow corner each count the latency of their
-own corner. In ``cbt_correct``, for example, the reference flop
-(``all_high_q``) sees the clock at 183.1 ps at the fast corner, so an input
-arrives no earlier than 223.1 ps, while the hard word buffer macros that it
-writes see the clock at 88.0 ps.
+sees the propagated latency of each corner, so setup and hold at each corner
+count the latency of that corner. In ``cbt_correct``, for example, the
+reference flop (``all_high_q``) sees the clock at 183.1 ps at the fast
+corner, so an input arrives no earlier than 223.1 ps, while the hard word
+buffer macros that it writes see the clock at 88.0 ps.
 
 ======================  ========================  ========================
 Port model              Inputs                    Outputs
@@ -1094,25 +1095,42 @@ Pass criteria
 ~~~~~~~~~~~~~
 
 After the detailed route a hook (``syn/pnr/route_report.tcl``) extracts the
-wires with the platform's RC rules, reports the worst setup path of each
-group at the slow corner and the worst hold path at the fast corner, lists
-every endpoint with negative slack at each, reports the clock latency over
-the register clock pins at both corners, and counts the routed and open
-nets. The flow then checks antennas, fills the rows, writes the final
+wires with the platform's RC rules and, at each corner of ``CORNERS``,
+reports the worst setup path and the worst hold path of each group (``clk``,
+and ``asynchronous`` for recovery and removal), lists every endpoint with
+negative setup slack and every one with negative hold slack, and reports the
+clock latency over the register clock pins. It also counts the routed and
+open nets. The flow then checks antennas, fills the rows, writes the final
 netlist and merges the GDS. ``syn/pnr/check_reports.py`` reads these
 reports and logs and fails the unit on any of these:
 
 * a signal net with two or more pins and no wire,
 * a violation in the router's final DRC report, or a count that differs
   from the router's last iteration,
-* a negative setup or recovery slack at the slow corner,
-* a negative hold or removal slack at the fast corner,
+* a negative setup, recovery, hold or removal slack at either corner, or a
+  worst path and a list of endpoints that disagree about it,
 * a line in the antenna report (``drt_antennas.log``), which lists only
   violations, or a net or pin violation counted in the router's log,
 * a GDS merge that left a cell other than an SRAM macro empty, found an
   orphan cell or wrote no GDS,
-* a missing report, a missing path group (``clk`` or ``asynchronous``), a
-  missing count, or a line that it cannot parse.
+* a missing report (setup or hold at ``WC`` or ``BC``), a missing path
+  group (``clk`` or ``asynchronous``), a path that names no corner or
+  another one, a missing count, or a line that it cannot parse.
+
+For each of the four reports ``pnr_summary.txt`` gives the worst slack, the
+TNS, the number of failing endpoints and the worst recovery or removal
+slack (``setup_wns_wc_ps``, ``hold_wns_wc_ps``, ``setup_wns_bc_ps``,
+``hold_wns_bc_ps`` and so on).
+
+The flow repairs timing in three places: setup alone after the floorplan,
+then setup and hold after the clock tree and again after the global route,
+each time with ``repair_timing`` and a hold margin of 20 ps. The repair
+works on the worst slack over both corners. We checked this on the global
+route of ``cbt_correct`` with a hold margin of 60 ps and a setup margin of
+800 ps, once with the libraries as configured and once with the slow and
+fast libraries swapped between ``WC`` and ``BC``. Both runs found the same
+4,363 hold and 38 setup endpoints below the margins and left none at either
+corner. No repair runs after the detailed route.
 
 ``make equivalence UNIT=name`` then proves ``6_final.v``, the netlist that the
 final stage writes beside the GDS, equal to the RTL with the macros compared
@@ -2085,6 +2103,67 @@ group by. The fast-corner library gives these cells an unconditional arc
 from each input beside the conditional arcs that both libraries have, so
 every path through them is still timed at both corners.
 
+Layout at both corners
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tables in the sections above come from runs whose check read setup at
+the slow corner and hold at the fast corner only, as their column heads
+say, so hold at ``WC`` and setup at ``BC`` were neither reported nor judged
+in them. We laid out ``cbt_syndrome`` and ``cbt_correct`` again with the
+check of both corners, by ``make pnr UNIT=name SYNTH_THREADS=2
+PNR_CORES=2``, the two runs at once, on the release 1.3 RTL. Each gave the
+same figures as its run under Layout after the test-pattern fallback. The
+memory is the largest resident size of any process of the run, and the
+time is that of the flow from floorplan to the GDS merge. The whole
+``make pnr``, with synthesis and the equivalence proof, took 62 s and 96 s.
+
+====================  ===============  ==============  ===================  ===========  =========  ======  ======
+Unit                  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time    Memory
+====================  ===============  ==============  ===================  ===========  =========  ======  ======
+``cbt_syndrome``      13,863           16,619          1,992.1              16,421       0          56 s    444 MiB
+``cbt_correct``       21,458           25,933          4,781.3              25,349       0          77 s    656 MiB
+====================  ===============  ==============  ===================  ===========  =========  ======  ======
+
+====================  ===========  ===========  ===========  ===========  ===  ===========  =======
+Unit                  Setup, WC    Hold, WC     Setup, BC    Hold, BC     DRC  Equivalence  Verdict
+====================  ===========  ===========  ===========  ===========  ===  ===========  =======
+``cbt_syndrome``      +1,086.4 ps  +25.0 ps     +1,141.7 ps  +21.3 ps     0    proven       pass
+``cbt_correct``       +698.7 ps    +33.1 ps     +1,066.9 ps  +19.4 ps     0    proven       pass
+====================  ===========  ===========  ===========  ===========  ===  ===========  =======
+
+====================  ============  ===========  ============  ===========
+Unit                  Recovery, WC  Removal, WC  Recovery, BC  Removal, BC
+====================  ============  ===========  ============  ===========
+``cbt_syndrome``      +2,093.8 ps   +25.0 ps     +2,112.7 ps   +21.3 ps
+``cbt_correct``       +1,882.5 ps   +35.2 ps     +2,013.8 ps   +27.1 ps
+====================  ============  ===========  ============  ===========
+
+Each slack is the worst of its check over both path groups, and the TNS
+is 0.0 ps in all four. Both units pass at both corners with the settings
+as they were, so no setting changed. In both units setup is worse at
+``WC`` and hold at ``BC``, but for hold the gap is only 4 to 14 ps. The worst hold path at
+``WC`` in ``cbt_syndrome`` is a removal check on ``rst_n``, and in
+``cbt_correct`` it runs from the input ``chien_correct_ctx`` to the word
+FIFO.
+
+The macros of ``cbt_correct`` show why both corners need judging. We timed
+the routed design with its SPEF by hand in a script of our own, outside
+``make pnr``, on the paths into and out of the hard word buffer macros:
+
+=================================================  ==========  ==========
+Worst hold path                                    WC          BC
+=================================================  ==========  ==========
+``entry_hbuf_wr_data`` to the macros' ``wd_in``    +250.4 ps   +115.9 ps
+macro read data to ``u_item_fifo.entry_q``         +37.5 ps    +110.8 ps
+=================================================  ==========  ==========
+
+The macros' clock arrives at 123.6 ps at ``WC`` and 63.0 ps at ``BC``, and
+their clock to output and hold time are the same at both. The register
+that captures the read data sees its clock about twice as late at ``WC``,
+so the read data holds by 73 ps less there. The write data gains instead,
+because its port delay counts from the reference flop, whose clock arrives
+at 329.5 ps at ``WC`` and 172.1 ps at ``BC``.
+
 Not run
 -------
 
@@ -2114,6 +2193,9 @@ Not run
 * Hold repair after the detailed route. The flow repairs hold on the global
   route's estimates only, so the routed slack is what is left of the 20 ps
   margin.
+* Hold at the slow corner and setup at the fast corner in every unit but
+  ``cbt_syndrome`` and ``cbt_correct`` (see Layout at both corners). The
+  other units were judged with setup at ``WC`` and hold at ``BC`` only.
 * Gate-level runs beyond the six tests under Gate-level simulation, of
   the layout's netlists or with delays. The SRAM macro models are ours and
   have not been compared with any model from the macros' source, because
