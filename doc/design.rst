@@ -625,6 +625,17 @@ word with ERASE_EN and f over ``ERASE_MAX`` completes FAILED with path hard
 and ``erase_limit`` set, with its hard decisions in the data slot, and never
 escalates. The result and the escalation request carry f.
 
+A word with ERASE_EN and f = n - k - 2 (f >= 1) that is not final as OK
+also completes FAILED with path hard, but without ``erase_limit``, and never
+escalates, which is the erasure guard of ``interface.rst``. The hard path's
+part of that guard is the Chien search's acceptance of L <= n - k - 2, so the
+decision stage only has to keep such a word away from the escalation
+request. It compares the registered f with n - k - 2 from the snapshot
+(``fin_erase_guard``), an 8-bit comparator beside the ERASE_MAX one, and
+adds no cycle. For example, an RS(40,32) word with ERASE_MAX 6, six erasures
+and a rejected locator completes FAILED with path hard and ERASED 6, while
+the same failure with five erasures escalates as before.
+
 The decision stage is a module of its own, ``cbt_correct_decide``, inside
 ``cbt_correct``. It takes the word's record with the last symbol and reads
 the final re-check, correction count, screen and poison state of the

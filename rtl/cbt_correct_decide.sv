@@ -38,6 +38,7 @@ module cbt_correct_decide
   logic                        fin_accepted_q;
   logic      [ERASE_CNT_W-1:0] fin_erasures_q;
   logic                        fin_erase_limit;
+  logic                        fin_erase_guard;
   esc_req_t                    esc_req_q;
   logic                        esc_valid_q;
   logic                        fin_incomplete;
@@ -125,12 +126,18 @@ module cbt_correct_decide
   assign fin_tp_eta = esc_req_q.ctx.hdr.prof.user.tp_eta;
   assign fin_erase_limit = esc_req_q.ctx.hdr.prof.user.erase_en
       && (fin_erasures_q > ERASE_CNT_W'(esc_req_q.ctx.hdr.prof.user.erase_max));
+  // At f = n - k - 2 the guard leaves no correction outside the erasures, and
+  // the hard path has already looked for the only codeword an engine could
+  // release, so such a word completes here.
+  assign fin_erase_guard = esc_req_q.ctx.hdr.prof.user.erase_en && (fin_erasures_q != '0)
+      && (fin_erasures_q == ERASE_CNT_W'(fin_nk) - ERASE_CNT_W'(2));
   assign screen = stream_decide_any_fix && stream_decide_all_high;
   assign poisoned = fin_poisoned || stream_decide_poison;
   assign final_ok = fin_accepted_q && recheck_zero && !screen;
   // A profile without soft engines still escalates when the test-pattern
   // fallback is on, and the scheduler routes such a word to the fallback.
   assign escalate = !fin_incomplete && !poisoned && !final_ok && !fin_erase_limit
+      && !fin_erase_guard
       && (fin_max_list != '0 || fin_tp_eta != '0);
 
   always_comb begin

@@ -1,5 +1,7 @@
 // Assertions for cbt_correct_decide
-module cbt_correct_decide_sva (
+module cbt_correct_decide_sva
+  import cbt_pkg::*;
+(
     input logic clk,
     input logic rst_n,
     input logic stream_decide_valid,
@@ -10,8 +12,14 @@ module cbt_correct_decide_sva (
     input logic esc_valid,
     input logic result_valid,
     input logic release_ok,
-    input logic release_escalate
+    input logic release_escalate,
+    input logic decide_esc_valid,
+    input logic esc_erase_en,
+    input logic [NK_W-1:0] esc_nk,
+    input logic [ERASE_CNT_W-1:0] esc_erasures
 );
+
+  logic esc_at_guard;
 
   default clocking @(posedge clk);
   endclocking
@@ -31,6 +39,13 @@ module cbt_correct_decide_sva (
   a_one_release :
   assert property (!(release_ok && release_escalate));
 
+  // No escalation request for a word at f = n - k - 2
+  assign esc_at_guard = esc_erase_en && (esc_erasures != '0)
+      && (esc_erasures == ERASE_CNT_W'(esc_nk) - ERASE_CNT_W'(2));
+
+  a_guard_no_escalation :
+  assert property (decide_esc_valid |-> !esc_at_guard);
+
   c_outcome_held :
   cover property (fin_valid && !stream_decide_takes_done);
 
@@ -47,5 +62,9 @@ bind cbt_correct_decide cbt_correct_decide_sva u_cbt_correct_decide_sva (
     .esc_valid               (esc_valid_q),
     .result_valid            (result_valid_q),
     .release_ok              (release_ok),
-    .release_escalate        (release_escalate)
+    .release_escalate        (release_escalate),
+    .decide_esc_valid        (decide_esc_valid),
+    .esc_erase_en            (decide_esc_req.ctx.hdr.prof.user.erase_en),
+    .esc_nk                  (decide_esc_req.ctx.hdr.prof.nk),
+    .esc_erasures            (decide_esc_req.erasures)
 );

@@ -189,6 +189,8 @@ def expected(word):
     informative = [i for i in fixes if i not in marks]
     screen = bool(informative) and all(rel[i] >= word.thr for i in informative)
     f, limit = word.erasures, int(word.erase_limit)
+    # Erasure guard: a word at f = n - k - 2 never escalates
+    at_guard = word.erase_en and f >= 1 and f == code.nk - 2
     retried = word.retried
     poisoned = word.poisoned or (retried and bool(word.ret_errors))
     flags = flags_value(combined=word.copies != 0,
@@ -201,7 +203,7 @@ def expected(word):
         outcome = ("rob", STATUS_FAILED, PATH_HARD, flags, 0, f, limit)
     elif accepted and recheck_zero and not screen:
         outcome = ("rob", STATUS_OK, PATH_HARD, flags, len(fixes), f, limit)
-    elif (word.max_list >= 1 or word.tp_eta >= 1) and not limit:
+    elif (word.max_list >= 1 or word.tp_eta >= 1) and not limit and not at_guard:
         reason = ESC_LOCATOR if not accepted else (ESC_RECHECK if not recheck_zero else ESC_SCREEN)
         outcome = ("esc", reason, flags, len(fixes), f)
     else:

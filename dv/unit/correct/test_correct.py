@@ -953,3 +953,64 @@ async def test_list0_fallback(dut):
             assert got[1:3] == (STATUS_OK, PATH_HARD), got
     assert escalated == 12
     assert env.stats["word_escalated"] == escalated, env.stats
+
+
+@cocotb.test()
+async def test_erasure_guard_decide(dut):
+    """RS(40,32) with ERASE_MAX 6. At f = n - k - 2 a word that is not final as OK
+    (a rejected locator or a failed re-check) completes FAILED with path hard, without
+    ERASE_LIMIT and without an escalation request, whatever MAX_LIST and TP_ETA are.
+    A clean word at that f still completes OK, and at f = n - k - 3 a hard failure
+    escalates as before."""
+    env, rng = await setup(dut, 43, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 1, 40, 32)
+    erase_max = code.nk - 2
+
+    def bent_omega(lam, omega, length):
+        omega = list(omega)
+        omega[0] ^= 0x5A
+        return lam, omega, length
+
+    def locator_failure(f, **options):
+        for _ in range(50):
+            word = erasure_word(code, rng, seq(), f, (code.nk - f) // 2 + 1, erase_max, **options)
+            word.thr = env.thr
+            if not expected(word)[2]:
+                return word
+        raise AssertionError(f"no rejected locator at f = {f} in 50 words")
+
+    routes = ({"max_list": 2}, {"max_list": 0, "tp_eta": 2}, {"max_list": 4, "tp_eta": 4})
+    at_guard, clean, below = [], [], []
+    for options in routes:
+        at_guard.append(("locator", locator_failure(erase_max, **options)))
+        at_guard.append(("re-check", erasure_word(code, rng, seq(), erase_max, 0, erase_max,
+                                                  tamper=bent_omega, **options)))
+        clean.append(erasure_word(code, rng, seq(), erase_max, 0, erase_max, **options))
+        below.append(("locator", ESC_LOCATOR, locator_failure(erase_max - 1, **options)))
+        below.append(("re-check", ESC_RECHECK, erasure_word(code, rng, seq(), erase_max - 1, 0,
+                                                            erase_max, tamper=bent_omega,
+                                                            **options)))
+    words = [word for _, word in at_guard] + clean + [word for _, _, word in below]
+    await run_back_to_back(env, words)
+    finish(env)
+
+    for name, word in at_guard:
+        got = word.outcomes[0]
+        assert word.erasures == code.nk - 2, word.erasures
+        assert got[0] == "rob", f"{name} at f = {word.erasures}, word {word.seq}: escalated {got}"
+        assert got[1:3] == (STATUS_FAILED, PATH_HARD), f"{name}, word {word.seq}: {got}"
+        assert got[5:] == (word.erasures, 0), f"{name}, word {word.seq}: ERASED, ERASE_LIMIT {got[5:]}"
+        if name == "locator":
+            assert [b for b, _ in word.data] == word.received[: code.k], \
+                f"word {word.seq}: data slot is not the hard decisions"
+    for word in clean:
+        got = word.outcomes[0]
+        assert got[:3] == ("rob", STATUS_OK, PATH_HARD), f"clean word {word.seq}: {got}"
+        assert [b for b, _ in word.data] == word.message
+    for name, reason, word in below:
+        got = word.outcomes[0]
+        assert word.erasures == code.nk - 3, word.erasures
+        assert got[:2] == ("esc", reason), f"{name} at f = {word.erasures}, word {word.seq}: {got}"
+        assert got[4] == word.erasures, got
+    assert env.stats["word_escalated"] == len(below), env.stats
