@@ -974,6 +974,17 @@ and no cycle. A candidate is kept when
 the length is at most t, the locator degree equals the length, the R roots
 number the degree and every syndrome is zero, which is the model's test.
 
+On a word with erasures the selector then applies the erasure guard of
+``interface.rst``. A candidate that the rebuild kept is dropped when its
+distance over the positions that are not erased exceeds g = n - k - 2 - f,
+as if a syndrome had been nonzero. The count is the one rule A reads, so the
+guard needs only a limit register, which the selector loads in its settle
+cycle with g (all ones without ``ERASE_EN`` or without erasures), and a
+comparator in front of the candidate register. It adds no cycle. For
+example, an RS(40,32) word with f = 4 keeps a candidate that differs from
+the hard decisions in two informative positions and drops one that differs
+in three.
+
 Selection and release
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1253,7 +1264,13 @@ size, two equal winners under rule B and a failure, RS(255,223) words with
 reused passes, and hard-decoder failures at RS(40,32) and 6.2 dB that the
 model rescues. A directed test feeds its own series, with equal LLR
 magnitudes, a repeated series for an exact tie in M, a random series that must
-be dropped and the all-zero series, whose word is psi. Every output beat runs
+be dropped and the all-zero series, whose word is psi.
+``test_erasure_guard_select`` puts the sent codeword of RS(40,32) words with
+f = 2, 4 and 5 at g and at g + 1 informative differences from the hard
+decisions, with every difference on an open position, so the all-zero series
+rebuilds it. It must be kept at g and dropped at g + 1. The erasure guard of
+the expected values is applied by the bench's own helper (``rule_a``), which
+drops a rebuilt word beyond g before the model's syndrome test. Every output beat runs
 under random backpressure and is checked to hold while it waits. Every word
 also checks that its word result is valid exactly k + 2 cycles after the
 releasing pass result. ``test_check_parity`` flips the parity bit of message
@@ -1267,7 +1284,8 @@ The bound checkers hold the handshakes, the strip bound that the column
 window rests on, the series count against the z-degree, that the node RAM
 reads never meet the writes of the same cycle, that a pass never writes the
 running best's slot, that the running best only improves within a word and
-that a stop always releases. For the check they hold that it sends nothing,
+that a stop always releases, and that a kept candidate of a word with erasures
+lies within the erasure guard. For the check they hold that it sends nothing,
 reads exactly k symbols, ends within k + 1 cycles, and that the release sends
 only stream indices 0 to k - 1.
 

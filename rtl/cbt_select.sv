@@ -80,6 +80,10 @@ module cbt_select
   logic            [      PRODUCT_W+1:0]            trial_square;
   logic            [          POS_W-1:0]            threshold_q;
 
+  // Erasure guard, n - k - 2 - f on a word with erasures and all ones
+  // without, where no count reaches it
+  logic            [          POS_W-1:0]            guard_limit_q;
+
   // Pass state
   logic            [         LIST_W-1:0]            series_count_q;
   logic            [         LIST_W-1:0]            kept_count_q;
@@ -242,6 +246,11 @@ module cbt_select
   always_ff @(posedge clk) begin
     if (state_q == SELECT_SETTLE) begin
       threshold_q <= informative_n - POS_W'(root_q) - 1'b1;
+      if (word_q.erase_en && word_q.erasures != '0) begin
+        guard_limit_q <= POS_W'(word_q.code.nk) - POS_W'(2) - word_q.erasures;
+      end else begin
+        guard_limit_q <= '1;
+      end
     end
   end
 
@@ -275,9 +284,13 @@ module cbt_select
     end
   end
 
+  // A candidate beyond the erasure guard is dropped as one with a nonzero
+  // syndrome is
   always_ff @(posedge clk) begin
     if (rebuild_result_valid && rebuild_result_ready) begin
-      cand_result_q <= rebuild_result;
+      cand_result_q      <= rebuild_result;
+      cand_result_q.kept <= rebuild_result.kept
+          && (rebuild_result.informative <= guard_limit_q);
     end
   end
 

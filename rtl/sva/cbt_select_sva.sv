@@ -36,8 +36,15 @@ module cbt_select_sva
     input logic                                   best_valid_q,
     input logic                [      SLOT_W-1:0] best_slot_q,
     input logic                [    METRIC_W-1:0] best_metric_q,
+    input logic                                   word_erase_en,
+    input logic                [ ERASE_CNT_W-1:0] word_erasures,
+    input logic                [        NK_W-1:0] word_nk,
+    input logic                [       POS_W-1:0] cand_informative,
     input logic                                   clear
 );
+
+  logic guard_on;
+  logic [POS_W:0] guard_sum;
 
   // A clear takes effect at the end of its cycle, so the properties stand
   // down in the clear cycle and the one after it, which covers any attempt
@@ -135,6 +142,19 @@ module cbt_select_sva
   assert property (select_ctrl_word_valid && select_ctrl_word_result.status != STATUS_OK |->
                    select_ctrl_word_result.corrected == '0);
 
+  // Erasure guard. A kept candidate of a word with erasures differs from the
+  // hard decisions in at most n - k - 2 - f positions that are not erased.
+  assign guard_on  = word_erase_en && (word_erasures != '0);
+  assign guard_sum = (POS_W + 1)'(cand_informative) + (POS_W + 1)'(word_erasures) + (POS_W + 1)'(2);
+
+  a_guard_kept :
+  assert property (select_ctrl_cand_valid && select_ctrl_cand.kept && guard_on |->
+                   guard_sum <= (POS_W + 1)'(word_nk));
+
+  c_guard_drop :
+  cover property (select_ctrl_cand_valid && !select_ctrl_cand.kept && guard_on
+                  && guard_sum > (POS_W + 1)'(word_nk));
+
   // Candidate set of the release: one slot per kept candidate of the last
   // computed pass, none of them the running best's, whose metric its slot keeps
   a_kept_slots :
@@ -196,5 +216,9 @@ bind cbt_select cbt_select_sva u_cbt_select_sva (
     .best_valid_q           (best_valid_q),
     .best_slot_q            (best_slot_q),
     .best_metric_q          (best_metric_q),
+    .word_erase_en          (word_q.erase_en),
+    .word_erasures          (word_q.erasures),
+    .word_nk                (word_q.code.nk),
+    .cand_informative       (cand_result_q.informative),
     .clear                  (clear)
 );

@@ -4,8 +4,11 @@ Rule A then counts the winner's differences from the hard decisions only at
 positions whose LLR sums are not all zero, and compares them with n' - tau',
 where n' = n - f and tau' is the smallest integer with tau'^2 > (k - 1) n'
 (interface specification, Erasures, Soft path). A pass's winner_distance is
-that count, and the corrected count stays over all n positions. The decoding
-itself is the model's."""
+that count, and the corrected count stays over all n positions. With f >= 1
+the erasure guard drops a candidate whose count is over n - k - 2 - f, as one
+with a nonzero syndrome is dropped (Erasures, Erasure guard, and soft pass,
+Candidate rebuild). The decoding itself is the model's, with the guard laid
+over its rebuild here."""
 
 import dataclasses
 
@@ -34,13 +37,41 @@ def threshold(n, k, erasures):
     return informative_n - sp.agreement_threshold(informative_n, k)
 
 
+def guard_limit(nk, erasures):
+    """n - k - 2 - f of the erasure guard, or None for a word without erasures."""
+    return nk - 2 - erasures if erasures >= 1 else None
+
+
+def within_guard(llr, word, nk, erasures):
+    limit = guard_limit(nk, erasures)
+    return limit is None or informative_distance(llr, word) <= limit
+
+
 def soft_decode(llr, prof, erase_en=False, erasures=0):
     """The model's soft_decode with the profile's ERASE_EN set as given. The model
-    counts f from the all-zero positions, so erasures must agree with the LLRs."""
+    counts f from the all-zero positions, so erasures must agree with the LLRs.
+    On a word with erasures a rebuilt word beyond the guard comes back as None,
+    which the model drops like a word with a nonzero syndrome. A model that
+    applies the guard itself gives the same result."""
     prof = dataclasses.replace(sp.Profile.coerce(prof), erase_en=bool(erase_en))
     if erase_en:
         assert len(erased_positions(llr)) == erasures, "request f differs from the LLRs"
-    return sp.soft_decode(llr, prof)
+    if not erase_en or erasures == 0:
+        return sp.soft_decode(llr, prof)
+    rebuild = sp.rebuild
+    nk = prof.n - prof.k
+
+    def guarded(code, enc, series):
+        word = rebuild(code, enc, series)
+        if word is not None and not within_guard(llr, word, nk, erasures):
+            return None
+        return word
+
+    sp.rebuild = guarded
+    try:
+        return sp.soft_decode(llr, prof)
+    finally:
+        sp.rebuild = rebuild
 
 
 def erased_word(code, rng, erasures, errors):

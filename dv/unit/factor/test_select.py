@@ -115,11 +115,15 @@ class SelectBench(Bench):
             "word_erasures": erasures})
 
 
-def expected_candidates(code, enc, llr, hard, series_list):
+def expected_candidates(code, enc, llr, hard, series_list, erasures=None):
+    """(kept, metric, distance) per series. erasures, the f of a word of a profile with
+    ERASE_EN, also drops a word beyond the erasure guard."""
     out = []
     for series in series_list:
         word = sp.rebuild(code, enc, series)
         kept = word is not None and not np.any(code.syndromes(word))
+        if kept and erasures is not None:
+            kept = rule_a.within_guard(llr, word, code.nk, erasures)
         metric = sp.reliability_metric(llr, word) if kept else None
         distance = int(np.count_nonzero(word != hard)) if kept else None
         out.append((kept, metric, distance))
@@ -203,7 +207,7 @@ async def run_word(bench, prof, llr, label, chain=False, on_release=None, beta=N
         tag = f"{label} L {entry.list_size}"
         await bench.send(dut.pass_valid, dut.pass_ready,
                          {"pass_list_size": entry.list_size, "pass_reused": int(entry.reused)})
-        want = expected_candidates(code, enc, llr, rel.hard, entry.series)
+        want = expected_candidates(code, enc, llr, rel.hard, entry.series, erasures)
         kept_index = [i for i, (kept, _, _) in enumerate(want) if kept]
         cycles = 0
         if not entry.reused:
@@ -573,10 +577,11 @@ def candidate_series(code, enc, rng, weight):
     return [int(v) for v in series]
 
 
-async def run_passes(bench, prof, llr, passes, label):
+async def run_passes(bench, prof, llr, passes, label, erasures=None):
     """Given series per pass, checked against the model's rebuild and select
     and the stopping logic of soft_decode. passes holds (list size, reused,
-    series list)."""
+    series list). erasures, when given, is the f of a word of a profile with
+    ERASE_EN."""
     dut = bench.dut
     code = sp.Code(prof.poly, prof.fcr, prof.n, prof.k)
     rel = sp.reliabilities(llr)
@@ -586,7 +591,7 @@ async def run_passes(bench, prof, llr, passes, label):
     problems = bench.problems
     dut.tb_route.value = 1
     await bench.load_word(code, llr, enc)
-    await bench.start_word(prof, code)
+    await bench.start_word(prof, code, erasures is not None, erasures or 0)
 
     released = None
     previous_word = None
@@ -597,7 +602,7 @@ async def run_passes(bench, prof, llr, passes, label):
                          {"pass_list_size": list_size, "pass_reused": int(reused)})
         if not reused:
             computed += 1
-            want = expected_candidates(code, enc, llr, rel.hard, series_list)
+            want = expected_candidates(code, enc, llr, rel.hard, series_list, erasures)
             words = [sp.rebuild(code, enc, s) for s, (kept, _, _) in zip(series_list, want) if kept]
             kept_index = [i for i, (kept, _, _) in enumerate(want) if kept]
             best = sp.select(llr, words)
@@ -613,7 +618,10 @@ async def run_passes(bench, prof, llr, passes, label):
                              {"tb_series": pack_series([0] * 32, len(series_list), 1)})
         winner_word = words[best[0]] if best is not None else None
         stop_word = previous_word
-        if prof.stop_rule == "A":
+        if prof.stop_rule == "A" and erasures is not None:
+            stop = best is not None and rule_a.informative_distance(llr, winner_word) <= \
+                rule_a.threshold(prof.n, prof.k, erasures)
+        elif prof.stop_rule == "A":
             stop = best is not None and int(np.count_nonzero(winner_word != rel.hard)) <= prof.n - tau
         else:
             stop = (winner_word is not None and stop_word is not None
@@ -678,3 +686,38 @@ async def test_selection_ties(dut):
                   (3, True, []),
                   (4, False, [second])]
         await run_passes(bench, prof, llr, passes, f"ties word {word} rule {prof.stop_rule}")
+
+
+@cocotb.test()
+async def test_erasure_guard_select(dut):
+    """RS(40,32) words with f erased positions whose sent codeword differs from the hard
+    decisions in g = n - k - 2 - f informative positions, and in g + 1. The weak errors
+    and the erasures fill the open positions, so the all-zero series rebuilds the sent
+    codeword itself. At g it is kept and released, at g + 1 it is dropped as one with a
+    nonzero syndrome would be. Each pass also holds the series of a codeword one symbol
+    away from psi on R, which the reference keeps or drops by the same rule."""
+    bench = SelectBench(dut, ready_rate=0.7)
+    await bench.start()
+    rng = numpy_rng()
+    code = sp.Code(0x11D, 1, 40, 32)
+    zero = [0] * code.nk
+    for erasures in (2, 4, 5):
+        limit = rule_a.guard_limit(code.nk, erasures)
+        for errors in (limit, limit + 1):
+            for _ in range(50):
+                llr, sent = rule_a.erased_word(code, rng, erasures, errors)
+                rel = sp.reliabilities(llr)
+                enc = sp.reencode(code, rel, sp.sort_positions(rel), code.syndromes(rel.hard))
+                if np.array_equal(sp.rebuild(code, enc, zero), sent):
+                    break
+            else:
+                raise AssertionError(f"f {erasures}, {errors} errors: the errors left the open positions")
+            assert rule_a.informative_distance(llr, sent) == errors
+            assert rule_a.within_guard(llr, sent, code.nk, erasures) == (errors == limit)
+            other = candidate_series(code, enc, rng, 1)
+            for rule in ("A", "B"):
+                prof = sp.Profile(poly=0x11D, fcr=1, n=40, k=32, budget=640, max_list=2,
+                                  stop_rule=rule)
+                passes = [(1, False, [other, zero]), (2, False, [zero, other])]
+                await run_passes(bench, prof, llr, passes, f"guard f {erasures} g {limit} "
+                                 f"distance {errors} rule {rule}", erasures=erasures)
