@@ -1189,6 +1189,21 @@ pattern whose signature equals that of a codeword found before counts once
 (its lowest pattern is already kept), and a new one raises TP_FOUND and
 enters the sorted list of the best five by (M, pattern) if it ranks there.
 
+On a word with erasures the collector also applies the erasure guard of
+``interface.rst``. The copy read of each entry already returns the
+position's sums, so an entry whose sums are not all zero counts as an
+informative difference, and the count runs beside the metric in stage 3. At
+the pattern's end a codeword whose count exceeds g = n - k - 2 - f leaves
+stage 3 as not decoded. It then raises no TP_FOUND, leaves no signature and
+never enters the list, as a pattern whose locator was rejected does. The
+bank holds g from the word's take, or all ones without ERASE_EN or without
+erasures, where no count reaches it, so the count itself need not know
+ERASE_EN. The guard costs an 8-bit limit register per bank, a 6-bit counter
+and a comparator, and no cycle. For example, an RS(40,32) word with f = 4
+has g = 2. A pattern that repairs one of three wrong symbols by its flip
+decodes to the sent codeword with two errors, but that codeword differs from
+h in three positions that are not erased, so it is dropped.
+
 The difference entries of a pattern go into a scratch list buffer as they
 are formed, and a codeword that enters the best five takes the scratch buffer
 while the one it pushes out becomes the next scratch. Six list buffers of 36

@@ -145,11 +145,16 @@ module cbt_tp_collect
 
   logic valid_s2;
   entry_token_t token_s2;
+  logic informative_s2;
   logic [BITS_PER_SYM-1:0][REL_W-1:0] magnitude_s2;
   logic [PAIRS-1:0][PAIR_W-1:0] pair_s2;
 
   logic valid_s3;
   entry_token_t token_s3;
+  logic informative_s3;
+  logic [TP_DIFF_W-1:0] informative_acc_q;
+  logic [TP_DIFF_W-1:0] informative_now;
+  logic guard_pass_s3;
   logic [PAIRS-1:0][PAIR_W-1:0] pair_s3;
   logic [ENTRY_SUM_W-1:0] entry_sum_s3;
   logic [EXT_METRIC_W-1:0] metric_acc_q;
@@ -191,6 +196,7 @@ module cbt_tp_collect
   logic [TP_KEEP-1:0][TP_DIFF_W-1:0] length_q[BANKS];
   logic [TP_KEEP-1:0][BUFFER_W-1:0] buffer_q[BANKS];
   logic [BUFFER_W-1:0] scratch_q[BANKS];
+  logic [POS_W-1:0] guard_limit_q[BANKS];
   logic parity_q[BANKS];
   logic list_write;
   tp_diff_t list_q[BANKS][BUFFERS][TP_DIFF_MAX];
@@ -439,11 +445,17 @@ module cbt_tp_collect
     end
   end
 
-  // Stage 3: the entry's sum and the pattern's metric
+  // An entry counts toward the erasure guard when its sums are not all zero.
+  // Zero sums are an erasure only with ERASE_EN, but without it the guard
+  // limit is out of reach, so the count need not know.
+  assign informative_s2 = token_s2.entry && (copy_collect_rd_data != '0);
+
+  // Stage 3: the entry's sum, the pattern's metric and its guard count
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      token_s3 <= token_s2;
-      pair_s3  <= pair_s2;
+      token_s3       <= token_s2;
+      pair_s3        <= pair_s2;
+      informative_s3 <= informative_s2;
     end
   end
 
@@ -461,11 +473,26 @@ module cbt_tp_collect
     end
   end
 
-  // Stage 4: list write and, at a pattern's end, the selection
+  assign informative_now = informative_acc_q + TP_DIFF_W'(informative_s3);
+  assign guard_pass_s3 = POS_W'(informative_now) <= guard_limit_q[token_s3.bank];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      informative_acc_q <= '0;
+    end else if (clear) begin
+      informative_acc_q <= '0;
+    end else if (valid_s3) begin
+      informative_acc_q <= token_s3.pattern_end ? '0 : informative_now;
+    end
+  end
+
+  // Stage 4: list write and, at a pattern's end, the selection. A codeword
+  // beyond the erasure guard goes on as if its pattern had not decoded.
   always_ff @(posedge clk) begin
     if (valid_s3) begin
-      token_s4  <= token_s3;
-      metric_s4 <= metric_now;
+      token_s4         <= token_s3;
+      token_s4.decoded <= token_s3.decoded && guard_pass_s3;
+      metric_s4        <= metric_now;
     end
   end
 
@@ -545,6 +572,19 @@ module cbt_tp_collect
       if (start && (fill_bank_q == 1'(bank))) begin
         req_q[bank]  <= patterns_collect_req;
         word_q[bank] <= patterns_collect_word;
+      end
+    end
+
+    // Erasure guard n - k - 2 - f, all ones without erasures
+    always_ff @(posedge clk) begin
+      if (start && (fill_bank_q == 1'(bank))) begin
+        if (patterns_collect_req.esc.ctx.hdr.prof.user.erase_en
+            && (patterns_collect_word.erasures.count != '0)) begin
+          guard_limit_q[bank] <= POS_W'(patterns_collect_req.esc.ctx.hdr.prof.nk) - POS_W'(2)
+              - patterns_collect_word.erasures.count;
+        end else begin
+          guard_limit_q[bank] <= '1;
+        end
       end
     end
 

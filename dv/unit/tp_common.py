@@ -3,6 +3,7 @@
 import random
 
 from model import profiles
+from model import test_pattern
 
 RED_CONSTS = 7
 
@@ -42,3 +43,36 @@ def label(profile):
 
 def seeded(name):
     return random.Random(f"{random.getrandbits(32)}-{name}")
+
+
+def tp_decode_guarded(profile, sums, eta, screen_threshold):
+    """The model's tp_decode under the erasure guard (interface specification,
+    Test-pattern fallback, Decoding of a pattern). On a word with f >= 1 a pattern
+    whose codeword differs from h in more than n - k - 2 - f positions that are not
+    erased gives no codeword. Such a pattern comes back with decoded False and guarded
+    True, and keeps its codeword and roots for the benches that check the beats in
+    front of the collector. A model that applies the guard itself gives the same
+    codewords."""
+    decode = test_pattern.decode_pattern
+
+    def guarded(profile, positions, erased, word, syndromes, pattern, sums):
+        outcome = decode(profile, positions, erased, word, syndromes, pattern, sums)
+        if outcome.decoded and profile.erase_en and erased:
+            marks = set(erased)
+            distance = sum(1 for j, (symbol, hard) in enumerate(zip(outcome.codeword, positions.hard))
+                           if symbol != hard and j not in marks)
+            if distance > profile.nk - 2 - len(erased):
+                outcome.decoded = False
+                outcome.guarded = True
+        return outcome
+
+    test_pattern.decode_pattern = guarded
+    try:
+        return test_pattern.tp_decode(profile, sums, eta, screen_threshold)
+    finally:
+        test_pattern.decode_pattern = decode
+
+
+def beat_decoded(outcome):
+    """Whether the pattern stage marks the pattern decoded, before the collector's guard."""
+    return outcome.decoded or getattr(outcome, "guarded", False)

@@ -86,6 +86,18 @@ module cbt_tp_collect_sva
   logic       [    TP_DIFF_W:0] reads_q;
   logic                         same_pattern;
 
+  // Erasure guard: per word in hand, the patterns whose codeword differs
+  // from h in more than n - k - 2 - f positions with sums not all zero
+  logic       [   TP_PAT_W-1:0] read_pattern_q;
+  logic       [   TP_PAT_W-1:0] answer_pattern_q;
+  logic                         answer_first_q;
+  logic       [    TP_DIFF_W:0] guard_count_q;
+  logic       [    TP_DIFF_W:0] guard_count;
+  logic                         guard_over;
+  logic       [TP_PATTERNS-1:0] over_q            [SLOTS];
+  logic       [TP_PATTERNS-1:0] offer_within;
+  logic       [ TP_FOUND_W-1:0] offer_within_count;
+
   // Pattern framing and stalls
   logic       [    ROOTS_W-1:0] roots_q;
   logic       [     TP_ETA_W:0] stalls_q;
@@ -189,10 +201,33 @@ module cbt_tp_collect_sva
 
   // A read belongs to the beat shown in the cycle before it
   always_ff @(posedge clk) begin
-    read_word_q    <= fill_slot;
-    read_decoded_q <= patterns_collect_beat.decoded;
-    read_beat_q    <= patterns_collect_valid && !clear;
-    answer_word_q  <= read_word_q;
+    read_word_q      <= fill_slot;
+    read_decoded_q   <= patterns_collect_beat.decoded;
+    read_pattern_q   <= patterns_collect_beat.pattern;
+    read_beat_q      <= patterns_collect_valid && !clear;
+    answer_word_q    <= read_word_q;
+    answer_pattern_q <= read_pattern_q;
+    answer_first_q   <= collect_copy_rd_en && !same_pattern;
+  end
+
+  // Guard count of the pattern being answered
+  assign guard_count = (answer_first_q ? '0 : guard_count_q)
+      + (TP_DIFF_W + 1)'(copy_collect_rd_data != '0);
+  assign guard_over = req_q[answer_word_q].esc.ctx.hdr.prof.user.erase_en
+      && (word_q[answer_word_q].erasures.count != '0)
+      && (32'(guard_count) + 32'(word_q[answer_word_q].erasures.count) + 32'd2
+          > 32'(req_q[answer_word_q].esc.ctx.hdr.prof.nk));
+
+  always_ff @(posedge clk) begin
+    if (answer_q) begin
+      guard_count_q <= guard_count;
+    end
+    if (first_take) begin
+      over_q[fill_slot] <= '0;
+    end
+    if (answer_q && guard_over) begin
+      over_q[answer_word_q][answer_pattern_q] <= 1'b1;
+    end
   end
 
   // Reads of one pattern follow each other with no pattern end taken
@@ -267,6 +302,8 @@ module cbt_tp_collect_sva
   assign offer_select   = collect_release_select;
   assign offer_decoded  = TP_FOUND_W'($countones(decoded_q[offer_slot]));
   assign offer_patterns = (TP_PAT_W + 1)'((1 << collect_release_word.eta) - 1);
+  assign offer_within = decoded_q[offer_slot] & ~over_q[offer_slot];
+  assign offer_within_count = TP_FOUND_W'($countones(offer_within));
 
   always_comb begin
     for (int unsigned rank = 0; rank < TP_KEEP; rank++) begin
@@ -416,11 +453,12 @@ module cbt_tp_collect_sva
   assert property (collect_release_valid |-> collect_release_req == req_q[offer_slot]
                    && collect_release_word == word_q[offer_slot]);
 
-  // Select: TP_FOUND up to the decoded patterns, the first five kept, sorted
-  // by metric and pattern, zero past the number kept, and the parity flag
+  // Select: TP_FOUND up to the decoded patterns within the erasure guard, the
+  // first five kept, sorted by metric and pattern, zero past the number kept,
+  // and the parity flag
   a_found_bound :
-  assert property (collect_release_valid |-> offer_select.found <= offer_decoded
-                   && (offer_select.found != '0) == (offer_decoded != '0));
+  assert property (collect_release_valid |-> offer_select.found <= offer_within_count
+                   && (offer_select.found != '0) == (offer_within_count != '0));
 
   a_kept :
   assert property (collect_release_valid
@@ -434,7 +472,7 @@ module cbt_tp_collect_sva
     a_rank_pattern :
     assert property (collect_release_valid && rank_used[rank]
                      |-> (TP_PAT_W + 1)'(offer_select.pattern[rank]) <= offer_patterns
-                     && decoded_q[offer_slot][offer_select.pattern[rank]]);
+                     && offer_within[offer_select.pattern[rank]]);
 
     a_rank_length :
     assert property (collect_release_valid && rank_used[rank]
@@ -474,6 +512,9 @@ module cbt_tp_collect_sva
 
   c_duplicate :
   cover property (collect_release_valid && offer_select.found < offer_decoded);
+
+  c_guard_drop :
+  cover property (collect_release_valid && (decoded_q[offer_slot] & over_q[offer_slot]) != '0);
 
   c_metric_tie :
   cover property (collect_release_valid && offer_select.kept >= 2

@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 from functools import cached_property
 
 from model import encoder, profiles
-from model.test_pattern import tp_decode
+from unit.tp_common import tp_decode_guarded
 
 BITS = 8
 
@@ -58,7 +58,7 @@ class Word:
 
     @cached_property
     def result(self):
-        return tp_decode(self.profile, self.sums, self.eta, self.screen_thr)
+        return tp_decode_guarded(self.profile, self.sums, self.eta, self.screen_thr)
 
     def describe(self):
         return f"{self.name or 'word'} seq {self.seq} {label(self.profile)} eta {self.eta}"

@@ -12,9 +12,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from model import encoder, profiles
-from model.test_pattern import tp_decode
 from sizes import scaled
-from unit.tp_common import code, label, pack, red_constants, seeded, unpack
+from unit.tp_common import (beat_decoded, code, label, pack, red_constants, seeded,
+                            tp_decode_guarded, unpack)
 
 CLOCK_NS = 10
 BITS = 8
@@ -209,7 +209,7 @@ class Word:
 
     @cached_property
     def result(self):
-        return tp_decode(self.profile, self.sums, self.eta, SCREEN_THR)
+        return tp_decode_guarded(self.profile, self.sums, self.eta, SCREEN_THR)
 
     def describe(self):
         return f"{self.name or 'word'} {label(self.profile)} eta {self.eta}"
@@ -435,15 +435,15 @@ class Bench:
             self.problem(f"{where}: word_last {word_last}")
         decoded = {beat["decoded"] for beat in beats}
         outcome = word.result.patterns[number]
-        if decoded != {int(outcome.decoded)}:
-            self.problem(f"{where}: decoded {sorted(decoded)}, model {int(outcome.decoded)}")
+        if decoded != {int(beat_decoded(outcome))}:
+            self.problem(f"{where}: decoded {sorted(decoded)}, model {int(beat_decoded(outcome))}")
         roots = [(beat["index"], beat["value"]) for beat in beats if beat["root_valid"]]
         if any(not beat["root_valid"] for beat in beats) and len(beats) != 1:
             self.problem(f"{where}: a beat without a root among {len(beats)} beats")
         indices = [index for index, _ in roots]
         if indices != sorted(set(indices)):
             self.problem(f"{where}: roots not in ascending stream order {indices}")
-        if outcome.decoded:
+        if beat_decoded(outcome):
             want = word.pattern_roots(outcome)
             if roots != want:
                 self.problem(f"{where}: roots {roots}, model {want}")
@@ -745,7 +745,9 @@ async def test_seventeen_errors(dut):
 @cocotb.test()
 async def test_erasures(dut):
     """ERASE_EN profiles: erasures and errors beyond 2e + f <= n - k, repaired by the
-    flips; erased positions stay in every pattern and in the lists."""
+    flips; erased positions stay in every pattern and in the lists. f goes up to
+    n - k - 3, the most that reaches the fallback, and a codeword that the erasure
+    guard drops counts as not found."""
     await start(dut)
     rng = seeded("erasures")
     wide = code(*RS255, erase_en=1, erase_max=30)
@@ -755,22 +757,57 @@ async def test_erasures(dut):
     for profile, count in ((wide, scaled(4, 2)), (small, scaled(8, 3)), (other, scaled(8, 3))):
         for number in range(count):
             eta = 1 + (number + rng.randrange(4)) % ETA_MAX
-            f = rng.randint(1, profile.erase_max)
+            f = rng.randint(1, profile.nk - 3)
             room = (profile.nk - f) // 2
             extra = rng.randint(1, eta)
             repair = rng.randint(extra, eta)
             whole = max(0, room + extra - repair)
             words.append(planted_word(rng, profile, eta, repair=repair, whole=whole, erasures=f,
                                       name=f"f {f}"))
-        # more than 32 erasures never reach here (ERASE_MAX <= n - k - 2); the most allowed
-        words.append(planted_word(rng, profile, 4, repair=1, whole=0, erasures=profile.erase_max,
-                                  name="ERASE_MAX erasures"))
+        # a word at f = n - k - 2 never escalates, so the most here is n - k - 3
+        words.append(planted_word(rng, profile, 4, repair=1, whole=0, erasures=profile.nk - 3,
+                                  name="n - k - 3 erasures"))
     for word in words:
         need(word.result.erased, f"{word.describe()} has erasures")
-        need(word.result.found >= 1, f"{word.describe()} decodes")
+        dropped = any(getattr(outcome, "guarded", False) for outcome in word.result.patterns)
+        need(word.result.found >= 1 or dropped, f"{word.describe()} decodes")
+    need(sum(word.result.found >= 1 for word in words) * 2 >= len(words), "most words decode")
     bench = Bench(dut, rng)
     await bench.run(words, release_rate=0.7, stall_burst=4)
     summary(dut, words, "erasures")
+
+
+@cocotb.test()
+async def test_erasure_guard(dut):
+    """RS(40,32) with ERASE_MAX 6 and f = 2, 4 and 5: the sent codeword differs from h in
+    g = n - k - 2 - f positions that are not erased, and in g + 1, with one or two of them
+    repaired by a flip. At g the collector finds it and offers it first. At g + 1 every
+    pattern that decodes to it is dropped as if it had not decoded: it is not counted in
+    TP_FOUND and is not in C."""
+    await start(dut)
+    rng = seeded("erasure guard")
+    profile = code(*RS40, erase_en=1, erase_max=6)
+    words = []
+    within, beyond = [], []
+    for f, repair in ((2, 2), (4, 1), (5, 1)):
+        limit = profile.nk - 2 - f
+        for distance in (limit, limit + 1):
+            word = planted_word(rng, profile, repair + 1, repair=repair, whole=distance - repair,
+                                erasures=f, name=f"guard f {f} distance {distance}")
+            (within if distance == limit else beyond).append(word)
+            words.append(word)
+    for word in within:
+        need(word.result.found >= 1 and word.result.candidates[0].word == word.sent,
+             f"{word.describe()}: the sent codeword wins")
+    for word in beyond:
+        sent = [c for outcome in word.result.patterns if getattr(outcome, "guarded", False)
+                for c in [outcome.codeword] if c == word.sent]
+        need(sent, f"{word.describe()}: a pattern decodes to the sent codeword")
+        need(all(c.word != word.sent for c in word.result.codewords),
+             f"{word.describe()}: the sent codeword is dropped")
+    bench = Bench(dut, rng)
+    await bench.run(words, release_rate=0.8)
+    summary(dut, words, "erasure guard")
 
 
 @cocotb.test()

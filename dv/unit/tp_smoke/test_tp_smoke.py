@@ -10,8 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
 from model import encoder, profiles
-from model.test_pattern import tp_decode
-from unit.tp_common import code, label, pack, red_constants, seeded
+from unit.tp_common import code, label, pack, red_constants, seeded, tp_decode_guarded
 
 CLOCK_NS = 10
 BITS = 8
@@ -57,7 +56,7 @@ class Word:
     results: list = field(default_factory=list)
 
     def __post_init__(self):
-        self.model = tp_decode(self.profile, self.sums, self.eta, SCREEN_THR)
+        self.model = tp_decode_guarded(self.profile, self.sums, self.eta, SCREEN_THR)
 
     def describe(self):
         return f"{self.name} {label(self.profile)} eta {self.eta}"
