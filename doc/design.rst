@@ -625,6 +625,17 @@ word with ERASE_EN and f over ``ERASE_MAX`` completes FAILED with path hard
 and ``erase_limit`` set, with its hard decisions in the data slot, and never
 escalates. The result and the escalation request carry f.
 
+A word with ERASE_EN and f = n - k - 2 (f >= 1) that is not final as OK
+also completes FAILED with path hard, but without ``erase_limit``, and never
+escalates, which is the erasure guard of ``interface.rst``. The hard path's
+part of that guard is the Chien search's acceptance of L <= n - k - 2, so the
+decision stage only has to keep such a word away from the escalation
+request. It compares the registered f with n - k - 2 from the snapshot
+(``fin_erase_guard``), an 8-bit comparator beside the ERASE_MAX one, and
+adds no cycle. For example, an RS(40,32) word with ERASE_MAX 6, six erasures
+and a rejected locator completes FAILED with path hard and ERASED 6, while
+the same failure with five erasures escalates as before.
+
 The decision stage is a module of its own, ``cbt_correct_decide``, inside
 ``cbt_correct``. It takes the word's record with the last symbol and reads
 the final re-check, correction count, screen and poison state of the
@@ -1177,6 +1188,21 @@ codeword's symbols at the test positions form its signature. A decoded
 pattern whose signature equals that of a codeword found before counts once
 (its lowest pattern is already kept), and a new one raises TP_FOUND and
 enters the sorted list of the best five by (M, pattern) if it ranks there.
+
+On a word with erasures the collector also applies the erasure guard of
+``interface.rst``. The copy read of each entry already returns the
+position's sums, so an entry whose sums are not all zero counts as an
+informative difference, and the count runs beside the metric in stage 3. At
+the pattern's end a codeword whose count exceeds g = n - k - 2 - f leaves
+stage 3 as not decoded. It then raises no TP_FOUND, leaves no signature and
+never enters the list, as a pattern whose locator was rejected does. The
+bank holds g from the word's take, or all ones without ERASE_EN or without
+erasures, where no count reaches it, so the count itself need not know
+ERASE_EN. The guard costs an 8-bit limit register per bank, a 6-bit counter
+and a comparator, and no cycle. For example, an RS(40,32) word with f = 4
+has g = 2. A pattern that repairs one of three wrong symbols by its flip
+decodes to the sent codeword with two errors, but that codeword differs from
+h in three positions that are not erased, so it is dropped.
 
 The difference entries of a pattern go into a scratch list buffer as they
 are formed, and a codeword that enters the best five takes the scratch buffer
