@@ -249,13 +249,16 @@ module cbt_chien
     end
   end
 
-  // Locator acceptance: the erasure limit, 2L - f within n - k and a degree
-  // of exactly L. Lane 0 still holds the locator in the first set-up step.
+  // Locator acceptance: the erasure limit, 2L - f within n - k, the erasure
+  // guard (L at most n - k - 2 once f >= 1) and a degree of exactly L. Lane 0
+  // still holds the locator in the first set-up step.
   always_comb begin
     logic [NK_W+ERASE_CNT_W-1:0] reach;
     reach        = (NK_W + ERASE_CNT_W)'(ctx_q.hdr.prof.nk) + (NK_W + ERASE_CNT_W)'(erasures_q);
     locator_ok_d = (length_q <= NK_W'(NK_MAX))
         && ((NK_W + ERASE_CNT_W)'({length_q, 1'b0}) <= reach)
+        && !(erasures_q != '0 && (NK_W + 1)'(length_q) + (NK_W + 1)'(2)
+             > (NK_W + 1)'(ctx_q.hdr.prof.nk))
         && !(ctx_q.hdr.prof.user.erase_en
              && erasures_q > ERASE_CNT_W'(ctx_q.hdr.prof.user.erase_max));
     for (int unsigned j = 0; j < TERMS; j++) begin

@@ -52,7 +52,8 @@ module cbt_chien_formal
   function automatic logic within_bound(input logic [NK_W-1:0] count,
                                         input logic [ERASE_CNT_W-1:0] erasures,
                                         input word_ctx_t ctx);
-    return (BOUND_W'(count) << 1) <= BOUND_W'(ctx.hdr.prof.nk) + BOUND_W'(erasures);
+    return ((BOUND_W'(count) << 1) <= BOUND_W'(ctx.hdr.prof.nk) + BOUND_W'(erasures))
+        && (erasures == '0 || BOUND_W'(count) + BOUND_W'(2) <= BOUND_W'(ctx.hdr.prof.nk));
   endfunction
 
   function automatic logic within_limit(input logic [ERASE_CNT_W-1:0] erasures,

@@ -213,7 +213,8 @@ def reference_decode(code, psi, omega, length, erasures=0, erase_en=False, erase
     """Locator acceptance, roots and Forney values on the solver's outputs.
 
     Returns (accepted, {stream index: value}), with accepted covering the
-    erasure limit, 2L - f <= n - k, deg Psi = L and a root count of L.
+    erasure limit, 2L - f <= n - k, the erasure guard (L <= n - k - 2 when
+    f >= 1), deg Psi = L and a root count of L.
     """
     gf = code.gf
     n = code.n
@@ -221,6 +222,8 @@ def reference_decode(code, psi, omega, length, erasures=0, erase_en=False, erase
     if erase_en and erasures > erase_max:
         return False, {}
     if degree != length or 2 * length - erasures > code.nk:
+        return False, {}
+    if erasures >= 1 and length > code.nk - 2:
         return False, {}
     derivative = [psi[j] if j % 2 == 1 else 0 for j in range(1, len(psi))]
     values = {}

@@ -530,6 +530,13 @@ def erasure_word(code, rng, seq, erasures, errors, erase_max, *, where=None, **o
                       erase_max=erase_max, **options)
 
 
+def errors_within(code, f):
+    """Most errors the hard path corrects beside f erasures: 2e + f <= n - k,
+    and e + f <= n - k - 2 once f >= 1 (the erasure guard)."""
+    e = (code.nk - f) // 2
+    return max(0, min(e, code.nk - 2 - f)) if f else e
+
+
 def check_independent(word, thr):
     """A word within reach decodes to the codeword, by reedsolo as well."""
     word.thr = thr
@@ -542,10 +549,11 @@ def check_independent(word, thr):
 
 @cocotb.test()
 async def test_erasure_reach(dut):
-    """f = 0, 1, ERASE_MAX and ERASE_MAX + 1 with 2e + f at n - k and one past,
-    on RS(255,223) and shortened and odd codes: words within reach are
-    corrected, one past fails the locator and escalates, and over the limit
-    the word fails on the hard path with ERASE_LIMIT and never escalates."""
+    """f = 0, 1, ERASE_MAX and ERASE_MAX + 1 with the most errors the hard path
+    takes and one more, on RS(255,223) and shortened and odd codes: words
+    within reach are corrected, one more error fails the locator (past 2e + f
+    <= n - k or past the erasure guard) and escalates, and over the limit the
+    word fails on the hard path with ERASE_LIMIT and never escalates."""
     env, rng = await setup(dut, 31, solver_delay=0)
     seq = Sequence()
     cases = [(code_for(0x11D, 0, N_FULL, K_FULL), ERASE_MAX_FULL),
@@ -554,7 +562,7 @@ async def test_erasure_reach(dut):
     words, within, past, limit = [], [], [], []
     for code, erase_max in cases:
         for f in (0, 1, erase_max, erase_max + 1):
-            e = (code.nk - f) // 2
+            e = errors_within(code, f)
             at = erasure_word(code, rng, seq(), f, e, erase_max, max_list=2)
             over = erasure_word(code, rng, seq(), f, e + 1, erase_max, max_list=2)
             for word in (at, over):
@@ -567,8 +575,8 @@ async def test_erasure_reach(dut):
     for word in within:
         check_independent(word, env.thr)
     for word in past:
-        reach = 2 * len(word.injected) + word.erasures
-        assert reach in (word.code.nk + 1, word.code.nk + 2), (word.seq, reach)
+        e, f, nk = len(word.injected), word.erasures, word.code.nk
+        assert 2 * e + f in (nk + 1, nk + 2) or (f and e + f == nk - 1), (word.seq, e, f)
     await run_back_to_back(env, words)
     finish(env)
     for word in within:
@@ -607,10 +615,10 @@ async def test_erasure_positions(dut):
         words.append(erasure_word(code, rng, seq(), 0, 0, erase_max, where=ends))
         f = min(erase_max, 9, code.n)
         block = list(range(min(8, code.n)))[:f]
-        e = (code.nk - len(block)) // 2
+        e = errors_within(code, len(block))
         words.append(erasure_word(code, rng, seq(), 0, e, erase_max, where=block))
         tail = list(range(code.n - f, code.n))
-        e = (code.nk - f) // 2
+        e = errors_within(code, f)
         words.append(erasure_word(code, rng, seq(), 0, e, erase_max, where=tail))
         # ERASE_EN off: the lost symbols decode as errors of value 0 or not at all
         off = build_word(code, rng, seq(), 0, erased=tuple(ends[: max(1, code.t)]))
@@ -743,7 +751,7 @@ async def test_erasure_throughput(dut):
     words = []
     for i in range(14):
         f = rng.choice((0, 5, 16, 29, 30))
-        e = rng.randint(0, (code.nk - f) // 2)
+        e = rng.randint(0, errors_within(code, f))
         start = rng.randrange(code.n - f + 1)
         where = list(range(start, start + f)) if i % 2 else None
         words.append(erasure_word(code, rng, seq(), f, e, ERASE_MAX_FULL, where=where,
@@ -763,20 +771,23 @@ async def test_erasure_throughput(dut):
 @cocotb.test()
 async def test_erasure_latency(dut):
     """Unloaded latency from the solver's result to the first output byte at
-    RS(255,223) with 0, 31 and 32 roots. The 32-root word uses ERASE_MAX 32,
-    a value the profile compiler rejects, only to reach the unit's limit."""
+    RS(255,223) with 0 and 30 roots, the most an accepted locator has under
+    the erasure guard, and the unit's limit of 32 roots, which a word of
+    ERASE_MAX 32 (a value the profile compiler rejects) reaches only on a
+    locator that the guard rejects."""
     env, rng = await setup(dut, 36)
     seq = Sequence()
     code = code_for(0x11D, 0, N_FULL, K_FULL)
     cases = [
         ("0 roots", erasure_word(code, rng, seq(), 0, 0, ERASE_MAX_FULL)),
-        ("31 roots, first 31", erasure_word(code, rng, seq(), 0, 1, ERASE_MAX_FULL,
-                                            where=list(range(30)), positions=[30])),
-        ("31 roots, spread", erasure_word(code, rng, seq(), 30, 1, ERASE_MAX_FULL)),
-        ("32 roots, first 32", erasure_word(code, rng, seq(), 0, 0, 32, where=list(range(32)))),
-        ("32 roots, last 32", erasure_word(code, rng, seq(), 0, 0, 32,
-                                           where=list(range(code.n - 32, code.n)))),
-        ("32 roots, spread", erasure_word(code, rng, seq(), 32, 0, 32)),
+        ("30 roots, first 30", erasure_word(code, rng, seq(), 0, 1, ERASE_MAX_FULL,
+                                            where=list(range(29)), positions=[29])),
+        ("30 roots, spread", erasure_word(code, rng, seq(), 29, 1, ERASE_MAX_FULL)),
+        ("30 roots, last 30", erasure_word(code, rng, seq(), 0, 0, ERASE_MAX_FULL,
+                                           where=list(range(code.n - 30, code.n)))),
+        ("32 erasures, first 32", erasure_word(code, rng, seq(), 0, 0, 32, where=list(range(32)),
+                                               max_list=0)),
+        ("32 erasures, spread", erasure_word(code, rng, seq(), 32, 0, 32, max_list=0)),
     ]
     rows = []
     for name, word in cases:
@@ -788,8 +799,9 @@ async def test_erasure_latency(dut):
         dut._log.info("%s: word offered %d, first DMA byte %d, last symbol through %d cycles "
                       "after the solver", *row)
     finish(env)
-    for _, word in cases:
-        assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), word.outcomes
+    for name, word in cases:
+        want = STATUS_FAILED if name.startswith("32") else STATUS_OK
+        assert word.outcomes[0][:3] == ("rob", want, PATH_HARD), (name, word.outcomes)
 
 
 # Decision stage held for the output's takes
@@ -953,3 +965,40 @@ async def test_list0_fallback(dut):
             assert got[1:3] == (STATUS_OK, PATH_HARD), got
     assert escalated == 12
     assert env.stats["word_escalated"] == escalated, env.stats
+
+
+# Erasure guard
+
+@cocotb.test()
+async def test_erasure_guard(dut):
+    """With f >= 1 the locator is accepted only for L <= n - k - 2: one error
+    beside f = n - k - 2 erasures (L = n - k - 1) is rejected and the word
+    keeps its hard decisions, while one error beside f = n - k - 3 erasures
+    (L = n - k - 2) is corrected. MAX_LIST and TP_ETA are 0, so a rejected
+    word completes FAILED on the hard path."""
+    env, rng = await setup(dut, 41, solver_delay=0)
+    seq = Sequence()
+    codes = [code_for(0x11D, 0, N_FULL, K_FULL), code_for(0x163, 120, 203, 187),
+             code_for(0x12D, 0, 7, 3), code_for(0x187, 0, 33, 1)]
+    rejected, accepted = [], []
+    for code in codes:
+        for _ in range(2):
+            f = code.nk - 2
+            rejected.append(erasure_word(code, rng, seq(), f, 1, f, max_list=0))
+            f = code.nk - 3
+            accepted.append(erasure_word(code, rng, seq(), f, 1, f, max_list=0))
+    for word in rejected:
+        assert word.length == word.erasures + 1 == word.code.nk - 1, (word.seq, word.length)
+        assert not expected(word)[2], f"word {word.seq}: reference accepts past the guard"
+    for word in accepted:
+        assert word.length == word.erasures + 1 == word.code.nk - 2, (word.seq, word.length)
+        check_independent(word, env.thr)
+    await run_back_to_back(env, rejected + accepted)
+    finish(env)
+    for word in rejected:
+        assert word.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD), word.outcomes
+        assert [b for b, _ in word.data] == word.received[: word.code.k], "guarded word corrected"
+    for word in accepted:
+        assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), word.outcomes
+        assert [b for b, _ in word.data] == word.message
+
