@@ -131,7 +131,14 @@ class HardResult:
     erased: list = field(default_factory=list)
     erasures: int = 0
     erase_limit: bool = False
+    # f = n - k - 2 and not final OK: FAILED on the hard path, never escalated
+    guard_stop: bool = False
     locator: list = field(default_factory=list)
+
+    @property
+    def escalation(self):
+        """The word leaves the hard path for an engine or the fallback (when its profile has one)."""
+        return self.status != STATUS_OK and not self.erase_limit and not self.guard_stop
 
     def message(self, k):
         return self.word[:k]
@@ -145,14 +152,27 @@ def erased_positions(llrs, erase_en):
     return [int(s) for s in np.flatnonzero(~llrs.any(axis=1))]
 
 
-def decode(profile, hard, reliability, screen_threshold, erased=(), erase_max=None):
+def decode(profile, hard, reliability, screen_threshold, erased=(), erase_max=None, erasure_guard=True):
     """Outcome of the hard decoder: errors and erasures, as the specification's algorithm.
 
     ``erased`` lists the erased stream indices (empty without ERASE_EN) and
     ``erase_max`` the snapshot's limit (None takes the profile's, or no limit
     without ERASE_EN). ``word`` holds the symbols the data slot receives: the
     corrected word, or the hard decisions when the locator was rejected.
+    ``erasure_guard`` False leaves out the erasure guard (L <= n - k - 2 at
+    f >= 1, and no escalation at f = n - k - 2), for the fallback's patterns
+    and for the release-rule study.
     """
+    result = _decode(profile, hard, reliability, screen_threshold, erased, erase_max, erasure_guard)
+    nk = profile.nk
+    if (erasure_guard and 1 <= result.erasures == nk - 2 and result.status != STATUS_OK
+            and not result.erase_limit):
+        result.guard_stop = True
+        result.escalates = False
+    return result
+
+
+def _decode(profile, hard, reliability, screen_threshold, erased, erase_max, erasure_guard):
     gf = profile.gf
     n, fcr, nk = profile.n, profile.fcr, profile.nk
     hard = [int(symbol) for symbol in hard]
@@ -179,6 +199,8 @@ def decode(profile, hard, reliability, screen_threshold, erased=(), erase_max=No
     result.locator_degree = degree
     result.linear_complexity = length
     accepted = degree == length and 2 * length - f <= nk
+    if erasure_guard and f >= 1 and length > nk - 2:
+        accepted = False
 
     # roots at stream indices below n, X_s = alpha^(n-1-s)
     positions = []

@@ -142,7 +142,7 @@ def measure_lock_loss(words=4000, ebn0_db=EBN0_DB, seed=SEED, lock_seed=LOCK_SEE
     results_off, correct_off = hard_outcomes(without, codewords, sent)
     counts = erased.sum(axis=1)
     limit = counts > erase_max
-    escalated = [i for i, r in enumerate(results_on) if r.status != hard_decoder.STATUS_OK and not r.erase_limit]
+    escalated = [i for i, r in enumerate(results_on) if r.escalation]
     report = {
         "words": len(codewords), "frames_hit": sum(1 for beats in flagged if beats),
         "frames": len(flagged), "words_erased": int((counts >= 1).sum()),

@@ -39,6 +39,8 @@ class Profile:
     stop_rule: str = "A"
     # ERASE_EN of the profile: rule A then counts only positions whose sums are not all 0
     erase_en: bool = False
+    # False leaves out the erasure guard, for the release-rule study only
+    erasure_guard: bool = True
 
     @classmethod
     def coerce(cls, prof):
@@ -688,6 +690,10 @@ def soft_decode(llr, prof, hard_syndromes=None):
     informative = int(counted.sum())
     tau = agreement_threshold(informative, prof.k)
 
+    # erasure guard: at f >= 1 a candidate may move at most n - k - 2 - f informative positions
+    erasures = prof.n - informative
+    guard = code.nk - 2 - erasures if prof.erase_en and prof.erasure_guard and erasures >= 1 else None
+
     trace = []
     passes = 0
     previous = None
@@ -716,6 +722,9 @@ def soft_decode(llr, prof, hard_syndromes=None):
             for series in entry.series:
                 word = rebuild(code, enc, series)
                 if word is None or np.any(code.syndromes(word)):
+                    entry.dropped += 1
+                    continue
+                if guard is not None and int(np.count_nonzero((word != hard) & counted)) > guard:
                     entry.dropped += 1
                     continue
                 entry.candidates.append(word)

@@ -91,6 +91,8 @@ class PatternDecode:
     length: int = 0
     degree: int = 0
     roots: int = 0
+    # decoded, but beyond the erasure guard, so it counts as undecoded
+    guarded: bool = False
 
 
 @dataclass
@@ -142,8 +144,14 @@ def pattern_word(hard, tests, flips, pattern):
 
 
 def decode_pattern(profile, positions, erased, word, syndromes, pattern, sums):
-    """One pattern through the hard path's errors-and-erasures decoder, without its screen."""
-    result = hard_decoder.decode(profile, word, positions.reliability, NO_SCREEN, erased, erase_max=profile.n)
+    """One pattern through the hard path's errors-and-erasures decoder, without its screen.
+
+    The locator rules are deg Psi = L and 2L - f <= n - k. On a word with
+    f >= 1 the erasure guard then drops a codeword that moves more than
+    n - k - 2 - f positions of h that are not erased.
+    """
+    result = hard_decoder.decode(profile, word, positions.reliability, NO_SCREEN, erased, erase_max=profile.n,
+                                 erasure_guard=False)
     if result.syndromes != syndromes:
         raise RuntimeError(f"pattern {pattern}: syndromes from the deltas differ from the pattern's own")
     outcome = PatternDecode(pattern=pattern, word=word, syndromes=syndromes, decoded=not result.locator_rejected)
@@ -155,6 +163,12 @@ def decode_pattern(profile, positions, erased, word, syndromes, pattern, sums):
         outcome.roots = result.roots
     else:
         outcome.length = outcome.degree = outcome.roots = len(erased)
+    if outcome.decoded and erased:
+        moved = sum(1 for j, symbol in enumerate(result.word)
+                    if symbol != positions.hard[j] and not positions.erased[j])
+        if moved > profile.nk - 2 - len(erased):
+            outcome.decoded = False
+            outcome.guarded = True
     if outcome.decoded:
         outcome.codeword = list(result.word)
         outcome.metric = extrinsic.metric(sums, outcome.codeword)

@@ -325,8 +325,7 @@ class TopModel:
                 if result.screened:
                     self.stats["WORDS_SCREENED"] += 1
                 # MAX_LIST 0 escalates only to the test-pattern fallback
-                if (result.status != STATUS_OK and not result.erase_limit
-                        and (profile.max_list >= 1 or profile.tp_eta >= 1)):
+                if result.escalation and (profile.max_list >= 1 or profile.tp_eta >= 1):
                     self._escalate(word)
         self.sync_ext_valid(word)
         self.words.append(word)
@@ -578,13 +577,13 @@ class TopModel:
         fallback under some load.
 
         Empty for a profile with TP_ETA 0 and for a word that never
-        escalates (final OK, incomplete, over ERASE_MAX, or poisoned outside
-        the fallback). Route 1 needs OVERLOAD bypass, and route 3 an engine
+        escalates (final OK, incomplete, over ERASE_MAX, at f = n - k - 2,
+        or poisoned outside the fallback). Route 1 needs OVERLOAD bypass, and route 3 an engine
         that ended the word without a candidate or a watchdog abort.
         """
         profile = word.profile
         result = word.result
-        if profile.tp_eta < 1 or result is None or word.incomplete or result.status == STATUS_OK or result.erase_limit:
+        if profile.tp_eta < 1 or result is None or word.incomplete or not result.escalation:
             return set()
         if word.record.flags & FLAG_POISONED and not word.tp_route:
             return set()

@@ -39,10 +39,10 @@ def received(code, rng, errors, erasures, magnitude=2):
     return sent, llrs, erased, wrong
 
 
-def decode(code, llrs, erase_max=None, threshold=0x18):
+def decode(code, llrs, erase_max=None, threshold=0x18, erasure_guard=True):
     erased = hard.erased_positions(llrs, code.erase_en)
     return hard.decode(code, hard.hard_decisions(llrs), hard.reliabilities(llrs), threshold, erased,
-                       erase_max)
+                       erase_max, erasure_guard=erasure_guard)
 
 
 def reedsolo_decode(code, word, erased):
@@ -68,8 +68,8 @@ def test_errata_decoder_matches_reedsolo(n, k, poly, fcr):
     for e, f in picks:
         sent, llrs, erased, wrong = received(code, rng, e, f)
         word = hard.hard_decisions(llrs)
-        # the decoder alone, with a limit that lets every f through
-        result = decode(code, llrs, erase_max=nk)
+        # the decoder alone, with a limit that lets every f through and no erasure guard
+        result = decode(code, llrs, erase_max=nk, erasure_guard=False)
         reference = reedsolo_decode(code, word, erased)
         assert reference == sent, (e, f)
         assert result.status == STATUS_OK, (e, f, result)
@@ -102,9 +102,11 @@ def test_past_reach_never_a_wrong_word(n, k, poly, fcr):
             reference = reedsolo_decode(code, word, erased)
             if reference is not None:
                 assert reference == result.word
+            if f >= 1:
+                assert len(off) <= nk - 2 - f
         else:
             assert result.locator_rejected or result.recheck_failed or result.screened
-            assert result.escalates
+            assert result.escalates == (not 1 <= f == nk - 2)
 
 
 @pytest.mark.parametrize("n,k,poly,fcr", [(64, 48, 0x2D, 1), (255, 223, 0x1D, 0), (24, 22, 0x5F, 7)])
@@ -245,7 +247,8 @@ def test_rule_a_counts_informative_positions():
     code = compiled(n, k, poly, 1, erase_max=6)
     seen_difference = False
     for trial in range(40):
-        sent, llrs, erased, wrong = received(code, rng, 2, 5, magnitude=1)
+        # f = 3 leaves the erasure guard room for the two errors (g = 3)
+        sent, llrs, erased, wrong = received(code, rng, 2, 3, magnitude=1)
         prof = {"poly": poly, "fcr": 1, "n": n, "k": k, "budget": 400, "max_list": 3, "stop_rule": "A"}
         with_erasures = sp.soft_decode(llrs, dict(prof, erase_en=True))
         without = sp.soft_decode(llrs, prof)

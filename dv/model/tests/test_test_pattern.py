@@ -274,7 +274,9 @@ REEDSOLO_RUNS = [
     ("rs40_32", 0, 3, "between", 80, 20),
     ("rs40_36", 1, 4, "random", 200, 50),
     ("rs40_38", 0, 4, "random", 200, 50),
-    ("rs12_8_poly4d_fcr3", 1, 4, "random", 300, 80),
+    # random words with erasures at n - k = 4 decode only within the erasure guard's reach, which is
+    # too rare for the check, so these are near the radius
+    ("rs12_8_poly4d_fcr3", 1, 4, "near", 300, 80),
     ("rs3_1", 0, 3, "random", 400, 100),
 ]
 
@@ -284,7 +286,7 @@ def test_patterns_against_reedsolo(shape, erase_en, eta, mode, full, ci):
     n, k, poly, fcr = SHAPES[shape]
     code = compiled(n, k, poly, fcr, erase_en=erase_en)
     rng = np.random.default_rng(n * 1009 + k * 31 + erase_en * 7 + eta)
-    counts = {"same codeword": 0, "both failed": 0, "reedsolo only, beyond reach": 0}
+    counts = {"same codeword": 0, "both failed": 0, "reedsolo only, beyond reach": 0, "guard": 0}
     erased_words = 0
     for _ in range(scaled(full, ci)):
         sums, erased = word_of(code, rng, mode, eta, erase_en)
@@ -294,8 +296,16 @@ def test_patterns_against_reedsolo(shape, erase_en, eta, mode, full, ci):
         for outcome in result.patterns:
             reference = reedsolo_decode(code, outcome.word, erased)
             label = (shape, erase_en, outcome.pattern, erased)
-            if outcome.decoded:
+            moved = None if reference is None else sum(
+                1 for j in range(n) if j not in erased and reference[j] != result.positions.hard[j])
+            if outcome.guarded:
+                # within reach, but more than n - k - 2 - f informative positions away from h
+                assert reference is not None and within_reach(code, outcome.word, reference, erased), label
+                assert erased and moved > code.nk - 2 - len(erased), label
+                counts["guard"] += 1
+            elif outcome.decoded:
                 assert reference == outcome.codeword, label
+                assert not erased or moved <= code.nk - 2 - len(erased), label
                 counts["same codeword"] += 1
             elif reference is None:
                 counts["both failed"] += 1
@@ -319,7 +329,8 @@ SIGNATURE_RUNS = [
     ("rs17_9_poly87_fcr1", 1, "mixed", 200, 40, BOTH),
     ("rs60_44_poly2b_fcr112", 1, "mixed", 100, 20, BOTH),
     ("rs255_223", 1, "mixed", 20, 6, BOTH),
-    ("rs40_36", 1, "random", 400, 100, BOTH),
+    # at n - k = 4 the erasure guard leaves at most one codeword to a word with erasures
+    ("rs40_36", 1, "mixed", 400, 100, ("equal",)),
     ("rs40_38", 0, "random", 300, 80, BOTH),
     ("rs255_253", 0, "random", 20, 5, ("different",)),
     ("rs12_8_poly4d_fcr3", 1, "mixed", 300, 60, BOTH),
@@ -414,7 +425,7 @@ def check_selection(code, sums, result, threshold):
 SELECTION_RUNS = [
     ("rs255_253", 0, 4, "random", 2, 40, 8, ("ties", "over five", "screened", "ok")),
     ("rs40_38", 0, 4, "random", 2, 300, 60, ("ties", "screened", "ok", "none")),
-    ("rs40_36", 1, 4, "random", 2, 300, 60, ("ties", "screened", "ok", "none")),
+    ("rs40_36", 1, 4, "random", 2, 300, 60, ("screened", "ok", "none")),
     ("rs3_1", 0, 3, "mixed", 1, 400, 100, ("ties", "screened", "ok")),
     ("rs24_12", 1, 4, "mixed", 0, 200, 40, ("screened", "ok", "none")),
 ]
@@ -498,9 +509,10 @@ def test_eta_patterns_and_test_positions(eta):
 def test_erasures_stay_erased_and_are_never_tested():
     code = compiled(40, 32, 0x1D, 0, erase_max=6)
     rng = np.random.default_rng(5)
-    erased = [0, 1, 2, 3]
-    # 3 errors and 4 erasures (10 > 8) fail on the hard path, pattern 1 leaves 2 errors (8)
-    sent, sums = planted(code, rng, wrong=[20, 33], bit_errors={7: (6, 1)}, erased=erased, weak={12: (1, 3)})
+    erased = [0, 1]
+    # 4 errors and 2 erasures (10 > 8) fail on the hard path, pattern 1 leaves 3 errors (8), and the
+    # codeword moves 4 informative positions, the erasure guard's g = 8 - 2 - 2
+    sent, sums = planted(code, rng, wrong=[20, 33, 25], bit_errors={7: (6, 1)}, erased=erased, weak={12: (1, 3)})
     hard_result = hard.decode(code, hard.hard_decisions(sums), hard.reliabilities(sums), 24, erased, 6)
     assert hard_result.status == hard.STATUS_FAILED and hard_result.locator_rejected
     result = tp.tp_decode(code, sums, 2, 24)
@@ -509,10 +521,10 @@ def test_erasures_stay_erased_and_are_never_tested():
     for outcome in result.patterns:
         assert all(outcome.word[j] == 0 for j in erased)
     assert [p.decoded for p in result.patterns] == [False, True, False, False]
-    assert result.patterns[1].length == 2 + 4 and result.patterns[1].roots == 6
+    assert result.patterns[1].length == 3 + 2 and result.patterns[1].roots == 5
     assert result.winner.word == sent and result.winner.pattern == 1
     assert result.status == hard.STATUS_OK and result.slot == sent[:32]
-    assert result.corrected == 3 + sum(1 for j in erased if sent[j])
+    assert result.corrected == 4 + sum(1 for j in erased if sent[j])
 
 
 def test_erasures_alone_are_not_screened():
