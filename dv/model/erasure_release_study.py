@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Release rules for erasure words near ERASE_MAX with unflagged garbage symbols, measured in the model."""
+"""Release rules for erasure words near ERASE_MAX with unflagged garbage symbols, measured in the model.
+
+Rule base is the specification, with the erasure guard. The others are the
+release 1.3 rule without the guard and variants of it that were not adopted.
+"""
 
 import argparse
 import functools
@@ -49,8 +53,8 @@ class Rule:
     any_screen: bool = False
     # threshold of that screen, SCREEN_THR when 0
     top_screen: int = 0
-    # f > 0: the hard locator needs deg Psi <= n - k - 2, the soft winner at most n' - k - 2 disagreements
-    guard: bool = False
+    # the specification's erasure guard in every decoder, as the model has it
+    erasure_guard: bool = True
     # f >= n - k - gate_depth: a soft winner is released only when every disagreement has reliability < gate
     gate: int = 0
     gate_depth: int = 3
@@ -58,18 +62,20 @@ class Rule:
 
 
 RULES = [
-    Rule("base", text="specification, SCREEN_THR at reset (0x18)"),
-    Rule("A8", screen=8, text="A: SCREEN_THR 8"),
-    Rule("A16", screen=16, text="A: SCREEN_THR 16"),
-    Rule("Aany8", screen=8, any_screen=True, text="A, any-correction screen at f >= n-k-3, SCREEN_THR 8"),
-    Rule("Aany16", screen=16, any_screen=True, text="A, any-correction screen at f >= n-k-3, SCREEN_THR 16"),
-    Rule("B", guard=True, text="B: guard band, e+f <= n-k-2 and soft <= n'-k-2 at f > 0"),
-    Rule("C16", screen=16, any_screen=True, gate=16,
+    Rule("base", text="specification with the erasure guard, SCREEN_THR at reset (0x18)"),
+    Rule("r13", erasure_guard=False, text="release 1.3: no erasure guard, SCREEN_THR at reset"),
+    Rule("A8", screen=8, erasure_guard=False, text="A: r13 with SCREEN_THR 8"),
+    Rule("A16", screen=16, erasure_guard=False, text="A: r13 with SCREEN_THR 16"),
+    Rule("Aany8", screen=8, any_screen=True, erasure_guard=False,
+         text="A, any-correction screen at f >= n-k-3, SCREEN_THR 8"),
+    Rule("Aany16", screen=16, any_screen=True, erasure_guard=False,
+         text="A, any-correction screen at f >= n-k-3, SCREEN_THR 16"),
+    Rule("C16", screen=16, any_screen=True, gate=16, erasure_guard=False,
          text="C: A16 and soft winner gated on reliability < 16 at f >= n-k-3"),
-    Rule("C16top", screen=16, any_screen=True, gate=16, gate_depth=2,
+    Rule("C16top", screen=16, any_screen=True, gate=16, gate_depth=2, erasure_guard=False,
          text="C at f = n-k-2 only (soft gate), SCREEN_THR 16"),
-    Rule("C8", screen=8, any_screen=True, gate=8, text="C with threshold 8"),
-    Rule("Cloc16", any_screen=True, top_screen=16, gate=16,
+    Rule("C8", screen=8, any_screen=True, gate=8, erasure_guard=False, text="C with threshold 8"),
+    Rule("Cloc16", any_screen=True, top_screen=16, gate=16, erasure_guard=False,
          text="C with its own threshold 16 at f >= n-k-3 only, SCREEN_THR at reset elsewhere"),
 ]
 
@@ -77,13 +83,14 @@ RULES = [
 NO_SCREEN = 129
 
 
-def unscreened(profile, llrs):
+def unscreened(profile, llrs, erasure_guard=True):
     """The model's hard result with the screen held off (no reliability reaches 129), and the reliabilities."""
     hard = hard_decoder.hard_decisions(llrs)
     reliability = hard_decoder.reliabilities(llrs)
     erased = hard_decoder.erased_positions(llrs, profile.erase_en)
     erase_max = profile.erase_max if profile.erase_en else None
-    return hard_decoder.decode(profile, hard, reliability, NO_SCREEN, erased, erase_max), reliability
+    return (hard_decoder.decode(profile, hard, reliability, NO_SCREEN, erased, erase_max, erasure_guard),
+            reliability)
 
 
 def hard_outcome(rule, profile, llrs, base=None):
@@ -92,7 +99,7 @@ def hard_outcome(rule, profile, llrs, base=None):
     The screen is the decoder's last step, so it is applied here to the result ``base`` decoded without it,
     as decode() applies it.
     """
-    result, reliability = base if base is not None else unscreened(profile, llrs)
+    result, reliability = base if base is not None else unscreened(profile, llrs, rule.erasure_guard)
     if result.status != hard_decoder.STATUS_OK:
         return result
     f = len(result.erased)
@@ -102,9 +109,6 @@ def hard_outcome(rule, profile, llrs, base=None):
         fire = any(int(reliability[s]) >= (rule.top_screen or rule.screen) for s in watched)
     if fire:
         return replace(result, status=hard_decoder.STATUS_FAILED, screened=True, escalates=True, corrected=0)
-    if rule.guard and f > 0 and result.locator_degree > profile.nk - 2:
-        return replace(result, status=hard_decoder.STATUS_FAILED, locator_rejected=True, escalates=True,
-                       corrected=0, word=[int(v) for v in hard_decoder.hard_decisions(llrs)])
     return result
 
 
@@ -117,8 +121,6 @@ def soft_release(rule, profile, llrs, soft):
     f = profile.n - int(informative.sum())
     hard = hard_decoder.hard_decisions(llrs)
     differ = np.flatnonzero((word != hard) & informative)
-    if rule.guard and f > 0 and len(differ) > (profile.n - f) - profile.k - 2:
-        return "FAILED", None
     if rule.gate and f >= profile.nk - rule.gate_depth:
         reliability = hard_decoder.reliabilities(llrs)
         if any(int(reliability[s]) >= rule.gate for s in differ):
@@ -141,26 +143,31 @@ def evaluate(profile, llrs, codeword, soft_cache, rules=RULES, soft=True, checke
     A plain rule whose threshold is in ``checked`` is compared with the model's own decode() at that threshold.
     """
     outcomes = {}
-    base = unscreened(profile, llrs)
+    bases = {guard: unscreened(profile, llrs, guard) for guard in (True, False)}
+    checked = {(guard, screen) for guard in (True, False) for screen in checked}
     for rule in rules:
+        base = bases[rule.erasure_guard]
         result = hard_outcome(rule, profile, llrs, base)
-        if rule.screen in checked and not (rule.any_screen or rule.guard):
+        if (rule.erasure_guard, rule.screen) in checked and not rule.any_screen:
             direct = hard_decoder.decode(profile, hard_decoder.hard_decisions(llrs), base[1], rule.screen,
-                                         base[0].erased, profile.erase_max if profile.erase_en else None)
+                                         base[0].erased, profile.erase_max if profile.erase_en else None,
+                                         rule.erasure_guard)
             if (direct.status, direct.screened, direct.word) != (result.status, result.screened, result.word):
                 raise AssertionError(f"rule {rule.name}: screen applied here differs from decode()")
-            checked = tuple(v for v in checked if v != rule.screen)
+            checked.discard((rule.erasure_guard, rule.screen))
         if result.status == hard_decoder.STATUS_OK:
             word = [int(v) for v in result.word]
             outcomes[rule.name] = Outcome("OK", "hard", word == list(codeword), word)
             continue
-        escalates = profile.max_list >= 1 and not result.erase_limit
+        # without the guard no word is stopped at f = n - k - 2, so escalation follows the decoder either way
+        escalates = profile.max_list >= 1 and result.escalation
         if not escalates or not soft:
             outcomes[rule.name] = Outcome("FAILED", "hard", False, None, escalates)
             continue
-        if "result" not in soft_cache:
-            soft_cache["result"] = soft_decode(llrs, TopModel.soft_profile(None, profile), result.syndromes)
-        status, word = soft_release(rule, profile, llrs, soft_cache["result"])
+        if rule.erasure_guard not in soft_cache:
+            soft_cache[rule.erasure_guard] = soft_decode(
+                llrs, dict(TopModel.soft_profile(None, profile), erasure_guard=rule.erasure_guard), result.syndromes)
+        status, word = soft_release(rule, profile, llrs, soft_cache[rule.erasure_guard])
         outcomes[rule.name] = Outcome(status, "soft", status == "OK" and word == list(codeword), word, True)
     return outcomes
 
