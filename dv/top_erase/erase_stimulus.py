@@ -8,6 +8,7 @@ if str(TOP_DIR) not in sys.path:
     sys.path.insert(0, str(TOP_DIR))
 
 import numpy as np  # noqa: E402
+import reedsolo  # noqa: E402
 
 from model import channel  # noqa: E402
 from model.field import field  # noqa: E402
@@ -15,6 +16,7 @@ from model.hard import STATUS_OK  # noqa: E402
 from model.profiles import CompiledProfile  # noqa: E402
 from model.top_model import beat_index, flag_beats, frame_beats  # noqa: E402
 
+import codes  # noqa: E402
 from codes import encode  # noqa: E402
 
 STRONG = 31
@@ -166,3 +168,114 @@ def released(word):
     if word.result is not None:
         return list(word.result.word)
     return list(word.hard)
+
+
+# Words at the erasure guard
+
+def errata_decode(fields, word, erased):
+    """reedsolo's errors-and-erasures decoding of the n symbols, or None when it gives up."""
+    try:
+        _, full, _ = codes.codec(fields.n, fields.k, fields.poly, fields.fcr).decode(
+            bytearray(int(v) for v in word), erase_pos=list(erased) or None)
+    except reedsolo.ReedSolomonError:
+        return None
+    return [int(v) for v in full]
+
+
+def informative_distance(word, other, erased):
+    erased = set(erased)
+    return sum(1 for j, (a, b) in enumerate(zip(word, other)) if j not in erased and int(a) != int(b))
+
+
+def sign_llrs(symbols, magnitudes):
+    """LLRs that decide ``symbols``, bit by bit with the given magnitudes."""
+    bits = channel.symbol_bits(symbols)
+    return np.where(bits == 1, -magnitudes, magnitudes).astype(np.int64)
+
+
+def guard_limit_word(fields, rng):
+    """A word at f = n - k - 2 one weak informative symbol from a codeword that was not sent.
+
+    E holds n - k - 2 positions and p0, p1, p2 three more. x is the codeword
+    that is 0 outside E and p0, p1, p2 and nonzero at p0, from decoding the
+    word that is 0 except at p0 with E, p1 and p2 erased, and c2 = c1 + x.
+    The word carries c2's symbols at p0 and p1 and c1's everywhere else,
+    every bit with an LLR magnitude of 20 to 31, except p2 with 1 to 3.
+    Returns c1, c2, the LLRs as sent (E keeps c1's LLRs, which the flag
+    zeroes) and E.
+    """
+    n, nk = fields.n, fields.n - fields.k
+    while True:
+        positions = [int(j) for j in rng.permutation(n)[:nk + 1]]
+        erased, (p0, p1, p2) = sorted(positions[:nk - 2]), positions[nk - 2:]
+        single = [0] * n
+        single[p0] = int(rng.integers(1, 256))
+        x = errata_decode(fields, single, erased + [p1, p2])
+        if x is not None and sum(1 for v in x if v) == nk + 1:
+            break
+    c1 = codeword(fields, rng)
+    c2 = [a ^ b for a, b in zip(c1, x)]
+    symbols = [c2[j] if j in (p0, p1) else c1[j] for j in range(n)]
+    magnitudes = rng.integers(20, 32, (n, 8))
+    magnitudes[p2] = rng.integers(1, 4, 8)
+    return c1, c2, sign_llrs(symbols, magnitudes), erased
+
+
+def beyond_guard_engine_word(fields, rng, f, tries=200):
+    """A word with f erasures whose sent codeword lies g + 1 informative symbols from the hard decisions,
+    g = n - k - 2 - f, that the hard path fails and an engine without the guard releases.
+
+    The g + 1 wrong symbols differ in one bit of magnitude 1. Returns the
+    codeword, the LLRs as sent and the erased positions.
+    """
+    from model import hard as hard_decoder
+    from model import soft_pass
+
+    profile = CompiledProfile(fields)
+    soft = {"poly": fields.poly, "fcr": fields.fcr, "n": fields.n, "k": fields.k, "budget": fields.budget,
+            "max_list": fields.max_list, "stop_rule": "AB"[fields.stop_rule], "erase_en": True}
+    errors = fields.n - fields.k - 1 - f
+    for _ in range(tries):
+        sent = codeword(fields, rng)
+        order = [int(j) for j in rng.permutation(fields.n)]
+        erased, wrong = sorted(order[:f]), order[f:f + errors]
+        llrs = channel.clean_llrs(sent, int(rng.integers(20, 32)))
+        for j in wrong:
+            bit = int(rng.integers(0, 8))
+            llrs[j, bit] = -1 if llrs[j, bit] > 0 else 1
+        stored = np.array(llrs)
+        stored[erased] = 0
+        hard = hard_decoder.hard_decisions(stored)
+        if hard_decoder.decode(profile, hard, hard_decoder.reliabilities(stored), 0x18, erased,
+                               fields.erase_max).status == STATUS_OK:
+            continue
+        unguarded = soft_pass.soft_decode(stored, dict(soft, erasure_guard=False))
+        if unguarded.status == "OK" and informative_distance(unguarded.word, hard, erased) > errors - 1:
+            return sent, llrs, erased
+    raise RuntimeError(f"no word beyond the guard at f = {f} in {tries} tries")
+
+
+def beyond_guard_fallback_word(fields, rng, f):
+    """A word with f erasures that the fallback, without the guard, decodes to the sent codeword
+    g + 1 informative symbols from the hard decisions, by the pattern that flips its weak bits.
+
+    (n - k - f) // 2 strong wrong symbols stay in that pattern, the limit of
+    its reach, and the rest of the g + 1 are single bits of magnitude 1 at
+    the least reliable positions. Returns the codeword, the LLRs as sent and
+    the erased positions.
+    """
+    nk = fields.n - fields.k
+    reach = (nk - f) // 2
+    weak_bits = nk - 1 - f - reach
+    if not 1 <= weak_bits <= fields.tp_eta:
+        raise ValueError(f"f = {f} needs {weak_bits} test positions, TP_ETA is {fields.tp_eta}")
+    sent = codeword(fields, rng)
+    order = [int(j) for j in rng.permutation(fields.n)]
+    erased = sorted(order[:f])
+    wrong = order[f:f + reach]
+    flipped = order[f + reach:f + reach + weak_bits]
+    llrs = channel.plant_errors(channel.clean_llrs(sent, 30), sent, wrong, rng, magnitude=30)
+    for j in flipped:
+        bit = int(rng.integers(0, 8))
+        llrs[j, bit] = -1 if llrs[j, bit] > 0 else 1
+    return sent, llrs, erased
