@@ -32,8 +32,11 @@ def codeword(fields, rng):
 
 
 def reach(fields, f):
-    """Most errors the hard decoder corrects beside f erasures (2e + f <= n - k)."""
-    return max(0, (fields.n - fields.k - f) // 2)
+    """Most errors the hard decoder corrects beside f erasures: 2e + f <= n - k, and with f >= 1 at most
+    n - k - 2 - f by the erasure guard, which leaves none at f = n - k - 2."""
+    nk = fields.n - fields.k
+    errors = max(0, (nk - f) // 2)
+    return min(errors, max(0, nk - 2 - f)) if f >= 1 else errors
 
 
 class FramePlan:

@@ -290,7 +290,7 @@ async def test_erase_screen(dut):
     await standard_setup(bench, {2: fields})
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     kinds = []
-    for f in (0, 1, 2, 4, 6):
+    for f in (0, 1, 2, 4, 5, 6):
         for weak in (False, True):
             sent, other, llrs, erased = miscorrection_with_erasures(fields, rng, f, screen_weak=weak)
             bench.note_sent(len(kinds), [sent])
@@ -298,7 +298,12 @@ async def test_erase_screen(dut):
             kinds.append(("weak" if weak else "reliable", f, other))
     await bench.drain(bound=20000)
     for word, (kind, f, other) in zip(bench.model.words, kinds):
-        if kind == "reliable":
+        if f == fields.erase_max:
+            # the erasure guard: one correction outside the erasures is too many at f = n - k - 2
+            bench.check((word.record.status, word.record.path, word.record.flags & FLAG_SCREENED) ==
+                        (STATUS_FAILED, PATH_HARD, 0) and not word.escalated,
+                        f"stimulus: word {word.seq} (f {f}) not stopped by the erasure guard in the model")
+        elif kind == "reliable":
             bench.check(bool(word.record.flags & FLAG_SCREENED) and word.record.status == STATUS_FAILED,
                         f"stimulus: word {word.seq} (f {f}) not screened in the model")
         else:
@@ -320,18 +325,23 @@ async def test_erase_screen(dut):
     await bench.drain(bound=20000)
     for position, word in enumerate(model_words(bench, start)):
         screened = bool(word.record.flags & FLAG_SCREENED)
-        bench.check(screened == (position % 2 == 1), f"stimulus: word {word.seq} screened {screened} in the model")
+        # at f = 6 the guard refuses the one correction before the screen sees it
+        expected = position % 2 == 1 and word.record.erased < fields.erase_max
+        bench.check(screened == expected, f"stimulus: word {word.seq} screened {screened} in the model")
+        bench.check(word.record.status == (STATUS_OK if position % 2 == 0 else STATUS_FAILED),
+                    f"stimulus: word {word.seq} {word.record} in the model")
     await bench.finish()
 
 
 # Soft path
 
 def soft_words(fields, rng, count):
-    """Words past the hard decoder's reach with erasures: f from 1 to ERASE_MAX, 2e + f = n - k + 1 or + 2."""
+    """Words past the hard decoder's reach with erasures, f from 1 to n - k - 3 (a word at n - k - 2 never
+    escalates). From f = n - k - 4 on, the sent codeword is beyond the erasure guard of the engine."""
     out = []
     for _ in range(count):
         plan = FramePlan(fields.with_(depth=1), rng)
-        f = int(rng.integers(1, fields.erase_max + 1))
+        f = int(rng.integers(1, min(fields.erase_max, fields.n - fields.k - 3) + 1))
         start = int(rng.integers(0, fields.n - f + 1))
         plan.erase_symbols(0, range(start, start + f))
         plan.plant(0, reach(fields, f) + 1, magnitude=int(rng.integers(1, 3)))

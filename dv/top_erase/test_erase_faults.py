@@ -139,7 +139,8 @@ async def test_erase_parity_retention_soft_once(dut):
     fields = SOFT
     bench = await parity_start(dut, fields)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
-    plan = rescued_with_erasures(fields, rng, [10, 11, 12, 13])
+    # three erasures leave the engine room for the three errors (n - k - 2 - f = 3)
+    plan = rescued_with_erasures(fields, rng, [10, 11, 12])
     retry(bench, 0)
     position = fields.n - 2
     retention = [memory(dut, "retention store", slot=slot) for slot in range(RETENTION_SLOTS)]
@@ -151,7 +152,7 @@ async def test_erase_parity_retention_soft_once(dut):
     flip(array, position)
     await bench.drain(bound=20000)
     record = bench.model.words[0].record
-    bench.check((record.status, record.path, record.flags, record.erased) == (STATUS_OK, PATH_SOFT, FLAG_RETRIED, 4),
+    bench.check((record.status, record.path, record.flags, record.erased) == (STATUS_OK, PATH_SOFT, FLAG_RETRIED, 3),
                 f"model: {record}")
     await finish_with_count(bench, 1)
 

@@ -7,6 +7,7 @@ import erase_stimulus  # noqa: F401  (puts dv/top on the path)
 from erase_stimulus import FramePlan, reach
 from model import channel
 from model.profiles import ProfileFields
+from model.top_model import beat_index
 
 from tb import standard_setup, start_bench
 
@@ -32,11 +33,15 @@ def line_rate_frames(fields, rng):
             f = len(plan.erased_symbols(cw))
             escalate = (number * fields.depth + cw) % ESCALATE_EVERY == ESCALATE_EVERY - 1
             if escalate:
-                # Strong in-lock symbols, so that a miscorrection at distance 1 (likely at f = 30 with two
-                # errors) is caught by the screen and escalates too.
+                # Strong in-lock symbols, so that a miscorrection at distance 1 is caught by the screen and
+                # escalates too. A word at f = n - k - 2 never escalates, so one of its beats loses the flag
+                # and keeps its clean LLRs.
                 plan.llrs[cw] = channel.clean_llrs(plan.codewords[cw], 31)
-                plan.erase_symbols(cw, plan.erased_symbols(cw))
-                plan.plant(cw, reach(fields, f) + 1)
+                erased = plan.erased_symbols(cw)
+                if f == fields.n - fields.k - 2:
+                    plan.flagged.discard(beat_index(fields.depth, cw, erased.pop()))
+                plan.erase_symbols(cw, erased)
+                plan.plant(cw, reach(fields, len(erased)) + 1)
             else:
                 plan.plant(cw, int(rng.integers(0, reach(fields, f) + 1)))
         plans.append(plan)

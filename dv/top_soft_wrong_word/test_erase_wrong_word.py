@@ -72,7 +72,8 @@ async def run_wrong_words(dut, cases, repeats, chosen=None):
 
 @cocotb.test()
 async def test_erase_wrong_word_within_limit(dut):
-    """f = ERASE_MAX with zero and one unflagged wrong symbol, f = ERASE_MAX + 1 with zero to two."""
+    """f = ERASE_MAX with zero and one unflagged wrong symbol, f = ERASE_MAX + 1 with zero to two. At
+    ERASE_MAX = n - k - 2 the erasure guard leaves the one wrong symbol uncorrected (FAILED, path hard)."""
     top = RULE_A.erase_max
     await run_wrong_words(dut, [(top, 0), (top, 1), (top + 1, 0), (top + 1, 1), (top + 1, 2)], 4)
 
