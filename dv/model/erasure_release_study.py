@@ -25,7 +25,7 @@ from model import hard as hard_decoder  # noqa: E402
 from model import rescue_run  # noqa: E402
 from model.profiles import CompiledProfile, ProfileFields  # noqa: E402
 from model.soft_pass import reliability_metric, soft_decode  # noqa: E402
-from model.top_model import TopModel  # noqa: E402
+from model.top_model import TopModel, beat_index  # noqa: E402
 
 from erase_stimulus import FramePlan, late_lock_frame, reach  # noqa: E402  (puts dv/top on the path)
 
@@ -267,7 +267,11 @@ def line_rate_job(args):
             planned = (number * LINE.depth + cw) % ESCALATE_EVERY == ESCALATE_EVERY - 1
             if planned:
                 plan.llrs[cw] = channel.clean_llrs(plan.codewords[cw], 31)
-                plan.erase_symbols(cw, plan.erased_symbols(cw))
+                erased = plan.erased_symbols(cw)
+                if f == LINE.n - LINE.k - 2:
+                    plan.flagged.discard(beat_index(LINE.depth, cw, erased.pop()))
+                plan.erase_symbols(cw, erased)
+                f = len(erased)
                 plan.plant(cw, reach(LINE, f) + 1)
             else:
                 plan.plant(cw, int(rng.integers(0, reach(LINE, f) + 1)))
