@@ -1365,8 +1365,8 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
    * - ``top_soft_wrong_word``
      - ``test_erase_wrong_word_two_unflagged``
      - 12 repeats
-     - repeats 0 and 7, which hold both words it releases wrong (a known
-       issue at both sizes)
+     - repeats 0 and 7, which held both words that the block released wrong
+       before the erasure guard
    * - ``top_erase``
      - ``test_erase_soft_rules``, ``test_erase_extrinsic``
      - 3 words per profile, 8 frames
@@ -2752,7 +2752,50 @@ as ``interface.rst`` gives the algorithm, and ``test_model_erasures.py`` in
 the ``model`` suite checks it against reedsolo's erasure decoding over random
 (e, f) with 2e + f up to n - k on ten shapes, against galois's Lambda times
 Gamma, and on the specification's examples, the erasure limit, the screen
-and rule A. The unit suites were extended where the RTL changed:
+and rule A.
+
+The erasure guard (``interface.rst``, Erasure guard) has tests of its own in
+``test_model_erasure_guard.py``. Each decoder's result is compared with
+reedsolo's errors-and-erasures decoding and with a count of the informative
+positions in which the codeword differs from the hard decisions, which must
+stay within g = n - k - 2 - f:
+
+.. list-table::
+   :header-rows: 1
+
+   * - decoder
+     - cases
+   * - hard path
+     - every f from 1 to n - k - 2 with every e that 2e + f <= n - k allows,
+       on RS(40,32), RS(24,12) and RS(60,44): OK exactly when e <= g, else
+       FAILED with the hard decisions in the slot. The reported word (f = 6
+       on RS(40,32), one weak symbol from c2 = c1 + x) at six seeds: L = 7,
+       FAILED, where the decoder without the guard returns c2
+   * - soft engine
+     - the sent codeword g and g + 1 symbols from the hard decisions at
+       f = 1 and 3, and g + 1 at f = 5, on words that the engine without the
+       guard releases correctly: released at g, dropped at g + 1, every
+       candidate of every pass a codeword within g. At f = 6 (g = 0) the
+       reported word leaves no candidate
+   * - test-pattern decoder
+     - at f = 1 and 3, the pattern that flips the weak bits reaches the sent
+       codeword g and g + 1 symbols from h: every pattern is decoded exactly
+       when reedsolo decodes it within reach and within g, TP_FOUND counts
+       only those, and the record of the list-size-0 route agrees
+   * - top model
+     - a word at f = n - k - 2 that is not final OK completes FAILED with
+       path hard and no ERASE_LIMIT, and is neither escalated nor taken by
+       the fallback, on a profile with engines, on one with MAX_LIST 0 and
+       TP_ETA 2, and on a bypass profile with TP_ETA 4. A word at f = 5 that
+       fails still escalates
+
+The other model tests that decode at f >= 1 follow the guard. The
+comparison with reedsolo in ``test_model_erasures.py`` and the pattern
+comparison of ``test_test_pattern.py`` turn it off in the hard decoder
+(``erasure_guard=False``) where they check the algorithm alone. Rule A's
+test runs at f = 3, where the guard leaves room for its two errors.
+
+The unit suites were extended where the RTL changed:
 
 .. list-table::
    :header-rows: 1
@@ -2806,11 +2849,14 @@ record, data slot, extrinsic slot and counter with the model.
   copies.
 * ``test_erase_in_lock_zero_llrs``: symbols received in lock with eight zero
   LLRs are erased, with one zero LLR they are not.
-* ``test_erase_screen``: planted miscorrections with erasures fire the
-  screen, their reliability-0 variants do not, and corrections at erased
-  positions alone never fire it at ``SCREEN_THR`` 0.
-* ``test_erase_soft_rules``: words past the hard decoder's reach with
-  erasures under rules A and B at list sizes 1 to 4.
+* ``test_erase_screen``: planted miscorrections with erasures at f = 0 to 5
+  fire the screen, their reliability-0 variants do not, and corrections at
+  erased positions alone never fire it at ``SCREEN_THR`` 0. At f = 6 the
+  erasure guard refuses the one correction outside the erasures, so both
+  variants complete FAILED on the hard path without the screen.
+* ``test_erase_soft_rules``: words past the hard decoder's reach with f from
+  1 to n - k - 3 under rules A and B at list sizes 1 to 4. At f = 4 and 5 the
+  sent codeword lies beyond the engine's erasure guard.
 * ``test_erase_extrinsic``: EXT_EN with ERASE_EN on hard and soft words.
 * ``test_erase_parity_*``: flips in the hard word buffer of a word with
   erasures (the retry rebuilds the marks), in both memories, and in the
@@ -2819,21 +2865,69 @@ record, data slot, extrinsic slot and counter with the model.
   access in the first cycle after reset) and
   ``test_erase_max_recommit_under_traffic``.
 * ``test_erase_line_rate_255_223_depth8`` and its ``_extrinsic`` twin:
-  RS(255,223) at depth 8 with ERASE_MAX 30, lock-loss bursts giving 20 words
-  30 erasures plus errors and 12 words more than 30, one word in 16
-  escalating at list size 1 and cost 256. Each asserts an accept fraction
+  RS(255,223) at depth 8 with ERASE_MAX 30, lock-loss bursts giving 18 words
+  30 erasures and 12 words more than 30, one word in 16 escalating at list
+  size 1 and cost 256. A word at n - k - 2 never escalates, so a planned
+  escalation in a burst of 30 loses the flag on one of its beats and
+  escalates at f = 29. Each asserts an accept fraction
   of at least 0.98, no cycle without a beat after the first frame and a
   frame latency of at most 600 cycles, and logs them on lines that start
-  with ``LINE_RATE_ERASE``. They measured 1.0, no such cycle, and 570 and
-  576 cycles at seed 1.
+  with ``LINE_RATE_ERASE``. At seed 1 they measured 1.0, no such cycle, and
+  577 and 574 cycles.
 
-The wrong-word suite ``top_soft_wrong_word`` has the X-1 cases in
-``test_erase_wrong_word.py``. ``test_erase_wrong_word_within_limit`` sends
-words at f = ERASE_MAX with zero and one unflagged wrong symbol and at
-ERASE_MAX + 1 with zero to two, and passes. ``test_erase_wrong_word_two_unflagged``
-sends two unflagged wrong symbols at f = ERASE_MAX and fails, because some
-of those words lie one symbol from another codeword that the block and the
-model both release. It is listed in the suite's ``KNOWN_FAIL``.
+The block does not follow the erasure guard yet. ``test_erase_screen``,
+``test_erase_soft_rules``, ``test_erase_extrinsic`` and both line-rate tests
+send words that it decides otherwise (a correction outside the erasures at
+f = n - k - 2, or an engine's winner beyond g), so they fail against the
+model and are listed in the suite's ``KNOWN_FAIL``. The line-rate figures
+above come from that run, where only the comparison of the escalated words
+failed.
+
+The wrong-word suite ``top_soft_wrong_word`` has the X-1 cases and the
+erasure guard's in ``test_erase_wrong_word.py``. Besides the bench's
+comparison of every record and slot with the model, each test reads the
+records and data slots from the bus and fails on a word released OK with
+anything but the codeword sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - words
+   * - ``test_erase_wrong_word_within_limit``
+     - RS(40,32) at depth 4, rules A and B, f = ERASE_MAX = 6 with zero and
+       one unflagged wrong symbol, and f = 7 with zero to two. A word at f =
+       6 with one wrong symbol is beyond the guard and completes FAILED on
+       the hard path
+   * - ``test_erase_wrong_word_two_unflagged``
+     - the same profiles, f = 6 with two unflagged wrong symbols, where the
+       informative positions keep a distance of 3
+   * - ``test_erase_guard_reported_word``
+     - the reported input: profile 0 RS(40,32) with poly 0x1D, FCR 1, depth
+       1, MAX_LIST 0, TP_ETA 0, ERASE_EN and ERASE_MAX 6, ``SCREEN_THR`` at
+       its reset value. Six words, each a frame of 40 beats queued back to
+       back, with ERASE on the six beats of E. Each word carries c2 = c1 + x
+       at p0 and p1 and c1 elsewhere, all LLR magnitudes 20 to 31 except p2
+       (1 to 3), x being the weight-9 codeword found by reedsolo from the
+       word that is 0 but at p0, with E, p1 and p2 erased. Every word must
+       complete FAILED, path hard, ERASED 6 and no ERASE_LIMIT, unescalated
+   * - ``test_erase_guard_engine_beyond_g``
+     - four words at f = 1 and 3 on RS(40,32) with MAX_LIST 4 whose sent
+       codeword lies g + 1 informative symbols from the hard decisions (as
+       single-bit errors of magnitude 1), drawn until the model's engine
+       without the guard releases a codeword beyond g. The engine must drop
+       it
+   * - ``test_erase_guard_fallback_beyond_g``
+     - four words at f = 1 and 3 on the list-size-0 route with TP_ETA 4,
+       where the pattern that flips the weak bits decodes to the sent
+       codeword g + 1 symbols from h. The fallback must drop it and leave it
+       out of TP_FOUND
+
+The block does not follow the erasure guard yet, so all five fail against
+the model and are listed in the suite's ``KNOWN_FAIL``. At f = 6 the block
+still corrects one symbol outside the erasures (the reported words complete
+OK with 7 corrections and c2's message), and its engines and fallback
+release the codewords beyond g that the model drops.
 
 Lock-loss rescue run
 ~~~~~~~~~~~~~~~~~~~~
@@ -2874,118 +2968,133 @@ flags and the soft pass's result on the escalated words at list size 4.
    :header-rows: 1
 
    * - figure, 4,000 words at 6.2 dB, ERASE_MAX 6
-     - model (``make rescue RESCUE_LOCK_LOSS=1``)
-     - block (``make rescue-block RESCUE_LOCK_LOSS=1``, 1,495 s)
+     - model with the erasure guard (``make rescue RESCUE_LOCK_LOSS=1``)
+     - model and block before the guard (``make rescue-block
+       RESCUE_LOCK_LOSS=1``, 1,495 s)
    * - decoded by the hard path with the flags and not without them
-     - 206 (16, 28, 46, 64 and 52 words at f = 2 to 6), none the other way
-     - 206
+     - 173 (16, 28, 46, 64 and 19 words at f = 2 to 6), none the other way
+     - 206 (16, 28, 46, 64 and 52 words at f = 2 to 6)
    * - hard path correct with the flags, without them
-     - 3,665 and 3,459
+     - 3,632 and 3,459
      - 3,665 and 3,459
    * - hard path OK with a wrong word, with the flags and without
-     - 6 (all at f = 6) and 0
-     - not logged, every record and slot equal to the model
+     - 0 and 0
+     - 6 (all at f = 6) and 0, in the model
    * - escalated with the flags, and not decoded over ERASE_MAX
+     - 171 and 131
      - 198 and 131
-     - 198 and 131
+   * - completed FAILED at f = 6 without escalating
+     - 66
+     - none
    * - escalated words rescued, and released wrong, at list size 4
-     - 103 and 5
+     - 64 and 0
      - 103 and 5
 
-The hard path's wrong words are of the X-1 case
-(``test_erase_wrong_word_two_unflagged``). All six are at f = ERASE_MAX,
-five with two unflagged wrong symbols and one with three. The informative
-positions keep a distance of only 3 there, so such a word can lie one symbol
-from another codeword, which the hard path releases when a correction
-outside the erasures has a reliability under ``SCREEN_THR``. The soft pass returns another codeword
-for five escalated words, at f = 4 (4 and 6 unflagged wrong symbols), 5 (2)
-and 6 (2 each). Without the flags the same stream gives no wrong word on the
-hard path. With ERASE_MAX 4 (``dv/model/rescue_run.py --lock-loss
---erase-max 4``, model only) the same stream gives 90 words saved by the
-flags, no wrong word on the hard path and 2 from the soft pass, with 323
-words over the limit instead of 131.
+With the guard the stream gives no wrong word on either path. It costs 72
+correct words (3,696 against 3,768 before): at f = 6 the hard path now
+decodes only the words whose informative symbols are all right (19 instead
+of 52), 66 words there complete FAILED instead of escalating, and at f = 4
+and 5 the engines drop candidates more than 2 and 1 informative symbols
+from the hard decisions. Before the guard the six wrong words of the hard
+path were all at f = 6, five with two unflagged wrong symbols and one with
+three, and the soft pass returned another codeword for five escalated words
+at f = 4 (4 and 6 unflagged wrong symbols), 5 (2) and 6 (2 each). Without
+the flags the stream gives no wrong word. With ERASE_MAX 4
+(``dv/model/rescue_run.py --lock-loss --erase-max 4``, model only) it gives
+90 words saved by the flags, 64 of 128 escalated words rescued and no wrong
+word, with 323 words over the limit instead of 131.
+
+The block column was measured on the RTL before the guard. The block does
+not follow the guard yet, so ``make rescue-block RESCUE_LOCK_LOSS=1`` was
+not run against the model with it.
 
 Release rules near the erasure limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make erasure-study`` (``dv/model/erasure_release_study.py``, about 20
-minutes on two processes, outside CI) measures in the model how a word at
-or near ERASE_MAX with unflagged wrong symbols is released under the
-specified rules and under three candidate changes. We ran it to find a rule
-that stops the wrong words of ``test_erase_wrong_word_two_unflagged``
-without giving up anything the specification promises. Each candidate is a
-switch inside the study script, so the model and the block are unchanged.
-The stimulus sets are:
+The specification releases a word with f >= 1 only as a codeword that
+differs from the hard decisions in at most g = n - k - 2 - f informative
+positions, in every decoder (``interface.rst``, Erasure guard). Any other
+codeword differs from the one sent in at least n - k + 1 - f informative
+positions, so a wrong release needs three unflagged wrong symbols. At f = n -
+k - 2 no correction outside the erasures is left, and the word completes
+FAILED on the hard path without escalating.
 
-* S1, the test's own words: RS(40,32), ERASE_MAX 6, f = 6 and two more
-  symbols with random LLRs from -32 to 31 and no flag, clean LLR magnitude 20
-  or 31, rules A and B, 2,000 words.
+``make erasure-study`` (``dv/model/erasure_release_study.py``, 5.5 minutes on
+two processes, outside CI) measures this rule in the model against the rule
+of release 1.3, which had no guard, and against variants of that rule that
+were not taken. Rule ``base`` decodes with the model as it is. The others run
+the model's decoders with ``erasure_guard=False`` and add their own
+conditions inside the script. The stimulus sets are:
+
+* S1, the words of ``test_erase_wrong_word_two_unflagged``: RS(40,32),
+  ERASE_MAX 6, f = 6 and two more symbols with random LLRs from -32 to 31 and
+  no flag, clean LLR magnitude 20 or 31, rules A and B, 2,000 words.
 * S2, f = 4 to 6 with zero to two unflagged wrong symbols, 1,000 words a set.
-* S3, the first 4,000 words of the lock-loss rescue stream (Lock-loss
-  rescue run, above).
+* S3, the 4,000 words of the lock-loss rescue stream (Lock-loss rescue run,
+  above).
 * S4, 3,200 words of the line-rate frames of ``top_erase`` at RS(255,223),
-  ERASE_MAX 30, hard path only.
+  ERASE_MAX 30, hard path only, built as ``line_rate_frames`` builds them.
 
-The candidates are:
+The variants of the release 1.3 rule are:
 
-* A, the screen as specified with ``SCREEN_THR`` 8 or 16 instead of its
-  reset value 0x18. At f >= n - k - 3 the hard path corrects at most one
-  symbol outside the erasures, so a screen that fires on any reliable
-  correction there gives the same rows.
-* B, a guard band. With f > 0 the locator is accepted only when e + f <=
-  n - k - 2, and an engine releases a winner only when it differs from the
-  hard decisions in at most n' - k - 2 informative positions.
-* C, a reliability gate at the limit. At f >= n - k - 3 the hard
-  correction and every informative position where an engine's winner
-  differs from the hard decisions must have a reliability below 16, and
-  ``SCREEN_THR`` applies as before to every other word.
+* A, ``SCREEN_THR`` 8 or 16 instead of its reset value 0x18. At f >= n - k -
+  3 the hard path corrects at most one symbol outside the erasures, so a
+  screen that fires on any reliable correction there gives the same rows.
+* C, a reliability gate at the limit. At f >= n - k - 3 the hard correction
+  and every informative position where an engine's winner differs from the
+  hard decisions must have a reliability below 16, and ``SCREEN_THR``
+  applies as before to every other word.
 
 .. list-table::
    :header-rows: 1
 
    * - rule
      - S1 wrong OK (hard, soft) of 2,000
-     - S2 f = 6, one unflagged, correct of 1,000
-     - S3 wrong OK (hard, soft), gained with the flags
+     - S2 correct of 1,000, f = 6 with one unflagged, f = 5 with two
+     - S3 wrong OK (hard, soft), gained with the flags, correct
      - S4 escalating
-   * - as specified
+   * - specification, erasure guard
+     - 0, 0
+     - 2, 13
+     - 0, 0, 173, 3,696
+     - 1 in 16
+   * - release 1.3
      - 124, 129
-     - 1,000
-     - 6, 5, 206
+     - 1,000, 673
+     - 6, 5, 206, 3,768
      - 1 in 16
    * - A, 16
      - 0, 228
-     - 1,000
-     - 5, 6, 206
+     - 1,000, 673
+     - 5, 6, 206, 3,768
      - 1 in 16
    * - A, 8
      - 0, 228
-     - 1,000
-     - 0, 10, 199
+     - 1,000, 673
+     - 0, 10, 199, 3,769
      - 1 in 16
-   * - B
-     - 0, 0
-     - 2
-     - 0, 0, 173
-     - 20.2%
    * - C
      - 0, 0
-     - 995
-     - 5, 5, 206
+     - 995, 671
+     - 5, 5, 206, 3,768
      - 1 in 16
 
-All of S1's hard wrong words move one clean symbol, as the distance of 3
-forces, and 112 of the 124 are more likely than the word sent, as are 79 of
-the 129 soft ones. A decoder that weighs the evidence therefore picks most
-of them, and only refusing to release helps. A moves them from the hard
-path to the engines, which release them anyway. B releases no wrong word
-in any set, but it no longer corrects a single unflagged symbol at f =
-ERASE_MAX (which the bound of n - k - 2 exists for), it breaks 2e + f <=
-n - k there, and at line rate a fifth of the words escalate instead of one
-in 16. C clears S1 only because the test's clean symbols sit at 20 or 31.
-On the lock-loss stream, whose wrong words move noise symbols of low
-reliability, it keeps 10 of the 11. None of the three was taken into the
-specification, and the case stays a known issue (README).
+The guard releases no wrong word in any set, and it is the only rule that
+does so without a threshold on the LLRs. Its cost is the words that carry
+one or two unflagged wrong symbols beside many erasures. At f = 6 a single
+one is no longer corrected (2 of 1,000 are right because the random symbol
+happened to be), at f = 5 two of them are beyond both the hard path and the
+engines, and on the lock-loss stream 72 fewer words are decoded correctly.
+S1's release 1.3 wrong words all move one clean symbol, as the distance of 3
+forces, and 112 of the 124 on the hard path are more likely than the word
+sent, as are 79 of the 129 from the engines. A decoder that weighs the
+evidence therefore picks most of them, and only refusing to release helps.
+A moves them from the hard path to the engines, which release them anyway.
+C clears S1 only because the test's clean symbols sit at 20 or 31, and on
+the lock-loss stream, whose wrong words move noise symbols of low
+reliability, it keeps 10 of the 11. S4 escalates one word in 16 under every
+rule, because the line-rate test places its planned escalations one erasure
+under n - k - 2.
 
 Test-pattern fallback
 ---------------------
@@ -3015,15 +3124,20 @@ values). ``tp_record`` turns that into the record of a given route.
 Its tests (``dv/model/tests/test_test_pattern.py``) take reedsolo as the
 independent reference. They compare every pattern of every word with
 reedsolo's errors-and-erasures decoding over nine code shapes with and
-without erasures, and the two agree wherever both are defined (1,146
-codewords and 5,372 failures at the CI size, 5,086 and 20,817 at the full
-size). Where only reedsolo decodes, 2 and 17 times, the word is out of reach
-by 2e + f <= n - k, because reedsolo bounds its locator by 2e - f. These
-counts come from ``make test SUITE=model`` and ``make regress SUITE=model``
-when the model was written, and the model's decoding has not changed since.
-Further cases check the rule that two decoded patterns of a word are equal
-exactly when their symbols at the test positions agree (1,918 pairs at the
-CI size, 8,658 at the full size), the test positions against a sorted
+without erasures, and the two agree wherever both are defined (1,358
+codewords and 5,087 failures at the CI size). Where only reedsolo decodes,
+3 times, the word is out of reach by 2e + f <= n - k, because reedsolo
+bounds its locator by 2e - f. A further 72 patterns of words with erasures
+decode within reach to a codeword more than n - k - 2 - f informative
+symbols from h, which the erasure guard drops, and the test checks each of
+them against reedsolo's codeword and a distance count. These counts come
+from the model suite at the CI size with the erasure guard. The random
+words of RS(12,8) with erasures were replaced by words near the decoding
+radius, because at n - k = 4 the guard leaves random words almost nothing
+to decode. Further cases check the rule that two decoded patterns of a word are equal
+exactly when their symbols at the test positions agree (2,054 pairs at the
+CI size, the RS(40,36) words with erasures now near the radius, where the
+guard leaves them one codeword at most), the test positions against a sorted
 reference, the deltas against reedsolo's syndromes, RS(3,1) with eta 3
 against a search over all 256 codewords, and the directed cases of the
 specification, its 17-error example among them.
