@@ -26,8 +26,9 @@ Clock and reset
 There is one clock, ``clk`` (320 MHz target), and one active-low asynchronous
 reset, ``rst_n``. The reset is the reset of the whole clock domain, so the AXI
 interconnect and the APB requester attached to the block must be reset with
-it. Inside the block the release of ``rst_n`` is synchronized, and the
-internal reset ends on the second rising edge of ``clk`` after ``rst_n`` rises.
+it. Inside the block the release of ``rst_n`` is synchronized. The internal
+reset ends on the second rising edge of ``clk`` after ``rst_n`` rises, and the
+block's registers first change on the third.
 
 While ``rst_n`` is low or the internal reset is active:
 
@@ -37,12 +38,14 @@ While ``rst_n`` is low or the internal reset is active:
 * no transfer is accepted on any port.
 
 A reset clears every unit, the profile table, the ring pointers, the sequence
-counter and all statistics. Words in flight produce no completion. After the
-internal reset ends, an APB access is served normally. An access whose setup
-phase falls in the first cycle after ``rst_n`` rises is held with ``pready``
-low until the internal reset ends and then completes normally, so software
-needs no delay after reset. The two stream inputs stay not-ready until
-software sets ``CTRL.IN_EN`` or ``CTRL.ENC_EN``, both of which reset to 0.
+counter and all statistics. Words in flight produce no completion. An APB
+access whose setup phase falls in the first two cycles after ``rst_n`` rises
+is held with ``pready`` low and completes on the fourth rising edge, so
+software needs no delay after reset. An access set up in the first cycle
+therefore has two wait states and one set up in the second cycle has one.
+Later accesses are served normally. The two stream inputs stay not-ready
+until software sets ``CTRL.IN_EN`` or ``CTRL.ENC_EN``, both of which reset
+to 0.
 
 Ports
 -----
@@ -291,8 +294,9 @@ sum that the port can produce. A sum of four copies of -32 is exactly -128.
 Decoding and outcome of a word
 ------------------------------
 
-The codewords of released frames enter decoding one after another, in
-release order, as the decoder takes them. Each codeword gets the next 32-bit
+The codewords of released frames enter decoding one after another as the
+decoder takes them, the frames in release order and the codewords of a
+frame in codeword index order. Each codeword gets the next 32-bit
 sequence number when it enters decoding, starting at 0 after reset, and
 produces exactly one completion record, in sequence order. While the output
 is stalled or halted, a released frame can wait in the frame buffer, and its
@@ -583,7 +587,9 @@ failure data. When the fallback queue takes the word, the engine sends
 nothing and completes nothing, and the word moves to the fallback with its
 retention slot and its retried flag. Otherwise the engine sends the hard
 decisions and the word completes as before. After a watchdog abort the
-scheduler makes the same request on the engine's behalf.
+engine sends nothing. The scheduler makes the same request on the engine's
+behalf, and when the queue is full the word completes FAILED with the
+timeout flag and its data slot keeps what the hard path wrote.
 
 The fallback takes words from its queue in the order they entered it and
 completes each word once, in sequence order through the reorder buffer like
@@ -743,11 +749,13 @@ pattern. Each word ahead adds at most I = max(2n + 40, 2^eta T) cycles,
 because the fallback loads the next word and streams out the last one while
 it decodes the patterns of the current one. A word taken with w words ahead
 of it in the fallback therefore reaches its choice within B + w I cycles.
-For example, RS(40,32) with eta 2 gives T = 23 and B = 228. At RS(255,223)
-with eta 4 it is at most 1,200 cycles, and the fallback takes a new word at
-least every 680 cycles. The formulas give B = 1,002 and I = 576 there. A
-restart after a parity error at most doubles the time to selection. The
-release stream can wait on the output and is outside that bound.
+B and I run from the take to the choice of winner, neither of which is
+visible at a port. For example, RS(40,32) with eta 2 gives T = 23 and B =
+228. At RS(255,223) with eta 4 it is at most 1,200 cycles, and the fallback
+takes a new word at least every 680 cycles. The formulas give B = 1,002 and
+I = 576 there. A restart after a parity error at most doubles the time to
+selection. The release stream can wait on the output and is outside that
+bound.
 
 Statistics count the words that enter the fallback queue (``TP_TAKEN``), the
 fallback's results released OK (``TP_OK``), refused by the screen
@@ -825,7 +833,10 @@ Record fields
      - distinct codewords that the test-pattern decoder found, 0 to 16
 
 Every other bit is 0. The record is written as one 16-byte beat, with byte 0
-of the record (SEQ[7:0]) on ``wdata[7:0]``.
+of the record (SEQ[7:0]) on ``wdata[7:0]``. The screened flag is set on
+every OK or FAILED record of a word on which the hard path's screen fired,
+whatever its route, and on a fallback record whose winner the fallback's
+screen refused.
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -841,11 +852,11 @@ of the record (SEQ[7:0]) on ``wdata[7:0]``.
    * - hard failure, maximum list size 0 or no engine
      - FAILED
      - hard
-     - screened if the screen fired
+     -
    * - soft result released
      - OK
      - soft
-     - screened if the screen fired
+     -
    * - soft passes found no candidate
      - FAILED
      - soft
@@ -930,9 +941,13 @@ software has not consumed. A codeword also gets its sequence number s, and
 enters decoding, only when s - ``CONS_IDX`` < N, so every write the block
 queues is inside the window. A write outside it would hold up the later
 writes of its class, an escalated word's second write among them, while that
-word's record held ``CONS_IDX`` back. A slow consumer backs up the block, which then stops the input,
-and nothing is dropped. ``PROD_IDX`` is the free-running count of records
-answered OKAY, and it advances after each record's response.
+word's record held ``CONS_IDX`` back. While ``CONS_IDX`` is held, words keep
+entering up to s = ``CONS_IDX`` + N - 1, so software that waits for records
+gets N of them. A slow consumer backs up the block, which then stops the
+input, and nothing is dropped. ``PROD_IDX`` is the free-running count of
+records answered OKAY. It advances on the edge of each record's response, so
+a read whose access phase ends on the next edge counts it, ahead of the
+RECORD interrupt.
 
 Bus errors. A data or extrinsic write answered with any response other than
 OKAY makes its word FAILED with the bus-error flag, even if it was about to
@@ -944,7 +959,9 @@ set. Only a flush restarts a halted output, and the flush issues that record
 again first. Records that were already issued when the error response
 arrived may still be written to memory, but they do not advance
 ``PROD_IDX``, are not counted and raise no interrupt, and the restart issues
-them again.
+them again. A record answered other than OKAY while the output is halted
+changes nothing. ``DMA_ERR_SEQ`` keeps the sequence number of the record
+that halted the output, and no interrupt is raised.
 
 Extrinsic output
 ----------------
@@ -1018,15 +1035,16 @@ Writers and validity
 Every word of an extrinsic-enabled profile passes the correction stream and
 gets its slot written there by the hard path, n symbols computed with C =
 {d}, where d is the word the correction stream sends: the corrected word
-when the locator was accepted, otherwise the hard decisions (zero symbols
-where an incomplete codeword has no data). The hard path thus writes the
-extrinsic of exactly the words whose data it writes. Like the data, this
-write is speculative. A word that a soft engine releases OK gets its slot
-written again by the engine, with the soft path's candidate set, and the
-engine's write is always issued after every chunk of the hard path's write
-for that slot. An engine starts an extrinsic write only for a word that it
-releases OK. A parity error in that release still completes the word FAILED
-after the whole write (see Memory parity errors).
+when the locator was accepted and its root count equals L, otherwise the
+hard decisions (zero symbols where an incomplete codeword has no data), as
+for the data slot. The hard path thus writes the extrinsic of exactly the
+words whose data it writes. Like the data, this write is speculative. A
+word that a soft engine releases OK gets its slot written again by the
+engine, with the soft path's candidate set, and the engine's write is always
+issued after every chunk of the hard path's write for that slot. An engine
+starts an extrinsic write only for a word that it releases OK. A parity
+error in that release still completes the word FAILED after the whole write
+(see Memory parity errors).
 
 On the hard path C holds d alone, so every value is s BETA and depends on
 the corrected symbol only. The correction stream reads no LLR sums for it,
@@ -1051,9 +1069,9 @@ burst never waits on the W channel for a source.
 
 An extrinsic burst is issued only when no other extrinsic burst has beats
 that are not yet in the block's 4-beat W buffer. A data burst that is ready
-to issue therefore goes out at the next issue cycle, or after one record,
-and its W beats follow at most the rest of one extrinsic burst, the W
-buffer and that record, 13 beats at most.
+to issue therefore goes out behind the records and earlier data bursts that
+are ready with it, and its W beats follow theirs, the rest of one extrinsic
+burst and the W buffer.
 
 Every slot's writes land in order. The hard path's data and extrinsic for a
 word are produced while the word passes the correction stream, before the
@@ -1103,14 +1121,16 @@ partly received frame is closed there as if its last beat had carried
 
 Until step 2 starts, a slot can still be evicted or time out as usual and is
 then counted as usual. Every codeword released during the flush, and every
-codeword that gets its sequence number during the flush, completes ABORTED. The escalation queue and both soft engines abort. Every
-word that had a sequence number when the flush started and is not yet final
-completes ABORTED, and a word that is final keeps its outcome. A word is
-final when the correction stream has decided it (OK, FAILED, or FAILED with
-path bypass) or an engine has reported it. Whether a word in decoding at the
-flush is final at that cycle depends on timing, so such a word completes
-either with its normal outcome or ABORTED, and both are correct. A word that
-would escalate is never final before its engine reports.
+codeword that gets its sequence number during the flush, completes ABORTED.
+The escalation queue, both soft engines and the test-pattern fallback abort.
+Every word that had a sequence number when the flush started and is not yet
+final completes ABORTED, and a word that is final keeps its outcome. A word
+is final when the correction stream has decided it (OK, FAILED, or FAILED
+with path bypass), or an engine or the test-pattern decoder has reported it.
+Whether a word in decoding at the flush is final at that cycle depends on
+timing, so such a word completes either with its normal outcome or ABORTED,
+and both are correct. A word that would escalate is never final before its
+engine or the test-pattern decoder reports.
 
 An ABORTED record has PATH none, FLAGS 0, CORRECTED 0, LIST 0 and PASSES 0,
 with its own SEQ, TAG, CW, PROFILE, COPIES and K. Its data slot may or may not
@@ -1130,7 +1150,8 @@ cycles. Writing 1 to ``CTRL.FLUSH`` during a flush has no effect, except
 when a record write has failed again during the flush: the output has then
 halted again, and the flush waits until a write of 1 to ``CTRL.FLUSH``
 restarts the output, which issues that record again first. The flush does
-not end until every record is answered OKAY.
+not end until every record is answered OKAY. The flush completes its words
+through the ring, so software keeps consuming records until it ends.
 
 A word that is ABORTED by the flush and also poisoned in the output data
 queue completes ABORTED. An ABORTED word whose data write fails completes
@@ -1220,8 +1241,9 @@ Every register is 32 bits. Reserved bits read 0 and ignore writes. An access
 to an address that is not in the map, a write with ``pstrb`` other than
 4'b1111, and the specific cases named below answer with ``pslverr`` and change
 nothing. Writes to read-only registers are ignored without an error. Every
-access completes in two cycles (no wait states) outside reset, and a read
-returns the register's value in the cycle of its access phase.
+access set up from the third cycle after ``rst_n`` rises completes in two
+cycles (no wait states), and a read returns the register's value in the
+cycle of its access phase.
 
 .. list-table::
    :header-rows: 1
@@ -1257,7 +1279,7 @@ returns the register's value in the cycle of its access phase.
      - WATCHDOG
      - RW
      - 0x4000
-     - [23:0] cycles allowed per soft pass
+     - [23:0] cycles allowed per soft pass (0 aborts every pass)
    * - 0x014
      - COMB_TIMEOUT
      - RW
@@ -1346,7 +1368,7 @@ returns the register's value in the cycle of its access phase.
      - STAT_CLEAR
      - WO
      - 
-     - write 1 to bit 0 clears every statistics counter
+     - write 1 to bit 0 clears every statistics counter, reads 0
    * - 0x080 to 0x0F0
      - statistics
      - RO
@@ -1501,7 +1523,9 @@ record's response: a record that completes the count makes ``IRQ_STATUS.RECORD``
 read 1 and ``irq`` rise (when enabled) 4 cycles after that edge, and the time
 rule does so ``IRQ_COAL_TIME`` + 4 cycles after the edge of the oldest
 record counted. A write to either register is used from the cycle after its
-APB access edge, and the rules are checked every cycle, so a lowered value
+APB access edge, except that a record answered on that edge or the edge
+after it may be judged against either value (see Requests that meet). The
+rules are checked every cycle, so a lowered value
 that the pending count or age already meets sets ``IRQ_STATUS.RECORD`` and
 raises ``irq`` 2 cycles after that edge. A record answered ``IRQ_COAL_TIME``
 cycles after the oldest is counted in that event, and one answered a cycle
@@ -1620,7 +1644,8 @@ Requests that meet
    * - recommit with other values between two copies of one tag
      - the later copy has another snapshot and is dropped as a mismatch,
        and the slot goes on with copy 0's snapshot. A change of EXT_EN,
-       BETA, ERASE_EN or ERASE_MAX alone counts as another snapshot too
+       BETA, ERASE_EN, ERASE_MAX or TP_ETA alone counts as another snapshot
+       too
    * - commit while a compile runs
      - ``pslverr``, nothing changes
    * - APB access during a compile
@@ -1643,7 +1668,11 @@ Requests that meet
    * - ``IRQ_STATUS`` clear in the same cycle as a new event of that bit
      - the bit stays set
    * - ``STAT_CLEAR`` in the same cycle as an event
-     - the counter reads 0 afterwards
+     - the counter reads 0 afterwards. An event from a transfer at the
+       ports is counted on the edge after that transfer (the second edge
+       after a record's response, and the edge after the close of a frame
+       whose close waits), and a clear whose access phase ends on that edge
+       clears it
    * - two data writes for one slot
      - the later write is always the later burst on the bus, so memory holds
        the later data once both are answered
@@ -1654,3 +1683,10 @@ Requests that meet
      - as for ``SLOT_BASE``
    * - a data burst and an extrinsic burst both ready to issue
      - the data burst is issued first (see Extrinsic output)
+   * - ``SCREEN_THR`` or ``WATCHDOG`` written while words are in decoding
+     - any of those words may see the new value, and every word that
+       enters decoding after the write sees it
+   * - ``IRQ_COAL_COUNT`` or ``IRQ_COAL_TIME`` written on the edge of a
+       record's response or the edge after it
+     - that record may be judged against the old or the new value, and
+       both are correct
