@@ -57,7 +57,12 @@ def tp_decode_guarded(profile, sums, eta, screen_threshold):
 
     def guarded(profile, positions, erased, word, syndromes, pattern, sums):
         outcome = decode(profile, positions, erased, word, syndromes, pattern, sums)
-        if outcome.decoded and profile.erase_en and erased:
+        if outcome.guarded and outcome.codeword is None:
+            # the model drops a guarded pattern's codeword, which the beat checks still need
+            result = test_pattern.hard_decoder.decode(profile, word, positions.reliability, test_pattern.NO_SCREEN,
+                                                      erased, erase_max=profile.n, erasure_guard=False)
+            outcome.codeword = list(result.word)
+        elif outcome.decoded and profile.erase_en and erased:
             marks = set(erased)
             distance = sum(1 for j, (symbol, hard) in enumerate(zip(outcome.codeword, positions.hard))
                            if symbol != hard and j not in marks)
