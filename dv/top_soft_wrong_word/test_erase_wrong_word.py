@@ -15,12 +15,12 @@ from erase_stimulus import (beyond_guard_engine_word, beyond_guard_fallback_word
 from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK  # noqa: E402
 from model.profiles import ProfileFields  # noqa: E402
 from model.test_pattern import ROUTE_LIST_ZERO  # noqa: E402
+from model.records import Record  # noqa: E402
 from model.top_model import frame_beats  # noqa: E402
-from tb import burst_message  # noqa: E402
 from sizes import FULL  # noqa: E402
 from soft_bench import start_soft_bench  # noqa: E402
 from stimulus import reliability_metric  # noqa: E402
-from tb import standard_setup  # noqa: E402
+from tb import RING_BASE, SLOT_BASE, burst_message, standard_setup  # noqa: E402
 
 RULE_A = ProfileFields(poly=0x2B, fcr=5, n=40, k=32, depth=4, budget=640, max_list=4, stop_rule=0, overload=0,
                        erase_en=1, erase_max=6)
@@ -127,6 +127,22 @@ async def test_erase_guard_reported_word(dut):
         hard = [int(v) for v in (stored < 0).astype(np.int64) @ (1 << np.arange(8))]
         bench.check(informative_distance(c2, hard, erased) == 1 and informative_distance(c1, hard, erased) == 2,
                     "stimulus: the word is not one symbol from c2 and two from c1")
+    # each word's data slot and record as they leave the bus, ahead of the bench's own checks, which
+    # stop the test after 20 errors
+    def watch(burst):
+        offset = burst.address - SLOT_BASE
+        if 0 <= offset < 256 * len(words) and offset % 256 == 0:
+            c1, c2, _, _ = words[offset // 256]
+            message = burst_message(burst, LIMIT.k)
+            which = "c1" if message == c1[:LIMIT.k] else "c2" if message == c2[:LIMIT.k] else "neither c1 nor c2"
+            dut._log.info("ERASE_GUARD_REPORTED word %d: data slot holds %s's message", offset // 256, which)
+        elif 0 <= burst.address - RING_BASE < 16 * len(words):
+            record = Record.unpack(burst.beats[0][0])
+            dut._log.info("ERASE_GUARD_REPORTED word %d: STATUS %d PATH %d ERASED %d CORRECTED %d ERASE_LIMIT %d",
+                          record.seq, record.status, record.path, record.erased, record.corrected,
+                          record.erase_limit)
+    bench.monitor.on_burst.insert(0, watch)
+
     start = bench.cycle
     await send_guard_words(bench, 0, [(c1, llrs, erased) for c1, _, llrs, erased in words])
     cycles = bench.monitor.soft_cycles
