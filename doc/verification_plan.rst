@@ -2789,11 +2789,12 @@ stay within g = n - k - 2 - f:
        TP_ETA 2, and on a bypass profile with TP_ETA 4. A word at f = 5 that
        fails still escalates
 
-The other model tests that decode at f >= 1 follow the guard. The
-comparison with reedsolo in ``test_model_erasures.py`` and the pattern
-comparison of ``test_test_pattern.py`` turn it off in the hard decoder
-(``erasure_guard=False``) where they check the algorithm alone. Rule A's
-test runs at f = 3, where the guard leaves room for its two errors.
+The other model tests that decode at f >= 1 follow the guard. Only the
+comparison with reedsolo in ``test_model_erasures.py`` turns it off
+(``erasure_guard=False``), because it checks the algorithm alone up to f =
+n - k. The fallback's pattern decoder calls the hard decoder without the L
+bound and applies the distance rule of Decoding of a pattern itself. Rule
+A's test runs at f = 3, where the guard leaves room for its two errors.
 
 The unit suites were extended where the RTL changed:
 
