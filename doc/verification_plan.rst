@@ -2876,14 +2876,6 @@ record, data slot, extrinsic slot and counter with the model.
   with ``LINE_RATE_ERASE``. At seed 1 they measured 1.0, no such cycle, and
   577 and 574 cycles.
 
-The block does not follow the erasure guard yet. ``test_erase_screen``,
-``test_erase_soft_rules``, ``test_erase_extrinsic`` and both line-rate tests
-send words that it decides otherwise (a correction outside the erasures at
-f = n - k - 2, or an engine's winner beyond g), so they fail against the
-model and are listed in the suite's ``KNOWN_FAIL``. The line-rate figures
-above come from that run, where only the comparison of the escalated words
-failed.
-
 The wrong-word suite ``top_soft_wrong_word`` has the X-1 cases and the
 erasure guard's in ``test_erase_wrong_word.py``. Besides the bench's
 comparison of every record and slot with the model, each test reads the
@@ -2924,11 +2916,12 @@ anything but the codeword sent.
        codeword g + 1 symbols from h. The fallback must drop it and leave it
        out of TP_FOUND
 
-The block does not follow the erasure guard yet, so all five fail against
-the model and are listed in the suite's ``KNOWN_FAIL``. At f = 6 the block
-still corrects one symbol outside the erasures (the reported words complete
-OK with 7 corrections and c2's message), and its engines and fallback
-release the codewords beyond g that the model drops.
+All five pass. Before the block followed the guard they failed: at f = 6 it
+corrected one symbol outside the erasures (the reported words completed OK
+with 7 corrections and c2's message in the data slot, as reported), and its
+engines and fallback released the codewords beyond g. The reported words are
+now taken on 240 consecutive cycles and complete FAILED, path hard, ERASED 6,
+with the hard decisions in the data slot.
 
 Lock-loss rescue run
 ~~~~~~~~~~~~~~~~~~~~
@@ -3005,9 +2998,11 @@ the flags the stream gives no wrong word. With ERASE_MAX 4
 90 words saved by the flags, 64 of 128 escalated words rescued and no wrong
 word, with 323 words over the limit instead of 131.
 
-The block column was measured on the RTL before the guard. The block does
-not follow the guard yet, so ``make rescue-block RESCUE_LOCK_LOSS=1`` was
-not run against the model with it.
+The block column was measured on the RTL before the guard. ``make
+rescue-block RESCUE_LOCK_LOSS=1`` has not been run on the RTL with the
+guard. Its first 168 words (``make test SUITE=top_soft``,
+``test_rescue_rs40_32_lock_loss``) passed against the model with the guard
+on the RTL before it and on the RTL with it, so none of them meets the guard.
 
 Release rules near the erasure limit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
