@@ -5,10 +5,18 @@
 // the scan ends and the word is offered to the correction stream. Roots leave
 // one per cycle into a Horner evaluator of Omega beside the one pipelined
 // inverter, and each value is written to the correction stream's root bank of
-// the word as it comes out.
+// the word as it comes out. Every root carries its bank through the Forney
+// pipeline, which keeps Omega and the field of each bank, so the lanes take
+// the next word in the last scan cycle while earlier roots are still on
+// their way.
 module cbt_chien
   import cbt_pkg::*;
-(
+#(
+    // Root banks of the correction stream, and headers that can wait for it
+    parameter  int unsigned BANKS   = 2,
+    parameter  int unsigned HEADERS = 1,
+    localparam int unsigned BANK_W  = $clog2(BANKS)
+) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 kes_chien_valid,
@@ -21,7 +29,7 @@ module cbt_chien
     input  word_ctx_t                            kes_chien_ctx,
     output logic                                 chien_correct_valid,
     input  logic                                 chien_correct_ready,
-    output logic                                 chien_correct_bank,
+    output logic         [      BANK_W-1:0] chien_correct_bank,
     output logic                                 chien_correct_accepted,
     output logic         [             NK_W-1:0] chien_correct_count,
     output logic         [      ERASE_CNT_W-1:0] chien_correct_erasures,
@@ -29,15 +37,15 @@ module cbt_chien
     output word_ctx_t                            chien_correct_ctx,
     output logic                                 chien_correct_clear,
     output logic                                 chien_correct_root_valid,
-    output logic                                 chien_correct_root_bank,
+    output logic         [      BANK_W-1:0] chien_correct_root_bank,
     output logic         [$clog2(NK_MAX)-1:0]    chien_correct_root_slot,
     output logic         [            POS_W-1:0] chien_correct_root_index,
     output logic                                 chien_correct_value_valid,
-    output logic                                 chien_correct_value_bank,
+    output logic         [      BANK_W-1:0] chien_correct_value_bank,
     output logic         [$clog2(NK_MAX)-1:0]    chien_correct_value_slot,
     output gf_t                                  chien_correct_value,
     input  logic                                 correct_chien_release_valid,
-    input  logic                                 correct_chien_release_bank
+    input  logic         [      BANK_W-1:0] correct_chien_release_bank
 );
 
   localparam int unsigned LANES = 8;
@@ -54,17 +62,28 @@ module cbt_chien
   localparam int unsigned DEN_STAGE = EXP_STAGES + 1;
   localparam int unsigned INV_LATENCY = cbt_gf_pkg::GF_INV_LATENCY;
   localparam int unsigned INV_FEED = HORNER_STAGES - INV_LATENCY;
+  localparam int unsigned HIT_W = $clog2(LANES + 1);
+  localparam int unsigned HEADER_W = (HEADERS > 1) ? $clog2(HEADERS) : 1;
+  localparam int unsigned HELD_W = $clog2(HEADERS + 1);
   localparam logic [2:0] INIT_LAST = 3'(INIT_STEPS - 1);
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
     ST_INIT = 2'd1,
-    ST_SCAN = 2'd2,
-    ST_TAIL = 2'd3
+    ST_SCAN = 2'd2
   } state_e;
+
+  // Header fields known at the load
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [ERASE_CNT_W-1:0] erasures;
+    syndromes_t             syndromes;
+    word_ctx_t              ctx;
+  } header_t;
 
   // One block of the scan with at least one root
   typedef struct packed {
+    logic [BANK_W-1:0]      bank;
     logic [LANES-1:0]            mask;
     logic [POS_W-1:0]            index;
     logic [LANES-1:0][SYM_W-1:0] point;
@@ -92,22 +111,30 @@ module cbt_chien
   logic         [                   2:0]     step_q;
   logic                                      load;
 
-  // Word
-  word_ctx_t                                 ctx_q;
-  syndromes_t                                syndromes_q;
-  errata_eval_t                              omega_q;
+  // Word of the scan
+  gf_red_t                                   red_q;
+  gf_t                                       alpha_inv_q;
+  logic         [             POS_W-1:0]     n_q;
+  logic         [              NK_W-1:0]     nk_q;
+  logic                                      erase_en_q;
+  logic         [       ERASE_MAX_W-1:0]     erase_max_q;
   logic         [              NK_W-1:0]     length_q;
   logic         [       ERASE_CNT_W-1:0]     erasures_q;
-  logic         [             SYM_W-1:0]     exponent_q;
   logic                                      locator_ok_q;
   logic                                      locator_ok_d;
-  gf_red_t                                   red;
-  gf_t                                       alpha_inv;
 
-  // Banks of the correction stream
-  logic         [                   1:0]     bank_busy_q;
-  logic                                      bank_next_q;
-  logic                                      bank_q;
+  // Forney constants of each bank's word
+  errata_eval_t                              omega_q       [BANKS];
+  logic         [             SYM_W-1:0]     exponent_q    [BANKS];
+  gf_red_t                                   bank_red_q    [BANKS];
+
+  // Banks of the correction stream, and roots of each bank still short of
+  // their value
+  logic         [        BANKS-1:0]     bank_busy_q;
+  logic         [       BANK_W-1:0]     bank_next_q;
+  logic         [       BANK_W-1:0]     bank_q;
+  logic         [              NK_W-1:0]     pending_q     [BANKS];
+  logic                                      bank_free;
   logic                                      clear_q;
 
   // Lanes
@@ -122,11 +149,25 @@ module cbt_chien
   logic         [             POS_W-1:0]     scan_index_q;
   logic         [             POS_W-1:0]     scan_left_q;
   logic                                      scan_last;
+  logic                                      scan_go;
   logic                                      scan_advance;
+  logic                                      scan_end;
+  logic                                      reload;
+  logic         [             HIT_W-1:0]     hit_count;
   logic         [              NK_W-1:0]     found_q;
   logic         [              NK_W-1:0]     found_d;
-  logic                                      header_valid_q;
-  logic                                      accepted_q;
+
+  // Headers, from the load until the correction stream takes them
+  header_t                                   header_q      [HEADERS];
+  logic                                      header_accepted_q[HEADERS];
+  logic         [              NK_W-1:0]     header_count_q[HEADERS];
+  logic         [          HEADER_W-1:0]     header_load_ptr_q;
+  logic         [          HEADER_W-1:0]     header_scan_ptr_q;
+  logic         [          HEADER_W-1:0]     header_take_ptr_q;
+  logic         [            HELD_W-1:0]     header_held_q;
+  logic         [            HELD_W-1:0]     header_ready_q;
+  logic                                      header_room;
+  logic                                      header_take;
 
   // Blocks with roots and the serializer
   block_t                                    block_in;
@@ -135,18 +176,16 @@ module cbt_chien
   logic                                      block_push_ready;
   logic                                      block_valid;
   logic                                      block_pop;
-  // Queue occupancy, read by the bound assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [$clog2(BLOCK_DEPTH+1)-1:0] block_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [             LANES-1:0]     served_mask_q;
   logic         [             LANES-1:0]     pending;
   logic         [             LANES-1:0]     pending_rest;
   logic         [            LANE_W-1:0]     serve_lane;
   logic                                      serve_root;
-  logic         [              NK_W-1:0]     served_q;
+  logic         [              NK_W-1:0]     served_q      [BANKS];
 
   logic                                      root_valid_q;
+  logic         [       BANK_W-1:0]     root_bank_q;
   logic         [            SLOT_W-1:0]     root_slot_q;
   logic         [             POS_W-1:0]     root_index_q;
   gf_t                                       root_point_q;
@@ -154,6 +193,7 @@ module cbt_chien
 
   // Forney
   logic                                      horner_valid_q[1:HORNER_STAGES];
+  logic         [       BANK_W-1:0]     horner_bank_q [1:HORNER_STAGES];
   logic         [            SLOT_W-1:0]     horner_slot_q [1:HORNER_STAGES];
   gf_t                                       horner_point_q[1:HORNER_STAGES];
   gf_t                                       horner_acc_q  [1:HORNER_STAGES];
@@ -164,7 +204,6 @@ module cbt_chien
   gf_t                                       exp_product   [2:EXP_STAGES];
   gf_t                                       den_q         [DEN_STAGE:INV_FEED];
   gf_t                                       den_product;
-  logic         [     HORNER_STAGES-1:0]     horner_busy;
   // Inverter status, read by the bound assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                      inv_valid;
@@ -174,16 +213,20 @@ module cbt_chien
   gf_t                                       inv_value;
   gf_t                                       error_value;
   logic                                      value_valid_q;
+  logic         [       BANK_W-1:0]     value_bank_q;
   logic         [            SLOT_W-1:0]     value_slot_q;
   gf_t                                       value_q;
-  logic                                      drained;
 
+  // The lanes take the next word in the last scan cycle when that cycle is
+  // sure to advance. The test reads only flops (a free entry in the block
+  // queue), because the serializer's pop already depends on the load.
+  assign bank_free       = !bank_busy_q[bank_next_q] && (pending_q[bank_next_q] == '0);
+  assign reload          = (state_q == ST_SCAN) && scan_last
+      && (block_count != $bits(block_count)'(BLOCK_DEPTH));
+  assign kes_chien_ready = bank_free && header_room && ((state_q == ST_IDLE) || reload);
   assign load            = kes_chien_ready && kes_chien_valid;
-  assign kes_chien_ready = (state_q == ST_IDLE) && !bank_busy_q[bank_next_q];
-  assign red             = ctx_q.hdr.prof.red;
-  assign alpha_inv       = {1'b1, ctx_q.hdr.prof.user.poly[SYM_W-1:1]};
 
-  // Word state
+  // Scan state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
@@ -203,13 +246,9 @@ module cbt_chien
           step_q <= step_q + 1'b1;
         end
         ST_SCAN: begin
-          if (scan_advance && scan_last) begin
-            state_q <= ST_TAIL;
-          end
-        end
-        ST_TAIL: begin
-          if (drained && !header_valid_q) begin
-            state_q <= ST_IDLE;
+          if (scan_end) begin
+            state_q <= load ? ST_INIT : ST_IDLE;
+            step_q  <= '0;
           end
         end
         default: state_q <= ST_IDLE;
@@ -219,22 +258,35 @@ module cbt_chien
 
   always_ff @(posedge clk) begin
     if (load) begin
-      ctx_q       <= kes_chien_ctx;
-      syndromes_q <= kes_chien_syndromes;
-      omega_q     <= kes_chien_evaluator;
+      red_q       <= kes_chien_ctx.hdr.prof.red;
+      alpha_inv_q <= {1'b1, kes_chien_ctx.hdr.prof.user.poly[SYM_W-1:1]};
+      n_q         <= kes_chien_ctx.hdr.prof.user.n;
+      nk_q        <= kes_chien_ctx.hdr.prof.nk;
+      erase_en_q  <= kes_chien_ctx.hdr.prof.user.erase_en;
+      erase_max_q <= kes_chien_ctx.hdr.prof.user.erase_max;
       length_q    <= kes_chien_length;
       erasures_q  <= kes_chien_erasures;
-      exponent_q  <= (kes_chien_ctx.hdr.prof.user.fcr == '0) ? SYM_W'(254)
+    end
+  end
+
+  // Forney constants, kept until the bank's last value is out
+  always_ff @(posedge clk) begin
+    if (load) begin
+      omega_q[bank_next_q]    <= kes_chien_evaluator;
+      bank_red_q[bank_next_q] <= kes_chien_ctx.hdr.prof.red;
+      exponent_q[bank_next_q] <= (kes_chien_ctx.hdr.prof.user.fcr == '0) ? SYM_W'(254)
           : kes_chien_ctx.hdr.prof.user.fcr - 1'b1;
     end
   end
 
-  // Bank per word, free again when the correction stream is done with it
+  // Banks in turn. A bank is taken again once the correction stream has
+  // released it and every root of its last word has its value, because a
+  // word the stream does not correct can be released before then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bank_busy_q <= '0;
-      bank_next_q <= 1'b0;
-      bank_q      <= 1'b0;
+      bank_next_q <= '0;
+      bank_q      <= '0;
       clear_q     <= 1'b0;
     end else begin
       clear_q <= load;
@@ -243,8 +295,26 @@ module cbt_chien
       end
       if (load) begin
         bank_busy_q[bank_next_q] <= 1'b1;
-        bank_next_q              <= !bank_next_q;
+        bank_next_q              <= (bank_next_q == BANK_W'(BANKS - 1)) ? '0
+            : bank_next_q + 1'b1;
         bank_q                   <= bank_next_q;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_pending
+    logic [NK_W-1:0] found_here;
+    logic            value_here;
+
+    assign found_here = (block_push && block_push_ready && bank_q == BANK_W'(b))
+        ? NK_W'(hit_count) : '0;
+    assign value_here = value_valid_q && (value_bank_q == BANK_W'(b));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[b] <= '0;
+      end else if (found_here != '0 || value_here) begin
+        pending_q[b] <= pending_q[b] + found_here - NK_W'(value_here);
       end
     end
   end
@@ -254,13 +324,13 @@ module cbt_chien
   // still holds the locator in the first set-up step.
   always_comb begin
     logic [NK_W+ERASE_CNT_W-1:0] reach;
-    reach        = (NK_W + ERASE_CNT_W)'(ctx_q.hdr.prof.nk) + (NK_W + ERASE_CNT_W)'(erasures_q);
+    reach        = (NK_W + ERASE_CNT_W)'(nk_q) + (NK_W + ERASE_CNT_W)'(erasures_q);
     locator_ok_d = (length_q <= NK_W'(NK_MAX))
         && ((NK_W + ERASE_CNT_W)'({length_q, 1'b0}) <= reach)
         && !(erasures_q != '0 && (NK_W + 1)'(length_q) + (NK_W + 1)'(2)
-             > (NK_W + 1)'(ctx_q.hdr.prof.nk))
-        && !(ctx_q.hdr.prof.user.erase_en
-             && erasures_q > ERASE_CNT_W'(ctx_q.hdr.prof.user.erase_max));
+             > (NK_W + 1)'(nk_q))
+        && !(erase_en_q
+             && erasures_q > ERASE_CNT_W'(erase_max_q));
     for (int unsigned j = 0; j < TERMS; j++) begin
       if (NK_W'(j) == length_q && lane_q[0][NK_MAX-j] == '0) begin
         locator_ok_d = 1'b0;
@@ -290,24 +360,24 @@ module cbt_chien
       chain      = 8'h01;
       power_d[0] = 8'h01;
       for (int unsigned u = 1; u <= CHAIN_THIRD; u++) begin
-        chain      = times_alpha_inv(chain, alpha_inv);
+        chain      = times_alpha_inv(chain, alpha_inv_q);
         power_d[u] = chain;
       end
     end else if (step_q == 3'd1) begin
       chain = power_q[CHAIN_THIRD];
       for (int unsigned u = CHAIN_THIRD + 1; u <= 2 * CHAIN_THIRD; u++) begin
-        chain      = times_alpha_inv(chain, alpha_inv);
+        chain      = times_alpha_inv(chain, alpha_inv_q);
         power_d[u] = chain;
       end
     end else if (step_q == 3'd2) begin
       chain = power_q[2*CHAIN_THIRD];
       for (int unsigned u = 2 * CHAIN_THIRD + 1; u <= NK_MAX; u++) begin
-        chain      = times_alpha_inv(chain, alpha_inv);
+        chain      = times_alpha_inv(chain, alpha_inv_q);
         power_d[u] = chain;
       end
     end else begin
       for (int unsigned u = 0; u < TERMS; u++) begin
-        power_d[u] = cbt_gf_pkg::gf_sq_f(power_q[u], red);
+        power_d[u] = cbt_gf_pkg::gf_sq_f(power_q[u], red_q);
       end
     end
   end
@@ -331,7 +401,7 @@ module cbt_chien
         base_q[m] <= point_of(kes_chien_ctx.hdr.prof.alpha_top,
                               {1'b1, kes_chien_ctx.hdr.prof.user.poly[SYM_W-1:1]}, m);
       end else if (state_q == ST_INIT) begin
-        base_q[m] <= cbt_gf_pkg::gf_sq_f(base_q[m], red);
+        base_q[m] <= cbt_gf_pkg::gf_sq_f(base_q[m], red_q);
       end
     end
 
@@ -359,7 +429,7 @@ module cbt_chien
         cbt_gf_mul u_gf_mul (
             .a_in       (lane_q[m][c]),
             .b_in       (factor),
-            .red_in     (red),
+            .red_in     (red_q),
             .product_out(product)
         );
       end
@@ -398,13 +468,15 @@ module cbt_chien
 
   // Scan position. A block with roots waits while the block queue is full.
   assign scan_last    = (scan_left_q <= POS_W'(LANES));
-  assign block_push   = (state_q == ST_SCAN) && (lane_hit != '0);
-  assign scan_advance = (state_q == ST_SCAN) && ((lane_hit == '0) || block_push_ready);
+  assign scan_go      = (state_q == ST_SCAN);
+  assign block_push   = scan_go && (lane_hit != '0);
+  assign scan_advance = scan_go && ((lane_hit == '0) || block_push_ready);
+  assign scan_end     = scan_advance && scan_last;
 
   always_ff @(posedge clk) begin
     if (state_q == ST_INIT && step_q == '0) begin
       scan_index_q <= '0;
-      scan_left_q  <= ctx_q.hdr.prof.user.n;
+      scan_left_q  <= n_q;
     end else if (scan_advance) begin
       scan_index_q <= scan_index_q + POS_W'(LANES);
       scan_left_q  <= scan_left_q - POS_W'(LANES);
@@ -412,11 +484,13 @@ module cbt_chien
   end
 
   always_comb begin
-    found_d = found_q;
+    hit_count = '0;
     for (int unsigned m = 0; m < LANES; m++) begin
-      found_d = found_d + NK_W'(lane_hit[m]);
+      hit_count = hit_count + HIT_W'(lane_hit[m]);
     end
   end
+
+  assign found_d = found_q + NK_W'(hit_count);
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -426,33 +500,83 @@ module cbt_chien
     end
   end
 
-  // Word header, offered once the scan has counted every root
+  // Headers in load order. A word's entry is written at its load and offered
+  // once its scan has counted every root, so the lanes can run several words
+  // ahead of the correction stream while their roots are still in the Forney
+  // pipeline.
+  assign header_room = (header_held_q != HELD_W'(HEADERS));
+  assign header_take = chien_correct_valid && chien_correct_ready;
+
+  function automatic logic [HEADER_W-1:0] header_next(input logic [HEADER_W-1:0] pointer);
+    return (pointer == HEADER_W'(HEADERS - 1)) ? '0 : pointer + 1'b1;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      header_valid_q <= 1'b0;
-    end else if (scan_advance && scan_last) begin
-      header_valid_q <= 1'b1;
-    end else if (chien_correct_ready) begin
-      header_valid_q <= 1'b0;
+      header_load_ptr_q <= '0;
+      header_scan_ptr_q <= '0;
+      header_take_ptr_q <= '0;
+      header_held_q     <= '0;
+      header_ready_q    <= '0;
+    end else begin
+      if (load) begin
+        header_load_ptr_q <= header_next(header_load_ptr_q);
+      end
+      if (scan_end) begin
+        header_scan_ptr_q <= header_next(header_scan_ptr_q);
+      end
+      if (header_take) begin
+        header_take_ptr_q <= header_next(header_take_ptr_q);
+      end
+      if (load != header_take) begin
+        header_held_q <= load ? header_held_q + 1'b1 : header_held_q - 1'b1;
+      end
+      if (scan_end != header_take) begin
+        header_ready_q <= scan_end ? header_ready_q + 1'b1 : header_ready_q - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scan_advance && scan_last) begin
-      accepted_q <= locator_ok_q && (found_d == length_q);
+    if (load) begin
+      header_q[header_load_ptr_q] <= '{
+          bank: bank_next_q,
+          erasures: kes_chien_erasures,
+          syndromes: kes_chien_syndromes,
+          ctx: kes_chien_ctx
+      };
+    end
+    if (scan_end) begin
+      header_count_q[header_scan_ptr_q] <= found_d;
     end
   end
 
-  assign chien_correct_valid     = header_valid_q;
-  assign chien_correct_bank      = bank_q;
-  assign chien_correct_accepted  = accepted_q;
-  assign chien_correct_count     = found_q;
-  assign chien_correct_erasures  = erasures_q;
-  assign chien_correct_syndromes = syndromes_q;
-  assign chien_correct_ctx       = ctx_q;
+  // Cleared at the load, so that an entry never pairs a stale acceptance
+  // with a new word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_accepted_q <= '{default: 1'b0};
+    end else begin
+      if (load) begin
+        header_accepted_q[header_load_ptr_q] <= 1'b0;
+      end
+      if (scan_end) begin
+        header_accepted_q[header_scan_ptr_q] <= locator_ok_q && (found_d == length_q);
+      end
+    end
+  end
+
+  assign chien_correct_valid     = (header_ready_q != '0);
+  assign chien_correct_bank      = header_q[header_take_ptr_q].bank;
+  assign chien_correct_accepted  = header_accepted_q[header_take_ptr_q];
+  assign chien_correct_count     = header_count_q[header_take_ptr_q];
+  assign chien_correct_erasures  = header_q[header_take_ptr_q].erasures;
+  assign chien_correct_syndromes = header_q[header_take_ptr_q].syndromes;
+  assign chien_correct_ctx       = header_q[header_take_ptr_q].ctx;
 
   // Blocks with roots
   always_comb begin
+    block_in.bank  = bank_q;
     block_in.mask  = lane_hit;
     block_in.index = scan_index_q;
     for (int unsigned m = 0; m < LANES; m++) begin
@@ -480,7 +604,9 @@ module cbt_chien
   // Serializer, lowest lane first, which is stream order
   assign pending      = block_valid ? (block.mask & ~served_mask_q) : '0;
   assign pending_rest = pending & (pending - 1'b1);
-  assign serve_root   = (pending != '0);
+  // No root leaves in a load cycle, so that the root bank port can name the
+  // restarted bank in the cycle after
+  assign serve_root   = (pending != '0) && !load;
   assign block_pop    = serve_root && (pending_rest == '0);
 
   always_comb begin
@@ -502,11 +628,15 @@ module cbt_chien
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      served_q <= '0;
-    end else if (serve_root) begin
-      served_q <= served_q + 1'b1;
+  // Root number within the word. A bank restarts its count at the load, when
+  // none of its roots are left in the queue.
+  for (genvar b = 0; b < BANKS; b++) begin : g_served
+    always_ff @(posedge clk) begin
+      if (load && bank_next_q == BANK_W'(b)) begin
+        served_q[b] <= '0;
+      end else if (serve_root && block.bank == BANK_W'(b)) begin
+        served_q[b] <= served_q[b] + 1'b1;
+      end
     end
   end
 
@@ -520,33 +650,39 @@ module cbt_chien
 
   always_ff @(posedge clk) begin
     if (serve_root) begin
-      root_slot_q  <= SLOT_W'(served_q);
+      root_bank_q  <= block.bank;
+      root_slot_q  <= SLOT_W'(served_q[block.bank]);
       root_index_q <= block.index + POS_W'(serve_lane);
       root_point_q <= block.point[serve_lane];
       root_odd_q   <= block.odd[serve_lane];
     end
   end
 
-  // The bank's counters restart with the word. The previous word of the bank
-  // was released and its last value written before this load.
+  // The bank's counters restart with the word, and the root bank port names
+  // it in that cycle. The previous word of the bank was released and its last
+  // value written before this load.
   assign chien_correct_clear      = clear_q;
   assign chien_correct_root_valid = root_valid_q;
-  assign chien_correct_root_bank  = bank_q;
+  assign chien_correct_root_bank  = clear_q ? bank_q : root_bank_q;
   assign chien_correct_root_slot  = root_slot_q;
   assign chien_correct_root_index = root_index_q;
 
   // Forney. With R(X) = X^31 Omega(X^-1) and the odd columns P(X) =
   // X^31 Psi'(X^-1), the value is X^(1-fcr) R(X) / P(X). Horner's rule gives
   // R(X), and X^(fcr-1) P(X) enters the inverter at the stage that makes its
-  // inverse come out beside the last Horner stage.
+  // inverse come out beside the last Horner stage. Each stage takes the
+  // Omega coefficient and the field of the bank its root carries.
   for (genvar s = 1; s <= HORNER_STAGES; s++) begin : g_horner
-    gf_t acc_in;
-    gf_t point_in;
+    gf_t                    acc_in;
+    gf_t                    point_in;
+    logic [BANK_W-1:0] bank_in;
 
     if (s == 1) begin : g_head
-      assign acc_in   = omega_q[0];
+      assign bank_in  = root_bank_q;
+      assign acc_in   = omega_q[bank_in][0];
       assign point_in = root_point_q;
     end else begin : g_body
+      assign bank_in  = horner_bank_q[s-1];
       assign acc_in   = horner_acc_q[s-1];
       assign point_in = horner_point_q[s-1];
     end
@@ -554,7 +690,7 @@ module cbt_chien
     cbt_gf_mul u_gf_mul (
         .a_in       (acc_in),
         .b_in       (point_in),
-        .red_in     (red),
+        .red_in     (bank_red_q[bank_in]),
         .product_out(horner_product[s])
     );
 
@@ -571,46 +707,58 @@ module cbt_chien
     if (s == 1) begin : g_head_data
       always_ff @(posedge clk) begin
         if (root_valid_q) begin
+          horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= root_slot_q;
           horner_point_q[s] <= root_point_q;
-          horner_acc_q[s]   <= horner_product[s] ^ omega_q[s];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_q[bank_in][s];
         end
       end
     end else begin : g_body_data
       always_ff @(posedge clk) begin
         if (horner_valid_q[s-1]) begin
+          horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= horner_slot_q[s-1];
           horner_point_q[s] <= horner_point_q[s-1];
-          horner_acc_q[s]   <= horner_product[s] ^ omega_q[s];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_q[bank_in][s];
         end
       end
     end
-
-    assign horner_busy[s-1] = horner_valid_q[s];
   end
 
-  // X^(fcr-1) by squaring, one exponent bit per stage
+  // X^(fcr-1) by squaring, one exponent bit per stage, beside Horner stage e
   for (genvar e = 1; e <= EXP_STAGES; e++) begin : g_exp
     if (e == 1) begin : g_head
+      logic    head_bit;
+      gf_red_t head_red;
+
+      assign head_bit = exponent_q[root_bank_q][0];
+      assign head_red = bank_red_q[root_bank_q];
+
       always_ff @(posedge clk) begin
         if (root_valid_q) begin
-          exp_acc_q[e]  <= exponent_q[0] ? root_point_q : 8'h01;
-          exp_base_q[e] <= cbt_gf_pkg::gf_sq_f(root_point_q, red);
+          exp_acc_q[e]  <= head_bit ? root_point_q : 8'h01;
+          exp_base_q[e] <= cbt_gf_pkg::gf_sq_f(root_point_q, head_red);
           exp_odd_q[e]  <= root_odd_q;
         end
       end
     end else begin : g_body
+      logic    body_bit;
+      gf_red_t body_red;
+
+      assign body_bit = exponent_q[horner_bank_q[e-1]][e-1];
+      assign body_red = bank_red_q[horner_bank_q[e-1]];
+
       cbt_gf_mul u_gf_mul (
           .a_in       (exp_acc_q[e-1]),
           .b_in       (exp_base_q[e-1]),
-          .red_in     (red),
+          .red_in     (body_red),
           .product_out(exp_product[e])
       );
 
       always_ff @(posedge clk) begin
         if (horner_valid_q[e-1]) begin
-          exp_acc_q[e]  <= exponent_q[e-1] ? exp_product[e] : exp_acc_q[e-1];
-          exp_base_q[e] <= cbt_gf_pkg::gf_sq_f(exp_base_q[e-1], red);
+          exp_acc_q[e]  <= body_bit ? exp_product[e] : exp_acc_q[e-1];
+          exp_base_q[e] <= cbt_gf_pkg::gf_sq_f(exp_base_q[e-1], body_red);
           exp_odd_q[e]  <= exp_odd_q[e-1];
         end
       end
@@ -620,7 +768,7 @@ module cbt_chien
   cbt_gf_mul u_den_mul (
       .a_in       (exp_acc_q[EXP_STAGES]),
       .b_in       (exp_odd_q[EXP_STAGES]),
-      .red_in     (red),
+      .red_in     (bank_red_q[horner_bank_q[EXP_STAGES]]),
       .product_out(den_product)
   );
 
@@ -647,7 +795,7 @@ module cbt_chien
       .rst_n      (rst_n),
       .in_valid   (horner_valid_q[INV_FEED]),
       .in_operand (den_q[INV_FEED]),
-      .in_red     (red),
+      .in_red     (bank_red_q[horner_bank_q[INV_FEED]]),
       .in_tag     (horner_slot_q[INV_FEED]),
       .out_valid  (inv_valid),
       .out_inverse(inv_value),
@@ -659,7 +807,7 @@ module cbt_chien
   cbt_gf_mul u_value_mul (
       .a_in       (horner_acc_q[HORNER_STAGES]),
       .b_in       (inv_value),
-      .red_in     (red),
+      .red_in     (bank_red_q[horner_bank_q[HORNER_STAGES]]),
       .product_out(error_value)
   );
 
@@ -673,16 +821,15 @@ module cbt_chien
 
   always_ff @(posedge clk) begin
     if (horner_valid_q[HORNER_STAGES]) begin
+      value_bank_q <= horner_bank_q[HORNER_STAGES];
       value_slot_q <= horner_slot_q[HORNER_STAGES];
       value_q      <= error_value;
     end
   end
 
   assign chien_correct_value_valid = value_valid_q;
-  assign chien_correct_value_bank  = bank_q;
+  assign chien_correct_value_bank  = value_bank_q;
   assign chien_correct_value_slot  = value_slot_q;
   assign chien_correct_value       = value_q;
-
-  assign drained = !block_valid && !root_valid_q && (horner_busy == '0) && !value_valid_q;
 
 endmodule

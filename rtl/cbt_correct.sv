@@ -15,7 +15,7 @@ module cbt_correct
     input  logic                           rst_n,
     input  logic                           chien_correct_valid,
     output logic                           chien_correct_ready,
-    input  logic                           chien_correct_bank,
+    input  logic         [ROOT_BANK_W-1:0] chien_correct_bank,
     input  logic                           chien_correct_accepted,
     input  logic         [       NK_W-1:0] chien_correct_count,
     input  logic         [ERASE_CNT_W-1:0] chien_correct_erasures,
@@ -23,15 +23,15 @@ module cbt_correct
     input  word_ctx_t                      chien_correct_ctx,
     input  logic                           chien_correct_clear,
     input  logic                           chien_correct_root_valid,
-    input  logic                           chien_correct_root_bank,
+    input  logic         [ROOT_BANK_W-1:0] chien_correct_root_bank,
     input  logic  [$clog2(NK_MAX)-1:0]     chien_correct_root_slot,
     input  logic         [      POS_W-1:0] chien_correct_root_index,
     input  logic                           chien_correct_value_valid,
-    input  logic                           chien_correct_value_bank,
+    input  logic         [ROOT_BANK_W-1:0] chien_correct_value_bank,
     input  logic  [$clog2(NK_MAX)-1:0]     chien_correct_value_slot,
     input  gf_t                            chien_correct_value,
     output logic                           correct_chien_release_valid,
-    output logic                           correct_chien_release_bank,
+    output logic         [ROOT_BANK_W-1:0] correct_chien_release_bank,
     input  logic                           entry_hbuf_wr_en,
     input  logic         [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     input  logic         [      POS_W-1:0] entry_hbuf_wr_addr,
@@ -72,7 +72,7 @@ module cbt_correct
   localparam int unsigned ITEM_COUNT_W = $clog2(ITEM_DEPTH + 1);
   localparam int unsigned WORD_COUNT_W = $clog2(WORD_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(NK_MAX);
-  localparam int unsigned BANKS = 2;
+  localparam int unsigned BANKS = ROOT_BANKS;
   localparam int unsigned PEND_W = 2;
 
   // One symbol on its way from the memories to the correction stage
@@ -86,7 +86,7 @@ module cbt_correct
   } item_t;
 
   typedef struct packed {
-    logic                   bank;
+    logic [ROOT_BANK_W-1:0] bank;
     logic                   accepted;
     logic [NK_W-1:0]        count;
     logic [ERASE_CNT_W-1:0] erasures;
@@ -246,7 +246,7 @@ module cbt_correct
   logic                            fin_free;
   logic                            credit_valid_q;
   logic         [ HARD_SLOT_W-1:0] credit_slot_q;
-  logic                            release_bank_q;
+  logic         [ ROOT_BANK_W-1:0] release_bank_q;
   logic                            parity_error_q;
 
   // Read issue. A new word is taken from the Chien stage on the cycle its

@@ -45,8 +45,11 @@ package cbt_pkg;
   localparam int unsigned ROB_IDX_W    = 6;
   localparam int unsigned RET_SLOTS    = 22;
   localparam int unsigned RET_SLOT_W   = 5;
-  localparam int unsigned HARD_SLOTS   = 4;
-  localparam int unsigned HARD_SLOT_W  = 2;
+  localparam int unsigned HARD_SLOTS   = 8;
+  localparam int unsigned HARD_SLOT_W  = 3;
+  localparam int unsigned ROOT_BANKS   = 8;
+  localparam int unsigned ROOT_BANK_W  = 3;
+  localparam int unsigned CHIEN_HEADERS = 6;
   localparam int unsigned HARD_BUF_W   = SYM_W + REL_W + 1;
 
   // Buses

@@ -206,7 +206,7 @@ module cbt_top
   word_ctx_t kes_chien_ctx;
   logic chien_correct_valid;
   logic chien_correct_ready;
-  logic chien_correct_bank;
+  logic [ROOT_BANK_W-1:0] chien_correct_bank;
   logic chien_correct_accepted;
   logic [NK_W-1:0] chien_correct_count;
   logic [ERASE_CNT_W-1:0] chien_correct_erasures;
@@ -214,15 +214,15 @@ module cbt_top
   word_ctx_t chien_correct_ctx;
   logic chien_correct_clear;
   logic chien_correct_root_valid;
-  logic chien_correct_root_bank;
+  logic [ROOT_BANK_W-1:0] chien_correct_root_bank;
   logic [$clog2(NK_MAX)-1:0] chien_correct_root_slot;
   logic [POS_W-1:0] chien_correct_root_index;
   logic chien_correct_value_valid;
-  logic chien_correct_value_bank;
+  logic [ROOT_BANK_W-1:0] chien_correct_value_bank;
   logic [$clog2(NK_MAX)-1:0] chien_correct_value_slot;
   gf_t chien_correct_value;
   logic correct_chien_release_valid;
-  logic correct_chien_release_bank;
+  logic [ROOT_BANK_W-1:0] correct_chien_release_bank;
 
   // correction stream outputs
   logic correct_ret_rd_en;
@@ -642,7 +642,10 @@ module cbt_top
   );
 
   // root search and correction
-  cbt_chien u_chien (
+  cbt_chien #(
+      .BANKS  (ROOT_BANKS),
+      .HEADERS(CHIEN_HEADERS)
+  ) u_chien (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .kes_chien_valid        (kes_chien_valid),

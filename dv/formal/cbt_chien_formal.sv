@@ -12,7 +12,7 @@ module cbt_chien_formal
     input word_ctx_t                    kes_chien_ctx,
     input logic                         chien_correct_ready,
     input logic                         correct_chien_release_valid,
-    input logic                         correct_chien_release_bank
+    input logic       [ROOT_BANK_W-1:0] correct_chien_release_bank
 );
 
   localparam int unsigned BOUND_W = NK_W + ERASE_CNT_W + 1;
@@ -31,7 +31,7 @@ module cbt_chien_formal
   // locator's degree check are free.
   logic                       kes_chien_ready;
   logic                       chien_correct_valid;
-  logic                       chien_correct_bank;
+  logic [ROOT_BANK_W-1:0]     chien_correct_bank;
   logic                       chien_correct_accepted;
   logic [       NK_W-1:0]     chien_correct_count;
   logic [ERASE_CNT_W-1:0]     chien_correct_erasures;
@@ -39,15 +39,18 @@ module cbt_chien_formal
   word_ctx_t                  chien_correct_ctx;
   logic                       chien_correct_clear;
   logic                       chien_correct_root_valid;
-  logic                       chien_correct_root_bank;
+  logic [ROOT_BANK_W-1:0]     chien_correct_root_bank;
   logic [$clog2(NK_MAX)-1:0]  chien_correct_root_slot;
   logic [      POS_W-1:0]     chien_correct_root_index;
   logic                       chien_correct_value_valid;
-  logic                       chien_correct_value_bank;
+  logic [ROOT_BANK_W-1:0]     chien_correct_value_bank;
   logic [$clog2(NK_MAX)-1:0]  chien_correct_value_slot;
   gf_t                        chien_correct_value;
 
-  cbt_chien u_chien (.*);
+  cbt_chien #(
+      .BANKS  (ROOT_BANKS),
+      .HEADERS(CHIEN_HEADERS)
+  ) u_chien (.*);
 
   function automatic logic within_bound(input logic [NK_W-1:0] count,
                                         input logic [ERASE_CNT_W-1:0] erasures,
@@ -72,20 +75,53 @@ module cbt_chien_formal
   // Helpers
   logic scanning;
 
-  assign scanning = (u_chien.state_q == 2'd2) || (u_chien.state_q == 2'd3)
+  assign scanning = (u_chien.state_q == 2'd2)
       || ((u_chien.state_q == 2'd1) && (u_chien.step_q != '0));
 
-  h_header_state :
-  assert property (@(posedge clk) !rst_n || !chien_correct_valid || (u_chien.state_q == 2'd3));
+  h_state :
+  assert property (@(posedge clk) !rst_n || (u_chien.state_q != 2'd3));
+
+  // The scan's own copy of the word's fields matches its header entry
+  localparam int unsigned HEADERS = CHIEN_HEADERS;
+
+  word_ctx_t scan_ctx;
+
+  assign scan_ctx = u_chien.header_q[u_chien.header_scan_ptr_q].ctx;
+
+  h_pointers :
+  assert property (@(posedge clk) !rst_n
+                   || ((u_chien.header_load_ptr_q < HEADERS)
+                       && (u_chien.header_scan_ptr_q < HEADERS)
+                       && (u_chien.header_take_ptr_q < HEADERS)));
+
+  h_scan_entry :
+  assert property (@(posedge clk) !rst_n
+                   || ((u_chien.state_q == 2'd0)
+                       ? (u_chien.header_scan_ptr_q == u_chien.header_load_ptr_q)
+                       : (u_chien.header_next(u_chien.header_scan_ptr_q)
+                          == u_chien.header_load_ptr_q)));
+
+  h_scan_fields :
+  assert property (@(posedge clk) !rst_n || (u_chien.state_q == 2'd0)
+                   || ((u_chien.nk_q == scan_ctx.hdr.prof.nk)
+                       && (u_chien.erase_en_q == scan_ctx.hdr.prof.user.erase_en)
+                       && (u_chien.erase_max_q == scan_ctx.hdr.prof.user.erase_max)
+                       && (u_chien.erasures_q
+                           == u_chien.header_q[u_chien.header_scan_ptr_q].erasures)));
 
   h_locator :
   assert property (@(posedge clk) !rst_n || !scanning || !u_chien.locator_ok_q
-                   || (within_bound(u_chien.length_q, u_chien.erasures_q, u_chien.ctx_q)
-                       && within_limit(u_chien.erasures_q, u_chien.ctx_q)));
+                   || (within_bound(u_chien.length_q, u_chien.erasures_q, scan_ctx)
+                       && within_limit(u_chien.erasures_q, scan_ctx)));
 
-  h_accepted :
-  assert property (@(posedge clk) !rst_n || !chien_correct_valid || !chien_correct_accepted
-                   || (u_chien.locator_ok_q && (chien_correct_count == u_chien.length_q)));
+  for (genvar i = 0; i < HEADERS; i++) begin : g_entry
+    h_entry_accepted :
+    assert property (@(posedge clk) !rst_n || !u_chien.header_accepted_q[i]
+                     || (within_bound(u_chien.header_count_q[i], u_chien.header_q[i].erasures,
+                                      u_chien.header_q[i].ctx)
+                         && within_limit(u_chien.header_q[i].erasures,
+                                         u_chien.header_q[i].ctx)));
+  end
 
 `endif
 

@@ -4,7 +4,7 @@ module cbt_correct_formal
 (
     input logic                           clk,
     input logic                           chien_correct_valid,
-    input logic                           chien_correct_bank,
+    input logic         [ROOT_BANK_W-1:0] chien_correct_bank,
     input logic                           chien_correct_accepted,
     input logic         [       NK_W-1:0] chien_correct_count,
     input logic         [ERASE_CNT_W-1:0] chien_correct_erasures,
@@ -12,11 +12,11 @@ module cbt_correct_formal
     input word_ctx_t                      chien_correct_ctx,
     input logic                           chien_correct_clear,
     input logic                           chien_correct_root_valid,
-    input logic                           chien_correct_root_bank,
+    input logic         [ROOT_BANK_W-1:0] chien_correct_root_bank,
     input logic  [$clog2(NK_MAX)-1:0]     chien_correct_root_slot,
     input logic         [      POS_W-1:0] chien_correct_root_index,
     input logic                           chien_correct_value_valid,
-    input logic                           chien_correct_value_bank,
+    input logic         [ROOT_BANK_W-1:0] chien_correct_value_bank,
     input logic  [$clog2(NK_MAX)-1:0]     chien_correct_value_slot,
     input gf_t                            chien_correct_value,
     input logic                           entry_hbuf_wr_en,
@@ -47,7 +47,7 @@ module cbt_correct_formal
   // Design under proof
   logic                    chien_correct_ready;
   logic                    correct_chien_release_valid;
-  logic                    correct_chien_release_bank;
+  logic [ROOT_BANK_W-1:0]  correct_chien_release_bank;
   logic                    correct_ret_rd_en;
   logic [ RET_SLOT_W-1:0]  correct_ret_rd_slot;
   logic [      POS_W-1:0]  correct_ret_rd_addr;
@@ -125,7 +125,7 @@ module cbt_correct_formal
 
   // Layout of the word queue's entries in cbt_correct
   typedef struct packed {
-    logic                   bank;
+    logic [ROOT_BANK_W-1:0] bank;
     logic                   accepted;
     logic [NK_W-1:0]        count;
     logic [ERASE_CNT_W-1:0] erasures;

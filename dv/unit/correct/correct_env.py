@@ -13,7 +13,8 @@ import rs_ref
 from model import extrinsic as ext_model
 
 CLOCK_NS = 10
-HARD_SLOTS = 4
+# HARD_SLOTS of cbt_pkg
+HARD_SLOTS = 8
 RET_SLOTS = 22
 ROB_DEPTH = 64
 
@@ -57,6 +58,7 @@ class Word:
     ret_slot: int = None
     # Filled by the environment
     thr: int = None
+    entry_cycle: int = None
     kes_ready_cycle: int = None
     kes_cycle: int = None
     chien_cycle: int = None
@@ -512,6 +514,7 @@ class Env:
         if self.entry_word is None and self.entry_queue and self.free_slots:
             self.entry_word = self.entry_queue.pop(0)
             self.entry_word.hard_slot = self.free_slots.pop(0)
+            self.entry_word.entry_cycle = cycle
             self.entry_index = 0
         if self.entry_word is not None:
             word = self.entry_word

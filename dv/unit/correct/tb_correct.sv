@@ -106,19 +106,19 @@ module tb_correct
 );
 
   word_ctx_t    ctx;
-  logic                       chien_bank;
+  logic [ROOT_BANK_W-1:0] chien_bank;
   logic       [ERASE_CNT_W-1:0] chien_erasures;
   logic                       chien_clear;
   logic                       root_valid;
-  logic                       root_bank;
+  logic [ROOT_BANK_W-1:0] root_bank;
   logic [$clog2(NK_MAX)-1:0]  root_slot;
   logic       [POS_W-1:0]     root_index;
   logic                       value_valid;
-  logic                       value_bank;
+  logic [ROOT_BANK_W-1:0] value_bank;
   logic [$clog2(NK_MAX)-1:0]  value_slot;
   gf_t                        value;
   logic                       release_valid;
-  logic                       release_bank;
+  logic [ROOT_BANK_W-1:0] release_bank;
   syndromes_t   chien_syndromes;
   word_ctx_t    chien_ctx;
   hard_sym_t    hbuf_wr_data;
@@ -160,7 +160,10 @@ module tb_correct
   assign hbuf_wr_data.rel  = hbuf_wr_rel;
   assign hbuf_wr_data.erased = hbuf_wr_erased;
 
-  cbt_chien u_chien (
+  cbt_chien #(
+      .BANKS  (ROOT_BANKS),
+      .HEADERS(CHIEN_HEADERS)
+  ) u_chien (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .kes_chien_valid        (kes_valid),

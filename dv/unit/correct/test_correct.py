@@ -1002,3 +1002,79 @@ async def test_erasure_guard(dut):
         assert word.outcomes[0][:3] == ("rob", STATUS_OK, PATH_HARD), word.outcomes
         assert [b for b, _ in word.data] == word.message
 
+
+# Word rate of short codes
+
+RATE_CODES = [
+    (0x11D, 0, 16, 8),
+    (0x11D, 0, 16, 14),
+    (0x12B, 1, 32, 16),
+    (0x12B, 1, 32, 30),
+    (0x187, 0, 33, 1),
+    (0x165, 120, 40, 8),
+    (0x14D, 120, 64, 32),
+    (0x11D, 0, N_FULL, K_FULL),
+]
+RATE_WORDS = 48
+# Entry to the last symbol through correction, past 2n: syndromes, solver,
+# Chien set-up and scan, and the Forney pipeline ahead of an early root
+LATENCY_ROOM = 120
+
+
+async def word_rate(dut, seed, code_keys):
+    """Back-to-back words with up to t errors from word entry at one symbol
+    per cycle. Returns rows of (code, entry cycles per word, cycles per word
+    at the last symbol through correction, first bytes per word)."""
+    env, rng = await setup(dut, seed, solver_delay=None)
+    seq = Sequence()
+    rows = []
+    for key in code_keys:
+        code = code_for(*key)
+        count = RATE_WORDS if code.n <= 64 else RATE_WORDS // 3
+        words = [build_word(code, rng, seq(), rng.randint(0, code.t)) for _ in range(count)]
+        for word in words:
+            env.submit(word)
+        await env.drain(limit=200000)
+        span = count - 1
+        half = count // 2
+        entry = (words[-1].entry_cycle - words[0].entry_cycle) / span
+        through = (words[-1].credits[0] - words[0].credits[0]) / span
+        later = (words[-1].credits[0] - words[half].credits[0]) / (count - 1 - half)
+        first = (words[-1].first_byte_cycle - words[0].first_byte_cycle) / span
+        latency = max(w.credits[0] - w.entry_cycle for w in words)
+        rows.append((code, entry, through, first, latency, words))
+        dut._log.info("RS(%d,%d): %.2f cycles per word at entry, %.2f at the last symbol through "
+                      "(%.2f over the second half), %.2f at the first byte, longest entry to last "
+                      "symbol %d cycles", code.n, code.k, entry, through, later, first, latency)
+    finish(env)
+    return rows
+
+
+def check_rate(rows):
+    """Entry stalls only for hard-path credits, so a stage that falls behind
+    shows there once the words it holds back fill the credits, which 48 words
+    do for a shortfall of a cycle per word. The output side then differs from
+    entry only by the spread of word latencies, which stays bounded."""
+    faults = []
+    for code, entry, through, first, latency, words in rows:
+        if entry > code.n:
+            faults.append(f"RS({code.n},{code.k}): {entry:.2f} cycles per word at entry")
+        end = words[-1].credits[0] - words[0].entry_cycle
+        if end > (len(words) - 1) * code.n + latency:
+            faults.append(f"RS({code.n},{code.k}): last symbol through {end} cycles after the first entry")
+        if latency > 2 * code.n + LATENCY_ROOM:
+            faults.append(f"RS({code.n},{code.k}): {latency} cycles from entry to the last symbol through")
+    assert not faults, "; ".join(faults)
+
+
+@cocotb.test()
+async def test_word_rate(dut):
+    """Words of codes from n = 16 to 255 follow one another at n cycles per
+    word from word entry to the end of the correction stream."""
+    check_rate(await word_rate(dut, 42, RATE_CODES))
+
+
+@cocotb.test()
+async def test_word_rate_n3(dut):
+    """RS(3,1) words back to back at three cycles per word."""
+    check_rate(await word_rate(dut, 43, [(0x11D, 0, 3, 1)]))
