@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 CLOCK_NS = 10
 BITS_PER_SYM = 8
-HARD_SLOTS = 4
+HARD_SLOTS = 8
 SEQ_MASK = (1 << 32) - 1
 ROB_ENTRIES = 64
 RET_SLOTS = 22
@@ -426,11 +426,11 @@ async def test_llr_extremes(dut):
 
 @cocotb.test()
 async def test_credit_return(dut):
-    """With no credit back, four words enter and the fifth waits for the lowest returned slot."""
+    """With no credit back, HARD_SLOTS words enter and the next waits for the lowest returned slot."""
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     width = len(dut.in_hdr)
-    words = [random_word(rng, width, rng.randint(1, 6)) for _ in range(8)]
+    words = [random_word(rng, width, rng.randint(1, 6)) for _ in range(HARD_SLOTS + 4)]
     bench = Bench(dut, rng, words)
     bench.credit_hold = True
     for _ in range(200):
@@ -438,7 +438,7 @@ async def test_credit_return(dut):
     assert len(bench.entered) == HARD_SLOTS
     assert sorted(context.hard_slot for context in bench.entered) == list(range(HARD_SLOTS))
     assert int(dut.in_valid.value) and int(dut.in_first.value) and not int(dut.in_ready.value), \
-        "the fifth word is not held at its first symbol"
+        "the word after the last free credit is not held at its first symbol"
 
     # The one slot given back is the only one the next word can take
     back = bench.entered[2].hard_slot
@@ -454,7 +454,7 @@ async def test_credit_return(dut):
     bench.credit_hold = False
     bench.returns = [(0, context) for context in bench.held.values()]
     await bench.run()
-    assert len(bench.entered) == 8
+    assert len(bench.entered) == len(words)
 
 
 @cocotb.test()

@@ -49,7 +49,7 @@ PROF_SNAP = [("user", PROF_USER), ("index", 4), ("red", 56), ("alpha_fcr", 8),
              ("alpha_1mfcr", 8), ("alpha_top", 8), ("nk", 6), ("t", 5), ("roots", 256)]
 WORD_HDR = [("prof", PROF_SNAP), ("tag", 16), ("cw_index", 3), ("copies", 2),
             ("length_error", 1), ("incomplete", 1), ("poisoned", 1)]
-WORD_CTX = [("hdr", WORD_HDR), ("seq", 32), ("rob_idx", 6), ("ret_slot", 5), ("hard_slot", 2)]
+WORD_CTX = [("hdr", WORD_HDR), ("seq", 32), ("rob_idx", 6), ("ret_slot", 5), ("hard_slot", 3)]
 ESC_REQ = [("ctx", WORD_CTX), ("syndromes", 256), ("reason", 2), ("flags", 7), ("corrected", 8),
            ("erasures", 8)]
 WORD_RESULT = [("tp_route", 2), ("tp_found", 5), ("rob_idx", 6), ("ret_slot", 5), ("status", 2), ("path", 2), ("flags", 7),
