@@ -255,7 +255,7 @@ for dual ports.
        and the replay
    * - hard word buffer
      - ``cbt_hard_buf``
-     - 4 slots x 256 x 17 bits
+     - 8 slots x 256 x 17 bits
      - written at entry, read by the correction stream
    * - output data queue
      - ``cbt_dma_pack``
@@ -491,7 +491,9 @@ old order of a full scan, then every Forney value, then the stream, because
 32 roots would take the Forney pipeline alone past the budget. So
 ``cbt_chien`` scans in stream order, offers the word to ``cbt_correct`` as
 soon as the scan has counted its roots, and keeps writing Forney values
-while the word streams.
+while the word streams. The lanes take the next word in the last cycle of
+a scan, so up to eight words can be between the solver and the end of the
+correction stream, each in its own root bank.
 
 Chien search
 ~~~~~~~~~~~~
@@ -514,7 +516,8 @@ by alpha^(-8u), which moves every lane eight stream indices on. Lanes at or
 past index n never hit.
 
 The locator is accepted in the first set-up step when f is within
-``ERASE_MAX`` (on a profile with ERASE_EN), 2L - f is at most n - k and the
+``ERASE_MAX`` (on a profile with ERASE_EN), 2L - f is at most n - k, L is
+at most n - k - 2 on a word with f >= 1 (the erasure guard), and the
 degree of Psi is exactly L. A rejected locator finds no roots at all, and an
 accepted one finds at most L. A block with roots goes into a queue of four
 blocks, and a serializer takes its roots out one per cycle, lowest lane
@@ -522,10 +525,15 @@ first, so roots leave in stream order. The scan holds only when the queue is
 full and the current block has roots, which takes five blocks with roots
 waiting at once.
 
-At the last block the header goes to ``cbt_correct``: the word's bank, the
-root count, ``accepted`` (locator accepted and root count equal to L), f,
-the syndromes and the context. At RS(255,223) this is 39 cycles after the
-solver's result is taken, whatever the number of roots.
+The header of a word is the word's bank, the root count, ``accepted``
+(locator accepted and root count equal to L), f, the syndromes and the
+context. Its bank, f, syndromes and context are written into a header
+store of ``CHIEN_HEADERS`` (6) entries at the load, and the count and
+``accepted`` at the last block. Headers are offered to ``cbt_correct`` in
+load order once scanned. At RS(255,223) a header is offered 39 cycles after
+the solver's result is taken, whatever the number of roots. The store lets
+the lanes run ahead of the correction stream by the Forney latency, which
+short words need (see Word rate below).
 
 Forney values
 ~~~~~~~~~~~~~
@@ -542,14 +550,23 @@ The serializer sends X and P(X) of one root per cycle into a Horner chain of
 (mod 255, one exponent bit per stage), one stage multiplies by P(X), and the
 product enters the 11-stage inverter at the stage that makes its inverse
 come out beside the last Horner stage. A value is ready 34 cycles after its
-root leaves the serializer. The unit takes its next word only when this
-pipeline is empty and the next bank is free.
+root leaves the serializer.
+
+Every root carries its bank through the pipeline, and the unit keeps
+Omega, the reduction constants and the exponent FCR - 1 per bank, written
+at the load. Each stage takes its Omega coefficient and its field from the
+bank of the root it holds, so roots of several words, even of different
+profiles, follow one another without a gap. Banks are taken in turn. A bank
+is taken again when the correction stream has released it and a count of
+its roots still without a value is zero. The second condition matters for
+a word whose locator is not accepted, because the stream releases such a
+word without waiting for its values.
 
 Interface to the correction stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cbt_correct`` holds two root banks of 32 entries (stream index and value)
-and a count of known indices and known values per bank. The Chien stage
+``cbt_correct`` holds ``ROOT_BANKS`` (8) root banks of 32 entries (stream
+index and value) and a count of known indices and known values per bank. The Chien stage
 writes indices as roots leave the serializer and values as they leave the
 Forney pipeline, both in stream order.
 
@@ -574,7 +591,7 @@ Forney pipeline, both in stream order.
    * - ``chien_correct_clear``
      - out
      - the bank of ``chien_correct_root_bank`` starts a new word (one cycle
-       after the load)
+       after the load, with no root in that cycle)
    * - ``chien_correct_root_valid``, ``_bank``, ``_slot``, ``_index``
      - out
      - stream index of root number ``slot``
@@ -605,18 +622,21 @@ never waits.
      - first byte
      - last symbol through the correction stage
    * - 0
-     - 42 cycles (42 before the erasures)
-     - 296 cycles
-   * - 32, at stream indices 0 to 31
-     - 43 cycles (72 for 16 errors in two blocks before)
-     - 297 cycles
-   * - 31 or 32, spread, or at the last 32 indices
      - 42 cycles
      - 296 cycles
+   * - 30, at stream indices 0 to 29
+     - 43 cycles
+     - 297 cycles
+   * - 30, spread or at the last 30 indices
+     - 42 cycles
+     - 296 cycles
+   * - 16, in the first two blocks
+     - 43 cycles
+     -
 
+Thirty roots are the most an accepted locator has under the erasure guard.
 The figures come from ``make test SUITE=correct`` (``test_erasure_latency``
-and ``test_latency``). The 32-root word uses ``ERASE_MAX`` 32, which the
-profile compiler rejects, to reach the unit's own limit.
+and ``test_latency``).
 
 The decision follows ``interface.rst`` (Errors-and-erasures decoding). The
 screen looks only at corrections whose hard word buffer entry is not marked
@@ -636,6 +656,80 @@ there restarts the word from the retention store, and the second run
 rebuilds each symbol's hard decision, reliability and erasure mark (ERASE_EN
 and all eight sums 0) from the LLR sums. The root bank is kept until the
 word's last symbol has passed, so the second run finds every root again.
+
+Word rate
+~~~~~~~~~
+
+A word of n symbols enters every n cycles, and every stage from the
+solver to the end of the correction stream must keep that pace. The lanes
+spend one cycle per block of eight indices and six set-up steps per word,
+the set-up of the next word starting in the last scan cycle, so the Chien
+stage needs 6 + ceil(n / 8) cycles per word. That fits n >= 7. The Forney
+pipeline takes one root per cycle, and a word has fewer roots than
+symbols. The correction stream reads one symbol per cycle.
+
+What limits short words is the number of words in flight. A word's value
+at stream index 0 is ready about 42 cycles after the Chien load, and the
+stream waits for it, so the stream runs that far behind the lanes. A word
+then holds its root bank from the load to its last symbol (about 42 + n
+cycles), its header from the load until the stream takes it (about 42
+cycles), and its hard-path credit from its first symbol at entry to its
+last symbol through correction. The unit testbench measured the longest
+credit hold per code:
+
+.. list-table:: Word rate from entry to the end of the correction stream
+   :header-rows: 1
+
+   * - code
+     - cycles per word at entry
+     - longest credit hold (cycles)
+     - credits in use (hold / n)
+   * - RS(16,8)
+     - 16.00
+     - 86
+     - 5.4
+   * - RS(16,14)
+     - 16.00
+     - 80
+     - 5.0
+   * - RS(32,16)
+     - 32.00
+     - 126
+     - 3.9
+   * - RS(33,1)
+     - 33.00
+     - 144
+     - 4.4
+   * - RS(40,8)
+     - 40.00
+     - 158
+     - 4.0
+   * - RS(64,32)
+     - 64.00
+     - 206
+     - 3.2
+   * - RS(255,223)
+     - 255.00
+     - 587
+     - 2.3
+   * - RS(3,1)
+     - 6.79
+     - 77
+     -
+
+Hence eight hard slots (``HARD_SLOTS``), eight root banks (``ROOT_BANKS``)
+and six waiting headers (``CHIEN_HEADERS``). The figures come from ``make
+test SUITE=correct TESTS=test_word_rate`` with 48 words of up to t errors
+per code, which also checks every word against the testbench's reference.
+RS(3,1) does not keep the pace, because the Chien stage needs seven cycles
+per word below n = 7 (``test_word_rate_n3``, a known issue). The solver
+also takes nk + 2 cycles per word, which is one more than n at RS(33,1) in
+the block. The unit testbench's solver model does not have that limit.
+
+``cbt_chien`` takes the number of banks and headers as parameters. The
+test-pattern decoder's three Chien searches use the defaults, two banks and
+one header, which let a search take its next word once the last header is
+taken.
 
 Extrinsic output
 ----------------
