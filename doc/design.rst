@@ -726,10 +726,11 @@ per word below n = 7 (``test_word_rate_n3``, a known issue). The solver
 also takes nk + 2 cycles per word, which is one more than n at RS(33,1) in
 the block. The unit testbench's solver model does not have that limit.
 
-``cbt_chien`` takes the number of banks and headers as parameters. The
-test-pattern decoder's three Chien searches use the defaults, two banks and
-one header, which let a search take its next word once the last header is
-taken.
+``cbt_chien`` takes the number of banks and headers and the erasure guard
+as parameters. The test-pattern decoder's three Chien searches use the
+defaults: two banks, one header, which lets a search take its next word
+once the last header is taken, and no guard on L, because that decoder
+guards a codeword by its distance from the hard decisions.
 
 Extrinsic output
 ----------------

@@ -15,6 +15,9 @@ module cbt_chien
     // Root banks of the correction stream, and headers that can wait for it
     parameter  int unsigned BANKS   = 2,
     parameter  int unsigned HEADERS = 1,
+    // The hard path's erasure guard on L. The test-pattern decoder guards
+    // its codewords by their distance from the hard decisions instead.
+    parameter  bit          GUARD   = 1'b0,
     localparam int unsigned BANK_W  = $clog2(BANKS)
 ) (
     input  logic                                 clk,
@@ -320,15 +323,15 @@ module cbt_chien
   end
 
   // Locator acceptance: the erasure limit, 2L - f within n - k, the erasure
-  // guard (L at most n - k - 2 once f >= 1) and a degree of exactly L. Lane 0
-  // still holds the locator in the first set-up step.
+  // guard if on (L at most n - k - 2 once f >= 1) and a degree of exactly L.
+  // Lane 0 still holds the locator in the first set-up step.
   always_comb begin
     logic [NK_W+ERASE_CNT_W-1:0] reach;
     reach        = (NK_W + ERASE_CNT_W)'(nk_q) + (NK_W + ERASE_CNT_W)'(erasures_q);
     locator_ok_d = (length_q <= NK_W'(NK_MAX))
         && ((NK_W + ERASE_CNT_W)'({length_q, 1'b0}) <= reach)
-        && !(erasures_q != '0 && (NK_W + 1)'(length_q) + (NK_W + 1)'(2)
-             > (NK_W + 1)'(nk_q))
+        && !(GUARD && erasures_q != '0
+             && (NK_W + 1)'(length_q) + (NK_W + 1)'(2) > (NK_W + 1)'(nk_q))
         && !(erase_en_q
              && erasures_q > ERASE_CNT_W'(erase_max_q));
     for (int unsigned j = 0; j < TERMS; j++) begin

@@ -644,7 +644,8 @@ module cbt_top
   // root search and correction
   cbt_chien #(
       .BANKS  (ROOT_BANKS),
-      .HEADERS(CHIEN_HEADERS)
+      .HEADERS(CHIEN_HEADERS),
+      .GUARD  (1'b1)
   ) u_chien (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),

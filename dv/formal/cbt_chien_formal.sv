@@ -49,7 +49,8 @@ module cbt_chien_formal
 
   cbt_chien #(
       .BANKS  (ROOT_BANKS),
-      .HEADERS(CHIEN_HEADERS)
+      .HEADERS(CHIEN_HEADERS),
+      .GUARD  (1'b1)
   ) u_chien (.*);
 
   function automatic logic within_bound(input logic [NK_W-1:0] count,

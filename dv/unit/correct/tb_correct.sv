@@ -162,7 +162,8 @@ module tb_correct
 
   cbt_chien #(
       .BANKS  (ROOT_BANKS),
-      .HEADERS(CHIEN_HEADERS)
+      .HEADERS(CHIEN_HEADERS),
+      .GUARD  (1'b1)
   ) u_chien (
       .clk                    (clk),
       .rst_n                  (rst_n),
