@@ -712,19 +712,38 @@ credit hold per code:
      - 255.00
      - 587
      - 2.3
-   * - RS(3,1)
-     - 6.79
-     - 77
-     -
-
 Hence eight hard slots (``HARD_SLOTS``), eight root banks (``ROOT_BANKS``)
 and six waiting headers (``CHIEN_HEADERS``). The figures come from ``make
 test SUITE=correct TESTS=test_word_rate`` with 48 words of up to t errors
 per code, which also checks every word against the testbench's reference.
-RS(3,1) does not keep the pace, because the Chien stage needs seven cycles
-per word below n = 7 (``test_word_rate_n3``, a known issue). The solver
-also takes nk + 2 cycles per word, which is one more than n at RS(33,1) in
-the block. The unit testbench's solver model does not have that limit.
+The unit testbench's solver model takes a word in every cycle.
+
+Codes of n = 8 and below do not keep the pace (``make test SUITE=correct
+TESTS=test_word_rate_short``, a known issue):
+
+.. list-table:: Short codes below the word rate
+   :header-rows: 1
+
+   * - code
+     - cycles per word at entry
+     - longest credit hold (cycles)
+     - limit
+   * - RS(3,1)
+     - 6.79
+     - 77
+     - Chien set-up and scan, seven cycles per word
+   * - RS(6,2)
+     - 7.57
+     - 66
+     - Chien set-up and scan
+   * - RS(7,3)
+     - 7.72
+     - 64
+     - hard slots, more than eight words in flight
+   * - RS(8,4)
+     - 8.21
+     - 67
+     - hard slots
 
 ``cbt_chien`` takes the number of banks and headers and the erasure guard
 as parameters. The test-pattern decoder's three Chien searches use the
