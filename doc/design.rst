@@ -748,7 +748,13 @@ Hence eight hard slots (``HARD_SLOTS``), eight root banks (``ROOT_BANKS``)
 and six waiting headers (``CHIEN_HEADERS``). The figures come from ``make
 test SUITE=correct TESTS=test_word_rate`` with 48 words of up to t errors
 per code, which also checks every word against the testbench's reference.
-The unit testbench's solver model takes a word in every cycle.
+The unit testbench's solver model takes a word in every cycle. At the top
+level, single copies back to back on the hard path take a soft input beat
+in every cycle (accept fraction 1.0000, target 0.98) at RS(16,8) depth 1
+and 8, RS(16,14), RS(32,16), RS(32,30), RS(33,1) depth 4, RS(40,8),
+RS(48,16), RS(64,32), RS(128,96) and RS(255,223), and in 0.9812 of the
+cycles at RS(8,4) depth 2 (``make test SUITE=top_line_rate
+TESTS=test_short``).
 
 Codes of n = 8 and below do not keep the pace (``make test SUITE=correct
 TESTS=test_word_rate_short``, a known issue):
@@ -776,6 +782,10 @@ TESTS=test_word_rate_short``, a known issue):
      - 8.21
      - 67
      - hard slots
+
+At the top level RS(3,1) takes a beat in 0.4314 of the cycles at depth 1
+and 0.4488 at depth 8, and RS(4,2) in 0.5705 at depth 1, which the
+solver's pace lowers further.
 
 ``cbt_chien`` takes the number of banks and headers and the erasure guard
 as parameters. The test-pattern decoder's three Chien searches use the
