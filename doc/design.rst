@@ -784,8 +784,8 @@ TESTS=test_word_rate_short``, a known issue):
      - hard slots
 
 At the top level RS(3,1) takes a beat in 0.4314 of the cycles at depth 1
-and 0.4488 at depth 8, and RS(4,2) in 0.5705 at depth 1, which the
-solver's pace lowers further.
+and 0.4488 at depth 8, and RS(4,2) in 0.5705 at depth 1, close to n / 7
+as the Chien stage's seven cycles per word give.
 
 ``cbt_chien`` takes the number of banks and headers and the erasure guard
 as parameters. The test-pattern decoder's three Chien searches use the
