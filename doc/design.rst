@@ -790,8 +790,7 @@ as the Chien stage's seven cycles per word give.
 ``cbt_chien`` takes the number of banks and headers and the erasure guard
 as parameters. The test-pattern decoder's three Chien searches use the
 defaults: two banks, one header, which lets a search take its next word
-once the last header is taken, and no guard on L, because that decoder
-guards a codeword by its distance from the hard decisions.
+once the last header is taken, and the guard on L.
 
 Extrinsic output
 ----------------

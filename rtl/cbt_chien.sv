@@ -15,9 +15,8 @@ module cbt_chien
     // Root banks of the correction stream, and headers that can wait for it
     parameter  int unsigned BANKS   = 2,
     parameter  int unsigned HEADERS = 1,
-    // The hard path's erasure guard on L. The test-pattern decoder guards
-    // its codewords by their distance from the hard decisions instead.
-    parameter  bit          GUARD   = 1'b0,
+    // The erasure guard on L
+    parameter  bit          GUARD   = 1'b1,
     localparam int unsigned BANK_W  = $clog2(BANKS)
 ) (
     input  logic                                 clk,
