@@ -61,6 +61,7 @@ module cbt_combine
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam int unsigned WRITE_DEPTH = 2;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
+  localparam int unsigned FRAME_W = 2;
   localparam int unsigned TIMEOUT_W = 24;
 
   // One symbol in a slot, and the pair word that the RAM holds
@@ -100,11 +101,6 @@ module cbt_combine
   } release_t;
 
   typedef struct packed {
-    logic [WORD_ADDR_W-1:0] address;
-    slot_word_t             data;
-  } write_item_t;
-
-  typedef struct packed {
     word_hdr_t hdr;
     sym_llr_t  llr;
     logic      poison;
@@ -123,6 +119,8 @@ module cbt_combine
   logic                                             desc_in_ready;
   logic                                             order_in_ready;
   logic                                             write_in_ready;
+  logic                                             writes_older;
+  logic                                             write_push;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Slot state
@@ -163,9 +161,12 @@ module cbt_combine
   logic                                             judge_duplicate;
   logic                                             judge_mismatch;
   logic        [   BEAT_IDX_W-1:0]                  judge_last_symbol;
+  logic                                             judge_reads;
+  logic                                             judge_release_wait;
 
   // Timeout and flush releases
   logic        [        SLOTS-1:0]                  slot_writing;
+  logic        [        SLOTS-1:0]                  slot_content_writing;
   logic        [        SLOTS-1:0]                  timeout_due;
   logic                                             timeout_fire;
   logic        [       SLOT_W-1:0]                  timeout_slot;
@@ -190,6 +191,8 @@ module cbt_combine
   word_hdr_t                                        stream_hdr_q;
   logic        [    DEPTH_MAX-1:0]                  stream_incomplete_q;
   logic        [   BEAT_IDX_W-1:0]                  stream_index_q;
+  logic        [      FRAME_W-1:0]                  stream_frame_q;
+  logic                                             stream_behind;
   logic                                             stream_reads;
   logic                                             stream_writes;
   logic                                             stream_outputs;
@@ -202,22 +205,31 @@ module cbt_combine
   logic                                             stream_word_end;
 
   // Write path
-  logic                                             pair_valid_q;
-  slot_sym_t                                        pair_low_q;
-  logic                                             write_push;
-  write_item_t                                      write_entry;
   logic                                             write_head_valid;
-  write_item_t                                      write_head;
+  logic        [       SLOT_W-1:0]                  write_head_slot;
+  logic        [  WORD_ADDR_W-1:0]                  write_head_address;
+  slot_word_t                                       write_head_data;
+  logic                                             write_head_behind;
   logic        [WRITE_COUNT_W-1:0]                  write_count;
   logic                                             write_allowed;
   logic                                             write_issue;
   logic                                             writes_idle;
+  logic        [        SLOTS-1:0]                  writes_pending;
+  logic        [        SLOTS-1:0]                  writes_content_pending;
+  logic        [        SLOTS-1:0]                  writes_behind_pending;
+  logic                                             writes_read_blocked;
 
   // Readers
   logic                                             stream_read_request;
   logic        [       SLOT_W-1:0]                  stream_read_slot;
   logic        [  WORD_ADDR_W-1:0]                  stream_read_address;
   logic                                             stream_read_grant;
+  logic                                             stream_read_issue;
+  logic                                             stream_read_blocked;
+  logic                                             stream_read_start;
+  logic        [      FRAME_W-1:0]                  stream_read_frame_q;
+  logic                                             prefetch_start;
+  logic                                             prefetch_q;
   logic                                             stream_word_valid;
   logic                                             stream_word_ready;
   slot_word_t                                       stream_word_data;
@@ -393,24 +405,62 @@ module cbt_combine
   assign judge_last_symbol = BEAT_IDX_W'(
       BEAT_CNT_W'(desc_head.prof.user.depth) * BEAT_CNT_W'(desc_head.prof.user.n) - 1'b1);
 
-  // A frame is judged once the previous one is leaving and its writes are
-  // done, and never in a cycle that decides a timeout or flush release. A
-  // frame that writes holds the next one back until its last pair is written.
+  // A frame is judged in the cycle the previous one leaves, while that
+  // frame's last words may still wait to be written, but never in a cycle
+  // that decides a timeout or flush release. A release of a slot waits for
+  // words still held behind an earlier replay of it, and every frame waits
+  // while words of a frame older than the leaving one are queued.
   assign stream_ending = stream_take && buffer_combine_frame_last;
-  assign judge_ready = desc_head_valid && (!stream_active_q || stream_ending) && writes_idle
-      && !(stream_ending && stream_writes) && order_space
-      && !slot_release && !((judge_mode == MODE_OPEN) && open_blocked);
+  assign judge_reads = (judge_mode == MODE_ADD) || (judge_mode == MODE_ADD_LAST)
+      || (judge_mode == MODE_ADD_DEFER);
+  assign judge_release_wait =
+      ((judge_mode == MODE_OPEN) && open_evict && writes_behind_pending[open_slot])
+      || ((judge_mode == MODE_ADD_DEFER) && writes_behind_pending[hit_slot])
+      || ((judge_mode == MODE_PASS_DEFER) && writes_behind_pending[clean_slot]);
+  assign judge_ready = desc_head_valid && (!stream_active_q || stream_ending) && !writes_older
+      && order_space && !slot_release && !((judge_mode == MODE_OPEN) && open_blocked)
+      && !judge_release_wait;
   assign judge = judge_ready;
   assign desc_pop = judge;
 
-  // Timeout and flush releases. A slot being written, or whose previous
-  // content is still being replayed, waits.
+  // Read-ahead for the frame at the head of the queue, once the reader has
+  // finished the frame in read-out. Whichever add the judgment then picks
+  // reads the same slot, because only a judgment or a release changes the
+  // tag lookup, and the slot cannot time out while the read-ahead holds it.
+  assign prefetch_start = desc_head_valid && judge_reads && !judge && !prefetch_q
+      && !stream_reader_active && !(slot_release && (slot_release_slot == hit_slot));
+  assign stream_read_start = prefetch_start || (judge && judge_reads && !prefetch_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_q <= 1'b0;
+    end else if (prefetch_start) begin
+      prefetch_q <= 1'b1;
+    end else if (judge) begin
+      prefetch_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_read_frame_q <= '0;
+    end else if (stream_read_start) begin
+      stream_read_frame_q <= stream_frame_q + 1'b1;
+    end
+  end
+
+  // Timeout and flush releases. A slot being written or read ahead, or whose
+  // previous content is still being replayed, waits.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      slot_writing[slot] = (stream_slot_q == SLOT_W'(slot))
-          && ((stream_active_q && stream_writes) || !writes_idle);
+      slot_writing[slot] = writes_pending[slot]
+          || ((stream_slot_q == SLOT_W'(slot)) && stream_active_q && stream_writes);
+      slot_content_writing[slot] = writes_content_pending[slot]
+          || ((stream_slot_q == SLOT_W'(slot)) && stream_active_q && stream_writes
+              && !stream_behind);
       timeout_due[slot] = resident_q[slot] && (comb_timeout != '0)
-          && (age_q[slot] >= comb_timeout) && !drain_pending_q[slot] && !slot_writing[slot];
+          && (age_q[slot] >= comb_timeout) && !drain_pending_q[slot] && !slot_writing[slot]
+          && !(prefetch_q && (stream_read_slot == SLOT_W'(slot)));
     end
   end
 
@@ -603,8 +653,10 @@ module cbt_combine
       stream_mode_q   <= MODE_DROP;
       stream_slot_q   <= '0;
       stream_index_q  <= '0;
+      stream_frame_q  <= '0;
     end else if (judge) begin
       stream_active_q <= 1'b1;
+      stream_frame_q  <= stream_frame_q + 1'b1;
       stream_mode_q <= judge_mode;
       stream_slot_q   <= (judge_mode == MODE_OPEN) ? open_slot
           : ((judge_mode == MODE_PASS_DEFER) ? clean_slot : hit_slot);
@@ -683,57 +735,56 @@ module cbt_combine
 
   assign stream_word_ready = stream_take && stream_reads && stream_word_end;
 
-  // Pair words into the write queue
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pair_valid_q <= 1'b0;
-    end else if (stream_take && stream_writes) begin
-      pair_valid_q <= !stream_word_end;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stream_take && stream_writes && !stream_word_end) begin
-      pair_low_q <= stream_sum;
-    end
-  end
-
+  // Pair words into the write queue. A word written into a slot with a replay
+  // pending is new content and stays behind the replay's reads, unless the
+  // frame is a deferred release, whose writes the replay reads later.
   assign write_push = stream_take && stream_writes && stream_word_end;
-  always_comb begin
-    write_entry.address = stream_index_q[BEAT_IDX_W-1:1];
-    write_entry.data[0] = stream_index_q[0] ? pair_low_q : stream_sum;
-    write_entry.data[1] = stream_index_q[0] ? stream_sum : '0;
-  end
+  assign stream_behind = !stream_deferred && drain_pending_q[stream_slot_q];
 
-  cbt_fifo #(
-      .WIDTH($bits(write_item_t)),
-      .DEPTH(WRITE_DEPTH)
-  ) u_write_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (write_push),
-      .in_ready (write_in_ready),
-      .in_data  (write_entry),
-      .out_valid(write_head_valid),
-      .out_ready(write_issue),
-      .out_data (write_head),
-      .count    (write_count),
-      .clear    (1'b0)
+  cbt_combine_write #(
+      .WIDTH  ($bits(slot_sym_t)),
+      .ADDR_W (WORD_ADDR_W),
+      .SLOTS  (SLOTS),
+      .SLOT_W (SLOT_W),
+      .FRAME_W(FRAME_W)
+  ) u_write (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .symbol_valid        (stream_take && stream_writes),
+      .symbol_word_end     (stream_word_end),
+      .symbol_address      (stream_index_q[BEAT_IDX_W-1:1]),
+      .symbol_data         (stream_sum),
+      .symbol_slot         (stream_slot_q),
+      .symbol_behind       (stream_behind),
+      .symbol_frame        (stream_frame_q),
+      .head_valid          (write_head_valid),
+      .head_slot           (write_head_slot),
+      .head_address        (write_head_address),
+      .head_data           (write_head_data),
+      .head_behind         (write_head_behind),
+      .head_issue          (write_issue),
+      .count               (write_count),
+      .push_ready          (write_in_ready),
+      .idle                (writes_idle),
+      .older_pending       (writes_older),
+      .slot_pending        (writes_pending),
+      .slot_content_pending(writes_content_pending),
+      .slot_behind_pending (writes_behind_pending),
+      .read_slot           (stream_read_slot),
+      .read_address        (stream_read_address),
+      .read_frame          (stream_read_frame_q),
+      .read_blocked        (writes_read_blocked)
   );
 
-  assign writes_idle = !write_head_valid && !pair_valid_q;
-
-  // A write stays behind the read pointer of a replay of the same slot, which
-  // reads 0 words until it starts. A deferred release writes the content that
-  // its own replay reads later, so it is not held.
-  assign write_allowed = stream_deferred || !drain_pending_q[stream_slot_q]
-      || (replay_active_q && (replay_slot_q == stream_slot_q) && !replay_start
-          && ({1'b0, write_head.address} < replay_done_words));
+  // A write behind a replay stays below the number of words the replay has
+  // read, which is 0 until it starts
+  assign write_allowed = !write_head_behind || !drain_pending_q[write_head_slot]
+      || (replay_active_q && (replay_slot_q == write_head_slot) && !replay_start
+          && ({1'b0, write_head_address} < replay_done_words));
 
   // Readers
   assign replay_start = order_head_valid && order_head.replay && !replay_active_q
-      && !(stream_deferred && (stream_slot_q == order_head.slot)
-           && (stream_active_q || !writes_idle));
+      && !slot_content_writing[order_head.slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -754,8 +805,7 @@ module cbt_combine
   ) u_stream_read (
       .clk(clk),
       .rst_n(rst_n),
-      .start            (judge && ((judge_mode == MODE_ADD) || (judge_mode == MODE_ADD_LAST)
-                                   || (judge_mode == MODE_ADD_DEFER))),
+      .start(stream_read_start),
       .start_slot(hit_slot),
       .start_last_word(judge_last_symbol[BEAT_IDX_W-1:1]),
       .read_request(stream_read_request),
@@ -798,26 +848,36 @@ module cbt_combine
       .parity_event     (replay_parity_event)
   );
 
-  // Port of each slot: the replay first, then the stream's read, then its
+  // A stream read waits for words of earlier frames still queued at or below
+  // its address, including those the frame in read-out has yet to send when
+  // the read is ahead for the next frame
+  assign stream_read_blocked = writes_read_blocked
+      || (stream_active_q && stream_writes && (stream_frame_q != stream_read_frame_q)
+          && (stream_slot_q == stream_read_slot)
+          && (stream_index_q[BEAT_IDX_W-1:1] <= stream_read_address));
+
+  // Port of each slot: the replay first, then the stream's read, then the
   // write. The stream reads at most every other cycle, so writes keep pace.
   assign replay_read_grant = 1'b1;
-  assign stream_read_grant = !(replay_read_request && (replay_read_slot == stream_read_slot));
+  assign stream_read_grant = !(replay_read_request && (replay_read_slot == stream_read_slot))
+      && !stream_read_blocked;
+  assign stream_read_issue = stream_read_request && stream_read_grant;
   assign write_issue = write_head_valid && write_allowed
-      && !(replay_read_request && (replay_read_slot == stream_slot_q))
-      && !(stream_read_request && (stream_read_slot == stream_slot_q));
+      && !(replay_read_request && (replay_read_slot == write_head_slot))
+      && !(stream_read_issue && (stream_read_slot == write_head_slot));
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       ram_read[slot]    = 1'b0;
       ram_write[slot]   = 1'b0;
-      ram_address[slot] = write_head.address;
+      ram_address[slot] = write_head_address;
       if (replay_read_request && (replay_read_slot == SLOT_W'(slot))) begin
         ram_read[slot]    = 1'b1;
         ram_address[slot] = replay_read_address;
-      end else if (stream_read_request && (stream_read_slot == SLOT_W'(slot))) begin
+      end else if (stream_read_issue && (stream_read_slot == SLOT_W'(slot))) begin
         ram_read[slot]    = 1'b1;
         ram_address[slot] = stream_read_address;
-      end else if (write_issue && (stream_slot_q == SLOT_W'(slot))) begin
+      end else if (write_issue && (write_head_slot == SLOT_W'(slot))) begin
         ram_write[slot] = 1'b1;
       end
     end
@@ -851,7 +911,7 @@ module cbt_combine
           .read_enable (ram_read[slot] && sub_select),
           .write_enable(ram_write[slot] && sub_select),
           .address     (ram_address[slot][SUB_ADDR_W-1:0]),
-          .write_data  (write_head.data),
+          .write_data  (write_head_data),
           .read_data   (sub_read_data[sub]),
           .parity_error(sub_parity_error[sub]),
           .clear       (1'b0)

@@ -21,6 +21,7 @@ rtl/cbt_encoder.sv
 rtl/cbt_ingest.sv
 rtl/cbt_deinterleave.sv
 rtl/cbt_combine_read.sv
+rtl/cbt_combine_write.sv
 rtl/cbt_combine.sv
 rtl/cbt_word_entry.sv
 rtl/cbt_retention.sv

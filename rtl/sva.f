@@ -1,5 +1,6 @@
 rtl/sva/cbt_chien_sva.sv
 rtl/sva/cbt_combine_sva.sv
+rtl/sva/cbt_combine_write_sva.sv
 rtl/sva/cbt_correct_sva.sv
 rtl/sva/cbt_correct_decide_sva.sv
 rtl/sva/cbt_deinterleave_sva.sv

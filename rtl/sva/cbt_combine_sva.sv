@@ -24,6 +24,12 @@ module cbt_combine_sva
     input logic                                        buffer_combine_last,
     input logic                                        stream_active_q,
     input logic                                        stream_deferred,
+    input logic                                        write_behind,
+    input logic                                        judge,
+    input logic                                        judge_reads,
+    input logic      [           1:0]                  hit_slot,
+    input logic                                        prefetch_q,
+    input logic      [           1:0]                  stream_read_slot,
     input logic                                        comb_entry_valid,
     input logic                                        comb_entry_ready,
     input sym_llr_t                                    comb_entry_llr,
@@ -128,11 +134,11 @@ module cbt_combine_sva
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) !(ram_read[slot] && ram_write[slot]));
 
-    // A write into a slot with a replay pending stays behind the replay's
-    // reads, unless it writes the deferred release that the replay will read
+    // New content written into a slot with a replay pending stays behind the
+    // replay's reads
     a_write_behind_replay :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write[slot] && drain_pending_q[slot] && !stream_deferred
+      ram_write[slot] && drain_pending_q[slot] && write_behind
           |-> replay_active_q && (32'(replay_slot_q) == slot)
               && ({1'b0, ram_address[slot]} < replay_done_words));
   end
@@ -146,6 +152,11 @@ module cbt_combine_sva
   a_replay_push_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     order_push && order_in_replay |-> !drain_pending_q[order_in_slot]);
+
+  // A read-ahead is only ever for an add of the same slot
+  a_read_ahead_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    judge && prefetch_q |-> judge_reads && (hit_slot == stream_read_slot));
 
   // Timeouts stop while flushing
   a_no_timeout_in_flush :
@@ -204,6 +215,9 @@ module cbt_combine_sva
   cover property (@(posedge clk) disable iff (!rst_n)
     (ram_write & drain_pending_q) != '0 && replay_reader_active);
 
+  c_read_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && prefetch_q);
+
   c_deferred :
   cover property (@(posedge clk) disable iff (!rst_n) stream_deferred && stream_active_q);
 
@@ -230,6 +244,12 @@ bind cbt_combine cbt_combine_sva u_cbt_combine_sva (
     .buffer_combine_last      (buffer_combine_last),
     .stream_active_q          (stream_active_q),
     .stream_deferred          (stream_deferred),
+    .write_behind             (write_head_behind),
+    .judge                    (judge),
+    .judge_reads              (judge_reads),
+    .hit_slot                 (hit_slot),
+    .prefetch_q               (prefetch_q),
+    .stream_read_slot         (stream_read_slot),
     .comb_entry_valid         (comb_entry_valid),
     .comb_entry_ready         (comb_entry_ready),
     .comb_entry_llr           (comb_entry_llr),

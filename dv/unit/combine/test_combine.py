@@ -556,3 +556,171 @@ async def test_rate_with_clustered_timeouts(dut):
     env, fraction = await rate_case(dut, 113, (2, 3, 2, 3), prefill=4, timeout=3000)
     assert env.events["slot_timeout"] >= 4
     assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
+
+
+MODE_NAMES = {0: "drop", 1: "pass", 2: "open", 3: "add", 4: "add_last", 5: "add_defer",
+              6: "pass_defer"}
+# A steady stream may move a frame's lag by a cycle or two with the phase of
+# the slot port, never by a cycle per frame
+LAG_SPREAD = 4
+
+
+def follow_read_out(env):
+    """Note the store's judged modes and the cycle it takes each frame's last symbol."""
+    dut = env.dut
+    combine = dut.u_combine
+    env.judged_modes = []
+    env.frame_taken = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(combine.judge.value):
+                env.judged_modes.append(MODE_NAMES[int(combine.judge_mode.value)])
+            if (int(combine.buffer_combine_valid.value) and int(combine.combine_buffer_ready.value)
+                    and int(combine.buffer_combine_frame_last.value)):
+                env.frame_taken.append(env.cycle)
+
+    return cocotb.start_soon(watch())
+
+
+def frame_ends(env):
+    """(tag, cycle) of the last beat of every frame, in input order."""
+    return [(beat.tag, cycle) for (beat, _), cycle in zip(env.accepted, env.accept_cycles)
+            if beat.tlast]
+
+
+def release_ends(env, depth):
+    """(tag, cycle of the last symbol) of every release of depth words, in output order."""
+    ends = []
+    symbols = 0
+    for index, word in enumerate(env.words):
+        symbols += len(word.llrs)
+        if index % depth == depth - 1:
+            ends.append(((word.hdr >> HDR_TAG_LSB) & 0xFFFF, env.symbol_cycles[symbols - 1]))
+    return ends
+
+
+def check_read_out(env, depth, kinds):
+    """The read-out keeps pace with the input: no stalled input cycle after the
+    first frame, and neither the cycles from a frame's last beat to the store's
+    take of its last symbol nor those to the last symbol of its release grow
+    from tag to tag. kinds maps a tag to the class of its release, and the lags
+    of each class are compared between the first and the second half of the run.
+    """
+    log = env.dut._log
+    ends = frame_ends(env)
+    first_end = ends[0][1]
+    stalls = [cycle for cycle in env.stall_cycles if cycle > first_end]
+    taken = [took - end for (_, end), took in zip(ends, env.frame_taken)]
+    assert len(env.frame_taken) == len(ends), (
+        f"{len(env.frame_taken)} frames taken by the store, {len(ends)} sent")
+
+    # A release's lag counts from the last beat of its tag's last frame before it ended
+    out_lags = {}
+    for tag, out_end in release_ends(env, depth):
+        sent = max(end for frame_tag, end in ends if frame_tag == tag and end < out_end)
+        out_lags.setdefault(kinds(tag), []).append(out_end - sent)
+
+    def halves(lags):
+        half = len(lags) // 2
+        return max(lags[1:half + 1]), max(lags[half:])
+
+    early, late = halves(taken)
+    log.info("READ_OUT %d frames, %d stalled input cycles after the first frame, take lag "
+             "%d to %d (first half max %d, second half max %d)", len(ends), len(stalls),
+             min(taken[1:]), max(taken[1:]), early, late)
+    grown = {}
+    for kind, lags in sorted(out_lags.items()):
+        early_out, late_out = halves(lags)
+        log.info("READ_OUT %s: %d releases, last symbol %d to %d cycles after the last beat "
+                 "(first half max %d, second half max %d)", kind, len(lags), min(lags),
+                 max(lags), early_out, late_out)
+        if late_out > early_out + LAG_SPREAD:
+            grown[kind] = (early_out, late_out)
+    counts = {mode: env.judged_modes.count(mode) for mode in MODE_NAMES.values()}
+    log.info("READ_OUT judged modes %s", counts)
+    assert not stalls, (f"{len(stalls)} stalled input cycles after the first frame, the first "
+                        f"at cycle {stalls[0]}")
+    assert late <= early + LAG_SPREAD, (
+        f"take lag grew from {early} to {late} cycles between the halves of the run")
+    assert not grown, f"release lags grew between the halves of the run: {grown}"
+    return counts
+
+
+async def read_out_case(dut, seed, counts, filler=False, prefill=0, timeout=0):
+    """Tags of RS(255,223) depth 8 back to back at one beat per cycle, word entry always ready.
+
+    counts gives the copies of each tag in turn. filler puts a never-completed
+    copy 0 ahead of each tag and a single copy after it.
+    """
+    env = Env(dut, seed)
+    await env.start()
+    profile = env.add_profile(0, 255, 223, 8)
+    env.comb_timeout = timeout
+    timeouts = follow_timeouts(env)
+    read_out = follow_read_out(env)
+    for opened in range(prefill):
+        env.send(frame_beats(env.rng, profile, 2040, tag=500 + opened, copy=0, last_copy=0,
+                             profile_index=0))
+    for tag, count in enumerate(counts):
+        if filler:
+            env.send(frame_beats(env.rng, profile, 2040, tag=600 + tag, copy=0, last_copy=0,
+                                 profile_index=0))
+        env.send(copies_of(env, profile, 0, tag, count))
+        if filler:
+            env.send(copies_of(env, profile, 0, 1000 + tag, 1))
+    if timeout:
+        await wait_until(env, lambda: not env.queue and env.current is None, limit=1000000)
+        await env.wait_cycles(3 * timeout)
+    await env.finish(limit=1000000)
+    timeouts.cancel()
+    read_out.cancel()
+
+    def kinds(tag):
+        return "combined" if tag < 500 else ("single" if tag >= 1000 else "replayed")
+
+    return env, check_read_out(env, profile.depth, kinds)
+
+
+@cocotb.test()
+async def test_read_out_two_copies(dut):
+    """24 tags of two copies back to back: the read-out does not fall behind."""
+    await read_out_case(dut, 120, [2] * 24)
+
+
+@cocotb.test()
+async def test_read_out_three_copies(dut):
+    """24 tags of three copies back to back: the read-out does not fall behind."""
+    await read_out_case(dut, 121, [3] * 24)
+
+
+@cocotb.test()
+async def test_read_out_four_copies(dut):
+    """24 tags of four copies back to back: the read-out does not fall behind."""
+    await read_out_case(dut, 122, [4] * 24)
+
+
+@cocotb.test()
+async def test_read_out_with_evictions(dut):
+    """24 tags of two to four copies, each behind a stale copy 0 and ahead of a single copy.
+
+    Four stale slots are opened first, so that every tag's copy 0 evicts the
+    oldest slot and its replay runs while the copies stream.
+    """
+    env, modes = await read_out_case(dut, 123, [2, 3, 4] * 8, filler=True, prefill=4)
+    assert env.events["slot_evicted"] >= 24, f"{env.events['slot_evicted']} evictions"
+    assert modes["add_last"] >= 24 and modes["pass"] >= 24
+
+
+@cocotb.test()
+async def test_read_out_with_timeouts(dut):
+    """24 tags as above, each stale copy 0 timing out about two frames after it opened.
+
+    The timeout replays hold word entry while later releases are judged, so
+    some of those go through slots as deferred adds and passes.
+    """
+    env, modes = await read_out_case(dut, 124, [2, 3, 2] * 8, filler=True, timeout=4500)
+    assert env.events["slot_timeout"] >= 20, f"{env.events['slot_timeout']} timeouts"
+    assert modes["add_defer"] + modes["pass_defer"] > 0, f"no deferred release in {modes}"

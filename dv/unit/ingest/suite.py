@@ -8,6 +8,7 @@ SOURCES = [
     "rtl/cbt_deinterleave.sv",
     "rtl/cbt_reg_slice.sv",
     "rtl/cbt_combine_read.sv",
+    "rtl/cbt_combine_write.sv",
     "rtl/cbt_combine.sv",
     "rtl/sva/cbt_fifo_sva.sv",
     "rtl/sva/cbt_ram_sva.sv",
@@ -15,6 +16,7 @@ SOURCES = [
     "rtl/sva/cbt_deinterleave_sva.sv",
     "rtl/sva/cbt_reg_slice_sva.sv",
     "rtl/sva/cbt_combine_sva.sv",
+    "rtl/sva/cbt_combine_write_sva.sv",
     "dv/unit/ingest/tb_ingest.sv",
 ]
 MODULES = ["test_ingest"]
