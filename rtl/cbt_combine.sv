@@ -59,7 +59,7 @@ module cbt_combine
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned ORDER_DEPTH = 8;
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
-  localparam int unsigned WRITE_DEPTH = 2;
+  localparam int unsigned WRITE_DEPTH = 6;
   localparam int unsigned WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
   localparam int unsigned FRAME_W = 2;
   localparam int unsigned TIMEOUT_W = 24;
@@ -116,6 +116,8 @@ module cbt_combine
   /* verilator lint_off UNUSEDSIGNAL */
   frame_desc_t                                      desc_head;
   logic                                             replay_reader_active;
+  logic                                             replay_read_ready;
+  logic                                             replay_read_tag;
   logic                                             desc_in_ready;
   logic                                             order_in_ready;
   logic                                             write_in_ready;
@@ -227,9 +229,12 @@ module cbt_combine
   logic                                             stream_read_issue;
   logic                                             stream_read_blocked;
   logic                                             stream_read_start;
-  logic        [      FRAME_W-1:0]                  stream_read_frame_q;
+  logic        [      FRAME_W-1:0]                  stream_read_frame;
+  logic        [       SLOT_W-1:0]                  stream_data_slot;
+  logic                                             stream_read_ready;
   logic                                             prefetch_start;
   logic                                             prefetch_q;
+  logic        [       SLOT_W-1:0]                  prefetch_slot_q;
   logic                                             stream_word_valid;
   logic                                             stream_word_ready;
   slot_word_t                                       stream_word_data;
@@ -241,12 +246,18 @@ module cbt_combine
   logic                                             stream_parity_event;
 
   logic                                             replay_start;
+  logic                                             replay_read_start;
+  logic                                             evict_ahead_start;
+  logic                                             evict_ahead_q;
+  logic        [       SLOT_W-1:0]                  evict_ahead_slot_q;
+  logic        [ORDER_COUNT_W-1:0]                  replays_queued_q;
   logic                                             replay_active_q;
   logic        [       SLOT_W-1:0]                  replay_slot_q;
   logic                                             replay_read_request;
   logic        [       SLOT_W-1:0]                  replay_read_slot;
   logic        [  WORD_ADDR_W-1:0]                  replay_read_address;
   logic                                             replay_read_grant;
+  logic        [       SLOT_W-1:0]                  replay_data_slot;
   logic                                             replay_word_valid;
   logic                                             replay_word_ready;
   slot_word_t                                       replay_word_data;
@@ -424,11 +435,11 @@ module cbt_combine
   assign desc_pop = judge;
 
   // Read-ahead for the frame at the head of the queue, once the reader has
-  // finished the frame in read-out. Whichever add the judgment then picks
+  // issued the last read of the frame in read-out. Whichever add the judgment then picks
   // reads the same slot, because only a judgment or a release changes the
   // tag lookup, and the slot cannot time out while the read-ahead holds it.
   assign prefetch_start = desc_head_valid && judge_reads && !judge && !prefetch_q
-      && !stream_reader_active && !(slot_release && (slot_release_slot == hit_slot));
+      && stream_read_ready && !(slot_release && (slot_release_slot == hit_slot));
   assign stream_read_start = prefetch_start || (judge && judge_reads && !prefetch_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -441,13 +452,12 @@ module cbt_combine
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stream_read_frame_q <= '0;
-    end else if (stream_read_start) begin
-      stream_read_frame_q <= stream_frame_q + 1'b1;
+  always_ff @(posedge clk) begin
+    if (prefetch_start) begin
+      prefetch_slot_q <= hit_slot;
     end
   end
+
 
   // Timeout and flush releases. A slot being written or read ahead, or whose
   // previous content is still being replayed, waits.
@@ -460,7 +470,7 @@ module cbt_combine
               && !stream_behind);
       timeout_due[slot] = resident_q[slot] && (comb_timeout != '0)
           && (age_q[slot] >= comb_timeout) && !drain_pending_q[slot] && !slot_writing[slot]
-          && !(prefetch_q && (stream_read_slot == SLOT_W'(slot)));
+          && !(prefetch_q && (prefetch_slot_q == SLOT_W'(slot)));
     end
   end
 
@@ -471,7 +481,7 @@ module cbt_combine
     end
   end
 
-  assign timeout_fire = (|timeout_due) && !flush_drain && order_space;
+  assign timeout_fire = (|timeout_due) && !flush_drain && order_space && !evict_ahead_q;
   assign flush_fire = flush_drain && !desc_head_valid && !stream_active_q && writes_idle
       && oldest_valid && !drain_pending_q[oldest_slot] && order_space;
   assign slot_release = timeout_fire || flush_fire;
@@ -746,7 +756,8 @@ module cbt_combine
       .ADDR_W (WORD_ADDR_W),
       .SLOTS  (SLOTS),
       .SLOT_W (SLOT_W),
-      .FRAME_W(FRAME_W)
+      .FRAME_W(FRAME_W),
+      .DEPTH  (WRITE_DEPTH)
   ) u_write (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -772,7 +783,7 @@ module cbt_combine
       .slot_behind_pending (writes_behind_pending),
       .read_slot           (stream_read_slot),
       .read_address        (stream_read_address),
-      .read_frame          (stream_read_frame_q),
+      .read_frame          (stream_read_frame),
       .read_blocked        (writes_read_blocked)
   );
 
@@ -785,6 +796,37 @@ module cbt_combine
   // Readers
   assign replay_start = order_head_valid && order_head.replay && !replay_active_q
       && !slot_content_writing[order_head.slot];
+
+  // Read-ahead of the slot that the copy 0 at the head of the frame queue
+  // will evict, when no other replay is queued. Timeouts are held meanwhile,
+  // and it starts only with timeouts off, so the victim cannot change before
+  // the judgment.
+  assign evict_ahead_start = desc_head_valid && (judge_mode == MODE_OPEN) && open_evict
+      && !open_blocked && !judge && !evict_ahead_q && (comb_timeout == '0)
+      && !replay_active_q && !replay_reader_active && (replays_queued_q == '0)
+      && !slot_writing[oldest_slot];
+  assign replay_read_start = evict_ahead_start
+      || (replay_start && !(evict_ahead_q && (evict_ahead_slot_q == order_head.slot)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_ahead_q      <= 1'b0;
+      evict_ahead_slot_q <= '0;
+    end else if (evict_ahead_start) begin
+      evict_ahead_q      <= 1'b1;
+      evict_ahead_slot_q <= oldest_slot;
+    end else if (replay_start) begin
+      evict_ahead_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replays_queued_q <= '0;
+    end else if ((order_push && order_in.replay) != replay_start) begin
+      replays_queued_q <= replay_start ? replays_queued_q - 1'b1 : replays_queued_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -801,26 +843,31 @@ module cbt_combine
   cbt_combine_read #(
       .WIDTH (SLOT_WORD_W),
       .ADDR_W(WORD_ADDR_W),
-      .SLOT_W(SLOT_W)
+      .SLOT_W(SLOT_W),
+      .JOB_TAG_W(FRAME_W)
   ) u_stream_read (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(stream_read_start),
-      .start_slot(hit_slot),
-      .start_last_word(judge_last_symbol[BEAT_IDX_W-1:1]),
-      .read_request(stream_read_request),
-      .read_slot(stream_read_slot),
-      .read_address(stream_read_address),
-      .read_grant(stream_read_grant),
-      .read_data(ram_read_data[stream_read_slot]),
-      .read_parity_error(ram_parity_error[stream_read_slot]),
-      .word_valid(stream_word_valid),
-      .word_ready(stream_word_ready),
-      .word_data(stream_word_data),
-      .word_poison(stream_word_poison),
-      .active(stream_reader_active),
-      .done_words(stream_done_words),
-      .parity_event(stream_parity_event)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (stream_read_start),
+      .start_slot       (hit_slot),
+      .start_last_word  (judge_last_symbol[BEAT_IDX_W-1:1]),
+      .start_tag        (stream_frame_q + 1'b1),
+      .start_ready      (stream_read_ready),
+      .read_request     (stream_read_request),
+      .read_slot        (stream_read_slot),
+      .read_address     (stream_read_address),
+      .read_tag         (stream_read_frame),
+      .read_grant       (stream_read_grant),
+      .data_slot        (stream_data_slot),
+      .read_data        (ram_read_data[stream_data_slot]),
+      .read_parity_error(ram_parity_error[stream_data_slot]),
+      .word_valid       (stream_word_valid),
+      .word_ready       (stream_word_ready),
+      .word_data        (stream_word_data),
+      .word_poison      (stream_word_poison),
+      .active           (stream_reader_active),
+      .done_words       (stream_done_words),
+      .parity_event     (stream_parity_event)
   );
 
   cbt_combine_read #(
@@ -830,15 +877,20 @@ module cbt_combine
   ) u_replay_read (
       .clk              (clk),
       .rst_n            (rst_n),
-      .start            (replay_start),
-      .start_slot       (order_head.slot),
-      .start_last_word  (drain_meta_q[order_head.slot].last_symbol[BEAT_IDX_W-1:1]),
+      .start            (replay_read_start),
+      .start_slot       (evict_ahead_start ? oldest_slot : order_head.slot),
+      .start_last_word  (evict_ahead_start ? meta_q[oldest_slot].last_symbol[BEAT_IDX_W-1:1]
+                             : drain_meta_q[order_head.slot].last_symbol[BEAT_IDX_W-1:1]),
+      .start_tag        (1'b0),
+      .start_ready      (replay_read_ready),
       .read_request     (replay_read_request),
       .read_slot        (replay_read_slot),
       .read_address     (replay_read_address),
+      .read_tag         (replay_read_tag),
       .read_grant       (replay_read_grant),
-      .read_data        (ram_read_data[replay_read_slot]),
-      .read_parity_error(ram_parity_error[replay_read_slot]),
+      .data_slot        (replay_data_slot),
+      .read_data        (ram_read_data[replay_data_slot]),
+      .read_parity_error(ram_parity_error[replay_data_slot]),
       .word_valid       (replay_word_valid),
       .word_ready       (replay_word_ready),
       .word_data        (replay_word_data),
@@ -852,7 +904,7 @@ module cbt_combine
   // its address, including those the frame in read-out has yet to send when
   // the read is ahead for the next frame
   assign stream_read_blocked = writes_read_blocked
-      || (stream_active_q && stream_writes && (stream_frame_q != stream_read_frame_q)
+      || (stream_active_q && stream_writes && (stream_frame_q != stream_read_frame)
           && (stream_slot_q == stream_read_slot)
           && (stream_index_q[BEAT_IDX_W-1:1] <= stream_read_address));
 

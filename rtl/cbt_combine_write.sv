@@ -11,7 +11,7 @@ module cbt_combine_write
     parameter  int unsigned SLOTS   = 4,
     parameter  int unsigned SLOT_W  = 2,
     parameter  int unsigned FRAME_W = 2,
-    localparam int unsigned DEPTH   = 2,
+    parameter  int unsigned DEPTH   = 4,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                           clk,
@@ -60,6 +60,7 @@ module cbt_combine_write
   logic                     push;
   write_item_t              push_item;
   logic                     pop;
+  logic        [COUNT_W-1:0] count_q;
   logic        [DEPTH-1:0]  valid_q;
   write_item_t [DEPTH-1:0]  item_q;
 
@@ -88,35 +89,30 @@ module cbt_combine_write
     push_item.high    = pair_valid_q ? symbol_data : '0;
   end
 
-  // Two-entry queue, entry 0 at the head
+  // Shift queue, entry 0 at the head
   assign pop = head_issue;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= '0;
-    end else begin
-      case ({
-        push, pop
-      })
-        2'b10: valid_q <= {valid_q[0], 1'b1};
-        2'b01: valid_q <= {1'b0, valid_q[1]};
-        default: ;
-      endcase
+      count_q <= '0;
+    end else if (push != pop) begin
+      count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pop) begin
-      item_q[0] <= valid_q[1] ? item_q[1] : push_item;
-      if (push) begin
-        item_q[1] <= push_item;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (push && (32'(count_q) - 32'(pop) == entry)) begin
+        item_q[entry] <= push_item;
+      end else if (pop && (entry < DEPTH - 1)) begin
+        item_q[entry] <= item_q[entry+1];
       end
-    end else if (push) begin
-      if (valid_q[0]) begin
-        item_q[1] <= push_item;
-      end else begin
-        item_q[0] <= push_item;
-      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      valid_q[entry] = (32'(count_q) > entry);
     end
   end
 
@@ -125,8 +121,8 @@ module cbt_combine_write
   assign head_address = item_q[0].address;
   assign head_data    = {item_q[0].high, item_q[0].low};
   assign head_behind  = item_q[0].behind;
-  assign count        = COUNT_W'(valid_q[0]) + COUNT_W'(valid_q[1]);
-  assign push_ready   = !valid_q[1] || pop;
+  assign count        = count_q;
+  assign push_ready   = (32'(count_q) < DEPTH) || pop;
 
   // Pending writes by slot
   always_comb begin

@@ -29,7 +29,11 @@ module cbt_combine_sva
     input logic                                        judge_reads,
     input logic      [           1:0]                  hit_slot,
     input logic                                        prefetch_q,
-    input logic      [           1:0]                  stream_read_slot,
+    input logic      [           1:0]                  prefetch_slot_q,
+    input logic                                        replay_start,
+    input logic                                        evict_ahead_q,
+    input logic      [           1:0]                  evict_ahead_slot_q,
+    input logic      [           1:0]                  order_head_slot,
     input logic                                        comb_entry_valid,
     input logic                                        comb_entry_ready,
     input sym_llr_t                                    comb_entry_llr,
@@ -156,7 +160,15 @@ module cbt_combine_sva
   // A read-ahead is only ever for an add of the same slot
   a_read_ahead_judged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    judge && prefetch_q |-> judge_reads && (hit_slot == stream_read_slot));
+    judge && prefetch_q |-> judge_reads && (hit_slot == prefetch_slot_q));
+
+  // An eviction read ahead is replayed from the slot that was read
+  a_evict_ahead_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_start && evict_ahead_q |-> order_head_slot == evict_ahead_slot_q);
+
+  c_evict_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_start && evict_ahead_q);
 
   // Timeouts stop while flushing
   a_no_timeout_in_flush :
@@ -249,7 +261,11 @@ bind cbt_combine cbt_combine_sva u_cbt_combine_sva (
     .judge_reads              (judge_reads),
     .hit_slot                 (hit_slot),
     .prefetch_q               (prefetch_q),
-    .stream_read_slot         (stream_read_slot),
+    .prefetch_slot_q          (prefetch_slot_q),
+    .replay_start             (replay_start),
+    .evict_ahead_q            (evict_ahead_q),
+    .evict_ahead_slot_q       (evict_ahead_slot_q),
+    .order_head_slot          (order_head.slot),
     .comb_entry_valid         (comb_entry_valid),
     .comb_entry_ready         (comb_entry_ready),
     .comb_entry_llr           (comb_entry_llr),

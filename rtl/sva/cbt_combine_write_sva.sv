@@ -5,7 +5,10 @@
 module cbt_combine_write_sva #(
     parameter int unsigned ADDR_W  = 10,
     parameter int unsigned SLOT_W  = 2,
-    parameter int unsigned FRAME_W = 2
+    parameter int unsigned FRAME_W = 2,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned WIDTH   = 65,
+    parameter int unsigned ITEM_W  = FRAME_W + 1 + SLOT_W + ADDR_W + 2 * WIDTH
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -13,10 +16,8 @@ module cbt_combine_write_sva #(
     input logic                            pop,
     input logic                            push_ready,
     input logic                            head_valid,
-    input logic [                     1:0] valid_q,
-    input logic [1:0][FRAME_W-1:0]         frames,
-    input logic [1:0][ SLOT_W-1:0]         slots,
-    input logic [1:0][ ADDR_W-1:0]         addresses,
+    input logic [  DEPTH-1:0]              valid_q,
+    input logic [  DEPTH-1:0][ ITEM_W-1:0] items,
     input logic                            older_pending,
     input logic [FRAME_W-1:0]              symbol_frame
 );
@@ -27,20 +28,38 @@ module cbt_combine_write_sva #(
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
 
-  a_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q[1] |-> valid_q[0]);
+  logic [DEPTH-1:0][FRAME_W-1:0] frames;
+  logic [DEPTH-1:0][ SLOT_W-1:0] slots;
+  logic [DEPTH-1:0][ ADDR_W-1:0] addresses;
 
-  // Words of one frame are queued in address order into one slot
-  a_frame_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    valid_q[1] && (frames[1] == frames[0])
-        |-> (slots[1] == slots[0]) && (addresses[1] == addresses[0] + 1'b1));
+  // Fields of the queue entries, most significant first
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      frames[entry]    = items[entry][ITEM_W-1-:FRAME_W];
+      slots[entry]     = items[entry][2*WIDTH+ADDR_W+:SLOT_W];
+      addresses[entry] = items[entry][2*WIDTH+:ADDR_W];
+    end
+  end
 
-  // At most the previous frame and the current one have words queued
-  a_two_frames :
+  // Words of one frame are queued in address order into one slot, and at
+  // most the previous frame and the current one have words queued
+  for (genvar entry = 1; entry < DEPTH; entry++) begin : g_entry
+    a_frame_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[entry] && (frames[entry] == frames[entry-1])
+          |-> (slots[entry] == slots[entry-1])
+              && (addresses[entry] == addresses[entry-1] + 1'b1));
+
+    a_two_frames :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q[entry] && (frames[entry] != frames[entry-1])
+          |-> (frames[entry-1] == frames[0]) && (frames[entry] == symbol_frame)
+              && (frames[0] == symbol_frame - 1'b1));
+  end
+
+  a_older_is_previous :
   assert property (@(posedge clk) disable iff (!rst_n)
-    older_pending |-> (valid_q[0] && (frames[0] == symbol_frame - 1'b1))
-        && (!valid_q[1] || (frames[1] == symbol_frame) || (frames[1] == frames[0])));
+    older_pending |-> valid_q[0] && (frames[0] == symbol_frame - 1'b1));
 
   c_two_frames :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -51,7 +70,9 @@ endmodule
 bind cbt_combine_write cbt_combine_write_sva #(
     .ADDR_W (ADDR_W),
     .SLOT_W (SLOT_W),
-    .FRAME_W(FRAME_W)
+    .FRAME_W(FRAME_W),
+    .DEPTH  (DEPTH),
+    .WIDTH  (WIDTH)
 ) u_cbt_combine_write_sva (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -60,9 +81,7 @@ bind cbt_combine_write cbt_combine_write_sva #(
     .push_ready   (push_ready),
     .head_valid   (head_valid),
     .valid_q      (valid_q),
-    .frames       ({item_q[1].frame, item_q[0].frame}),
-    .slots        ({item_q[1].slot, item_q[0].slot}),
-    .addresses    ({item_q[1].address, item_q[0].address}),
+    .items        (item_q),
     .older_pending(older_pending),
     .symbol_frame (symbol_frame)
 );

@@ -628,6 +628,7 @@ def check_read_out(env, depth, kinds):
         return max(lags[1:half + 1]), max(lags[half:])
 
     early, late = halves(taken)
+    log.info("DEBUG %s", [(m, t) for m, t in zip(env.judged_modes, taken)][:40])
     log.info("READ_OUT %d frames, %d stalled input cycles after the first frame, take lag "
              "%d to %d (first half max %d, second half max %d)", len(ends), len(stalls),
              min(taken[1:]), max(taken[1:]), early, late)
