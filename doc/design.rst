@@ -28,7 +28,7 @@ Units
      - stream slave, frame checks, profile snapshot, double-buffered frame
        SRAM written in arrival order and read out codeword by codeword
    * - 2 combining
-     - ``cbt_combine``, ``cbt_combine_read``
+     - ``cbt_combine``, ``cbt_combine_read``, ``cbt_combine_write``
      - the combining rules, four slots of LLR sums in SRAM, replay of evicted,
        timed-out and flushed slots, word headers, the single stream into word
        entry
@@ -327,10 +327,21 @@ equal values changes nothing.
 Reads go through ``cbt_combine_read``, which reads the pair words of one
 slot in order with one read in flight, checks parity in the cycle after the
 RAM returns the word and reads a failed word once more before it passes it
-on poisoned. One instance prefetches for the frame being added, and a second
-one serves replays. The slot port gives the replay first choice, then the
-add's read, then the add's write. Because a reader issues at most every other
-cycle, the write gets the cycles in between.
+on poisoned. A read-out can start as soon as the previous one has issued its
+last address. Every read carries its slot, address and frame down the
+reader's stages, so a retry of the previous read-out's last word still goes
+to the right slot. One instance reads for the adds and a second one serves
+replays. The slot port gives the replay first choice, then the add's read,
+then the write. Because a reader issues at most every other cycle, the write
+gets the cycles in between.
+
+Writes go through ``cbt_combine_write``, which pairs the symbols and queues
+up to six pair words. Each queued word keeps its slot, its frame (a 2-bit
+count of judgments) and a behind bit. The behind bit is set when the word is
+new content for a slot whose previous content still waits to be replayed,
+and only such a word has to stay below the replay's read count. The queue
+tells the store, per slot, which words are pending, which of them are
+content that a replay must read first and which are behind a replay.
 
 Release order
 ~~~~~~~~~~~~~
@@ -341,8 +352,10 @@ of the copy 0 that evicts it, a timed-out slot when its timeout fires, and a
 flushed slot when the flush releases it. Word entry takes symbols only from
 the head entry, and frames that only write (open, add and drop) keep
 streaming during a replay. A timeout is never decided in the same cycle as a
-judgment, and it waits while the frame in read-out is writing its slot, so a
-slot is always released with all of its copies' writes done.
+judgment, and it waits while the frame in read-out writes its slot, while a
+word for the slot is queued, and while the slot is read ahead, so a slot is
+always released with all of its copies' writes done. A replay starts only
+when no word of the slot's released content is queued.
 
 A replay holds word entry for a whole frame time. If a pass or an
 add-and-release frame judged behind it waited at the head of the frame
@@ -405,18 +418,83 @@ The storage arrays are:
 Throughput
 ~~~~~~~~~~
 
-A judgment follows the previous frame's last symbol in the same cycle when
-neither writes a slot, so single copies stream without a gap. A frame that
-writes holds the next judgment until its last pair word is written (two or
-three cycles), and an add starts with the reader's prefetch. The two frame
-banks hide both. With copies of RS(255,223) at depth 8 back to back (two to
-four copies per tag and a single copy after each tag), the soft input of the
-ingest, frame buffer and store chain took a beat in every cycle (100%, target
-98%) in four cases: no replays, an eviction for every tag, one timeout replay,
-and four timeouts in a row (``make test SUITE=combine TESTS=rate``, word entry
-always ready). These runs measure the store with the frame buffer only.
-Downstream of word entry the combined frames need less than the input rate,
-and the single copies need what ``test_line_rate_255_223_depth8`` measures.
+The store keeps the frame buffer's read-out at one symbol per cycle across
+frames, so that it does not fall behind an input that delivers a beat every
+cycle. Three things make that work.
+
+First, the next frame is judged in the cycle the previous frame takes its
+last symbol, even when that frame's last pair words are still queued for
+writing. A stream read waits while a word of an earlier frame is queued for
+the same slot at or below the read's address, or while the frame in read-out
+still has to write that address. A release of a slot by eviction or by a
+deferred mode waits for words held behind an earlier replay of the slot. A
+frame also waits while words of a frame older than the leaving one are
+queued, which happens only after a very short frame or while those words
+wait behind a replay.
+
+Second, the reader for the adds reads ahead. Once it has issued the last
+address of the frame in read-out, it starts on the frame at the head of the
+frame queue if that frame would be an add of any kind. The judgment can
+still pick add, add and release or deferred add, but all three read the same
+slot, because the tag lookup changes only by a judgment or a release, and
+the slot cannot time out while it is read ahead. The first words of the next
+copy are therefore in the reader's queue when its first symbol arrives. The
+reads ahead take port cycles that the writes would have had, so the write
+queue holds six words rather than two.
+
+Third, when timeouts are off (``COMB_TIMEOUT`` 0) and no replay is queued or
+running, the replay reader reads ahead the slot that the copy 0 at the head
+of the frame queue will evict. Timeouts are held while it does. The replay
+then sends its first symbol as soon as its entry reaches the head of the
+order queue, instead of after the reader's first reads.
+
+For example, with tags of three copies back to back, copy 1 of a tag is
+judged in the cycle copy 0 takes its last symbol. Copy 1's reads of words 0
+to 2 were issued while copy 0 was still streaming, because copy 0 had
+written them some 2,000 cycles before, and copy 1's first symbol is taken
+the next cycle. Copy 0's last pair words are written in the cycles after
+that, on the port cycles that copy 1's reader leaves free.
+
+The unit suite sends copies of RS(255,223) at depth 8 back to back with word
+entry always ready. It checks that no input cycle stalls after the first
+frame and that the cycles from a frame's last beat to the store's take of
+its last symbol stay within 4 of each other from the second frame on
+(``make test SUITE=combine TESTS=read_out``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream of 24 tags
+     - input stalls
+     - take lag
+   * - two copies per tag
+     - none
+     - 2,045 cycles for every frame
+   * - three copies per tag
+     - none
+     - 2,045 cycles for every frame
+   * - four copies per tag
+     - none
+     - 2,045 cycles for every frame
+   * - two to four copies, a stale copy 0 ahead of each tag and a single
+       copy after it, timeouts off, so that every tag's copy 0 evicts
+     - none
+     - 2,045 to 2,057 cycles, about one cycle more every third tag (fails,
+       listed as a known issue of the suite)
+   * - two or three copies, a stale copy 0 ahead of each tag that times out
+       (``COMB_TIMEOUT`` 4,500), with deferred adds and passes
+     - none
+     - 2,045 cycles for every frame
+
+Timeout and flush replays are not read ahead, and neither is an eviction
+while timeouts are on, so a release that waits behind such a replay waits
+for the replay reader's first reads as well. The four shorter runs of
+``make test SUITE=combine TESTS=rate`` (two to four copies per tag and a
+single copy after each, with no replays, an eviction for every tag, one
+timeout replay and four timeouts in a row) keep the soft input at a beat in
+every cycle (100%, target 98%). Downstream of word entry the combined
+frames need less than the input rate, and the single copies need what
+``test_line_rate_255_223_depth8`` measures.
 
 Erasures
 --------

@@ -435,9 +435,10 @@ module cbt_combine
   assign desc_pop = judge;
 
   // Read-ahead for the frame at the head of the queue, once the reader has
-  // issued the last read of the frame in read-out. Whichever add the judgment then picks
-  // reads the same slot, because only a judgment or a release changes the
-  // tag lookup, and the slot cannot time out while the read-ahead holds it.
+  // issued the last read of the frame in read-out. Whichever add the judgment
+  // then picks reads the same slot, because only a judgment or a release
+  // changes the tag lookup, and the slot cannot time out while it is read
+  // ahead.
   assign prefetch_start = desc_head_valid && judge_reads && !judge && !prefetch_q
       && stream_read_ready && !(slot_release && (slot_release_slot == hit_slot));
   assign stream_read_start = prefetch_start || (judge && judge_reads && !prefetch_q);
@@ -457,7 +458,6 @@ module cbt_combine
       prefetch_slot_q <= hit_slot;
     end
   end
-
 
   // Timeout and flush releases. A slot being written or read ahead, or whose
   // previous content is still being replayed, waits.

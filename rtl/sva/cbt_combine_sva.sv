@@ -31,6 +31,8 @@ module cbt_combine_sva
     input logic                                        prefetch_q,
     input logic      [           1:0]                  prefetch_slot_q,
     input logic                                        replay_start,
+    input logic                                        stream_read_start,
+    input logic                                        stream_read_ready,
     input logic                                        evict_ahead_q,
     input logic      [           1:0]                  evict_ahead_slot_q,
     input logic      [           1:0]                  order_head_slot,
@@ -162,6 +164,10 @@ module cbt_combine_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     judge && prefetch_q |-> judge_reads && (hit_slot == prefetch_slot_q));
 
+  // A read-out starts only once the previous one has issued its last read
+  a_stream_read_start :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_read_start |-> stream_read_ready);
+
   // An eviction read ahead is replayed from the slot that was read
   a_evict_ahead_replayed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,6 +269,8 @@ bind cbt_combine cbt_combine_sva u_cbt_combine_sva (
     .prefetch_q               (prefetch_q),
     .prefetch_slot_q          (prefetch_slot_q),
     .replay_start             (replay_start),
+    .stream_read_start        (stream_read_start),
+    .stream_read_ready        (stream_read_ready),
     .evict_ahead_q            (evict_ahead_q),
     .evict_ahead_slot_q       (evict_ahead_slot_q),
     .order_head_slot          (order_head.slot),

@@ -604,10 +604,12 @@ def release_ends(env, depth):
 
 def check_read_out(env, depth, kinds):
     """The read-out keeps pace with the input: no stalled input cycle after the
-    first frame, and neither the cycles from a frame's last beat to the store's
-    take of its last symbol nor those to the last symbol of its release grow
-    from tag to tag. kinds maps a tag to the class of its release, and the lags
-    of each class are compared between the first and the second half of the run.
+    first frame, the cycles from a frame's last beat to the store's take of its
+    last symbol stay within LAG_SPREAD of each other from the second frame on,
+    and the cycles to the last symbol of a release do not grow. kinds maps a
+    tag to the class of its release, and the release lags of each class are
+    compared between the first and the second half of the run, because a
+    release that waits behind a replay has a longer lag by design.
     """
     log = env.dut._log
     ends = frame_ends(env)
@@ -628,7 +630,6 @@ def check_read_out(env, depth, kinds):
         return max(lags[1:half + 1]), max(lags[half:])
 
     early, late = halves(taken)
-    log.info("DEBUG %s", [(m, t) for m, t in zip(env.judged_modes, taken)][:40])
     log.info("READ_OUT %d frames, %d stalled input cycles after the first frame, take lag "
              "%d to %d (first half max %d, second half max %d)", len(ends), len(stalls),
              min(taken[1:]), max(taken[1:]), early, late)
@@ -644,8 +645,8 @@ def check_read_out(env, depth, kinds):
     log.info("READ_OUT judged modes %s", counts)
     assert not stalls, (f"{len(stalls)} stalled input cycles after the first frame, the first "
                         f"at cycle {stalls[0]}")
-    assert late <= early + LAG_SPREAD, (
-        f"take lag grew from {early} to {late} cycles between the halves of the run")
+    assert max(taken[1:]) - min(taken[1:]) <= LAG_SPREAD, (
+        f"take lag moved from {min(taken[1:])} to {max(taken[1:])} cycles over the run")
     assert not grown, f"release lags grew between the halves of the run: {grown}"
     return counts
 
