@@ -445,8 +445,9 @@ queue holds six words rather than two.
 Third, when timeouts are off (``COMB_TIMEOUT`` 0) and no replay is queued or
 running, the replay reader reads ahead the slot that the copy 0 at the head
 of the frame queue will evict. Timeouts are held while it does. The replay
-then sends its first symbol as soon as its entry reaches the head of the
-order queue, instead of after the reader's first reads.
+then sends its first symbol in the cycle its entry reaches the head of the
+order queue, instead of after the reader's first reads, so a release of the
+evicting tag that follows does not wait for it.
 
 For example, with tags of three copies back to back, copy 1 of a tag is
 judged in the cycle copy 0 takes its last symbol. Copy 1's reads of words 0
@@ -479,8 +480,8 @@ its last symbol stay within 4 of each other from the second frame on
    * - two to four copies, a stale copy 0 ahead of each tag and a single
        copy after it, timeouts off, so that every tag's copy 0 evicts
      - none
-     - 2,045 to 2,057 cycles, about one cycle more every third tag (fails,
-       listed as a known issue of the suite)
+     - 2,049 cycles from the sixth frame on (2,045 before the first two
+       evictions in a row)
    * - two or three copies, a stale copy 0 ahead of each tag that times out
        (``COMB_TIMEOUT`` 4,500), with deferred adds and passes
      - none

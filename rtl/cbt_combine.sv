@@ -246,6 +246,8 @@ module cbt_combine
   logic                                             stream_parity_event;
 
   logic                                             replay_start;
+  logic                                             replay_ahead_ready;
+  logic        [       SLOT_W-1:0]                  replay_slot;
   logic                                             replay_read_start;
   logic                                             evict_ahead_start;
   logic                                             evict_ahead_q;
@@ -974,12 +976,16 @@ module cbt_combine
     assign ram_parity_error[slot] = sub_parity_error[read_sub_q];
   end
 
-  // Replay stream
-  assign replay_meta = drain_meta_q[replay_slot_q];
+  // Replay stream. A replay read ahead sends its first symbol in the cycle it
+  // starts, so the counters return to 0 with every replay's last symbol.
+  assign replay_ahead_ready = replay_start && evict_ahead_q
+      && (evict_ahead_slot_q == order_head.slot);
+  assign replay_slot = replay_active_q ? replay_slot_q : order_head.slot;
+  assign replay_meta = drain_meta_q[replay_slot];
   assign replay_sym = replay_word_data[replay_index_q[0]];
   assign replay_final = (replay_index_q == replay_meta.last_symbol);
-  assign replay_emit  = replay_active_q && !replay_start && order_head_valid && order_head.replay
-      && replay_word_valid && out_ready;
+  assign replay_emit = (replay_active_q || replay_ahead_ready) && order_head_valid
+      && order_head.replay && replay_word_valid && out_ready;
   assign replay_word_ready = replay_emit && (replay_index_q[0] || replay_final);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -987,17 +993,19 @@ module cbt_combine
       replay_index_q  <= '0;
       replay_symbol_q <= '0;
       replay_cw_q     <= '0;
-    end else if (replay_start) begin
-      replay_index_q  <= '0;
-      replay_symbol_q <= '0;
-      replay_cw_q     <= '0;
     end else if (replay_emit) begin
-      replay_index_q <= replay_index_q + 1'b1;
-      if (replay_symbol_q == replay_meta.prof.user.n - 1'b1) begin
+      if (replay_final) begin
+        replay_index_q  <= '0;
         replay_symbol_q <= '0;
-        replay_cw_q     <= replay_cw_q + 1'b1;
+        replay_cw_q     <= '0;
       end else begin
-        replay_symbol_q <= replay_symbol_q + 1'b1;
+        replay_index_q <= replay_index_q + 1'b1;
+        if (replay_symbol_q == replay_meta.prof.user.n - 1'b1) begin
+          replay_symbol_q <= '0;
+          replay_cw_q     <= replay_cw_q + 1'b1;
+        end else begin
+          replay_symbol_q <= replay_symbol_q + 1'b1;
+        end
       end
     end
   end

@@ -10,6 +10,4 @@ SOURCES = _ingest["SOURCES"]
 MODULES = ["test_combine"]
 SIMS = _ingest["SIMS"]
 TIMEOUT_S = 1800
-# With an eviction for every tag the store's take lag still grows by about a
-# cycle every third tag, 2,045 to 2,057 cycles over 24 tags
-KNOWN_FAIL = ["test_read_out_with_evictions"]
+KNOWN_FAIL = []
