@@ -102,11 +102,22 @@ Life of a word
    descriptor at the start-of-frame beat, and writes the beats in arrival
    order into the free bank of the frame buffer. Each bank holds 2,048 raw
    48-bit beats and is split into four sub-banks of 512 by the top address
-   bits.
+   bits. Banks are used in turn. A frame of at most 512 beats (n x depth) is
+   a small frame and takes only the next sub-bank of its bank, the four
+   sub-banks of a bank in turn, so it waits for one sub-bank to be read
+   rather than the whole bank. A frame being read, one waiting to be read,
+   two in the deinterleaver's queue and the one being written can then all
+   be small frames.
 2. When a frame closes, the deinterleaver reads its bank codeword by codeword
    (beat i D + c for symbol i of codeword c), one symbol per cycle and with
    no gap between codewords or frames. Positions that a short frame never
-   received read as zero LLRs. The combining store judges the frame by its
+   received read as zero LLRs. A frame that is not a small frame hands each
+   sub-bank back once its last codeword has passed it, and a small frame hands
+   its sub-bank back with its last symbol. Small frames hide the turnaround
+   from a frame's last beat to the end of its read-out, which would otherwise
+   cost two cycles per frame with two banks, so frames of 3 to 512 beats
+   stream at one beat per cycle as longer ones do (``make test SUITE=ingest
+   TESTS=test_short_code_rate``). The combining store judges the frame by its
    tag and copy number. A single copy goes on with its LLRs sign-extended to
    8-bit sums, while the copies of a multi-copy frame are summed in a slot
    and released as one frame (see the combining store below).
@@ -147,10 +158,18 @@ Key-equation solver
 The solver runs Berlekamp-Massey without inversions, started from the erasure
 locator Gamma(x) as ``interface.rst`` describes under Erasures. Every word
 takes n - k steps of one cycle whatever its erasure count f, and the result
-is valid n - k + 1 cycles after the syndromes are taken. The next word's
-syndromes are taken in the cycle after the Chien search takes the result, so
-back-to-back words are n - k + 2 cycles apart (both measured by ``make test
-SUITE=kes TESTS=cycles``, for f = 0, 0 < f <= n - k and f > n - k).
+is valid n - k + 1 cycles after the syndromes are taken. On the hard path
+the next word's syndromes are taken in the same cycle as the Chien search
+takes the result, so back-to-back words are n - k + 1 cycles apart. That is
+at most n cycles for every code, and exactly n for k = 1 (both measured by
+``make test SUITE=kes TESTS='cycles|period'``, for f = 0, 0 < f <= n - k and
+f > n - k). The state arrays are loaded at that edge while the Chien search
+samples their old contents, so the result needs no register of its own.
+
+The test-pattern decoder and the candidate rebuild instantiate the solver
+with ``TAKE_AT_HANDOVER`` = 0, which takes the next syndromes only in the
+cycle after the hand-over, n - k + 2 cycles per word. The fallback's pattern
+timing (Test-pattern decoder, Timing) is built on that pace.
 
 The first min(f, n - k) steps are erasure steps, and each multiplies the
 state by (1 - X x) for the next erasure point X. The syndrome unit hands over
@@ -240,7 +259,7 @@ for dual ports.
      - ``cbt_deinterleave``
      - 2 banks x 4 sub-banks x 512 x 48 bits
      - one bank written in arrival order while the other is read in codeword
-       order
+       order, or for small frames one sub-bank written while others are read
    * - retention store
      - ``cbt_retention``
      - 22 slots x 256 x 64 bits, one single-port RAM per slot
@@ -555,9 +574,11 @@ Backpressure travels from the AXI write channels to the input and never drops
 a word. The output DMA stalls its sources only when its data queue is full,
 the correction stream then stalls, its credits run out, word entry stops
 taking symbols, the deinterleaver stops, and ingest finally drops
-``s_axis_soft_tready`` when both frame banks are in use. The ring window is a
-second brake: the DMA never writes a slot or record more than N sequence
-numbers ahead of the consumer index that software writes.
+``s_axis_soft_tready`` when the bank or sub-bank that the next frame needs
+is still in use, or when the deinterleaver's queue of two closed frames is
+full. The ring window is a second brake: the DMA never writes a slot or
+record more than N sequence numbers ahead of the consumer index that
+software writes.
 
 Root search and correction
 --------------------------
@@ -703,6 +724,17 @@ erased. ``CORRECTED`` counts every correction, erased positions included. A
 word with ERASE_EN and f over ``ERASE_MAX`` completes FAILED with path hard
 and ``erase_limit`` set, with its hard decisions in the data slot, and never
 escalates. The result and the escalation request carry f.
+
+A word with ERASE_EN and f = n - k - 2 (f >= 1) that is not final as OK
+also completes FAILED with path hard, but without ``erase_limit``, and never
+escalates, which is the erasure guard of ``interface.rst``. The hard path's
+part of that guard is the Chien search's acceptance of L <= n - k - 2, so the
+decision stage only has to keep such a word away from the escalation
+request. It compares the registered f with n - k - 2 from the snapshot
+(``fin_erase_guard``), an 8-bit comparator beside the ERASE_MAX one, and
+adds no cycle. For example, an RS(40,32) word with ERASE_MAX 6, six erasures
+and a rejected locator completes FAILED with path hard and ERASED 6, while
+the same failure with five erasures escalates as before.
 
 The decision stage is a module of its own, ``cbt_correct_decide``, inside
 ``cbt_correct``. It takes the word's record with the last symbol and reads
@@ -882,11 +914,11 @@ into the data head or settling there, so a data word that is about to be
 ready is never passed. A data head that the consumer window holds does not
 block extrinsic. An extrinsic burst is issued only once the previous one has
 had its last beat read into the 4-beat W buffer (the stage register counts
-as part of that buffer). A data burst that is ready therefore waits for at
-most the rest of one extrinsic burst, the W buffer and one record, 13 beats,
-and back-to-back chunks still leave without a gap. Extrinsic bursts use at
-most six of the eight outstanding bursts, so a data burst and a record can
-always be issued.
+as part of that buffer). A data burst that is ready therefore waits only
+for the records and earlier data bursts that are ready with it, the rest of
+one extrinsic burst and the W buffer, and back-to-back chunks still leave
+without a gap. Extrinsic bursts use at most six of the eight outstanding
+bursts, so a data burst and a record can always be issued.
 
 Sizing. At RS(255,223) with extrinsic on every word, the correction stream
 produces 128 extrinsic beats, 14 data beats and a record every 255 cycles.
@@ -1256,6 +1288,21 @@ codeword's symbols at the test positions form its signature. A decoded
 pattern whose signature equals that of a codeword found before counts once
 (its lowest pattern is already kept), and a new one raises TP_FOUND and
 enters the sorted list of the best five by (M, pattern) if it ranks there.
+
+On a word with erasures the collector also applies the erasure guard of
+``interface.rst``. The copy read of each entry already returns the
+position's sums, so an entry whose sums are not all zero counts as an
+informative difference, and the count runs beside the metric in stage 3. At
+the pattern's end a codeword whose count exceeds g = n - k - 2 - f leaves
+stage 3 as not decoded. It then raises no TP_FOUND, leaves no signature and
+never enters the list, as a pattern whose locator was rejected does. The
+bank holds g from the word's take, or all ones without ERASE_EN or without
+erasures, where no count reaches it, so the count itself need not know
+ERASE_EN. The guard costs an 8-bit limit register per bank, a 6-bit counter
+and a comparator, and no cycle. For example, an RS(40,32) word with f = 4
+has g = 2. A pattern that repairs one of three wrong symbols by its flip
+decodes to the sent codeword with two errors, but that codeword differs from
+h in three positions that are not erased, so it is dropped.
 
 The difference entries of a pattern go into a scratch list buffer as they
 are formed, and a codeword that enters the best five takes the scratch buffer
