@@ -10,3 +10,4 @@ SOURCES = _ingest["SOURCES"]
 MODULES = ["test_combine"]
 SIMS = _ingest["SIMS"]
 TIMEOUT_S = 1800
+KNOWN_FAIL = []
