@@ -10,7 +10,7 @@ from tp_bench import SlotCheck, counters, log_counters
 from combine_bench import copy_beats, planted_copy, random_codewords
 from erase_stimulus import FramePlan, reach
 from model.profiles import ProfileFields
-from model.top_model import frame_beats
+from model.top_model import beat_index, frame_beats
 from sizes import scaled
 from stimulus import planted
 from tb import standard_setup, start_bench
@@ -116,6 +116,11 @@ def erase_frames(fields, rng, rounds):
         for cw in range(fields.depth):
             f = len(plan.erased_symbols(cw))
             if (number * fields.depth + cw) % ESCALATE_EVERY == ESCALATE_EVERY - 1:
+                # Under the erasure guard an engine or the fallback can release a word that the hard path
+                # cannot only while f <= n - k - 5, so beats of a planned escalation lose their flag until then.
+                while f > fields.n - fields.k - 5:
+                    plan.flagged.discard(beat_index(fields.depth, cw, plan.erased_symbols(cw)[-1]))
+                    f -= 1
                 kind = cycle[count % len(cycle)]
                 if kind == stim.HANDOVER_FAILED and f >= 28:
                     kind = stim.HANDOVER_OK
