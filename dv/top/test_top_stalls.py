@@ -34,12 +34,15 @@ async def test_slow_consumer_ring_window(dut):
     bench = await start_bench(dut, stall=0.1)
     await standard_setup(bench, {1: fields}, ring_log2=6, consumer=False)
     cover_points.sample_stall("ring_window")
-    for frame in range(14):
+    # more words than the window, the frame buffer and the hard path hold together
+    frames = 24
+    for frame in range(frames):
         bench.send_beats(random_frame(bench, 1, fields, tag=frame))
 
     # consume in bursts of 8, only every 600 cycles, so the 64-entry window closes
     stalled_input = 0
-    while len(bench.model.words) < 112 or bench.cons_idx < 112:
+    words = frames * fields.depth
+    while len(bench.model.words) < words or bench.cons_idx < words:
         for _ in range(600):
             await RisingEdge(dut.clk)
             if int(dut.s_axis_soft_tvalid.value) and not int(dut.s_axis_soft_tready.value):
