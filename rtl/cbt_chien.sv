@@ -75,11 +75,12 @@ module cbt_chien
     ST_SCAN = 2'd2
   } state_e;
 
-  // Header fields known at the load
+  // Header fields known at the load, apart from the syndromes, which sit in
+  // an array of their own so that neither array passes the flop-array limit
+  // of synthesis
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     logic [ERASE_CNT_W-1:0] erasures;
-    syndromes_t             syndromes;
     word_ctx_t              ctx;
   } header_t;
 
@@ -161,6 +162,7 @@ module cbt_chien
 
   // Headers, from the load until the correction stream takes them
   header_t                                   header_q      [HEADERS];
+  syndromes_t                                header_syndromes_q[HEADERS];
   logic                                      header_accepted_q[HEADERS];
   logic         [              NK_W-1:0]     header_count_q[HEADERS];
   logic         [          HEADER_W-1:0]     header_load_ptr_q;
@@ -544,9 +546,9 @@ module cbt_chien
       header_q[header_load_ptr_q] <= '{
           bank: bank_next_q,
           erasures: kes_chien_erasures,
-          syndromes: kes_chien_syndromes,
           ctx: kes_chien_ctx
       };
+      header_syndromes_q[header_load_ptr_q] <= kes_chien_syndromes;
     end
     if (scan_end) begin
       header_count_q[header_scan_ptr_q] <= found_d;
@@ -573,7 +575,7 @@ module cbt_chien
   assign chien_correct_accepted  = header_accepted_q[header_take_ptr_q];
   assign chien_correct_count     = header_count_q[header_take_ptr_q];
   assign chien_correct_erasures  = header_q[header_take_ptr_q].erasures;
-  assign chien_correct_syndromes = header_q[header_take_ptr_q].syndromes;
+  assign chien_correct_syndromes = header_syndromes_q[header_take_ptr_q];
   assign chien_correct_ctx       = header_q[header_take_ptr_q].ctx;
 
   // Blocks with roots
