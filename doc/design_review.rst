@@ -395,13 +395,6 @@ and the solver's own bench with ``SUITE=kes``.
        ERASE_MAX with zero and one unflagged wrong symbol, ERASE_MAX + 1 with
        zero to two, no wrong word OK, every record equal to the model),
        ``regs::test_reject_erase_max`` and ``top::test_profile_compile_reject_rules`` for rule 8.
-       With two unflagged wrong symbols at f = ERASE_MAX the bound leaves a
-       distance of 3 over the informative positions, so another codeword can
-       lie one symbol away. ``test_erase_wrong_word_two_unflagged`` shows
-       such words released OK and is listed as a known issue. ``make
-       erasure-study`` measured three release rules against it in the model,
-       and none was adopted (``verification_plan.rst``, Release rules near
-       the erasure limit).
    * - X-2
      - One 200-beat lock loss gave all eight words of a depth-8 frame 25
        erasures, over ERASE_MAX 16, and all eight escalated. Two engines
@@ -530,3 +523,75 @@ count, the reorder buffer's occupancy at the list-size-0 target, the write
 channel's load and the record's room for the new fields, and found them as
 the plan states. It noted that "aborted" means aborted by a flush, since a
 watchdog abort now hands the word to the fallback.
+
+Cases found after release 1.3
+-----------------------------
+
+Three faults were found at the ports of release 1.3 by measurement and by
+a directed case, each with its failing input. They are fixed in the RTL and
+the specification, and each has a test that fails on the release 1.3 RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - X-5
+     - RS(40,32) with ERASE_MAX 6 and f = 6: two wrong symbols that the
+       lock detector did not flag leave the informative positions one
+       symbol from another codeword, whose correction lies on a weak
+       position. Errors-and-erasures decoding accepts it (2e + f = 8), the
+       screen passes it, and the word completes OK with wrong data. An
+       engine under rule A and the fallback release the same words.
+     - critical
+     - The erasure guard (``interface.rst``, Erasures): on a word with
+       f >= 1 every decoder takes a codeword only when it differs from the
+       hard decisions in at most n - k - 2 - f informative positions, so a
+       wrong release needs three unflagged wrong symbols, and a word at
+       f = n - k - 2 that is not final as OK never escalates.
+     - ``top_soft_wrong_word::test_erase_guard_reported_word`` (the six
+       words of the case, none OK), ``test_erase_wrong_word_two_unflagged``,
+       ``test_erase_guard_engine_beyond_g`` and
+       ``test_erase_guard_fallback_beyond_g``, the unit tests
+       ``correct::test_erasure_guard``, ``correct::test_erasure_guard_decide``,
+       ``factor::test_erasure_guard_select`` and ``tp_core::test_erasure_guard``,
+       and the model suite's ``test_model_erasure_guard.py``.
+   * - A-1
+     - RS(255,223) at depth 8 with two copies per tag back to back: the
+       combining store held each judgment until the previous frame's writes
+       were done and started an add's slot read only at its judgment, so
+       every copy cost about five cycles beyond its beats. The frame latency
+       grew by 5 cycles a tag (10 with three copies, 15 with four), passed
+       600 at the seventh tag and the input stalled once both frame banks
+       were full.
+     - major
+     - The next frame is judged in the cycle the previous frame takes its
+       last symbol, a write queue keeps each slot's pending writes
+       (``cbt_combine_write``), and the slot reader reads ahead for the next
+       add and for the slot that the next copy 0 evicts.
+     - ``top_line_rate::test_copies_two_per_tag`` and its variants with three
+       and four copies, EXT_EN 0, MAX_LIST 0 and TP_ETA 0 (latency of every
+       tag, no stall), and ``combine::test_read_out_two_copies`` to
+       ``test_read_out_with_timeouts``.
+   * - A-2
+     - Single copies of RS(16,8) back to back took a beat in 45.5% of input
+       cycles, because the Chien stage took a word only when its Forney
+       pipeline was empty (about 42 + n/8 cycles a word), four hard word
+       buffer slots held too few short words, the solver took k = 1 words
+       every n + 1 cycles, and frames of a few beats waited four cycles for
+       a bank every other frame.
+     - major
+     - The Chien stage takes the next word in its last scan cycle, and roots
+       carry their bank through the Forney pipeline (eight root banks, a
+       store of six headers), with eight hard word buffer slots. The solver
+       takes the next syndromes in the cycle its result is taken, and a
+       frame of at most 512 beats takes one sub-bank of the frame buffer.
+     - ``top_line_rate::test_short_*`` (input rate of 15 codes from RS(3,1)
+       to RS(255,223)), ``correct::test_word_rate`` and
+       ``test_word_rate_short``, ``kes::test_period_k1_codes`` and
+       ``ingest::test_short_code_rate``. Codes with n of 8 or less stay
+       under one symbol per cycle (README, known issues).
