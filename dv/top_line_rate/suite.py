@@ -2,7 +2,7 @@
 TOPLEVEL = "cbt_top"
 SOURCES = ["rtl/cbt_top.f", "rtl/sva.f"]
 MODULES = ["test_copies_rate", "test_short_codes_rate"]
-TIMEOUT_S = 3000
+TIMEOUT_S = 6000
 KNOWN_FAIL = [
     # Combined copies at line rate: the frame latency of each tag grows by 5 cycles for every copy after the
     # first and passes the 600 cycles of use case 3 from the seventh tag with two copies

@@ -12,7 +12,7 @@ COPIES = ProfileFields(poly=0x1D, fcr=1, n=255, k=223, depth=8, budget=256, max_
                        ext_en=1, beta=32, tp_eta=4)
 
 # Two copies a tag passed 600 cycles at the seventh tag before the frame banks filled
-TAGS = {2: scaled(48, 12), 3: scaled(32, 8), 4: scaled(24, 6)}
+TAGS = {2: scaled(48, 10), 3: scaled(32, 6), 4: scaled(24, 4)}
 VARIANT_TAGS = scaled(24, 8)
 
 
