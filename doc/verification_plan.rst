@@ -409,6 +409,174 @@ figures in lines that begin with ``LINE_RATE``. On the simulator with seed 1:
      - none set
      - 589 to 2,372 cycles
 
+Line rate with copies and on short codes
+----------------------------------------
+
+The suite ``dv/top_line_rate`` measures the input rate and the output
+latency from the ports in two shapes that the line-rate tests above do not
+reach: long runs of combined copies, and short codes at one symbol per
+cycle. It runs on the shared ``cbt_top`` build and the bench of ``dv/top``,
+so every record, data slot, extrinsic slot and counter is compared with the
+model. AW, W and B are always ready (B one cycle after the last W beat), and
+``CONS_IDX`` follows the answered records. Every frame is queued before the
+first beat, so the source never leaves a cycle idle. Run it with ``make test
+SUITE=top_line_rate`` (``SIZE=full`` for the full counts).
+
+Copies per tag
+^^^^^^^^^^^^^^
+
+``test_copies_rate.py`` sends tags 0, 1, 2 and so on, each as copies 0 to
+c - 1 of 2,040 beats with LAST_COPY on the last. Profile 0 is RS(255,223)
+with POLY 0x1D, FCR 1 and depth 8, BUDGET 256, MAX_LIST 1, the stall
+policy, TP_ETA 4 and EXT_EN 1 with BETA 32. Every copy of a word for the hard
+path carries its own 0 to t weak errors (magnitude 2 against 20). Every 16th
+released word escalates. Its copies share out the LLRs of one word, so that
+the sums are exactly a word that the models decode as planned: the engine
+rescues it at MAX_LIST 1, and at MAX_LIST 0 the fallback's first test
+position repairs it on route 2. Equal copies would not do, because the
+engine does not rescue the same errors at twice their weight. The test
+checks that exactly the planned words escalate and that every word
+completes OK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - copies a tag
+     - tags, full size and CI size
+     - profile
+   * - ``test_copies_two_per_tag``
+     - 2
+     - 48 and 10
+     - profile 0
+   * - ``test_copies_three_per_tag``
+     - 3
+     - 32 and 6
+     - profile 0
+   * - ``test_copies_four_per_tag``
+     - 4
+     - 24 and 4
+     - profile 0
+   * - ``test_copies_two_per_tag_no_extrinsic``
+     - 2
+     - 24 and 8
+     - EXT_EN 0
+   * - ``test_copies_two_per_tag_list_size_zero``
+     - 2
+     - 24 and 8
+     - MAX_LIST 0
+   * - ``test_copies_two_per_tag_no_fallback``
+     - 2
+     - 24 and 8
+     - TP_ETA 0
+
+Each test asserts the figures of use case 3 below. Lines that begin with
+``COPY_RATE`` give them, every tag's latency and the first tag over the
+target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+   * - input cycles that accept a beat, first beat to last
+     - at least 98%
+   * - cycles without a beat after the first frame
+     - none
+   * - tag latency, last beat of the tag's last copy to the first W beat of
+       its codeword 0, for every tag
+     - at most 600 cycles
+
+Short codes
+^^^^^^^^^^^
+
+``test_short_codes_rate.py`` holds one test per code, named
+``test_short_rsN_K_depthD``. Each sends single copies (COPY 0, LAST_COPY 1)
+of profile 0 back to back, with POLY 0x1D, FCR 1, EXT_EN 0, MAX_LIST 0 and
+TP_ETA 0, and 0 to t weak errors in every word. The first two frames fill
+the two frame buffer banks without a stall, so the test sends two frames
+more than it measures: at least 8 measured frames and at least 2,000 input
+cycles (8,000 at the full size). ``CONS_IDX`` is written every 4 cycles,
+because a small code completes a word every few cycles.
+
+The codes are RS(16,8) at depth 8 and 1, RS(16,14) at depth 8, RS(32,16) at
+depth 1, RS(32,30) at depth 8, RS(33,1) at depth 4, RS(40,8), RS(48,16),
+RS(64,32) and RS(128,96) at depth 8, RS(3,1) at depth 1 and 8, RS(4,2) at
+depth 1, RS(8,4) at depth 2 and RS(255,223) at depth 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - target
+   * - input cycles that accept a beat after the first two frames, and over
+       every frame
+     - at least 98% each
+   * - words that escalate or complete other than OK
+     - none (a check of the stimulus)
+   * - ring entries in use when a record is issued
+     - at most half the ring, so that the consumer never holds the output
+       back (a check of the bench)
+
+Lines that begin with ``SHORT_RATE`` give both fractions, the cycles without
+a beat and the ring use of each code.
+
+Figures
+^^^^^^^
+
+At seed 1 and the CI size, ``make test SUITE=top_line_rate`` gives the
+figures below on the current RTL. Every test in the table that misses its
+target is listed in the suite's ``KNOWN_FAIL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - input cycles that accept a beat
+     - tag latency (cycles)
+   * - ``test_copies_two_per_tag``, and the three variants with two copies
+     - 100%, no stall after the first frame
+     - 574 at the first tag and 5 more at each later one, 604 at the
+       seventh
+   * - ``test_copies_three_per_tag``
+     - 100%, no stall
+     - 579 and 10 more a tag, 609 at the fourth
+   * - ``test_copies_four_per_tag``
+     - 100%, no stall
+     - 584 and 15 more a tag, 614 at the third
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - input cycles that accept a beat after the first two frames
+   * - RS(3,1), depth 1 and 8
+     - 11.3% and 11.4%
+   * - RS(4,2), depth 1
+     - 15.6%
+   * - RS(8,4), depth 2
+     - 23.5%
+   * - RS(16,8), depth 8 and 1
+     - 42.4% and 42.7%
+   * - RS(16,14), depth 8
+     - 52.3%
+   * - RS(32,16), depth 1
+     - 75.5%
+   * - RS(32,30), depth 8
+     - 94.0%
+   * - RS(33,1), depth 4
+     - 66.1%
+   * - RS(40,8), depth 8
+     - 83.7%
+   * - RS(48,16), depth 8
+     - 95.6%
+   * - RS(64,32), depth 8
+     - 99.7%
+   * - RS(128,96), depth 8
+     - 100%
+   * - RS(255,223), depth 1
+     - 99.4%
+
 Cover points
 ------------
 
@@ -1391,6 +1559,17 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - ``test_recommit_random_copies``
      - 90 frames
      - 40 frames
+   * - ``top_line_rate``
+     - ``test_copies_two_per_tag``, ``three`` and ``four``, and the three
+       variants with two copies
+     - 48, 32 and 24 tags, and 24 tags each
+     - 10, 6 and 4 tags, and 8 tags each, so every one runs past the tag at
+       which the latency first went over 600 cycles. Only the full size
+       reaches the point where both frame buffer banks fill
+   * - ``top_line_rate``
+     - the short-code tests
+     - two frames and then at least 8 frames and 8,000 input cycles
+     - two frames and then at least 8 frames and 2,000 input cycles
    * - ``gf``
      - ``test_mul_exhaustive``, ``test_mul_random``
      - every product, 4,096 random products a polynomial
