@@ -102,11 +102,22 @@ Life of a word
    descriptor at the start-of-frame beat, and writes the beats in arrival
    order into the free bank of the frame buffer. Each bank holds 2,048 raw
    48-bit beats and is split into four sub-banks of 512 by the top address
-   bits.
+   bits. Banks are used in turn. A frame of at most 512 beats (n x depth) is
+   a small frame and takes only the next sub-bank of its bank, the four
+   sub-banks of a bank in turn, so it waits for one sub-bank to be read
+   rather than the whole bank. A frame being read, one waiting to be read,
+   two in the deinterleaver's queue and the one being written can then all
+   be small frames.
 2. When a frame closes, the deinterleaver reads its bank codeword by codeword
    (beat i D + c for symbol i of codeword c), one symbol per cycle and with
    no gap between codewords or frames. Positions that a short frame never
-   received read as zero LLRs. The combining store judges the frame by its
+   received read as zero LLRs. A frame that is not a small frame hands each
+   sub-bank back once its last codeword has passed it, and a small frame hands
+   its sub-bank back with its last symbol. Small frames hide the turnaround
+   from a frame's last beat to the end of its read-out, which would otherwise
+   cost two cycles per frame with two banks, so frames of 3 to 512 beats
+   stream at one beat per cycle as longer ones do (``make test SUITE=ingest
+   TESTS=test_short_code_rate``). The combining store judges the frame by its
    tag and copy number. A single copy goes on with its LLRs sign-extended to
    8-bit sums, while the copies of a multi-copy frame are summed in a slot
    and released as one frame (see the combining store below).
@@ -147,10 +158,18 @@ Key-equation solver
 The solver runs Berlekamp-Massey without inversions, started from the erasure
 locator Gamma(x) as ``interface.rst`` describes under Erasures. Every word
 takes n - k steps of one cycle whatever its erasure count f, and the result
-is valid n - k + 1 cycles after the syndromes are taken. The next word's
-syndromes are taken in the cycle after the Chien search takes the result, so
-back-to-back words are n - k + 2 cycles apart (both measured by ``make test
-SUITE=kes TESTS=cycles``, for f = 0, 0 < f <= n - k and f > n - k).
+is valid n - k + 1 cycles after the syndromes are taken. On the hard path
+the next word's syndromes are taken in the same cycle as the Chien search
+takes the result, so back-to-back words are n - k + 1 cycles apart. That is
+at most n cycles for every code, and exactly n for k = 1 (both measured by
+``make test SUITE=kes TESTS='cycles|period'``, for f = 0, 0 < f <= n - k and
+f > n - k). The state arrays are loaded at that edge while the Chien search
+samples their old contents, so the result needs no register of its own.
+
+The test-pattern decoder and the candidate rebuild instantiate the solver
+with ``TAKE_AT_HANDOVER`` = 0, which takes the next syndromes only in the
+cycle after the hand-over, n - k + 2 cycles per word. The fallback's pattern
+timing (Test-pattern decoder, Timing) is built on that pace.
 
 The first min(f, n - k) steps are erasure steps, and each multiplies the
 state by (1 - X x) for the next erasure point X. The syndrome unit hands over
@@ -240,7 +259,7 @@ for dual ports.
      - ``cbt_deinterleave``
      - 2 banks x 4 sub-banks x 512 x 48 bits
      - one bank written in arrival order while the other is read in codeword
-       order
+       order, or for small frames one sub-bank written while others are read
    * - retention store
      - ``cbt_retention``
      - 22 slots x 256 x 64 bits, one single-port RAM per slot
@@ -476,9 +495,11 @@ Backpressure travels from the AXI write channels to the input and never drops
 a word. The output DMA stalls its sources only when its data queue is full,
 the correction stream then stalls, its credits run out, word entry stops
 taking symbols, the deinterleaver stops, and ingest finally drops
-``s_axis_soft_tready`` when both frame banks are in use. The ring window is a
-second brake: the DMA never writes a slot or record more than N sequence
-numbers ahead of the consumer index that software writes.
+``s_axis_soft_tready`` when the bank or sub-bank that the next frame needs
+is still in use, or when the deinterleaver's queue of two closed frames is
+full. The ring window is a second brake: the DMA never writes a slot or
+record more than N sequence numbers ahead of the consumer index that
+software writes.
 
 Root search and correction
 --------------------------
