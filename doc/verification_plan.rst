@@ -525,8 +525,8 @@ Figures
 ^^^^^^^
 
 At seed 1 and the CI size, ``make test SUITE=top_line_rate`` gives the
-figures below on the current RTL. Every test in the table that misses its
-target is listed in the suite's ``KNOWN_FAIL``.
+figures below on the current RTL. The tests that miss their target are
+listed in the suite's ``KNOWN_FAIL``.
 
 .. list-table::
    :header-rows: 1
@@ -551,31 +551,33 @@ target is listed in the suite's ``KNOWN_FAIL``.
    * - code
      - input cycles that accept a beat after the first two frames
    * - RS(3,1), depth 1 and 8
-     - 11.3% and 11.4%
+     - 11.3% and 11.7%
    * - RS(4,2), depth 1
-     - 15.6%
+     - 15.7%
    * - RS(8,4), depth 2
-     - 23.5%
+     - 24.0%
    * - RS(16,8), depth 8 and 1
-     - 42.4% and 42.7%
+     - 49.4% and 43.3%
    * - RS(16,14), depth 8
-     - 52.3%
+     - 61.5%
    * - RS(32,16), depth 1
-     - 75.5%
+     - 79.2%
    * - RS(32,30), depth 8
-     - 94.0%
+     - 100%
    * - RS(33,1), depth 4
-     - 66.1%
-   * - RS(40,8), depth 8
-     - 83.7%
-   * - RS(48,16), depth 8
-     - 95.6%
-   * - RS(64,32), depth 8
-     - 99.7%
-   * - RS(128,96), depth 8
+     - 80.0%
+   * - RS(40,8), RS(48,16), RS(64,32) and RS(128,96), depth 8
      - 100%
    * - RS(255,223), depth 1
-     - 99.4%
+     - 100%
+
+At the full size (``make test SUITE=top_line_rate SIZE=full``) two copies a
+tag climb by 5 cycles a tag to 759 cycles at the 38th tag and then hold at
+760. The input drops ``tready`` for 49 cycles after the first frame, and
+99.97% of input cycles accept a beat.
+
+The suite took 596 s of simulation on one core at the CI size, and 783 s
+on a machine with a load of six to eight.
 
 Cover points
 ------------
