@@ -12,7 +12,8 @@ from tb import standard_setup, start_bench
 from traffic import random_frame
 
 INPUT_CYCLES = scaled(8000, 2000)
-MEASURED_FRAMES = 8
+# RS(40,8) at depth 8 held 100% for 14 frames and then fell, so the CI size runs past that
+MEASURED_FRAMES = scaled(48, 24)
 # the two frame buffer banks take the first two frames without a stall
 WARMUP_FRAMES = 2
 CONSUMER_PERIOD = 4
@@ -48,15 +49,30 @@ async def run_code(dut, n, k, depth):
                   fraction, frames, beats, span, ACCEPT_TARGET)
     dut._log.info("%s cycles without a beat: %d, ring entries in use at most %d of %d (reported only)", label,
                   stalled, ring_use(bench), 1 << bench.ring_log2)
+    by_quarter = quarters(bench, WARMUP_FRAMES * frame)
+    dut._log.info("%s accept fraction by quarter of the frames after the first %d: %s", label, WARMUP_FRAMES,
+                  " ".join(f"{value:.4f}" for value in by_quarter))
     bench.check(len(words) == frames * depth, f"{len(words)} words for {frames} frames")
     bench.check(not any(word.escalated for word in words), "stimulus: a word escalates")
     # a ring near full would hold the output back for the bench's sake, not the block's
     bench.check(ring_use(bench) <= (1 << bench.ring_log2) // 2, f"stimulus: ring {ring_use(bench)} entries in use")
     bench.check(not failed, f"stimulus: words {failed[:8]} not completed OK")
-    bench.check(steady >= ACCEPT_TARGET and fraction >= ACCEPT_TARGET,
-                f"accept fraction {steady:.4f} after the first {WARMUP_FRAMES} frames and {fraction:.4f} over all, "
-                f"target {ACCEPT_TARGET}")
+    # the last quarter too, because a rate that falls as the run goes on still averages above the target
+    last = by_quarter[-1] if by_quarter else steady
+    bench.check(min(steady, fraction, last) >= ACCEPT_TARGET,
+                f"accept fraction {steady:.4f} after the first {WARMUP_FRAMES} frames, {fraction:.4f} over all and "
+                f"{last:.4f} in the last quarter, target {ACCEPT_TARGET}")
     await bench.finish()
+
+
+def quarters(bench, start_beat):
+    """Accept fraction over each quarter of the beats from ``start_beat``, to show whether the rate drifts."""
+    cycles = bench.monitor.soft_cycles[start_beat:]
+    size = len(cycles) // 4
+    if size < 2:
+        return []
+    parts = [cycles[index * size:(index + 1) * size] for index in range(4)]
+    return [len(part) / (part[-1] - part[0] + 1) for part in parts]
 
 
 def code_test(n, k, depth):
