@@ -495,8 +495,10 @@ Short codes
 of profile 0 back to back, with POLY 0x1D, FCR 1, EXT_EN 0, MAX_LIST 0 and
 TP_ETA 0, and 0 to t weak errors in every word. The first two frames fill
 the two frame buffer banks without a stall, so the test sends two frames
-more than it measures: at least 8 measured frames and at least 2,000 input
-cycles (8,000 at the full size). ``CONS_IDX`` is written every 4 cycles,
+more than it measures: at least 24 measured frames and at least 2,000 input
+cycles (48 frames and 8,000 cycles at the full size). RS(40,8) at depth 8
+kept every cycle for its first 14 frames and then fell, which a shorter run
+does not show. ``CONS_IDX`` is written every 4 cycles,
 because a small code completes a word every few cycles.
 
 The codes are RS(16,8) at depth 8 and 1, RS(16,14) at depth 8, RS(32,16) at
@@ -509,8 +511,8 @@ depth 1, RS(8,4) at depth 2 and RS(255,223) at depth 1.
 
    * - check
      - target
-   * - input cycles that accept a beat after the first two frames, and over
-       every frame
+   * - input cycles that accept a beat after the first two frames, over
+       every frame, and over the last quarter of the measured beats
      - at least 98% each
    * - words that escalate or complete other than OK
      - none (a check of the stimulus)
@@ -518,8 +520,9 @@ depth 1, RS(8,4) at depth 2 and RS(255,223) at depth 1.
      - at most half the ring, so that the consumer never holds the output
        back (a check of the bench)
 
-Lines that begin with ``SHORT_RATE`` give both fractions, the cycles without
-a beat and the ring use of each code.
+Lines that begin with ``SHORT_RATE`` give the fractions, the fraction in each
+quarter of the measured beats, the cycles without a beat and the ring use of
+each code.
 
 Figures
 ^^^^^^^
@@ -549,35 +552,39 @@ listed in the suite's ``KNOWN_FAIL``.
    :header-rows: 1
 
    * - code
-     - input cycles that accept a beat after the first two frames
+     - input cycles that accept a beat after the first two frames, and in
+       the last quarter
    * - RS(3,1), depth 1 and 8
-     - 11.3% and 11.7%
+     - 11.3% and 11.7%, 11.0% and 11.7%
    * - RS(4,2), depth 1
-     - 15.7%
+     - 15.7%, 15.8%
    * - RS(8,4), depth 2
-     - 24.0%
+     - 24.0%, 23.5%
    * - RS(16,8), depth 8 and 1
-     - 49.4% and 43.3%
+     - 46.5% and 43.3%, 42.6% and 43.3%
    * - RS(16,14), depth 8
-     - 61.5%
+     - 58.4%, 54.2%
    * - RS(32,16), depth 1
-     - 79.2%
+     - 79.2%, 70.7%
    * - RS(32,30), depth 8
-     - 100%
+     - 100%, 100%
    * - RS(33,1), depth 4
-     - 80.0%
-   * - RS(40,8), RS(48,16), RS(64,32) and RS(128,96), depth 8
-     - 100%
+     - 74.5%, 66.6%
+   * - RS(40,8), depth 8
+     - 91.0%, 77.3% (100% in the first two quarters)
+   * - RS(48,16), RS(64,32) and RS(128,96), depth 8
+     - 100%, 100%
    * - RS(255,223), depth 1
-     - 100%
+     - 100%, 100%
 
-At the full size (``make test SUITE=top_line_rate SIZE=full``) two copies a
-tag climb by 5 cycles a tag to 759 cycles at the 38th tag and then hold at
-760. The input drops ``tready`` for 49 cycles after the first frame, and
-99.97% of input cycles accept a beat.
+At the full size (``make test SUITE=top_line_rate SIZE=full``), on the RTL
+before short frames took one sub-bank each, two copies a tag climbed by 5
+cycles a tag to 759 cycles at the 38th tag and then held at 760. The input
+dropped ``tready`` for 49 cycles after the first frame, and 99.97% of input
+cycles accepted a beat.
 
-The suite took 596 s of simulation on one core at the CI size, and 783 s
-on a machine with a load of six to eight.
+On a machine with a load of six to eight, the copies tests took 470 s of
+simulation on one core at the CI size and the short codes 370 s.
 
 Cover points
 ------------
@@ -1570,8 +1577,8 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
        reaches the point where both frame buffer banks fill
    * - ``top_line_rate``
      - the short-code tests
-     - two frames and then at least 8 frames and 8,000 input cycles
-     - two frames and then at least 8 frames and 2,000 input cycles
+     - two frames and then at least 48 frames and 8,000 input cycles
+     - two frames and then at least 24 frames and 2,000 input cycles
    * - ``gf``
      - ``test_mul_exhaustive``, ``test_mul_random``
      - every product, 4,096 random products a polynomial
