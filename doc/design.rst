@@ -28,7 +28,7 @@ Units
      - stream slave, frame checks, profile snapshot, double-buffered frame
        SRAM written in arrival order and read out codeword by codeword
    * - 2 combining
-     - ``cbt_combine``, ``cbt_combine_read``
+     - ``cbt_combine``, ``cbt_combine_read``, ``cbt_combine_write``
      - the combining rules, four slots of LLR sums in SRAM, replay of evicted,
        timed-out and flushed slots, word headers, the single stream into word
        entry
@@ -274,7 +274,7 @@ for dual ports.
        and the replay
    * - hard word buffer
      - ``cbt_hard_buf``
-     - 4 slots x 256 x 17 bits
+     - 8 slots x 256 x 17 bits
      - written at entry, read by the correction stream
    * - output data queue
      - ``cbt_dma_pack``
@@ -346,10 +346,21 @@ equal values changes nothing.
 Reads go through ``cbt_combine_read``, which reads the pair words of one
 slot in order with one read in flight, checks parity in the cycle after the
 RAM returns the word and reads a failed word once more before it passes it
-on poisoned. One instance prefetches for the frame being added, and a second
-one serves replays. The slot port gives the replay first choice, then the
-add's read, then the add's write. Because a reader issues at most every other
-cycle, the write gets the cycles in between.
+on poisoned. A read-out can start as soon as the previous one has issued its
+last address. Every read carries its slot, address and frame down the
+reader's stages, so a retry of the previous read-out's last word still goes
+to the right slot. One instance reads for the adds and a second one serves
+replays. The slot port gives the replay first choice, then the add's read,
+then the write. Because a reader issues at most every other cycle, the write
+gets the cycles in between.
+
+Writes go through ``cbt_combine_write``, which pairs the symbols and queues
+up to six pair words. Each queued word keeps its slot, its frame (a 2-bit
+count of judgments) and a behind bit. The behind bit is set when the word is
+new content for a slot whose previous content still waits to be replayed,
+and only such a word has to stay below the replay's read count. The queue
+tells the store, per slot, which words are pending, which of them are
+content that a replay must read first and which are behind a replay.
 
 Release order
 ~~~~~~~~~~~~~
@@ -360,8 +371,10 @@ of the copy 0 that evicts it, a timed-out slot when its timeout fires, and a
 flushed slot when the flush releases it. Word entry takes symbols only from
 the head entry, and frames that only write (open, add and drop) keep
 streaming during a replay. A timeout is never decided in the same cycle as a
-judgment, and it waits while the frame in read-out is writing its slot, so a
-slot is always released with all of its copies' writes done.
+judgment, and it waits while the frame in read-out writes its slot, while a
+word for the slot is queued, and while the slot is read ahead, so a slot is
+always released with all of its copies' writes done. A replay starts only
+when no word of the slot's released content is queued.
 
 A replay holds word entry for a whole frame time. If a pass or an
 add-and-release frame judged behind it waited at the head of the frame
@@ -424,18 +437,84 @@ The storage arrays are:
 Throughput
 ~~~~~~~~~~
 
-A judgment follows the previous frame's last symbol in the same cycle when
-neither writes a slot, so single copies stream without a gap. A frame that
-writes holds the next judgment until its last pair word is written (two or
-three cycles), and an add starts with the reader's prefetch. The two frame
-banks hide both. With copies of RS(255,223) at depth 8 back to back (two to
-four copies per tag and a single copy after each tag), the soft input of the
-ingest, frame buffer and store chain took a beat in every cycle (100%, target
-98%) in four cases: no replays, an eviction for every tag, one timeout replay,
-and four timeouts in a row (``make test SUITE=combine TESTS=rate``, word entry
-always ready). These runs measure the store with the frame buffer only.
-Downstream of word entry the combined frames need less than the input rate,
-and the single copies need what ``test_line_rate_255_223_depth8`` measures.
+The store keeps the frame buffer's read-out at one symbol per cycle across
+frames, so that it does not fall behind an input that delivers a beat every
+cycle. Three things make that work.
+
+First, the next frame is judged in the cycle the previous frame takes its
+last symbol, even when that frame's last pair words are still queued for
+writing. A stream read waits while a word of an earlier frame is queued for
+the same slot at or below the read's address, or while the frame in read-out
+still has to write that address. A release of a slot by eviction or by a
+deferred mode waits for words held behind an earlier replay of the slot. A
+frame also waits while words of a frame older than the leaving one are
+queued, which happens only after a very short frame or while those words
+wait behind a replay.
+
+Second, the reader for the adds reads ahead. Once it has issued the last
+address of the frame in read-out, it starts on the frame at the head of the
+frame queue if that frame would be an add of any kind. The judgment can
+still pick add, add and release or deferred add, but all three read the same
+slot, because the tag lookup changes only by a judgment or a release, and
+the slot cannot time out while it is read ahead. The first words of the next
+copy are therefore in the reader's queue when its first symbol arrives. The
+reads ahead take port cycles that the writes would have had, so the write
+queue holds six words rather than two.
+
+Third, when timeouts are off (``COMB_TIMEOUT`` 0) and no replay is queued or
+running, the replay reader reads ahead the slot that the copy 0 at the head
+of the frame queue will evict. Timeouts are held while it does. The replay
+then sends its first symbol in the cycle its entry reaches the head of the
+order queue, instead of after the reader's first reads, so a release of the
+evicting tag that follows does not wait for it.
+
+For example, with tags of three copies back to back, copy 1 of a tag is
+judged in the cycle copy 0 takes its last symbol. Copy 1's reads of words 0
+to 2 were issued while copy 0 was still streaming, because copy 0 had
+written them some 2,000 cycles before, and copy 1's first symbol is taken
+the next cycle. Copy 0's last pair words are written in the cycles after
+that, on the port cycles that copy 1's reader leaves free.
+
+The unit suite sends copies of RS(255,223) at depth 8 back to back with word
+entry always ready. It checks that no input cycle stalls after the first
+frame and that the cycles from a frame's last beat to the store's take of
+its last symbol stay within 4 of each other from the second frame on
+(``make test SUITE=combine TESTS=read_out``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream of 24 tags
+     - input stalls
+     - take lag
+   * - two copies per tag
+     - none
+     - 2,045 cycles for every frame
+   * - three copies per tag
+     - none
+     - 2,045 cycles for every frame
+   * - four copies per tag
+     - none
+     - 2,045 cycles for every frame
+   * - two to four copies, a stale copy 0 ahead of each tag and a single
+       copy after it, timeouts off, so that every tag's copy 0 evicts
+     - none
+     - 2,049 cycles from the sixth frame on (2,045 before the first two
+       evictions in a row)
+   * - two or three copies, a stale copy 0 ahead of each tag that times out
+       (``COMB_TIMEOUT`` 4,500), with deferred adds and passes
+     - none
+     - 2,045 cycles for every frame
+
+Timeout and flush replays are not read ahead, and neither is an eviction
+while timeouts are on, so a release that waits behind such a replay waits
+for the replay reader's first reads as well. The four shorter runs of
+``make test SUITE=combine TESTS=rate`` (two to four copies per tag and a
+single copy after each, with no replays, an eviction for every tag, one
+timeout replay and four timeouts in a row) keep the soft input at a beat in
+every cycle (100%, target 98%). Downstream of word entry the combined
+frames need less than the input rate, and the single copies need what
+``test_line_rate_255_223_depth8`` measures.
 
 Erasures
 --------
@@ -512,7 +591,9 @@ old order of a full scan, then every Forney value, then the stream, because
 32 roots would take the Forney pipeline alone past the budget. So
 ``cbt_chien`` scans in stream order, offers the word to ``cbt_correct`` as
 soon as the scan has counted its roots, and keeps writing Forney values
-while the word streams.
+while the word streams. The lanes take the next word in the last cycle of
+a scan, so up to eight words can be between the solver and the end of the
+correction stream, each in its own root bank.
 
 Chien search
 ~~~~~~~~~~~~
@@ -535,7 +616,8 @@ by alpha^(-8u), which moves every lane eight stream indices on. Lanes at or
 past index n never hit.
 
 The locator is accepted in the first set-up step when f is within
-``ERASE_MAX`` (on a profile with ERASE_EN), 2L - f is at most n - k and the
+``ERASE_MAX`` (on a profile with ERASE_EN), 2L - f is at most n - k, L is
+at most n - k - 2 on a word with f >= 1 (the erasure guard), and the
 degree of Psi is exactly L. A rejected locator finds no roots at all, and an
 accepted one finds at most L. A block with roots goes into a queue of four
 blocks, and a serializer takes its roots out one per cycle, lowest lane
@@ -543,10 +625,15 @@ first, so roots leave in stream order. The scan holds only when the queue is
 full and the current block has roots, which takes five blocks with roots
 waiting at once.
 
-At the last block the header goes to ``cbt_correct``: the word's bank, the
-root count, ``accepted`` (locator accepted and root count equal to L), f,
-the syndromes and the context. At RS(255,223) this is 39 cycles after the
-solver's result is taken, whatever the number of roots.
+The header of a word is the word's bank, the root count, ``accepted``
+(locator accepted and root count equal to L), f, the syndromes and the
+context. Its bank, f, syndromes and context are written into a header
+store of ``CHIEN_HEADERS`` (6) entries at the load, and the count and
+``accepted`` at the last block. Headers are offered to ``cbt_correct`` in
+load order once scanned. At RS(255,223) a header is offered 39 cycles after
+the solver's result is taken, whatever the number of roots. The store lets
+the lanes run ahead of the correction stream by the Forney latency, which
+short words need (see Word rate below).
 
 Forney values
 ~~~~~~~~~~~~~
@@ -563,14 +650,23 @@ The serializer sends X and P(X) of one root per cycle into a Horner chain of
 (mod 255, one exponent bit per stage), one stage multiplies by P(X), and the
 product enters the 11-stage inverter at the stage that makes its inverse
 come out beside the last Horner stage. A value is ready 34 cycles after its
-root leaves the serializer. The unit takes its next word only when this
-pipeline is empty and the next bank is free.
+root leaves the serializer.
+
+Every root carries its bank through the pipeline, and the unit keeps
+Omega, the reduction constants and the exponent FCR - 1 per bank, written
+at the load. Each stage takes its Omega coefficient and its field from the
+bank of the root it holds, so roots of several words, even of different
+profiles, follow one another without a gap. Banks are taken in turn. A bank
+is taken again when the correction stream has released it and a count of
+its roots still without a value is zero. The second condition matters for
+a word whose locator is not accepted, because the stream releases such a
+word without waiting for its values.
 
 Interface to the correction stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cbt_correct`` holds two root banks of 32 entries (stream index and value)
-and a count of known indices and known values per bank. The Chien stage
+``cbt_correct`` holds ``ROOT_BANKS`` (8) root banks of 32 entries (stream
+index and value) and a count of known indices and known values per bank. The Chien stage
 writes indices as roots leave the serializer and values as they leave the
 Forney pipeline, both in stream order.
 
@@ -595,7 +691,7 @@ Forney pipeline, both in stream order.
    * - ``chien_correct_clear``
      - out
      - the bank of ``chien_correct_root_bank`` starts a new word (one cycle
-       after the load)
+       after the load, with no root in that cycle)
    * - ``chien_correct_root_valid``, ``_bank``, ``_slot``, ``_index``
      - out
      - stream index of root number ``slot``
@@ -626,18 +722,21 @@ never waits.
      - first byte
      - last symbol through the correction stage
    * - 0
-     - 42 cycles (42 before the erasures)
-     - 296 cycles
-   * - 32, at stream indices 0 to 31
-     - 43 cycles (72 for 16 errors in two blocks before)
-     - 297 cycles
-   * - 31 or 32, spread, or at the last 32 indices
      - 42 cycles
      - 296 cycles
+   * - 30, at stream indices 0 to 29
+     - 43 cycles
+     - 297 cycles
+   * - 30, spread or at the last 30 indices
+     - 42 cycles
+     - 296 cycles
+   * - 16, in the first two blocks
+     - 43 cycles
+     -
 
+Thirty roots are the most an accepted locator has under the erasure guard.
 The figures come from ``make test SUITE=correct`` (``test_erasure_latency``
-and ``test_latency``). The 32-root word uses ``ERASE_MAX`` 32, which the
-profile compiler rejects, to reach the unit's own limit.
+and ``test_latency``).
 
 The decision follows ``interface.rst`` (Errors-and-erasures decoding). The
 screen looks only at corrections whose hard word buffer entry is not marked
@@ -668,6 +767,109 @@ there restarts the word from the retention store, and the second run
 rebuilds each symbol's hard decision, reliability and erasure mark (ERASE_EN
 and all eight sums 0) from the LLR sums. The root bank is kept until the
 word's last symbol has passed, so the second run finds every root again.
+
+Word rate
+~~~~~~~~~
+
+A word of n symbols enters every n cycles, and every stage from the
+solver to the end of the correction stream must keep that pace. The lanes
+spend one cycle per block of eight indices and six set-up steps per word,
+the set-up of the next word starting in the last scan cycle, so the Chien
+stage needs 6 + ceil(n / 8) cycles per word. That fits n >= 7. The Forney
+pipeline takes one root per cycle, and a word has fewer roots than
+symbols. The correction stream reads one symbol per cycle.
+
+What limits short words is the number of words in flight. A word's value
+at stream index 0 is ready about 42 cycles after the Chien load, and the
+stream waits for it, so the stream runs that far behind the lanes. A word
+then holds its root bank from the load to its last symbol (about 42 + n
+cycles), its header from the load until the stream takes it (about 42
+cycles), and its hard-path credit from its first symbol at entry to its
+last symbol through correction. The unit testbench measured the longest
+credit hold per code:
+
+.. list-table:: Word rate from entry to the end of the correction stream
+   :header-rows: 1
+
+   * - code
+     - cycles per word at entry
+     - longest credit hold (cycles)
+     - credits in use (hold / n)
+   * - RS(16,8)
+     - 16.00
+     - 86
+     - 5.4
+   * - RS(16,14)
+     - 16.00
+     - 80
+     - 5.0
+   * - RS(32,16)
+     - 32.00
+     - 126
+     - 3.9
+   * - RS(33,1)
+     - 33.00
+     - 144
+     - 4.4
+   * - RS(40,8)
+     - 40.00
+     - 158
+     - 4.0
+   * - RS(64,32)
+     - 64.00
+     - 206
+     - 3.2
+   * - RS(255,223)
+     - 255.00
+     - 587
+     - 2.3
+Hence eight hard slots (``HARD_SLOTS``), eight root banks (``ROOT_BANKS``)
+and six waiting headers (``CHIEN_HEADERS``). The figures come from ``make
+test SUITE=correct TESTS=test_word_rate`` with 48 words of up to t errors
+per code, which also checks every word against the testbench's reference.
+The unit testbench's solver model takes a word in every cycle. At the top
+level, single copies back to back on the hard path take a soft input beat
+in every cycle (accept fraction 1.0000, target 0.98) at RS(16,8) depth 1
+and 8, RS(16,14), RS(32,16), RS(32,30), RS(33,1) depth 4, RS(40,8),
+RS(48,16), RS(64,32), RS(128,96) and RS(255,223), and in 0.9812 of the
+cycles at RS(8,4) depth 2 (``make test SUITE=top_line_rate
+TESTS=test_short``).
+
+Codes of n = 8 and below do not keep the pace (``make test SUITE=correct
+TESTS=test_word_rate_short``, a known issue):
+
+.. list-table:: Short codes below the word rate
+   :header-rows: 1
+
+   * - code
+     - cycles per word at entry
+     - longest credit hold (cycles)
+     - limit
+   * - RS(3,1)
+     - 6.79
+     - 77
+     - Chien set-up and scan, seven cycles per word
+   * - RS(6,2)
+     - 7.57
+     - 66
+     - Chien set-up and scan
+   * - RS(7,3)
+     - 7.72
+     - 64
+     - hard slots, more than eight words in flight
+   * - RS(8,4)
+     - 8.21
+     - 67
+     - hard slots
+
+At the top level RS(3,1) takes a beat in 0.4314 of the cycles at depth 1
+and 0.4488 at depth 8, and RS(4,2) in 0.5705 at depth 1, close to n / 7
+as the Chien stage's seven cycles per word give.
+
+``cbt_chien`` takes the number of banks and headers and the erasure guard
+as parameters. The test-pattern decoder's three Chien searches use the
+defaults: two banks, one header, which lets a search take its next word
+once the last header is taken, and the guard on L.
 
 Extrinsic output
 ----------------

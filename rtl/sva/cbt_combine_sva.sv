@@ -24,6 +24,18 @@ module cbt_combine_sva
     input logic                                        buffer_combine_last,
     input logic                                        stream_active_q,
     input logic                                        stream_deferred,
+    input logic                                        write_behind,
+    input logic                                        judge,
+    input logic                                        judge_reads,
+    input logic      [           1:0]                  hit_slot,
+    input logic                                        prefetch_q,
+    input logic      [           1:0]                  prefetch_slot_q,
+    input logic                                        replay_start,
+    input logic                                        stream_read_start,
+    input logic                                        stream_read_ready,
+    input logic                                        evict_ahead_q,
+    input logic      [           1:0]                  evict_ahead_slot_q,
+    input logic      [           1:0]                  order_head_slot,
     input logic                                        comb_entry_valid,
     input logic                                        comb_entry_ready,
     input sym_llr_t                                    comb_entry_llr,
@@ -128,11 +140,11 @@ module cbt_combine_sva
     a_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) !(ram_read[slot] && ram_write[slot]));
 
-    // A write into a slot with a replay pending stays behind the replay's
-    // reads, unless it writes the deferred release that the replay will read
+    // New content written into a slot with a replay pending stays behind the
+    // replay's reads
     a_write_behind_replay :
     assert property (@(posedge clk) disable iff (!rst_n)
-      ram_write[slot] && drain_pending_q[slot] && !stream_deferred
+      ram_write[slot] && drain_pending_q[slot] && write_behind
           |-> replay_active_q && (32'(replay_slot_q) == slot)
               && ({1'b0, ram_address[slot]} < replay_done_words));
   end
@@ -146,6 +158,23 @@ module cbt_combine_sva
   a_replay_push_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     order_push && order_in_replay |-> !drain_pending_q[order_in_slot]);
+
+  // A read-ahead is only ever for an add of the same slot
+  a_read_ahead_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    judge && prefetch_q |-> judge_reads && (hit_slot == prefetch_slot_q));
+
+  // A read-out starts only once the previous one has issued its last read
+  a_stream_read_start :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_read_start |-> stream_read_ready);
+
+  // An eviction read ahead is replayed from the slot that was read
+  a_evict_ahead_replayed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    replay_start && evict_ahead_q |-> order_head_slot == evict_ahead_slot_q);
+
+  c_evict_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_start && evict_ahead_q);
 
   // Timeouts stop while flushing
   a_no_timeout_in_flush :
@@ -204,6 +233,9 @@ module cbt_combine_sva
   cover property (@(posedge clk) disable iff (!rst_n)
     (ram_write & drain_pending_q) != '0 && replay_reader_active);
 
+  c_read_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) judge && prefetch_q);
+
   c_deferred :
   cover property (@(posedge clk) disable iff (!rst_n) stream_deferred && stream_active_q);
 
@@ -230,6 +262,18 @@ bind cbt_combine cbt_combine_sva u_cbt_combine_sva (
     .buffer_combine_last      (buffer_combine_last),
     .stream_active_q          (stream_active_q),
     .stream_deferred          (stream_deferred),
+    .write_behind             (write_head_behind),
+    .judge                    (judge),
+    .judge_reads              (judge_reads),
+    .hit_slot                 (hit_slot),
+    .prefetch_q               (prefetch_q),
+    .prefetch_slot_q          (prefetch_slot_q),
+    .replay_start             (replay_start),
+    .stream_read_start        (stream_read_start),
+    .stream_read_ready        (stream_read_ready),
+    .evict_ahead_q            (evict_ahead_q),
+    .evict_ahead_slot_q       (evict_ahead_slot_q),
+    .order_head_slot          (order_head.slot),
     .comb_entry_valid         (comb_entry_valid),
     .comb_entry_ready         (comb_entry_ready),
     .comb_entry_llr           (comb_entry_llr),
