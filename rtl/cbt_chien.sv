@@ -12,9 +12,11 @@
 module cbt_chien
   import cbt_pkg::*;
 #(
-    // Root banks of the correction stream, and headers that can wait for it
-    parameter  int unsigned BANKS   = 2,
-    parameter  int unsigned HEADERS = 1,
+    // Root banks of the correction stream, and headers that can wait for it.
+    // The defaults are the hard path's, so that a layout of the unit alone
+    // is the one the block uses.
+    parameter  int unsigned BANKS   = ROOT_BANKS,
+    parameter  int unsigned HEADERS = CHIEN_HEADERS,
     // The erasure guard on L
     parameter  bit          GUARD   = 1'b1,
     localparam int unsigned BANK_W  = $clog2(BANKS)

@@ -13,8 +13,10 @@ module cbt_kes
     parameter bit ERASURES = 1'b1,
     // 1 takes the next syndromes in the cycle the result is handed over, so
     // words can follow each other every nk + 1 cycles. The test-pattern
-    // decoder's pattern timing is built on the nk + 2 pace and keeps 0.
-    parameter bit TAKE_AT_HANDOVER = 1'b0
+    // decoder's pattern timing is built on the nk + 2 pace and sets 0, as
+    // does the candidate rebuild. The default is the hard path's, so that a
+    // layout of the unit alone is the one the block uses.
+    parameter bit TAKE_AT_HANDOVER = 1'b1
 ) (
     input  logic                         clk,
     input  logic                         rst_n,

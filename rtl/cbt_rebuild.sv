@@ -283,7 +283,8 @@ module cbt_rebuild
   end
 
   cbt_kes #(
-      .ERASURES(1'b0)
+      .ERASURES        (1'b0),
+      .TAKE_AT_HANDOVER(1'b0)
   ) u_kes (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -292,7 +292,8 @@ module cbt_tp_patterns
   end
 
   cbt_kes #(
-      .ERASURES(1'b1)
+      .ERASURES        (1'b1),
+      .TAKE_AT_HANDOVER(1'b0)
   ) u_kes (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -344,7 +345,10 @@ module cbt_tp_patterns
     assign chien_stage_load       = chien_load && chien_turn[chien];
 
     // Headers are always taken at once
-    cbt_chien u_chien (
+    cbt_chien #(
+        .BANKS  (2),
+        .HEADERS(1)
+    ) u_chien (
         .clk                        (clk),
         .rst_n                      (rst_n),
         .kes_chien_valid            (kes_chien_offer[chien]),
