@@ -502,8 +502,10 @@ async def test_slow_consumer_screened_escalations(dut):
     await standard_setup(bench, {1: fields}, ring_log2=RING_LOG2, consumer=False)
     rng = np.random.default_rng(bench.rng.randrange(1 << 30))
     t = (fields.n - fields.k) // 2
-    # 96 words with 24 screened in CI, 160 with 40 in make regress
-    words = scaled(160, 96)
+    # The window's 64 words, eight small frames of the frame buffer and the
+    # hard path's words must all be taken before the input backs up, so CI
+    # sends 160 words with 40 screened and make regress 224 with 56
+    words = scaled(224, 160)
     llrs, others = [], []
     for i in range(words):
         if i % 4 == 3:
@@ -602,7 +604,9 @@ async def test_soft_engine_faults(dut):
     await bench.reset()
     stall = bypass.with_(overload=0)
     await configure(bench, {7: stall})
-    llrs = [planted(stall, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(32)]
+    # The queue, both engines, the correction stream, eight hard slots and two
+    # frames in the frame buffer hold about 35 words, so 48 back the input up
+    llrs = [planted(stall, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(48)]
     start = len(bench.monitor.soft_cycles)
     send_words(bench, 7, stall, llrs, tag=0x700)
     await bench.drain(bound=40000)
