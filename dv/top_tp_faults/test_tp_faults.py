@@ -112,12 +112,21 @@ def fallback_records(bench, route=None):
 
 # Words in the fallback
 
-# Fields of tp_req_t from its low end: passes 4, list size 4 to 6, route 7 and
-# 8, eta 9 to 11, then the escalation request (erasures 8, corrected 8, flags
-# 7, reason 2, syndromes 256, hard slot 2, retention slot 5, ROB index 6) and
-# the sequence number at 306
-REQ_ROUTE_LSB = 7
-REQ_SEQ_LSB = 306
+# Fields of tp_req_t from its low end, as cbt_pkg and cbt_tp_pkg declare them:
+# the fallback's own fields, the escalation request up to its context, then
+# the context (hard slot of HARD_SLOT_W, retention slot, ROB index, sequence
+# number) and the start of the word header (poisoned, incomplete, length
+# error, copies, codeword index, tag)
+REQ_FIELDS = (("passes", 4), ("list_size", 3), ("route", 2), ("eta", 3), ("erasures", 8), ("corrected", 8),
+              ("flags", 7), ("reason", 2), ("syndromes", 256), ("hard_slot", 3), ("ret_slot", 5), ("rob_idx", 6),
+              ("seq", 32), ("poisoned", 1), ("incomplete", 1), ("length_error", 1), ("copies", 2), ("cw_index", 3),
+              ("tag", 16))
+REQ_LSB = {name: sum(width for _, width in REQ_FIELDS[:number]) for number, (name, _) in enumerate(REQ_FIELDS)}
+REQ_WIDTH = dict(REQ_FIELDS)
+
+
+def request_field(value, name):
+    return value >> REQ_LSB[name] & ((1 << REQ_WIDTH[name]) - 1)
 
 
 class HeldWatch:
@@ -149,10 +158,13 @@ class HeldWatch:
             if not int(self.push.value):
                 continue
             value = int(self.request.value)
-            route = value >> REQ_ROUTE_LSB & 3
-            seq = value >> REQ_SEQ_LSB & 0xFFFFFFFF
-            # a misread field shows up as a word the model never sends to the fallback by that route
-            if seq >= len(bench.model.words) or route not in bench.model.tp_routes(bench.model.words[seq]):
+            route = request_field(value, "route")
+            seq = request_field(value, "seq")
+            # A misread field shows up as a word the model never sends to the fallback by that route, or
+            # as another frame's tag and codeword index.
+            if (seq >= len(bench.model.words) or route not in bench.model.tp_routes(bench.model.words[seq])
+                    or (request_field(value, "tag"), request_field(value, "cw_index"))
+                    != (bench.model.words[seq].tag, bench.model.words[seq].cw)):
                 self.wrong.append((bench.cycle, seq, route))
                 continue
             self.routes[seq] = route
