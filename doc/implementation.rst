@@ -668,6 +668,43 @@ has 692.2 ps, and the load, delta and release stages have more than
 the registers' 844.5 ps, retention's 924.4 ps and the scheduler's
 1,367.2 ps. The tuser path to ``s_axis_soft_tready`` has 476.6 ps.
 
+Release 1.3.1
+~~~~~~~~~~~~~
+
+Release 1.3.1 changes the Chien stage (a word every n cycles, eight root
+banks, a store of six headers), the correction stream and its hard word
+buffer (eight slots), the solver's hand-over, ingest and the deinterleaver
+(small frames), the combining store (a write queue in ``cbt_combine_write``)
+and the erasure guard in the decision stage, the engines' selector and the
+fallback's collector. One run of ``make synth SYNTH_THREADS=2`` on the
+release RTL took 13 minutes 22 seconds of wall time and 2.2 GB, with a load
+average of 9 to 14 from other work.
+
+=================================  ======================
+Figure                             Release 1.3.1
+=================================  ======================
+Cells                              1,608,462
+Area                               291,510.8 um\ :sup:`2`
+Flops                              262,757
+Macros                             227
+Worst slack (setup, SS)            +246.7 ps
+Total negative slack               0 ps
+Endpoints below 312 ps             302
+Unconstrained endpoints            0
+Timing met                         yes
+=================================  ======================
+
+The four more macros are the hard word buffer's four more slots. The Chien
+stage grew from 44,546 to 110,699 cells (12,377 flops), most of it the
+header store and the per-bank evaluator and field constants of its Forney
+pipeline. The 302 endpoints below the aim are one group in the output DMA,
+from ``read_ptr_q`` to ``entry_q`` of the meta FIFO of the fourth source's
+extrinsic packer (``u_out_dma/u_ext_queue/g_src[3].u_pack.u_meta_fifo``),
+whose RTL has not changed since release 1.3. It had more than the aim in
+the release 1.3 run, so the path moved with the rest of the netlist, as
+paths near the aim do. It was not fixed in this release (README, known
+issues).
+
 Gate-level simulation
 ---------------------
 
