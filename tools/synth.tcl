@@ -87,6 +87,18 @@ foreach dir $includes {
 foreach name [concat $list_defines $defines] {
   lappend read_options -define $name
 }
+
+# Top parameters
+# A unit laid out alone takes the values that its parent gives it, as
+# NAME=VALUE words in CBT_SYNTH_PARAMETERS.
+if {[info exists ::env(CBT_SYNTH_PARAMETERS)]} {
+  foreach parameter $::env(CBT_SYNTH_PARAMETERS) {
+    if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=[0-9]+$} $parameter]} {
+      error "synth.tcl: parameter $parameter is not NAME=NUMBER"
+    }
+    lappend read_options -parameter $parameter
+  }
+}
 read_rtl {*}$read_options {*}$files
 
 read_sdc $sdc

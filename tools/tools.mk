@@ -33,10 +33,10 @@ SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS  ?= $(shell nproc)
 SYNTH_FINDINGS := ^ERROR:|\[SDC-00(2|3|6)\]
 
-# $(call synth_run,TOP,FILELIST,SDC,OUT_DIR,DEFINES,MARGIN_PS)
+# $(call synth_run,TOP,FILELIST,SDC,OUT_DIR,DEFINES,MARGIN_PS[,PARAMETERS])
 define synth_run
 rm -rf $(4) && mkdir -p $(4); \
-gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) \
+CBT_SYNTH_PARAMETERS='$(7)' gatesyn --run-record $(4)/run.json tools/synth.tcl $(1) $(2) $(3) $(4) \
   $(SYNTH_PLATFORM) $(SYNTH_THREADS) $(6) $(5) > $(4)/synth.log 2>&1; \
 status=$$?; \
 grep -E '^(ERROR|Warning)|\[FLOW-04[02]\]' $(4)/synth.log; \
@@ -72,11 +72,11 @@ EQ_LIBS = $(addprefix $(realpath $(SYNTH_PLATFORM))/lib/NLDM/asap7sc7p5t_,AO_RVT
   SIMPLE_RVT_SS_nldm_211120.lib.gz)
 EQ_BUDGET_S ?= 1800
 
-# $(call equivalence_run,TOP,FILELIST,DEFINES,NETLIST,STAGES,MACRO_LIBS,DIR)
+# $(call equivalence_run,TOP,FILELIST,DEFINES,NETLIST,STAGES,MACRO_LIBS,DIR[,PARAMETERS])
 define equivalence_run
 rm -rf $(7) && mkdir -p $(7)/in && dir=$$(realpath $(7)) && \
 cp $(4) $$dir/in/net.v && cp -r $(5) $$dir/in/stages && \
-gatesyn ref --top $(1) $(addprefix --lib ,$(6)) $(addprefix -D ,$(3)) -f $(2) \
+gatesyn ref --top $(1) $(addprefix --lib ,$(6)) $(addprefix -D ,$(3)) $(addprefix -G ,$(8)) -f $(2) \
   -o $$dir/in/ref.v --findings $$dir/in/findings.txt > $$dir/ref.log 2>&1 || \
   { cat $$dir/ref.log; echo "eqcheck: no reference for $(1)"; exit 1; }; \
 { echo "input_paths:"; \
