@@ -318,6 +318,7 @@ PNR_RESULTS   = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base
 .PHONY: pnr pnr-synth pnr-route pnr-check equivalence
 
 include syn/pnr/macros.mk
+include syn/pnr/parameters.mk
 
 pnr:
 	$(MAKE) --no-print-directory pnr-synth
@@ -329,7 +330,7 @@ pnr-synth: $(PNR_FILELIST) syn/pnr/cbt_unit.sdc syn/pnr/synth_ideal_clock.sdc sy
 	@mkdir -p $(PNR_DIR)
 	cat syn/pnr/synth_ideal_clock.sdc syn/pnr/cbt_unit.sdc syn/pnr/synth_reset_cut.sdc > $(PNR_DIR)/synth.sdc
 	@export CBT_SYNTH_STAGES=$(abspath $(PNR_DIR)/stages); rm -rf $$CBT_SYNTH_STAGES; \
-	$(call synth_run,$(UNIT),$(PNR_FILELIST),$(PNR_DIR)/synth.sdc,$(PNR_DIR)/synth,$(SYNTH_DEFINES),$(SYNTH_MARGIN_PS))
+	$(call synth_run,$(UNIT),$(PNR_FILELIST),$(PNR_DIR)/synth.sdc,$(PNR_DIR)/synth,$(SYNTH_DEFINES),$(SYNTH_MARGIN_PS),$(UNIT_PARAMETERS))
 	@cat $(PNR_DIR)/synth/summary.txt
 
 pnr-route:
@@ -344,4 +345,4 @@ pnr-check:
 equivalence:
 	@test $(words $(PNR_MACRO_LIBS)) -eq $(words $(UNIT_MACROS)) || \
 	  { echo "equivalence: a macro library of $(UNIT) is missing"; exit 1; }
-	@$(call equivalence_run,$(UNIT),$(PNR_FILELIST),$(SYNTH_DEFINES),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/stages,$(PNR_MACRO_LIBS),$(PNR_DIR)/equivalence)
+	@$(call equivalence_run,$(UNIT),$(PNR_FILELIST),$(SYNTH_DEFINES),$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/stages,$(PNR_MACRO_LIBS),$(PNR_DIR)/equivalence,$(UNIT_PARAMETERS))
