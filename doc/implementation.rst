@@ -72,7 +72,7 @@ Instances                                  Wrapper    Words x bits  Macros per i
 ``u_combine`` slot quarters (16)           single     256 x 131     4 ``fakeram7_256x34``       64
 ``u_retention`` slots (22)                 single     256 x 65      2 ``fakeram7_256x34``       44
 ``u_tp`` copy banks (4)                    single     256 x 65      2 ``fakeram7_256x34``       8
-``u_correct.u_hard_buf`` slots (4)         single     256 x 18      1 ``fakeram7_256x34``       4
+``u_correct.u_hard_buf`` slots (8)         single     256 x 18      1 ``fakeram7_256x34``       8
 ``u_out_dma`` queue RAMs (4)               1R1W       64 x 129      3 ``fakeregfile_64x64``     12
 ``u_ext_queue`` of the correction stream   1R1W       256 x 129     6 ``fakeregfile_128x64``    6
 ``u_ext_queue`` of the soft sources (3)    1R1W       128 x 129     3 ``fakeregfile_128x64``    9
@@ -81,12 +81,15 @@ Instances                                  Wrapper    Words x bits  Macros per i
 ``u_table_ram`` of each engine (2)         single     256 x 18      1 ``fakeram7_256x34``       2
 ``u_row_ram`` of each engine (2)           1R1W       256 x 33      2 ``fakeregfile_128x64``    4
 ``u_sort.u_list_ram`` (2)                  1R1W       256 x 17      2 ``fakeregfile_128x64``    4
-Total                                                                                           223
+Total                                                                                           227
 =========================================  =========  ============  ==========================  ======
 
-The table is that of release 1.3, whose synthesis reports these 223 macros.
-Release 1.0 had 16 retention slots, three output sources and no extrinsic
-queue or test-pattern decoder, 185 macros in all.
+The table follows the current RTL, whose hard word buffer has eight slots.
+Release 1.3 had four, and its synthesis reported 223 macros (see
+Test-pattern fallback). The whole block has not been synthesized since the
+buffer grew, but the layout of ``cbt_correct`` holds its eight macros (see
+Layout at both corners). Release 1.0 had 16 retention slots, three output sources
+and no extrinsic queue or test-pattern decoder, 185 macros in all.
 
 The combining store holds each of its four slots as four wrappers of 256
 pair words, one per quarter of the slot's address range, so a slot takes
@@ -985,10 +988,12 @@ stage, which fills the rows, writes the final reports and merges the GDS
 with KLayout. It then checks the reports and proves the final netlist equal
 to the unit's RTL. Every unit uses the same flow settings
 (``syn/pnr/config.mk``) and the same constraints (``syn/pnr/cbt_unit.sdc``).
-A unit differs only in its top name and in the macros that it holds
-(``syn/pnr/macros.mk``). All units are read from ``rtl/cbt_top.f``. The
-results go to ``build/pnr/UNIT``, and ``pnr_summary.txt`` there holds the
-figures below. ``tools/README.rst`` says which tool runs each step.
+A unit differs only in its top name, in the macros that it holds
+(``syn/pnr/macros.mk``) and, where the top overrides a unit's defaults, in
+its parameters (``syn/pnr/parameters.mk``). All units are read from
+``rtl/cbt_top.f``. The results go to ``build/pnr/UNIT``, and
+``pnr_summary.txt`` there holds the figures below. ``tools/README.rst`` says
+which tool runs each step.
 
 ==========================  ==========================================
 Setting                     Value
