@@ -2113,61 +2113,119 @@ Layout at both corners
 
 The tables in the sections above come from runs whose check read setup at
 the slow corner and hold at the fast corner only, as their column heads
-say, so hold at ``WC`` and setup at ``BC`` were neither reported nor judged
-in them. We laid out ``cbt_syndrome`` and ``cbt_correct`` again with the
-check of both corners, by ``make pnr UNIT=name SYNTH_THREADS=2
-PNR_CORES=2``, the two runs at once, on the release 1.3 RTL. Each gave the
-same figures as its run under Layout after the test-pattern fallback. The
-memory is the largest resident size of any process of the run, and the
-time is that of the flow from floorplan to the GDS merge. The whole
-``make pnr``, with synthesis and the equivalence proof, took 62 s and 96 s.
+say. The table here holds the units whose RTL changed after release 1.3,
+laid out on the current RTL and judged at both corners as described under
+Pass criteria.
 
-====================  ===============  ==============  ===================  ===========  =========  ======  ======
-Unit                  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Time    Memory
-====================  ===============  ==============  ===================  ===========  =========  ======  ======
-``cbt_syndrome``      13,863           16,619          1,992.1              16,421       0          56 s    444 MiB
-``cbt_correct``       21,458           25,933          4,781.3              25,349       0          77 s    656 MiB
-====================  ===============  ==============  ===================  ===========  =========  ======  ======
+The erasure guard now acts in the Chien stage's acceptance, the correction
+stream's decision stage, the engine selector and the fallback's collector.
+The solver can take the next word in the cycle in which the Chien search
+takes its result, and the frame buffer keeps each small frame in one
+sub-bank. The Chien stage and the correction stream take a word every n
+cycles, with eight root banks, six headers that wait for the correction
+stream and eight hard word buffer slots. A hard slot number takes 3 bits,
+so ``word_ctx_t`` is wider in every unit that carries it. The combining
+store reads out one symbol per cycle across copies, behind a new write
+queue (``cbt_combine_write``).
 
-====================  ===========  ===========  ===========  ===========  ===  ===========  =======
-Unit                  Setup, WC    Hold, WC     Setup, BC    Hold, BC     DRC  Equivalence  Verdict
-====================  ===========  ===========  ===========  ===========  ===  ===========  =======
-``cbt_syndrome``      +1,086.4 ps  +25.0 ps     +1,141.7 ps  +21.3 ps     0    proven       pass
-``cbt_correct``       +698.7 ps    +33.1 ps     +1,066.9 ps  +19.4 ps     0    proven       pass
-====================  ===========  ===========  ===========  ===========  ===  ===========  =======
+The top gives two of these units other parameters than their defaults:
+``cbt_chien`` gets ``BANKS`` 8, ``HEADERS`` 6 and ``GUARD`` on, and
+``cbt_kes`` gets ``TAKE_AT_HANDOVER`` on. ``syn/pnr/parameters.mk`` lists
+these values, and both the unit's synthesis and its equivalence reference
+take them, so the two units are laid out as the hard path's instances. The
+test-pattern decoder's solver and its three Chien searches keep the
+defaults, and they are laid out inside ``cbt_tp_patterns`` and ``cbt_tp``.
 
-====================  ============  ===========  ============  ===========
-Unit                  Recovery, WC  Removal, WC  Recovery, BC  Removal, BC
-====================  ============  ===========  ============  ===========
-``cbt_syndrome``      +2,093.8 ps   +25.0 ps     +2,112.7 ps   +21.3 ps
-``cbt_correct``       +1,882.5 ps   +35.2 ps     +2,013.8 ps   +27.1 ps
-====================  ============  ===========  ============  ===========
+The hard word buffer holds one ``fakeram7_256x34`` per slot, eight in all.
+``syn/pnr/macros.mk`` names the kind of macro of each unit, not the number,
+so its line for ``cbt_correct`` stays as it was. The unit's synthesis and its
+final netlist both hold eight macros.
 
-Each slack is the worst of its check over both path groups, and the TNS
-is 0.0 ps in all four. Both units pass at both corners with the settings
-as they were, so no setting changed. In both units setup is worse at
-``WC`` and hold at ``BC``, but for hold the gap is only 4 to 14 ps. The worst hold path at
-``WC`` in ``cbt_syndrome`` is a removal check on ``rst_n``, and in
-``cbt_correct`` it runs from the input ``chien_correct_ctx`` to the word
-FIFO.
+Every run was
 
-The macros of ``cbt_correct`` show why both corners need judging. We timed
-the routed design with its SPEF by hand in a script of our own, outside
-``make pnr``, on the paths into and out of the hard word buffer macros:
+.. code-block:: text
 
-=================================================  ==========  ==========
-Worst hold path                                    WC          BC
-=================================================  ==========  ==========
-``entry_hbuf_wr_data`` to the macros' ``wd_in``    +250.4 ps   +115.9 ps
-macro read data to ``u_item_fifo.entry_q``         +37.5 ps    +110.8 ps
-=================================================  ==========  ==========
+   make pnr UNIT=name VENV=/work/venv SYNTH_THREADS=2 PNR_CORES=2
 
-The macros' clock arrives at 123.6 ps at ``WC`` and 63.0 ps at ``BC``, and
-their clock to output and hold time are the same at both. The register
-that captures the read data sees its clock about twice as late at ``WC``,
-so the read data holds by 73 ps less there. The write data gains instead,
-because its port delay counts from the reference flop, whose clock arrives
-at 329.5 ps at ``WC`` and 172.1 ps at ``BC``.
+on commit ``a2464a9``, with at most two of these runs at once and never
+``cbt_soft_engine`` beside ``cbt_tp``. Two runs started on earlier commits,
+``cbt_correct`` on ``895f92d`` and ``cbt_soft_engine`` on ``0d7ea83``.
+These differ from ``a2464a9`` in ``cbt_chien.sv`` and in the parameter
+list, neither of which reaches these two units. ``cbt_esc_sched`` ran on
+``5709f89``, which adds only documentation to ``a2464a9``. Other work
+shared the machine's 8 cores, and the load average stood between 4.8 and
+19.8 (one-minute figure, sampled every 30 s), so the times are longer than
+on an idle machine.
+
+Each slack is the worst of its check over the ``clk`` and ``asynchronous``
+path groups, so a hold figure can be a removal check. The time is that of
+the flow from floorplan to the GDS merge, and the memory is the largest
+resident size of any process of the whole ``make pnr``, as
+``/usr/bin/time -v`` reports it.
+
+====================  ===============  ==============  ===================  ===========  =========  ===========  ========  ===========  ========  ===  ===========  ======  =========
+Unit                  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets routed  Nets open  Setup, WC    Hold, WC  Setup, BC    Hold, BC  DRC  Equivalence  Time    Memory
+====================  ===============  ==============  ===================  ===========  =========  ===========  ========  ===========  ========  ===  ===========  ======  =========
+``cbt_ingest``        6,129            19,327          1,618.2              21,562       0          +273.7 ps    +29.2 ps  +741.9 ps    +21.0 ps  0    proven       112 s   752 MiB
+``cbt_deinterleave``  5,809            11,799          11,006.8             8,837        0          +1,279.4 ps  +20.1 ps  +1,702.8 ps  +18.9 ps  0    proven       80 s    477 MiB
+``cbt_combine``       40,613           57,328          30,886.8             49,824       0          +746.0 ps    +35.5 ps  +1,441.7 ps  +13.2 ps  0    proven       876 s   1,857 MiB
+``cbt_word_entry``    14,722           17,442          2,390.7              17,231       0          +900.7 ps    +29.2 ps  +1,054.1 ps  +20.3 ps  0    proven       144 s   451 MiB
+``cbt_syndrome``      13,430           16,282          1,969.7              16,091       0          +1,080.6 ps  +23.7 ps  +1,138.5 ps  +20.6 ps  0    proven       125 s   443 MiB
+``cbt_kes``           45,363           52,727          6,159.9              52,083       0          +1,056.8 ps  +31.1 ps  +1,129.1 ps  +19.1 ps  0    proven       298 s   860 MiB
+``cbt_chien``         112,194          126,335         16,021.0             123,946      0          +1,203.5 ps  +45.2 ps  +1,675.7 ps  +18.8 ps  0    no answer    387 s   1,780 MiB
+``cbt_correct``       33,831           40,277          8,183.4              38,885       0          +696.4 ps    +28.7 ps  +969.1 ps    +19.6 ps  0    proven       314 s   849 MiB
+``cbt_esc_sched``     35,884           44,882          5,893.3              44,938       0          +671.6 ps    +29.9 ps  +968.8 ps    +19.0 ps  0    proven       165 s   1,059 MiB
+``cbt_select``        not run
+``cbt_soft_engine``   395,599          438,779         61,049.6             427,617      0          +935.9 ps    +31.9 ps  +1,063.6 ps  +16.1 ps  0    proven       2579 s  7,440 MiB
+``cbt_tp_load``       5,250            8,164           948.9                8,357        0          +1,073.8 ps  +31.9 ps  +1,136.2 ps  +19.5 ps  0    proven       65 s    414 MiB
+``cbt_tp_delta``      8,154            13,481          1,519.0              13,400       0          +1,075.4 ps  +31.3 ps  +1,135.7 ps  +21.3 ps  0    proven       88 s    446 MiB
+``cbt_tp_patterns``   not run
+``cbt_tp_collect``    41,327           47,326          6,355.6              46,981       0          +206.9 ps    +34.3 ps  +718.8 ps    +18.9 ps  0    proven       159 s   1,091 MiB
+``cbt_tp_release``    24,845           29,391          3,806.7              29,402       0          +994.4 ps    +26.4 ps  +1,097.1 ps  +19.0 ps  0    proven       130 s   746 MiB
+``cbt_tp``            not run
+====================  ===============  ==============  ===================  ===========  =========  ===========  ========  ===========  ========  ===  ===========  ======  =========
+
+Every unit that ran passes but ``cbt_chien``. In each, every net is routed,
+the router's final DRC report is empty, no endpoint has negative setup,
+recovery, hold or removal slack at either corner, and the TNS is 0.0 ps in
+all four checks. Every merged GDS left only the unit's SRAM macros empty,
+and every final netlist but that of ``cbt_chien`` was proven equal to its
+RTL (exit 0 of the checker).
+
+The worst setup slack is +206.9 ps at ``WC`` in ``cbt_tp_collect``, on a
+path through the unit from ``patterns_collect_beat[19]`` to the output
+``patterns_collect_ready``, and the next is +273.7 ps in ``cbt_ingest``,
+from the profile table input (``prof_table[3753]``) to the output
+``ingest_buffer_close_desc[0]``. Each runs from an input port to an output
+port, so it is charged both port budgets. Their syntheses left them at +86.4
+ps and +81.1 ps, below the 312 ps aim, because synthesis times the ports
+from the ideal clock. In every other unit setup has at least +671.6 ps at
+``WC``, the least being in ``cbt_esc_sched``, from the ``watchdog`` input to
+the watchdog counter (``wdog_count_q``).
+
+The worst hold slack is +13.2 ps at ``BC`` in ``cbt_combine``, from the new
+write queue's ``u_write/item_q[37]`` through a hold buffer and an inverter
+to the write data of a combining-store macro. The macro asks for 50 ps of
+hold time and its clock arrives 13.9 ps after the launching flop's, so the
+path is 6.8 ps under the 20 ps that the repair aims at. The next is +16.1 ps
+at ``BC`` in ``cbt_soft_engine``, between two stages of the selector's field
+inverter (``u_select/u_rebuild/u_inv``). At ``WC`` no hold slack is below
++20.1 ps, which is a removal check from ``rst_n`` in ``cbt_deinterleave``,
+and hold is worse at ``BC`` than at ``WC`` in every unit.
+
+``cbt_chien`` passes every check of the layout, but its equivalence proof
+gave no answer. We stopped the checker after 600 s of its 1,800 s budget
+to free the run's place for other units, so the unit fails. Two things can
+hold the proof up. With six headers the reads of ``header_q``,
+``header_accepted_q``, ``header_count_q`` and ``header_syndromes_q`` at
+``header_take_ptr_q`` can pass the end of their arrays as far as the
+reference knows, and the reference gives x there. The pointer wraps at 5,
+so the reads never do that in operation, but the proof must first find
+that the pointer stays below 6. The router's repair also rebuilt 78 cones
+of logic in this unit, which makes the netlist harder to match. A second
+run of the checker by hand outside ``make pnr``, with every x of the
+reference taken as don't care, had no answer either when we stopped it
+after 360 s, so the runs do not tell which of the two is the cause.
 
 Not run
 -------
@@ -2198,9 +2256,16 @@ Not run
 * Hold repair after the detailed route. The flow repairs hold on the global
   route's estimates only, so the routed slack is what is left of the 20 ps
   margin.
-* Hold at the slow corner and setup at the fast corner in every unit but
-  ``cbt_syndrome`` and ``cbt_correct`` (see Layout at both corners). The
-  other units were judged with setup at ``WC`` and hold at ``BC`` only.
+* Hold at the slow corner and setup at the fast corner in the units that
+  are not in the table under Layout at both corners or are marked not run
+  there. Their tables above judge setup at ``WC`` and hold at ``BC`` only,
+  on the RTL of their own runs. The soft engine's units that are laid out
+  alone are inside ``cbt_soft_engine``'s run.
+* Layout on the current RTL of ``cbt_select``, ``cbt_tp_patterns`` and
+  ``cbt_tp``, which are marked not run under Layout at both corners. There
+  was no machine time left for them.
+* A decided equivalence proof of ``cbt_chien`` with the top's parameters
+  (see Layout at both corners).
 * Gate-level runs beyond the six tests under Gate-level simulation, of
   the layout's netlists or with delays. The SRAM macro models are ours and
   have not been compared with any model from the macros' source, because
