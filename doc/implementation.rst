@@ -2165,13 +2165,14 @@ so ``word_ctx_t`` is wider in every unit that carries it. The combining
 store reads out one symbol per cycle across copies, behind a new write
 queue (``cbt_combine_write``).
 
-The top gives two of these units other parameters than their defaults:
-``cbt_chien`` gets ``BANKS`` 8, ``HEADERS`` 6 and ``GUARD`` on, and
-``cbt_kes`` gets ``TAKE_AT_HANDOVER`` on. ``syn/pnr/parameters.mk`` lists
-these values, and both the unit's synthesis and its equivalence reference
-take them, so the two units are laid out as the hard path's instances. The
-test-pattern decoder's solver and its three Chien searches keep the
-defaults, and they are laid out inside ``cbt_tp_patterns`` and ``cbt_tp``.
+``cbt_chien`` and ``cbt_kes`` are laid out as the hard path's instances:
+``BANKS`` 8, ``HEADERS`` 6 and ``GUARD`` on, and ``TAKE_AT_HANDOVER`` on.
+These runs took the values from ``syn/pnr/parameters.mk``, in both the
+unit's synthesis and its equivalence reference. The RTL now gives both
+units these values as their defaults, and the test-pattern decoder's solver
+and its three Chien searches, laid out inside ``cbt_tp_patterns`` and
+``cbt_tp``, and the candidate rebuild's solver set their own, so the list
+is empty and the elaborated units are the same.
 
 The hard word buffer holds one ``fakeram7_256x34`` per slot, eight in all.
 ``syn/pnr/macros.mk`` names the kind of macro of each unit, not the number,
