@@ -823,6 +823,7 @@ credit hold per code:
      - 255.00
      - 587
      - 2.3
+
 Hence eight hard slots (``HARD_SLOTS``), eight root banks (``ROOT_BANKS``)
 and six waiting headers (``CHIEN_HEADERS``). The figures come from ``make
 test SUITE=correct TESTS=test_word_rate`` with 48 words of up to t errors

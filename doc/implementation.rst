@@ -680,7 +680,8 @@ buffer (eight slots), the solver's hand-over, ingest and the deinterleaver
 (small frames), the combining store (a write queue in ``cbt_combine_write``)
 and the erasure guard in the decision stage, the engines' selector and the
 fallback's collector. One run of ``make synth SYNTH_THREADS=2`` on the
-release RTL took 13 minutes 22 seconds of wall time and 2.2 GB, with a load
+release RTL before its last RTL commit (which only moved two units'
+parameter defaults to the values that ``cbt_top`` gives them) took 13 minutes 22 seconds of wall time and 2.2 GB, with a load
 average of 9 to 14 from other work.
 
 =================================  ======================
@@ -1013,6 +1014,24 @@ Routes 1 and 3, the poisoned, aborted and no-pattern outcomes and a full
 fallback queue have no gate-level test and run on the RTL alone. Parity
 flips in the fallback's copy cannot run on the netlist, because they are
 deposits into a memory whose name the netlist does not keep.
+
+Netlist of release 1.3.1
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the netlist of release 1.3.1 from Results (1,608,462 cells) with
+``make gls GLS_THREADS=2``. It was synthesized from the release RTL before
+its last RTL commit, which only moved the Chien stage's and the solver's
+parameter defaults to the values that ``cbt_top`` already gives them, so
+the block elaborates the same. All six tests passed with seed 1 in 3,519 s
+of wall time, with a layout run and simulations beside them (load average
+9 to 14), and the simulator held up to 12.3 GB. Reset from X left every
+control output known from the first cycle after ``rst_n`` rises. The
+fallback's test released the word that two patterns decode (TP_FOUND 2)
+with its extrinsic output, each value against the model, and its screen
+refused the other. The six tests are those of the release 1.3 table, with
+the same checks, so the new hard-path and combining logic runs there at
+RS(40,32) and RS(24,16) only, and no short code or copy stream runs on the
+netlist.
 
 Layout
 ------

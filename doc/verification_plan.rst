@@ -423,7 +423,7 @@ first beat, so the source never leaves a cycle idle. Run it with ``make test
 SUITE=top_line_rate`` (``SIZE=full`` for the full counts).
 
 Copies per tag
-^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~
 
 ``test_copies_rate.py`` sends tags 0, 1, 2 and so on, each as copies 0 to
 c - 1 of 2,040 beats with LAST_COPY on the last. Profile 0 is RS(255,223)
@@ -488,7 +488,7 @@ target.
      - at most 600 cycles
 
 Short codes
-^^^^^^^^^^^
+~~~~~~~~~~~
 
 ``test_short_codes_rate.py`` holds one test per code, named
 ``test_short_rsN_K_depthD``. Each sends single copies (COPY 0, LAST_COPY 1)
@@ -525,7 +525,7 @@ quarter of the measured beats, the cycles without a beat and the ring use of
 each code.
 
 Figures
-^^^^^^^
+~~~~~~~
 
 At seed 1 and the CI size, ``make test SUITE=top_line_rate`` gives the
 figures below on the current RTL. The tests that miss their target are
