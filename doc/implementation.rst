@@ -2232,7 +2232,7 @@ Unit                  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets
 ``cbt_chien``         112,194          126,335         16,021.0             123,946      0          +1,203.5 ps  +45.2 ps  +1,675.7 ps  +18.8 ps  0    no answer    387 s   1,780 MiB
 ``cbt_correct``       33,831           40,277          8,183.4              38,885       0          +696.4 ps    +28.7 ps  +969.1 ps    +19.6 ps  0    proven       314 s   849 MiB
 ``cbt_esc_sched``     35,884           44,882          5,893.3              44,938       0          +671.6 ps    +29.9 ps  +968.8 ps    +19.0 ps  0    proven       165 s   1,059 MiB
-``cbt_select``        not run
+``cbt_select``        107,349          118,198         15,184.9             115,404      0          +1,080.6 ps  +29.5 ps  +1,140.9 ps  +17.6 ps  0    proven       248 s   2,019 MiB
 ``cbt_soft_engine``   395,599          438,779         61,049.6             427,617      0          +935.9 ps    +31.9 ps  +1,063.6 ps  +16.1 ps  0    proven       2579 s  7,440 MiB
 ``cbt_tp_load``       5,250            8,164           948.9                8,357        0          +1,073.8 ps  +31.9 ps  +1,136.2 ps  +19.5 ps  0    proven       65 s    414 MiB
 ``cbt_tp_delta``      8,154            13,481          1,519.0              13,400       0          +1,075.4 ps  +31.3 ps  +1,135.7 ps  +21.3 ps  0    proven       88 s    446 MiB
@@ -2270,9 +2270,17 @@ inverter (``u_select/u_rebuild/u_inv``). At ``WC`` no hold slack is below
 +20.1 ps, which is a removal check from ``rst_n`` in ``cbt_deinterleave``,
 and hold is worse at ``BC`` than at ``WC`` in every unit.
 
+``cbt_select`` ran last, on commit ``663b545`` (documentation only on top
+of ``a2464a9``), beside the two runs below.
+
 ``cbt_chien`` passes every check of the layout, but its equivalence proof
-gave no answer. We stopped the checker after 600 s of its 1,800 s budget
-to free the run's place for other units, so the unit fails. Two things can
+gave no answer, so the unit fails. In the run of ``make pnr`` we stopped
+the checker after 600 s of its 1,800 s budget to free the run's place. A
+second run, ``make equivalence UNIT=cbt_chien EQ_BUDGET_S=3000`` on the
+same netlist, ended after 23.7 minutes with no answer (exit 2): it found no
+relation between the registers of the two designs, listed registers of the
+reference that the netlist had merged or found constant, and suggested
+proving from a named reset. Two things can
 hold the proof up. With six headers the reads of ``header_q``,
 ``header_accepted_q``, ``header_count_q`` and ``header_syndromes_q`` at
 ``header_take_ptr_q`` can pass the end of their arrays as far as the
@@ -2318,9 +2326,9 @@ Not run
   there. Their tables above judge setup at ``WC`` and hold at ``BC`` only,
   on the RTL of their own runs. The soft engine's units that are laid out
   alone are inside ``cbt_soft_engine``'s run.
-* Layout on the current RTL of ``cbt_select``, ``cbt_tp_patterns`` and
-  ``cbt_tp``, which are marked not run under Layout at both corners. There
-  was no machine time left for them.
+* Layout on the current RTL of ``cbt_tp_patterns`` and ``cbt_tp``, which
+  are marked not run under Layout at both corners. Their runs were started
+  but had not ended when this release was closed.
 * A decided equivalence proof of ``cbt_chien`` with the top's parameters
   (see Layout at both corners).
 * Gate-level runs beyond the six tests under Gate-level simulation, of
