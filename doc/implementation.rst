@@ -2280,7 +2280,9 @@ second run, ``make equivalence UNIT=cbt_chien EQ_BUDGET_S=3000`` on the
 same netlist, ended after 23.7 minutes with no answer (exit 2): it found no
 relation between the registers of the two designs, listed registers of the
 reference that the netlist had merged or found constant, and suggested
-proving from a named reset. Two things can
+proving from a named reset. A third run by hand, with ``rst_n`` named as the
+reset and held for two cycles, ended with no answer when it reached its
+disk budget, as the machine's disk filled. Two things can
 hold the proof up. With six headers the reads of ``header_q``,
 ``header_accepted_q``, ``header_count_q`` and ``header_syndromes_q`` at
 ``header_take_ptr_q`` can pass the end of their arrays as far as the
@@ -2327,8 +2329,10 @@ Not run
   on the RTL of their own runs. The soft engine's units that are laid out
   alone are inside ``cbt_soft_engine``'s run.
 * Layout on the current RTL of ``cbt_tp_patterns`` and ``cbt_tp``, which
-  are marked not run under Layout at both corners. Their runs were started
-  but had not ended when this release was closed.
+  are marked not run under Layout at both corners. Their runs stopped with
+  write errors when the machine's disk filled, ``cbt_tp_patterns`` at the
+  GDS merge after its route and ``cbt_tp`` in the detailed route, so they
+  gave no result.
 * A decided equivalence proof of ``cbt_chien`` with the top's parameters
   (see Layout at both corners).
 * Gate-level runs beyond the six tests under Gate-level simulation, of
