@@ -2202,7 +2202,7 @@ Every run was
 
 .. code-block:: text
 
-   make pnr UNIT=name VENV=/work/venv SYNTH_THREADS=2 PNR_CORES=2
+   make pnr UNIT=name SYNTH_THREADS=2 PNR_CORES=2
 
 on commit ``a2464a9``, with at most two of these runs at once and never
 ``cbt_soft_engine`` beside ``cbt_tp``. Two runs started on earlier commits,
