@@ -2396,8 +2396,8 @@ cores, and passed both times:
      - 464 s
      - ended 174 s after mutants, 7,305 s of suite time, 99.7% and 99.5%,
        120 of 120 bins
-     - a synthesis of the block, the layout of one unit and two helpers'
-       suites
+     - a synthesis of the block, the layout of one unit and two other
+       suite runs
    * - the release, with the packer fix and its rob test
      - 2,384 s (39.7 minutes)
      - about 1,605 s, 683 passed, one known issue, 7,949 s of suite time
