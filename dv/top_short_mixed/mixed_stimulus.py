@@ -101,11 +101,12 @@ class PlannedFrame:
 class MixedTraffic:
     """Frames of several profiles queued back to back, every one under its own tag.
 
-    Each word carries 0 to t weak errors, and one in ``beyond_every`` words
-    on average carries t + 1 to 2t, which the hard path cannot correct.
-    With ``erase`` a word of an ERASE_EN profile also gets 0 to ERASE_MAX + 1
-    flagged symbols of garbage, and flagged beats on other profiles keep
-    their clean LLRs, which the block must decode as received.
+    Each word carries 0 to t weak errors, or with the probability
+    ``beyond_share`` t + 1 to 2t, past the hard path's reach. With ``erase`` a
+    word of an ERASE_EN profile also gets 0 to ERASE_MAX + 1 flagged symbols
+    of garbage, and its errors are drawn against the reach left beside them.
+    Flagged beats on other profiles keep their LLRs, which the block must
+    decode as received.
     """
 
     def __init__(self, bench, profiles, seed, erase=False, first_tag=0):
@@ -155,7 +156,7 @@ class MixedTraffic:
             llrs.append(values)
         flagged = [beat_index(fields.depth, word.cw, symbol) for word in words for symbol in word.erased]
         if self.erase and not fields.erase_en and self.rng.random() < 0.5:
-            # a lock loss on a profile without ERASE_EN: the flag is ignored and the clean LLRs decode
+            # a lock loss on a profile without ERASE_EN, whose beats decode as sent
             start = int(self.rng.integers(0, fields.depth * fields.n))
             flagged = range(start, min(start + 2 * fields.depth, fields.depth * fields.n))
         beats = flag_beats(frame_beats(llrs, tag=tag, profile=index), flagged)

@@ -2,11 +2,13 @@
 
 import cocotb
 
-from flush_bench import FlushDriver
-from mixed_bench import mixed_bench, run_traffic
 from mixed_stimulus import PROFILES
+from mixed_bench import mixed_bench, run_traffic
 from model.hard import STATUS_ABORTED
 from sizes import scaled
+
+# dv/top is on the path once mixed_stimulus is imported
+from flush_bench import FlushDriver  # noqa: E402
 
 SHORT_RUNS = scaled(16, 4)
 RUN_LENGTH = 6

@@ -35,9 +35,9 @@ async def reset_mid_traffic(bench, seed):
     in_flight = len(bench.model.words) - len(bench.records)
     dut._log.info("MIXED reset at cycle %d: %d records, %d words entered in the model, %d beats taken of %d",
                   bench.cycle, len(bench.records), len(bench.model.words), len(bench.monitor.soft_cycles), beats)
-    bench.check(in_flight >= 2 and not bench.soft.empty(),
-                f"stimulus: {in_flight} words without a record and the source {'empty' if bench.soft.empty() else 'busy'}"
-                f" at the reset")
+    source = "empty" if bench.soft.empty() else "busy"
+    bench.check(in_flight >= 2 and source == "busy",
+                f"stimulus: {in_flight} words without a record and the source {source} at the reset")
     bench.consumer.kill()
 
     # a frame is offered from the first cycle after the release, and taken once the input is enabled
