@@ -586,6 +586,216 @@ cycles accepted a beat.
 On a machine with a load of six to eight, the copies tests took 470 s of
 simulation on one core at the CI size and the short codes 370 s.
 
+Short codes mixed with long ones
+--------------------------------
+
+The line-rate tests send one profile at a time. The suite
+``dv/top_short_mixed`` sends frames of short codes (n of 8 or less) between
+frames of long codes with no idle cycle at the input, so that in every unit
+of the hard path a short word sits next to words of other lengths, depths,
+field polynomials and FCRs. A fault that puts one word's symbols into another
+word's slot, or decodes a word with another word's constants, shows up as a
+wrong record or wrong slot bytes. The suite runs on the shared ``cbt_top``
+build and the bench of ``dv/top``, so every record, data slot, extrinsic
+slot and counter is also compared with the model. Run it with ``make test
+SUITE=top_short_mixed`` (``SIZE=full`` for the full counts).
+
+Profiles
+~~~~~~~~
+
+Every short code has a field polynomial and an FCR of its own. All
+profiles use the stall policy, so the only outcome that depends on load is
+the fallback turning away a word that an engine gave up on, which the
+record shows and the bench admits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - profile
+     - code
+     - depth
+     - POLY, FCR
+     - MAX_LIST, TP_ETA
+     - other fields
+   * - 0
+     - RS(255,223)
+     - 8
+     - 0x1D, 0
+     - 0, 4
+     - BUDGET 256
+   * - 1
+     - RS(40,32)
+     - 1
+     - 0x4D, 3
+     - 1, 0
+     - BUDGET 256
+   * - 2
+     - RS(16,8)
+     - 4
+     - 0x2B, 1
+     - 1, 4
+     - BUDGET 256, EXT_EN 1, BETA 20
+   * - 3, 4, 5
+     - RS(3,1)
+     - 1, 2, 8
+     - 0x63, 200; 0x5F, 7; 0x1D, 255
+     - 1, 0; 0, 3; 0, 0
+     - BUDGET 20
+   * - 6, 7, 8
+     - RS(4,2)
+     - 1, 2, 8
+     - 0x65, 254; 0x69, 0; 0x71, 120
+     - 0, 4; 1, 4; 0, 0
+     - BUDGET 64, EXT_EN 1 and BETA 12 on profile 7
+   * - 9, 10, 11
+     - RS(6,2)
+     - 1, 2, 8
+     - 0x87, 5; 0x8D, 33; 0xA9, 1
+     - 0, 0; 1, 0; 0, 4
+     - BUDGET 64, EXT_EN 1 and BETA 12 on profile 11
+   * - 12, 13, 14
+     - RS(8,4)
+     - 1, 2, 8
+     - 0xC3, 99; 0xCF, 2; 0xE7, 77
+     - 1, 4; 0, 4; 1, 0
+     - BUDGET 64
+
+RS(3,1) takes TP_ETA 3 at most, so profile 4 has 3 where the others have 4.
+In the erasure test profiles 3 to 14 also have ERASE_EN 1 and ERASE_MAX n -
+k - 2, which is 0 for RS(3,1) and RS(4,2) and 2 for RS(6,2) and RS(8,4).
+
+Stimulus
+~~~~~~~~
+
+Each frame has a tag of its own. Each word is a random message encoded by
+reedsolo, sent with LLRs of magnitude 20 and 0 to t weak errors (magnitude
+2). One word in five (one in seven in the erasure test) instead carries
+t + 1 to 2t weak errors, and one in forty (one in 53) on RS(255,223), so
+that it escalates or fails on the hard path. The frames
+come in runs of six short frames drawn at random from profiles 3 to 14, with
+one long frame between two runs, RS(255,223), RS(40,32) and RS(16,8) in
+turn. Every frame is queued before the first beat, so the source never
+leaves a cycle idle. ``CONS_IDX`` follows the answered records every 8
+cycles, and the ring has 128 entries. The CI size sends a prefix of the
+full stimulus.
+
+In the erasure test a word of an ERASE_EN profile gets 0 to ERASE_MAX + 1
+flagged symbols with random LLRs, and its errors are drawn up to the hard
+path's reach beside them (2e + f <= n - k, and at most n - k - 2 - f with
+erasures). Half of the long frames carry a lock loss over two symbols of
+every word, with their LLRs as sent. Their profiles have no ERASE_EN, so
+the block must decode those beats as received.
+
+Checks
+~~~~~~
+
+Beside the bench's own checks, every test checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - why
+   * - the records, in sequence order from 0, carry the tag, profile and
+       codeword index of the frames that the soft input took, D words per
+       frame in frame order, and no word has two records
+     - a word lost, repeated or swapped with a word of another frame fails
+       here, whatever the model says
+   * - every word planned within the hard path's reach completes OK, and
+       its last data write holds the message that reedsolo encoded
+     - compares the block with an independent encoder, so that a fault the
+       model shares cannot pass
+   * - ERASED and ERASE_LIMIT follow from the flags sent (erasure test)
+     - the erasure count travels with the word through word entry
+   * - at least one short word escalated and one failed on the hard path
+     - a check of the stimulus
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - why
+   * - ``test_mixed_backpressure``
+     - mixed frames with AW, W and B each stalled in 20% of cycles at
+       random
+     - words complete out of their decoding order on the bus while the
+       hard path keeps taking short words
+   * - ``test_mixed_always_ready``
+     - mixed frames with AW and W always ready and B one cycle after the
+       last W beat, and the input figures below
+     - the hard path at its own pace, with no output stall to space the
+       words
+   * - ``test_mixed_erasures``
+     - the mixed frames with erasure flags, AXI stalled in 10% of cycles
+     - erased and over-limit short words next to long words
+   * - ``test_mixed_reset_short_traffic``
+     - 20 short frames queued, ``rst_n`` pulled low at a random point in
+       the cycle once 60% of their beats are in, a frame offered from the
+       first cycle after the release and an ID read set up in that cycle,
+       then set-up and mixed traffic again with RS(40,32) and RS(16,8) as
+       the long codes
+     - the read must take two wait states, both inputs stay not ready,
+       no write is issued for a word from before the reset, PROD_IDX,
+       STATUS, IRQ_STATUS, WORDS_ENTERED, FRAMES_ACCEPTED and every PSTATE
+       read their reset values, and the traffic after it decodes
+   * - ``test_mixed_flush``
+     - mixed frames with a flush written a quarter into the first short
+       frame of 16 beats or more after a long frame (once at the CI size,
+       after each of the first three long frames at the full size), AXI
+       stalled in 10% of cycles
+     - the flush flags, no beat taken during the flush, the flush model's
+       ABORTED or normal outcome of each word, one record per word in order
+       across the flush, and the counters between the flush bounds
+
+Figures
+~~~~~~~
+
+``test_mixed_always_ready`` logs the fraction of input cycles that took a
+beat, over all frames, over the long and the short frames, and per code. A
+frame's span runs from the cycle after the last beat of the frame before it
+to its own last beat, so a wait at its SOF counts against it. The
+specification sets no target for mixed traffic, so these are reported and
+not asserted. The targets of each short code alone are asserted in
+``top_line_rate``. At seed 1 the figures were these, at the CI size from
+``make test SUITE=top_short_mixed`` and at the full size from the same with
+``SIZE=full``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frames
+     - CI size (27 frames)
+     - full size (111 frames)
+   * - all
+     - 50.9% (2,474 beats in 4,857 cycles)
+     - 50.8% (12,367 beats in 24,370 cycles)
+   * - long
+     - 100%
+     - 96.5%, RS(255,223) 99.2%, RS(16,8) 94.7%, RS(40,32) 40.7%
+   * - short
+     - 12.2% (330 beats in 2,713 cycles)
+     - 12.4% (1,647 beats in 13,258 cycles)
+   * - longest wait at a SOF
+     - 2,028 cycles, the second short frame after RS(255,223)
+     - 2,041 cycles
+
+At the CI size most of the short frames' span is one wait. The second
+short frame after RS(255,223), an RS(4,2) frame at depth 2, waited 2,028
+cycles at its SOF. Per code, RS(3,1) at depth 1 took a beat in 14.6%
+of its cycles (6 beats in 41), RS(4,2) at depth 2 in 1.4% (32 in 2,315, the
+wait above), RS(8,4) at depth 1 in 33.0% (32 in 97), and every other code
+in 100%.
+
+The whole suite passed on the current RTL at both sizes. ``make test
+SUITE=top_short_mixed JOBS=2`` took 98 s (16 to 24 s a test) and, in a
+second run on a machine with a load of nine, 117 s (18 to 28 s a test). The
+suite is one simulation, so it keeps one core busy. With ``SIZE=full`` it
+took 270 s, 26 to 73 s a test.
+
 Cover points
 ------------
 
@@ -1579,6 +1789,16 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - the short-code tests
      - two frames and then at least 48 frames and 8,000 input cycles
      - two frames and then at least 24 frames and 2,000 input cycles
+   * - ``top_short_mixed``
+     - ``test_mixed_backpressure``, ``test_mixed_always_ready``,
+       ``test_mixed_erasures``, ``test_mixed_flush``
+     - 16 runs of six short frames with 15 long frames between them, and
+       three flushes in ``test_mixed_flush``
+     - 4 runs with 3 long frames, and one flush
+   * - ``top_short_mixed``
+     - ``test_mixed_reset_short_traffic``
+     - 20 short frames before the reset, then 12 runs with 11 long frames
+     - 20 short frames, then 3 runs with 2 long frames
    * - ``gf``
      - ``test_mul_exhaustive``, ``test_mul_random``
      - every product, 4,096 random products a polynomial
