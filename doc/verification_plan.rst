@@ -794,7 +794,7 @@ The whole suite passed on the current RTL at both sizes. ``make test
 SUITE=top_short_mixed JOBS=2`` took 98 s (16 to 24 s a test) and, in a
 second run on a machine with a load of nine, 117 s (18 to 28 s a test). The
 suite is one simulation, so it keeps one core busy. With ``SIZE=full`` it
-took 270 s, 26 to 73 s a test.
+took 270 s (26 to 73 s a test), and 350 s in the second run.
 
 Cover points
 ------------
