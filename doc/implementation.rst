@@ -2209,10 +2209,11 @@ on commit ``a2464a9``, with at most two of these runs at once and never
 ``cbt_correct`` on ``895f92d`` and ``cbt_soft_engine`` on ``0d7ea83``.
 These differ from ``a2464a9`` in ``cbt_chien.sv`` and in the parameter
 list, neither of which reaches these two units. ``cbt_esc_sched`` ran on
-``5709f89``, which adds only documentation to ``a2464a9``. Other work
-shared the machine's 8 cores, and the load average stood between 4.8 and
-19.8 (one-minute figure, sampled every 30 s), so the times are longer than
-on an idle machine.
+``5709f89``, which adds only documentation to ``a2464a9``, and
+``cbt_tp_patterns`` and ``cbt_tp`` ran last, on ``6fb8b87`` (see below).
+Other work shared the machine's 8 cores, and the load average stood between
+4.8 and 19.8 (one-minute figure, sampled every 30 s), so the times are
+longer than on an idle machine.
 
 Each slack is the worst of its check over the ``clk`` and ``asynchronous``
 path groups, so a hold figure can be a removal check. The time is that of
@@ -2236,13 +2237,13 @@ Unit                  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets
 ``cbt_soft_engine``   395,599          438,779         61,049.6             427,617      0          +935.9 ps    +31.9 ps  +1,063.6 ps  +16.1 ps  0    proven       2579 s  7,440 MiB
 ``cbt_tp_load``       5,250            8,164           948.9                8,357        0          +1,073.8 ps  +31.9 ps  +1,136.2 ps  +19.5 ps  0    proven       65 s    414 MiB
 ``cbt_tp_delta``      8,154            13,481          1,519.0              13,400       0          +1,075.4 ps  +31.3 ps  +1,135.7 ps  +21.3 ps  0    proven       88 s    446 MiB
-``cbt_tp_patterns``   not run
+``cbt_tp_patterns``   321,069          359,616         44,170.1             352,905      0          +1,079.1 ps  +47.3 ps  +1,139.7 ps  +17.9 ps  0    proven       726 s   5,759 MiB
 ``cbt_tp_collect``    41,327           47,326          6,355.6              46,981       0          +206.9 ps    +34.3 ps  +718.8 ps    +18.9 ps  0    proven       159 s   1,091 MiB
 ``cbt_tp_release``    24,845           29,391          3,806.7              29,402       0          +994.4 ps    +26.4 ps  +1,097.1 ps  +19.0 ps  0    proven       130 s   746 MiB
-``cbt_tp``            not run
+``cbt_tp``            394,724          435,490         57,924.4             424,523      0          +767.7 ps    +22.6 ps  +982.4 ps    +17.6 ps  0    proven       1525 s  7,107 MiB
 ====================  ===============  ==============  ===================  ===========  =========  ===========  ========  ===========  ========  ===  ===========  ======  =========
 
-Every unit that ran passes but ``cbt_chien``. In each, every net is routed,
+Every unit passes but ``cbt_chien``. In each, every net is routed,
 the router's final DRC report is empty, no endpoint has negative setup,
 recovery, hold or removal slack at either corner, and the TNS is 0.0 ps in
 all four checks. Every merged GDS left only the unit's SRAM macros empty,
@@ -2270,8 +2271,8 @@ inverter (``u_select/u_rebuild/u_inv``). At ``WC`` no hold slack is below
 +20.1 ps, which is a removal check from ``rst_n`` in ``cbt_deinterleave``,
 and hold is worse at ``BC`` than at ``WC`` in every unit.
 
-``cbt_select`` ran last, on commit ``663b545`` (documentation only on top
-of ``a2464a9``), beside the two runs below.
+``cbt_select`` ran on commit ``663b545`` (documentation only on top of
+``a2464a9``), beside the two runs below.
 
 ``cbt_chien`` passes every check of the layout, but its equivalence proof
 gave no answer, so the unit fails. In the run of ``make pnr`` we stopped
@@ -2293,6 +2294,28 @@ of logic in this unit, which makes the netlist harder to match. A second
 run of the checker by hand outside ``make pnr``, with every x of the
 reference taken as don't care, had no answer either when we stopped it
 after 360 s, so the runs do not tell which of the two is the cause.
+
+``cbt_tp_patterns`` and ``cbt_tp`` ran one after the other. Their commit,
+``6fb8b87``, holds the RTL described above, in which the decoder's solver
+and Chien searches set their own parameters and the parameter list is empty.
+It differs from ``a2464a9`` in the solver, the Chien stage, the candidate
+rebuild and ``cbt_tp_patterns.sv``. The load average rose from 0.0 at the
+start to 15.3 during the first run and stood between 8.0 and 19.8 during the
+second, so the flow time of ``cbt_tp`` cannot be compared with the 861 s of
+its run on the release 1.3 RTL. The equivalence proof took 169 s for
+``cbt_tp_patterns`` and 470 s for ``cbt_tp``.
+
+In both units the worst setup path at ``WC`` runs from an input port to an
+output port, so it is charged both port budgets. In ``cbt_tp`` it has
++767.7 ps, from ``flush_abort`` to ``tp_sched_done_result[6]``, and in
+``cbt_tp_patterns`` +1,079.1 ps, from ``clear`` to ``delta_patterns_ready``.
+The worst hold path of each is at ``BC`` and goes through a single gate,
+from ``u_delta/req_q[590]`` to ``u_patterns/feed_req_q[590]`` in ``cbt_tp``
+(+17.6 ps) and from ``den_q[14][0]`` to ``den_q[15][0]`` of the third Chien
+search (``g_chien[2].u_chien``) in ``cbt_tp_patterns`` (+17.9 ps). The
+least removal slack is +80.8 ps in ``cbt_tp`` and +32.9 ps in
+``cbt_tp_patterns``, both at ``BC`` and from ``rst_n`` to valid flops of the
+second Chien search.
 
 Not run
 -------
@@ -2324,15 +2347,10 @@ Not run
   route's estimates only, so the routed slack is what is left of the 20 ps
   margin.
 * Hold at the slow corner and setup at the fast corner in the units that
-  are not in the table under Layout at both corners or are marked not run
-  there. Their tables above judge setup at ``WC`` and hold at ``BC`` only,
-  on the RTL of their own runs. The soft engine's units that are laid out
-  alone are inside ``cbt_soft_engine``'s run.
-* Layout on the current RTL of ``cbt_tp_patterns`` and ``cbt_tp``, which
-  are marked not run under Layout at both corners. Their runs stopped with
-  write errors when the machine's disk filled, ``cbt_tp_patterns`` at the
-  GDS merge after its route and ``cbt_tp`` in the detailed route, so they
-  gave no result.
+  are not in the table under Layout at both corners. Their tables above
+  judge setup at ``WC`` and hold at ``BC`` only, on the RTL of their own
+  runs. The soft engine's units that are laid out alone are inside
+  ``cbt_soft_engine``'s run.
 * A decided equivalence proof of ``cbt_chien`` with the top's parameters
   (see Layout at both corners).
 * Gate-level runs beyond the six tests under Gate-level simulation, of
