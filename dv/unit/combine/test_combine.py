@@ -558,6 +558,12 @@ async def test_rate_with_clustered_timeouts(dut):
     assert fraction >= RATE_TARGET, f"accept fraction {fraction:.4f} under {RATE_TARGET}"
 
 
+# Tags of a read-out test. Each frame fills a frame buffer bank and the
+# eviction test starts with every slot taken, so the buffers are full from the
+# second frame on, and a lag that grows by a cycle a frame still clears
+# LAG_SPREAD within the six tags of a half at the CI size.
+READ_OUT_TAGS = scaled(24, 12)
+
 MODE_NAMES = {0: "drop", 1: "pass", 2: "open", 3: "add", 4: "add_last", 5: "add_defer",
               6: "pass_defer"}
 # A steady stream may move a frame's lag by a cycle or two with the phase of
@@ -688,41 +694,42 @@ async def read_out_case(dut, seed, counts, filler=False, prefill=0, timeout=0):
 
 @cocotb.test()
 async def test_read_out_two_copies(dut):
-    """24 tags of two copies back to back: the read-out does not fall behind."""
-    await read_out_case(dut, 120, [2] * 24)
+    """Tags of two copies back to back: the read-out does not fall behind."""
+    await read_out_case(dut, 120, [2] * READ_OUT_TAGS)
 
 
 @cocotb.test()
 async def test_read_out_three_copies(dut):
-    """24 tags of three copies back to back: the read-out does not fall behind."""
-    await read_out_case(dut, 121, [3] * 24)
+    """Tags of three copies back to back: the read-out does not fall behind."""
+    await read_out_case(dut, 121, [3] * READ_OUT_TAGS)
 
 
 @cocotb.test()
 async def test_read_out_four_copies(dut):
-    """24 tags of four copies back to back: the read-out does not fall behind."""
-    await read_out_case(dut, 122, [4] * 24)
+    """Tags of four copies back to back: the read-out does not fall behind."""
+    await read_out_case(dut, 122, [4] * READ_OUT_TAGS)
 
 
 @cocotb.test()
 async def test_read_out_with_evictions(dut):
-    """24 tags of two to four copies, each behind a stale copy 0 and ahead of a single copy.
+    """Tags of two to four copies, each behind a stale copy 0 and ahead of a single copy.
 
     Four stale slots are opened first, so that every tag's copy 0 evicts the
     oldest slot and its replay runs while the copies stream.
     """
-    env, modes = await read_out_case(dut, 123, [2, 3, 4] * 8, filler=True, prefill=4)
-    assert env.events["slot_evicted"] >= 24, f"{env.events['slot_evicted']} evictions"
-    assert modes["add_last"] >= 24 and modes["pass"] >= 24
+    env, modes = await read_out_case(dut, 123, [2, 3, 4] * (READ_OUT_TAGS // 3), filler=True, prefill=4)
+    assert env.events["slot_evicted"] >= READ_OUT_TAGS, f"{env.events['slot_evicted']} evictions"
+    assert modes["add_last"] >= READ_OUT_TAGS and modes["pass"] >= READ_OUT_TAGS
 
 
 @cocotb.test()
 async def test_read_out_with_timeouts(dut):
-    """24 tags as above, each stale copy 0 timing out about two frames after it opened.
+    """Tags as above, each stale copy 0 timing out about two frames after it opened.
 
     The timeout replays hold word entry while later releases are judged, so
     some of those go through slots as deferred adds and passes.
     """
-    env, modes = await read_out_case(dut, 124, [2, 3, 2] * 8, filler=True, timeout=4500)
-    assert env.events["slot_timeout"] >= 20, f"{env.events['slot_timeout']} timeouts"
+    env, modes = await read_out_case(dut, 124, [2, 3, 2] * (READ_OUT_TAGS // 3), filler=True, timeout=4500)
+    # every stale copy 0 but the last few times out
+    assert env.events["slot_timeout"] >= READ_OUT_TAGS - 4, f"{env.events['slot_timeout']} timeouts"
     assert modes["add_defer"] + modes["pass_defer"] > 0, f"no deferred release in {modes}"
