@@ -605,8 +605,9 @@ async def test_soft_engine_faults(dut):
     stall = bypass.with_(overload=0)
     await configure(bench, {7: stall})
     # The queue, both engines, the correction stream, eight hard slots and two
-    # frames in the frame buffer hold about 35 words, so 48 back the input up
-    llrs = [planted(stall, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(48)]
+    # frames in the frame buffer hold about 35 words, so 48 back the input up.
+    # CI sends the first 40, five frames, drawn in full for the reset phase.
+    llrs = [planted(stall, rng, weak=t255 + 1 + int(rng.integers(0, 4)))[1] for _ in range(48)][:scaled(48, 40)]
     start = len(bench.monitor.soft_cycles)
     send_words(bench, 7, stall, llrs, tag=0x700)
     await bench.drain(bound=40000)
