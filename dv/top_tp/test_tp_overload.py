@@ -15,8 +15,10 @@ from tb import start_bench, standard_setup
 STALL = 0
 BYPASS = 1
 PROFILES = {STALL: LIST_ZERO, BYPASS: LIST_ZERO.with_(overload=1)}
-FULL_FRAMES = scaled(6, 3)
-ENGINE_FRAMES = scaled(8, 4)
+# Every word escalates, so the 16 words of two frames fill the fallback queue
+# of four, and the engines with their queue of eight, at the CI size
+FULL_FRAMES = scaled(6, 2)
+ENGINE_FRAMES = scaled(8, 2)
 
 
 async def start(dut, profiles):
