@@ -1524,17 +1524,48 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - the same 8 evenly spaced frames and 2 randomly placed
    * - ``top_soft``
      - ``test_slow_consumer_screened_escalations``
-     - 112 words
-     - 64 words
+     - 224 words, 56 of them screened
+     - 160 words, 40 screened, which still back the input up past the
+       window, the frame buffer's small frames and the eight hard slots
    * - ``top_soft_faults``
      - ``test_soft_engine_faults``
-     - 32 escalations in the bypass phase
-     - the first 16 of the same 32 (6 bypassed at seed 1), drawn in full so
-       that the later phases get the same words
+     - 32 escalations in the bypass phase, 48 words in the stall phase
+     - the first 16 of the same 32 (6 bypassed at seed 1), and the first 40
+       of the same 48, five frames. The queue, both engines, the
+       correction stream, the eight hard slots and two frames of the frame
+       buffer hold about 35 words, so 40 still hold the input back (20,887
+       cycles at seed 1, 54,520 with 48). Both phases draw their words in
+       full, so the later phases get the same words
    * - ``top_tp_faults``
      - ``test_bypass_route``
      - 32 words
      - the first 16 (six take route 1 at seed 1)
+   * - ``top_tp_faults``
+     - ``test_queue_full_stall``, ``test_queue_full_bypass``
+     - 32 short words behind the queue burst
+     - the first 16
+   * - ``top_tp``
+     - ``test_list_zero_line_rate``, ``test_list_zero_random_placement``,
+       ``test_soft_line_rate_with_fallback``
+     - 48, 16 and 32 frames
+     - 12, 4 and 8 frames. The line-rate tests measure from the first frame
+       on, and both frame banks are in use from the second
+   * - ``top_tp``
+     - ``test_queue_full_stall``, ``test_queue_full_bypass``,
+       ``test_bypass_route``
+     - 6, 6 and 8 frames, every word escalating
+     - 2 frames each. Their 16 words fill the fallback queue of four
+       (1,640 and 3,480 cycles full at seed 1, three words turned away on
+       the bypass profile) and the engines with their queue of eight (six
+       words to the fallback on route 1)
+   * - ``top_tp_targets``
+     - the line-rate tests with TP_ETA 4, ``test_soft_pass_cycles_rs255``,
+       ``test_soft_pass_cycles_rs255_erasures``
+     - 16 plain frames, copies 2, 3, 4, 2, 3 and 4, 32 soft frames, 3
+       erasure rounds, 2 failing, 4 rescued and 3 faded words, four erasure
+       counts
+     - 4, copies 2 and 3, 8, 1, then 1, 2 and 1 words and the first two
+       erasure counts
    * - ``top_soft_corners``
      - ``test_k1_hard_and_soft``
      - 16 words per profile
@@ -1572,9 +1603,14 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - ``test_copies_two_per_tag``, ``three`` and ``four``, and the three
        variants with two copies
      - 48, 32 and 24 tags, and 24 tags each
-     - 10, 6 and 4 tags, and 8 tags each, so every one runs past the tag at
-       which the latency first went over 600 cycles. Only the full size
-       reaches the point where both frame buffer banks fill
+     - 10, 6 and 4 tags, and 8 tags each. Every copy is a 2,040-beat frame
+       that takes a whole frame buffer bank, so both banks are in use from
+       the second copy on. A tag holds one combining slot at a time and the
+       hard path takes a word every n cycles, so the four slots and the
+       eight hard slots do not fill at either size. Every tag's latency is
+       569 cycles at seed 1, and each test runs past the tag at which the
+       latency first went over 600 cycles before the combining store kept
+       one symbol per cycle across copies
    * - ``top_line_rate``
      - the short-code tests
      - two frames and then at least 48 frames and 8,000 input cycles
@@ -1617,17 +1653,28 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - 300 and 150
    * - ``engine``
      - ``test_rs40_hard_failures``, ``test_rs40_rescued``,
-       ``test_random_short``, ``test_ext_mixed``
-     - 8, 4, 12 and 10 words
-     - 4, 2, 5 and 4
+       ``test_random_short``, ``test_ext_mixed``, ``test_ask_refused``,
+       ``test_ask_taken``
+     - 8, 4, 12, 10, 4 and 4 words
+     - 4, 2, 5, 4, 2 and 2
    * - ``combine``
      - ``test_random_copies``, ``test_random_copies_with_timeouts``
      - 200 frames
      - 100 frames, every event kind still seen
+   * - ``combine``
+     - ``test_read_out_two_copies``, ``three``, ``four``,
+       ``test_read_out_with_evictions`` and ``_with_timeouts``
+     - 24 tags, with at least 24 evictions and 20 timeouts
+     - the first 12 tags, with at least 12 evictions and 8 timeouts. Every
+       frame fills a frame buffer bank, and the eviction test opens all four
+       slots before its first tag, so the buffers are full from the second
+       frame on. A take lag that grew by a cycle a frame would pass
+       ``LAG_SPREAD`` (4 cycles) within the six tags of a half
    * - ``ingest``
-     - ``test_flush_closes_frames``
-     - 30 frames
-     - 12
+     - ``test_flush_closes_frames``, ``test_short_code_rate``,
+       ``test_small_frames_beside_truncated_frames``
+     - 30 frames, at least 40 frames and 4,000 beats a code, 12 rounds
+     - 12, at least 24 frames and 720 beats, 6
    * - ``encoder``
      - ``test_codewords_all_profiles``
      - 16 + 40 messages
@@ -1636,6 +1683,16 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - ``test_random_short_words``, ``test_model_short_words``
      - 24 words
      - 10
+   * - ``tp``, ``tp_core``, ``tp_front``, ``tp_release``
+     - the code, cycle, back-to-back, erasure, parity and random-stream tests
+     - the word counts given as the first argument of ``scaled()`` in each
+       file
+     - the second argument, for most loops a quarter to a half of the full
+       count
+   * - ``model``
+     - the test-pattern decoder's tests against the reference decoders
+     - 400 and 20 draws, and the counts of the parametrized cases
+     - 100 and 5 draws, and the CI counts of the cases
 
 Every other test runs its full size in CI. That includes every test that
 measures a stated target: line rate and frame latency at RS(255,223) depth 8
@@ -1645,10 +1702,9 @@ unchanged, ``top_ext_faults::test_ext_line_rate_255_223_depth8`` and the two
 ``top_erase`` line-rate tests with lock-loss bursts), the soft-pass cycle
 limits (``engine::test_rs255_cycles``, ``test_rs255_list1_occupancy``,
 ``test_erasures_rs255_cycles`` and ``top_soft::test_faded_word_pass_time``),
-and every other test whose figure a document quotes. It also includes
-the stall phase of ``top_soft_faults::test_soft_engine_faults``, which needs
-its 32 words to back up the input, the directed lists of
-``test_never_pass_wrong_word`` and ``test_equal_reliabilities``, and
+and every other test whose figure a document quotes. It also includes the
+watchdog and reset phases of ``top_soft_faults::test_soft_engine_faults``,
+the directed lists of ``test_never_pass_wrong_word`` and ``test_equal_reliabilities``, and
 ``syndrome::test_mixed_profiles``, whose 90 words are kept because mutant m17
 is caught only by an assertion in the tail after its last word. The
 correction suite's reference decoder now runs galois in pure Python at both
