@@ -1557,7 +1557,10 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - 2 frames each. Their 16 words fill the fallback queue of four
        (1,640 and 3,480 cycles full at seed 1, three words turned away on
        the bypass profile) and the engines with their queue of eight (six
-       words to the fallback on route 1)
+       words to the fallback on route 1). On the stall profile the wait
+       shows in the hard writes, up to 570 cycles apart, as the test
+       checks. Only the full size backs it up to the input (1,568 cycles
+       without a beat)
    * - ``top_tp_targets``
      - the line-rate tests with TP_ETA 4, ``test_soft_pass_cycles_rs255``,
        ``test_soft_pass_cycles_rs255_erasures``
