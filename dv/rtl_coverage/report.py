@@ -61,13 +61,28 @@ LEFT_OUT = (
     "top_tp",
     # the earlier targets measured again with TP_ETA set, which reach nothing more
     "top_tp_targets",
+    # copies and short codes at line rate, which reach nothing more
+    "top_line_rate",
 )
 
-# Suites that the CI coverage run cuts to the tests that reach what no other
-# suite of the run reaches. --all runs their other tests as well and fails if
-# those reach anything more.
+# Suites that the CI coverage run cuts to fewer tests: to those that reach
+# what no other suite of the run reaches, or to all but long tests that reach
+# nothing more. --all runs their other tests as well and fails if those reach
+# anything more.
 FILTERED = {
     "engine_faults": ("test_parity_word_ram",),
+    # every test but the two line-rate runs at RS(255,223) depth 8, which reach nothing more
+    "top_erase": ("test_erase_bursts_depth8", "test_erase_first_and_last_positions", "test_erase_shapes_and_fcr",
+                  "test_erase_en_off_and_mixed", "test_erase_combined_copies", "test_erase_in_lock_zero_llrs",
+                  "test_erase_screen", "test_erase_soft_rules", "test_erase_extrinsic",
+                  "test_erase_parity_hard_buffer_retry", "test_erase_parity_hard_buffer_and_retention",
+                  "test_erase_parity_retention_hard_extrinsic", "test_erase_parity_retention_soft_once",
+                  "test_erase_flush_mid_burst", "test_erase_reset_mid_burst", "test_erase_max_recommit_under_traffic"),
+    # every test but the list sizes and stopping rules, 260 s of Verilator time, which reach nothing more
+    "top_ext": ("test_ext_hard_beta_and_shapes", "test_ext_hard_copies_extreme_lambda",
+                "test_ext_soft_ties_and_far_competitors", "test_ext_soft_competitor_counts",
+                "test_ext_speculative_slot_rewritten", "test_ext_ring_wrap_lagging_consumer", "test_ext_flush_aborted",
+                "test_ext_iteration_resent"),
     "top_flush": ("test_flush_slots_resident",),
     "top_parity": ("test_parity_engine0_node_ram_once",),
     # TP_ROUTE 3 (hand-over) and 1 (bypass), and every bin of the fallback's
