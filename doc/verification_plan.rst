@@ -758,10 +758,12 @@ files of ``rtl/cbt_top.f``, and checks the cover points of the top-level
 suites. Of the Verilator suites that compile at least one of those files, it
 runs with ``make test SIM=verilator COVERAGE=1`` only those that reach a line
 point, branch arm or cover bin that no other suite of the run reaches, unit
-and top-level suites alike. Four of them are cut to the tests that reach
-what the rest miss (``FILTERED`` in ``dv/rtl_coverage/report.py``) and run
-in a second pass with those tests alone. The other 25 suites are left out
-(``LEFT_OUT`` in the same file), each with its reason in a comment there.
+and top-level suites alike. Six of them are cut to fewer tests
+(``FILTERED`` in ``dv/rtl_coverage/report.py``) and run in a second pass
+with those tests alone. Four keep only the tests that reach what the rest
+miss, and ``top_erase`` and ``top_ext`` leave out their longest tests, which
+reach nothing more. The other 26 suites are left out (``LEFT_OUT`` in the
+same file), each with its reason in a comment there.
 They still run in ``make test``, and the head of the report lists them
 beside the tests that the cut suites ran.
 
@@ -818,11 +820,11 @@ beside the tests that the cut suites ran.
      - 29 bins (compile reasons 1 to 9, stall kinds, shapes, TP_ROUTE 2)
        and 5 arms of ``cbt_out_dma`` and ``cbt_rob``
    * - ``top_erase``
-     - all
+     - all but the two line-rate tests
      - 15 bins of the erasure points and 2 arms of ``cbt_correct`` and
        ``cbt_syndrome``
    * - ``top_ext``
-     - all
+     - all but ``test_ext_soft_list_sizes_and_rules``
      - 11 bins of the extrinsic points and 1 arm of ``cbt_soft_feed``
    * - ``top_flush``
      - ``test_flush_slots_resident``
@@ -869,6 +871,13 @@ The comparison changed the set as follows:
   fallback's cover bins. Its other four tests reach nothing more.
   ``top_tp_targets`` is left out, and reaches nothing more.
 
+For release 1.3.1 the run leaves out ``top_line_rate``, and runs
+``top_erase`` without its two line-rate tests and ``top_ext`` without
+``test_ext_soft_list_sizes_and_rules``. In the CI run of release 1.3.1
+these took 838 s, 96 s and 260 s under Verilator, and ``make coverage
+COV_ALL=1`` (below) shows that they reach nothing that the rest of the
+selection misses.
+
 ``make coverage JOBS=6`` at the CI size with seed 1, with every Verilator
 model built from scratch and no other work on the machine, ran these suites
 and tests in 5 min 58 s of wall time and 1,793 CPU seconds (user and
@@ -897,11 +906,22 @@ cut suites to ``build/coverage/selection``, and then runs the left-out suites
 and the other tests of the cut suites. It fails when any of them reaches a
 line point, branch arm or cover bin that the selection missed, and the report
 gives for each of them the count of each kind. Such a suite or test must go
-back into the run. Its figures count every suite and test. For this
-selection we have not run the target itself. The second pass was run by
-hand as described above, with the left-out suites of release 1.2 on 3 jobs
-in 1,911 CPU seconds with the ``cbt_top`` build reused, and compared outside
-``report.py --all``.
+back into the run. Its figures count every suite and test. For the
+selection of release 1.3.1 we ran ``make coverage COV_ALL=1 JOBS=3`` at the
+CI size and seed 1, with the ``cbt_top`` build already made and other work
+on the machine (load average 4 to 15). It passed: the 26 left-out suites
+and the other tests of the six cut suites each reach 0 line points, 0
+branch arms and 0 bins that the selection misses, and all of them together
+give 99.7% of lines (6,508 of 6,529), 99.5% of branches (3,218 of 3,235)
+and 186 of 186 bins, the figures of the CI run before the change. It took
+86 minutes and 12,697 CPU seconds, most of it in the left-out suites.
+
+A test name of a cut suite filters the left-out suites as well, because
+the Makefile passes one pattern to every suite of the last pass. The three
+tests of ``top_tp`` that share their names with kept tests of
+``top_tp_faults`` (``test_bypass_route``, ``test_queue_full_stall`` and
+``test_queue_full_bypass``) therefore never run under ``COV_ALL=1``, so
+that check does not cover them.
 
 Each suite writes ``coverage.dat`` into its build folder under
 ``build/verilator``. ``dv/rtl_coverage/report.py`` merges
@@ -1446,23 +1466,75 @@ coverage has already ended. Both runners read their job count from a file
 in ``build/ci`` (``coverage.jobs`` and ``test.jobs``), and whichever side
 ends first writes the core count into the other's file, so the remaining
 side takes the freed cores as its suites end. Lint, elab and formal need no
-Python environment and together keep one core busy for about four minutes,
-so they run one after another from the start of the run.
+Python environment and together keep one core busy for about a quarter of
+an hour, so they run one after another from the start of the run.
 
-The fallback added five suites to ``make test`` (``tp``, ``tp_release``,
-``tp_smoke``, ``top_tp`` and ``top_tp_faults``) and more work to others. To
-keep CI within its aim, the coverage run leaves out ``tp``, ``top_tp`` and
-``fifo`` and cuts ``top_tp_faults`` to three tests (see Coverage), and three
-tests got a smaller CI size (see Test sizes). On 8 cores with no other
-work, ``make test JOBS=6`` then took 5 min 32 s and 2,045 CPU seconds (869
-passed, one known issue), and ``make coverage JOBS=6`` 5 min 58 s and 1,793
-CPU seconds with every Verilator model built from scratch. Before these
-changes ``make test JOBS=6`` took 8 min 26 s and 2,812 CPU seconds with a
-formal run and an equivalence run on the machine, so the load alone moves
-the figure by about a third. We have not run ``.ci/run`` with these
-changes, so the rest of its time (lint, elab, formal, mutants with the rows
-of the fallback, and the Python environment) is not measured here.
-``make mutants`` now also runs the fallback's rows.
+Release 1.3.1 passed ``.ci/run`` on 8 idle cores in 2,969 s and 17,203 CPU
+seconds, over both aims. Its ``make test`` suites added up to 9,277 s and
+its coverage suites to 7,015 s, and three things made them long:
+
+* Simulations on the current machine take longer than the times that
+  ``dv/suite_times.txt`` held from a ``make test`` run on 6 slots when the
+  fallback was added. ``top_tp``, whose tests have not changed since, took
+  162 s then and 585 s in this run. The RTL is not the cause: release 1.3's
+  RTL and the current one ran ``top::test_line_rate_255_223_depth8``,
+  ``test_hard_profile_shapes`` and ``test_long_bus_stalls`` in 58.9 s and
+  58.4 s side by side, and two tests of ``top_tp`` in about the same time.
+* ``top_line_rate`` had no row in ``dv/suite_times.txt``, so it started
+  last in both runners, and the coverage run ended with it alone for 838 s.
+* The new line-rate suite (604 s on the simulator and 838 s under
+  Verilator), the read-out tests of ``combine`` (482 s) and the larger stall
+  and slow-consumer runs.
+
+The CI sizes of the read-out tests of ``combine``, of the stall phase of
+``top_soft_faults`` and of the overload tests of ``top_tp`` were then cut
+(see Test sizes), the coverage run left out ``top_line_rate`` and the
+longest tests of ``top_erase`` and ``top_ext`` (see Coverage), and every
+suite got a row in ``dv/suite_times.txt``. The table below gives the three
+suites with ``make test SUITE=x JOBS=1`` at seed 1, side by side on a
+machine with a load average of 9 to 14 from other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - CI size before
+     - CI size after
+     - full size (``SIZE=full``), after
+   * - ``combine``
+     - 547 s, 23 passed
+     - 343 s, 23 passed
+     - 591 s, 23 passed
+   * - ``top_soft_faults``
+     - 565 s, 1 passed
+     - 491 s, 1 passed
+     - 756 s, 1 passed
+   * - ``top_tp``
+     - 657 s, 8 passed
+     - 591 s, 8 passed
+     - 1,326 s, 8 passed
+
+With these changes ``.ci/run`` in a fresh clone with an empty HOME passed
+every target on 8 cores in 2,371 s (39.5 minutes) and 16,246 CPU seconds
+(user and system): lint 240 s, elab 7 s, formal 831 s, test 1,978 s,
+mutants 351 s and coverage 2,290 s. The load average rose from 3.1 at the
+start to between 9 and 16, and one to three processes of other work were
+busy in 24 of 35 samples taken a minute apart. The suites of ``make test`` added up to 9,871 s
+and those of the coverage run to 5,966 s. The suites that were not changed
+ran up to a third longer than in the release 1.3.1 run, and
+``top_line_rate``, which now starts first, took 1,196 s beside the
+coverage run's ``cbt_top`` build instead of 604 s at the end.
+
+CI is still over both aims, and the README lists that as a known issue.
+The two sides end close together, ``make test`` with ``make mutants`` after
+2,329 s and the coverage run after 2,290 s. On the coverage side the
+``cbt_top`` build under Verilator took 16 minutes beside the other work,
+``top_soft_faults`` 13 minutes after it, and the second pass 7.5 minutes.
+The CI sizes of the long tests cannot go much lower without losing what
+they measure. The line-rate tests run only a few tags or frames past the
+points named in the table below, the stall and slow-consumer tests need
+their words to back the input up, the rescue tests need the first two hard
+failures (words 128 and 160), and the directed lists run whole.
 
 Test sizes
 ^^^^^^^^^^
@@ -1783,6 +1855,21 @@ and both count their time, so the same targets gave 6,800 s in one run and
      - 5,284 s
      - 888 passed, 1 skipped at the CI size, one known issue
      - one formal run of the fallback's bound and a few simulations
+   * - release 1.3.1, with ``top_line_rate`` and the erasure guard
+     - 8
+     - 2,969 s (49.5 minutes): test 2,322 s, coverage 2,937 s, mutants
+       284 s, formal 717 s, lint 206 s
+     - 17,203 s
+     - 950 passed, 1 skipped, five known issues
+     - none
+   * - the same with the cut CI sizes, the coverage selection and a time
+       for every suite
+     - 8
+     - 2,371 s (39.5 minutes): test 1,978 s, coverage 2,290 s, mutants
+       351 s, formal 831 s, lint 240 s
+     - 16,246 s
+     - 950 passed, 1 skipped, five known issues
+     - one to three processes, load average 9 to 16
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
 beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
