@@ -968,10 +968,12 @@ files of ``rtl/cbt_top.f``, and checks the cover points of the top-level
 suites. Of the Verilator suites that compile at least one of those files, it
 runs with ``make test SIM=verilator COVERAGE=1`` only those that reach a line
 point, branch arm or cover bin that no other suite of the run reaches, unit
-and top-level suites alike. Four of them are cut to the tests that reach
-what the rest miss (``FILTERED`` in ``dv/rtl_coverage/report.py``) and run
-in a second pass with those tests alone. The other 25 suites are left out
-(``LEFT_OUT`` in the same file), each with its reason in a comment there.
+and top-level suites alike. Six of them are cut to fewer tests
+(``FILTERED`` in ``dv/rtl_coverage/report.py``) and run in a second pass
+with those tests alone. Four keep only the tests that reach what the rest
+miss, and ``top_erase`` and ``top_ext`` leave out their longest tests, which
+reach nothing more. The other 26 suites are left out (``LEFT_OUT`` in the
+same file), each with its reason in a comment there.
 They still run in ``make test``, and the head of the report lists them
 beside the tests that the cut suites ran.
 
@@ -1028,11 +1030,11 @@ beside the tests that the cut suites ran.
      - 29 bins (compile reasons 1 to 9, stall kinds, shapes, TP_ROUTE 2)
        and 5 arms of ``cbt_out_dma`` and ``cbt_rob``
    * - ``top_erase``
-     - all
+     - all but the two line-rate tests
      - 15 bins of the erasure points and 2 arms of ``cbt_correct`` and
        ``cbt_syndrome``
    * - ``top_ext``
-     - all
+     - all but ``test_ext_soft_list_sizes_and_rules``
      - 11 bins of the extrinsic points and 1 arm of ``cbt_soft_feed``
    * - ``top_flush``
      - ``test_flush_slots_resident``
@@ -1079,6 +1081,13 @@ The comparison changed the set as follows:
   fallback's cover bins. Its other four tests reach nothing more.
   ``top_tp_targets`` is left out, and reaches nothing more.
 
+For release 1.3.1 the run leaves out ``top_line_rate``, and runs
+``top_erase`` without its two line-rate tests and ``top_ext`` without
+``test_ext_soft_list_sizes_and_rules``. In the CI run of release 1.3.1
+these took 838 s, 96 s and 260 s under Verilator, and ``make coverage
+COV_ALL=1`` (below) shows that they reach nothing that the rest of the
+selection misses.
+
 ``make coverage JOBS=6`` at the CI size with seed 1, with every Verilator
 model built from scratch and no other work on the machine, ran these suites
 and tests in 5 min 58 s of wall time and 1,793 CPU seconds (user and
@@ -1107,11 +1116,22 @@ cut suites to ``build/coverage/selection``, and then runs the left-out suites
 and the other tests of the cut suites. It fails when any of them reaches a
 line point, branch arm or cover bin that the selection missed, and the report
 gives for each of them the count of each kind. Such a suite or test must go
-back into the run. Its figures count every suite and test. For this
-selection we have not run the target itself. The second pass was run by
-hand as described above, with the left-out suites of release 1.2 on 3 jobs
-in 1,911 CPU seconds with the ``cbt_top`` build reused, and compared outside
-``report.py --all``.
+back into the run. Its figures count every suite and test. For the
+selection of release 1.3.1 we ran ``make coverage COV_ALL=1 JOBS=3`` at the
+CI size and seed 1, with the ``cbt_top`` build already made and other work
+on the machine (load average 4 to 15). It passed: the 26 left-out suites
+and the other tests of the six cut suites each reach 0 line points, 0
+branch arms and 0 bins that the selection misses, and all of them together
+give 99.7% of lines (6,508 of 6,529), 99.5% of branches (3,218 of 3,235)
+and 186 of 186 bins, the figures of the CI run before the change. It took
+86 minutes and 12,697 CPU seconds, most of it in the left-out suites.
+
+A test name of a cut suite filters the left-out suites as well, because
+the Makefile passes one pattern to every suite of the last pass. The three
+tests of ``top_tp`` that share their names with kept tests of
+``top_tp_faults`` (``test_bypass_route``, ``test_queue_full_stall`` and
+``test_queue_full_bypass``) therefore never run under ``COV_ALL=1``, so
+that check does not cover them.
 
 Each suite writes ``coverage.dat`` into its build folder under
 ``build/verilator``. ``dv/rtl_coverage/report.py`` merges
@@ -1656,23 +1676,75 @@ coverage has already ended. Both runners read their job count from a file
 in ``build/ci`` (``coverage.jobs`` and ``test.jobs``), and whichever side
 ends first writes the core count into the other's file, so the remaining
 side takes the freed cores as its suites end. Lint, elab and formal need no
-Python environment and together keep one core busy for about four minutes,
-so they run one after another from the start of the run.
+Python environment and together keep one core busy for about a quarter of
+an hour, so they run one after another from the start of the run.
 
-The fallback added five suites to ``make test`` (``tp``, ``tp_release``,
-``tp_smoke``, ``top_tp`` and ``top_tp_faults``) and more work to others. To
-keep CI within its aim, the coverage run leaves out ``tp``, ``top_tp`` and
-``fifo`` and cuts ``top_tp_faults`` to three tests (see Coverage), and three
-tests got a smaller CI size (see Test sizes). On 8 cores with no other
-work, ``make test JOBS=6`` then took 5 min 32 s and 2,045 CPU seconds (869
-passed, one known issue), and ``make coverage JOBS=6`` 5 min 58 s and 1,793
-CPU seconds with every Verilator model built from scratch. Before these
-changes ``make test JOBS=6`` took 8 min 26 s and 2,812 CPU seconds with a
-formal run and an equivalence run on the machine, so the load alone moves
-the figure by about a third. We have not run ``.ci/run`` with these
-changes, so the rest of its time (lint, elab, formal, mutants with the rows
-of the fallback, and the Python environment) is not measured here.
-``make mutants`` now also runs the fallback's rows.
+Release 1.3.1 passed ``.ci/run`` on 8 idle cores in 2,969 s and 17,203 CPU
+seconds, over both aims. Its ``make test`` suites added up to 9,277 s and
+its coverage suites to 7,015 s, and three things made them long:
+
+* Simulations on the current machine take longer than the times that
+  ``dv/suite_times.txt`` held from a ``make test`` run on 6 slots when the
+  fallback was added. ``top_tp``, whose tests have not changed since, took
+  162 s then and 585 s in this run. The RTL is not the cause: release 1.3's
+  RTL and the current one ran ``top::test_line_rate_255_223_depth8``,
+  ``test_hard_profile_shapes`` and ``test_long_bus_stalls`` in 58.9 s and
+  58.4 s side by side, and two tests of ``top_tp`` in about the same time.
+* ``top_line_rate`` had no row in ``dv/suite_times.txt``, so it started
+  last in both runners, and the coverage run ended with it alone for 838 s.
+* The new line-rate suite (604 s on the simulator and 838 s under
+  Verilator), the read-out tests of ``combine`` (482 s) and the larger stall
+  and slow-consumer runs.
+
+The CI sizes of the read-out tests of ``combine``, of the stall phase of
+``top_soft_faults`` and of the overload tests of ``top_tp`` were then cut
+(see Test sizes), the coverage run left out ``top_line_rate`` and the
+longest tests of ``top_erase`` and ``top_ext`` (see Coverage), and every
+suite got a row in ``dv/suite_times.txt``. The table below gives the three
+suites with ``make test SUITE=x JOBS=1`` at seed 1, side by side on a
+machine with a load average of 9 to 14 from other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - CI size before
+     - CI size after
+     - full size (``SIZE=full``), after
+   * - ``combine``
+     - 547 s, 23 passed
+     - 343 s, 23 passed
+     - 591 s, 23 passed
+   * - ``top_soft_faults``
+     - 565 s, 1 passed
+     - 491 s, 1 passed
+     - 756 s, 1 passed
+   * - ``top_tp``
+     - 657 s, 8 passed
+     - 591 s, 8 passed
+     - 1,326 s, 8 passed
+
+With these changes ``.ci/run`` in a fresh clone with an empty HOME passed
+every target on 8 cores in 2,371 s (39.5 minutes) and 16,246 CPU seconds
+(user and system): lint 240 s, elab 7 s, formal 831 s, test 1,978 s,
+mutants 351 s and coverage 2,290 s. The load average rose from 3.1 at the
+start to between 9 and 16, and one to three processes of other work were
+busy in 24 of 35 samples taken a minute apart. The suites of ``make test`` added up to 9,871 s
+and those of the coverage run to 5,966 s. The suites that were not changed
+ran up to a third longer than in the release 1.3.1 run, and
+``top_line_rate``, which now starts first, took 1,196 s beside the
+coverage run's ``cbt_top`` build instead of 604 s at the end.
+
+CI is still over both aims, and the README lists that as a known issue.
+The two sides end close together, ``make test`` with ``make mutants`` after
+2,329 s and the coverage run after 2,290 s. On the coverage side the
+``cbt_top`` build under Verilator took 16 minutes beside the other work,
+``top_soft_faults`` 13 minutes after it, and the second pass 7.5 minutes.
+The CI sizes of the long tests cannot go much lower without losing what
+they measure. The line-rate tests run only a few tags or frames past the
+points named in the table below, the stall and slow-consumer tests need
+their words to back the input up, the rescue tests need the first two hard
+failures (words 128 and 160), and the directed lists run whole.
 
 Test sizes
 ^^^^^^^^^^
@@ -1734,17 +1806,51 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - the same 8 evenly spaced frames and 2 randomly placed
    * - ``top_soft``
      - ``test_slow_consumer_screened_escalations``
-     - 112 words
-     - 64 words
+     - 224 words, 56 of them screened
+     - 160 words, 40 screened, which still back the input up past the
+       window, the frame buffer's small frames and the eight hard slots
    * - ``top_soft_faults``
      - ``test_soft_engine_faults``
-     - 32 escalations in the bypass phase
-     - the first 16 of the same 32 (6 bypassed at seed 1), drawn in full so
-       that the later phases get the same words
+     - 32 escalations in the bypass phase, 48 words in the stall phase
+     - the first 16 of the same 32 (6 bypassed at seed 1), and the first 40
+       of the same 48, five frames. The queue, both engines, the
+       correction stream, the eight hard slots and two frames of the frame
+       buffer hold about 35 words, so 40 still hold the input back (20,887
+       cycles at seed 1, 54,520 with 48). Both phases draw their words in
+       full, so the later phases get the same words
    * - ``top_tp_faults``
      - ``test_bypass_route``
      - 32 words
      - the first 16 (six take route 1 at seed 1)
+   * - ``top_tp_faults``
+     - ``test_queue_full_stall``, ``test_queue_full_bypass``
+     - 32 short words behind the queue burst
+     - the first 16
+   * - ``top_tp``
+     - ``test_list_zero_line_rate``, ``test_list_zero_random_placement``,
+       ``test_soft_line_rate_with_fallback``
+     - 48, 16 and 32 frames
+     - 12, 4 and 8 frames. The line-rate tests measure from the first frame
+       on, and both frame banks are in use from the second
+   * - ``top_tp``
+     - ``test_queue_full_stall``, ``test_queue_full_bypass``,
+       ``test_bypass_route``
+     - 6, 6 and 8 frames, every word escalating
+     - 2 frames each. Their 16 words fill the fallback queue of four
+       (1,640 and 3,480 cycles full at seed 1, three words turned away on
+       the bypass profile) and the engines with their queue of eight (six
+       words to the fallback on route 1). On the stall profile the wait
+       shows in the hard writes, up to 570 cycles apart, as the test
+       checks. Only the full size backs it up to the input (1,568 cycles
+       without a beat)
+   * - ``top_tp_targets``
+     - the line-rate tests with TP_ETA 4, ``test_soft_pass_cycles_rs255``,
+       ``test_soft_pass_cycles_rs255_erasures``
+     - 16 plain frames, copies 2, 3, 4, 2, 3 and 4, 32 soft frames, 3
+       erasure rounds, 2 failing, 4 rescued and 3 faded words, four erasure
+       counts
+     - 4, copies 2 and 3, 8, 1, then 1, 2 and 1 words and the first two
+       erasure counts
    * - ``top_soft_corners``
      - ``test_k1_hard_and_soft``
      - 16 words per profile
@@ -1782,9 +1888,14 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - ``test_copies_two_per_tag``, ``three`` and ``four``, and the three
        variants with two copies
      - 48, 32 and 24 tags, and 24 tags each
-     - 10, 6 and 4 tags, and 8 tags each, so every one runs past the tag at
-       which the latency first went over 600 cycles. Only the full size
-       reaches the point where both frame buffer banks fill
+     - 10, 6 and 4 tags, and 8 tags each. Every copy is a 2,040-beat frame
+       that takes a whole frame buffer bank, so both banks are in use from
+       the second copy on. A tag holds one combining slot at a time and the
+       hard path takes a word every n cycles, so the four slots and the
+       eight hard slots do not fill at either size. Every tag's latency is
+       569 cycles at seed 1, and each test runs past the tag at which the
+       latency first went over 600 cycles before the combining store kept
+       one symbol per cycle across copies
    * - ``top_line_rate``
      - the short-code tests
      - two frames and then at least 48 frames and 8,000 input cycles
@@ -1837,17 +1948,28 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - 300 and 150
    * - ``engine``
      - ``test_rs40_hard_failures``, ``test_rs40_rescued``,
-       ``test_random_short``, ``test_ext_mixed``
-     - 8, 4, 12 and 10 words
-     - 4, 2, 5 and 4
+       ``test_random_short``, ``test_ext_mixed``, ``test_ask_refused``,
+       ``test_ask_taken``
+     - 8, 4, 12, 10, 4 and 4 words
+     - 4, 2, 5, 4, 2 and 2
    * - ``combine``
      - ``test_random_copies``, ``test_random_copies_with_timeouts``
      - 200 frames
      - 100 frames, every event kind still seen
+   * - ``combine``
+     - ``test_read_out_two_copies``, ``three``, ``four``,
+       ``test_read_out_with_evictions`` and ``_with_timeouts``
+     - 24 tags, with at least 24 evictions and 20 timeouts
+     - the first 12 tags, with at least 12 evictions and 8 timeouts. Every
+       frame fills a frame buffer bank, and the eviction test opens all four
+       slots before its first tag, so the buffers are full from the second
+       frame on. A take lag that grew by a cycle a frame would pass
+       ``LAG_SPREAD`` (4 cycles) within the six tags of a half
    * - ``ingest``
-     - ``test_flush_closes_frames``
-     - 30 frames
-     - 12
+     - ``test_flush_closes_frames``, ``test_short_code_rate``,
+       ``test_small_frames_beside_truncated_frames``
+     - 30 frames, at least 40 frames and 4,000 beats a code, 12 rounds
+     - 12, at least 24 frames and 720 beats, 6
    * - ``encoder``
      - ``test_codewords_all_profiles``
      - 16 + 40 messages
@@ -1856,6 +1978,16 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - ``test_random_short_words``, ``test_model_short_words``
      - 24 words
      - 10
+   * - ``tp``, ``tp_core``, ``tp_front``, ``tp_release``
+     - the code, cycle, back-to-back, erasure, parity and random-stream tests
+     - the word counts given as the first argument of ``scaled()`` in each
+       file
+     - the second argument, for most loops a quarter to a half of the full
+       count
+   * - ``model``
+     - the test-pattern decoder's tests against the reference decoders
+     - 400 and 20 draws, and the counts of the parametrized cases
+     - 100 and 5 draws, and the CI counts of the cases
 
 Every other test runs its full size in CI. That includes every test that
 measures a stated target: line rate and frame latency at RS(255,223) depth 8
@@ -1865,10 +1997,9 @@ unchanged, ``top_ext_faults::test_ext_line_rate_255_223_depth8`` and the two
 ``top_erase`` line-rate tests with lock-loss bursts), the soft-pass cycle
 limits (``engine::test_rs255_cycles``, ``test_rs255_list1_occupancy``,
 ``test_erasures_rs255_cycles`` and ``top_soft::test_faded_word_pass_time``),
-and every other test whose figure a document quotes. It also includes
-the stall phase of ``top_soft_faults::test_soft_engine_faults``, which needs
-its 32 words to back up the input, the directed lists of
-``test_never_pass_wrong_word`` and ``test_equal_reliabilities``, and
+and every other test whose figure a document quotes. It also includes the
+watchdog and reset phases of ``top_soft_faults::test_soft_engine_faults``,
+the directed lists of ``test_never_pass_wrong_word`` and ``test_equal_reliabilities``, and
 ``syndrome::test_mixed_profiles``, whose 90 words are kept because mutant m17
 is caught only by an assertion in the tail after its last word. The
 correction suite's reference decoder now runs galois in pure Python at both
@@ -1944,6 +2075,21 @@ and both count their time, so the same targets gave 6,800 s in one run and
      - 5,284 s
      - 888 passed, 1 skipped at the CI size, one known issue
      - one formal run of the fallback's bound and a few simulations
+   * - release 1.3.1, with ``top_line_rate`` and the erasure guard
+     - 8
+     - 2,969 s (49.5 minutes): test 2,322 s, coverage 2,937 s, mutants
+       284 s, formal 717 s, lint 206 s
+     - 17,203 s
+     - 950 passed, 1 skipped, five known issues
+     - none
+   * - the same with the cut CI sizes, the coverage selection and a time
+       for every suite
+     - 8
+     - 2,371 s (39.5 minutes): test 1,978 s, coverage 2,290 s, mutants
+       351 s, formal 831 s, lint 240 s
+     - 16,246 s
+     - 950 passed, 1 skipped, five known issues
+     - one to three processes, load average 9 to 16
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
 beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
