@@ -836,10 +836,15 @@ RS(48,16), RS(64,32), RS(128,96) and RS(255,223), and in 0.9812 of the
 cycles at RS(8,4) depth 2 (``make test SUITE=top_line_rate
 TESTS=test_short``).
 
-Codes of n = 8 and below do not keep the pace (``make test SUITE=correct
-TESTS=test_word_rate_short``, a known issue):
+Short codes
+~~~~~~~~~~~
 
-.. list-table:: Short codes below the word rate
+Codes of n = 8 and below need three changes, because at n cycles a word the
+per-word state of the hard path has to cover more words than for longer
+codes. Before them the unit bench measured (``make test SUITE=correct
+TESTS=test_word_rate_short``):
+
+.. list-table:: Short codes before the changes below
    :header-rows: 1
 
    * - code
@@ -863,14 +868,78 @@ TESTS=test_word_rate_short``, a known issue):
      - 67
      - hard slots
 
-At the top level RS(3,1) takes a beat in 0.4314 of the cycles at depth 1
-and 0.4488 at depth 8, and RS(4,2) in 0.5705 at depth 1, close to n / 7
-as the Chien stage's seven cycles per word give.
+At the top level RS(3,1) took a beat in 0.4314 of the cycles at depth 1 and
+0.4488 at depth 8, RS(4,2) in 0.5705 at depth 1 and RS(8,4) in 0.9812 at
+depth 2 (0.9560 in the last quarter), from ``make test SUITE=top_line_rate
+TESTS=test_short``.
+
+A word holds four kinds of state on its way, and each is sized against the
+time it is held. Seen from the Chien load, the first Forney value is about
+40 cycles away, so the correction stream runs that far behind the lanes.
+
+.. list-table:: Per-word state of the hard path
+   :header-rows: 1
+
+   * - state
+     - held from, to
+     - words to hold at RS(3,1)
+   * - hard word buffer space
+     - first symbol at entry, last symbol through correction (about 70
+       cycles)
+     - 24
+   * - root bank
+     - Chien load, last symbol through correction (about 45 cycles)
+     - 15
+   * - header
+     - Chien load, take by the correction stream (about 40 cycles)
+     - 14
+   * - retention slot (``cbt_retention``)
+     - first symbol at entry, the word's final outcome
+     - about 25, against 22 slots
+
+The changes are these:
+
+1. The set-up follows the code. Column u of a lane holds Psi_(n-k-u) X^u, so
+   the columns sum to X^(n-k) Psi(X^-1), and the columns past n - k are 0.
+   A word of n <= 8 is covered by one scan cycle and needs no scan factors,
+   so its set-up stops after clog2(n - k + 1) steps. Longer words keep six
+   steps, in which the scan factors are built as before. The odd columns now
+   sum to X^(n-k-1) Psi'(X^-1) for every even n - k, so the Forney
+   exponent becomes FCR - 1 + 32 - (n - k) mod 255 in place of FCR - 1.
+   RS(3,1) and RS(4,2) then take 3 cycles a word in the Chien stage, and
+   RS(6,2), RS(7,3) and RS(8,4) take 4.
+2. Words of n <= 8 (``HARD_RING_N``) are not given a hard slot. Their symbols
+   go into a ring of 128 entries (``HARD_RING``), a 1R1W RAM of 128 x 17 bits
+   behind the wrapper inside ``cbt_hard_buf`` (2,304 bits of flops with
+   parity), which word entry writes in entry order and the correction stream
+   reads in the same order. Word entry takes n entries with a word's first
+   symbol from a count of free entries, and the correction stream gives n
+   back with the word's last symbol on a credit port of its own. Both sides
+   keep a ring pointer and move it by n a word, so the word context carries
+   no ring address, and its hard slot is 0 and unused. The ring has a port
+   for each side, and the count keeps the writer off every entry of a word
+   that is not through, so a write never meets a read of the same entry. The
+   eight single-port slot banks keep the longer words as before.
+3. A short word takes one of 16 short root banks (``ROOT_SHORT_BANKS``) of 8
+   entries, because a word of n <= 8 has at most n roots. They sit beside the
+   eight full banks as bank numbers 8 to 23 (``ROOT_BANK_W`` 5). The Chien
+   stage takes the short banks in turn for short words and the full banks in
+   turn for the others. The short banks add 2,048 bits of flops to the root
+   arrays of ``cbt_correct``, and each array stays at 3,072 bits.
+4. Headers are measured after 1 to 3. If the six headers bind, the header
+   fields known at the load (bank, f, syndromes and context, 760 bits) move
+   into a 1R1W RAM of 16 entries behind the wrapper, and the header is
+   offered from the RAM's read register one cycle after the scan.
+
+Words of n > 8 keep their path through the hard slots, full banks and the
+six-cycle set-up, so their figures above do not move. The retention store
+is not part of the hard path, and it may limit RS(3,1) at the top level
+once the hard path keeps the pace.
 
 ``cbt_chien`` takes the number of banks and headers and the erasure guard
-as parameters. The test-pattern decoder's three Chien searches use the
-defaults: two banks, one header, which lets a search take its next word
-once the last header is taken, and the guard on L.
+as parameters. The test-pattern decoder's three Chien searches name two
+banks and one header, which lets a search take its next word once the last
+header is taken, and they get no short banks.
 
 Extrinsic output
 ----------------
