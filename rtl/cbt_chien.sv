@@ -1,6 +1,7 @@
 // Root search and Forney values of the errata locator, in stream order. The
-// eight lanes start on stream indices 0 to 7 after six set-up steps that
-// raise each lane's point X to the power of every term, then step eight
+// eight lanes start on stream indices 0 to 7 after set-up steps that raise
+// each lane's point X to the power of every term, six of them or, for a word
+// that one scan cycle covers, as many as n - k needs, then step eight
 // indices per cycle, so the root count and every root's index are known when
 // the scan ends and the word is offered to the correction stream. Roots leave
 // one per cycle into a Horner evaluator of Omega beside the one pipelined
@@ -15,11 +16,14 @@ module cbt_chien
     // Root banks of the correction stream, and headers that can wait for it.
     // The defaults are the hard path's, so that a layout of the unit alone
     // is the one the block uses.
-    parameter  int unsigned BANKS   = ROOT_BANKS,
-    parameter  int unsigned HEADERS = CHIEN_HEADERS,
+    parameter  int unsigned BANKS       = ROOT_BANKS,
+    parameter  int unsigned HEADERS     = CHIEN_HEADERS,
+    // Banks of eight roots for words of n <= 8, numbered after the full ones.
+    // A search that names its own bank count takes none.
+    parameter  int unsigned SHORT_BANKS = (BANKS == ROOT_BANKS) ? ROOT_SHORT_BANKS : 0,
     // The erasure guard on L
-    parameter  bit          GUARD   = 1'b1,
-    localparam int unsigned BANK_W  = $clog2(BANKS)
+    parameter  bit          GUARD       = 1'b1,
+    localparam int unsigned BANK_W      = $clog2(BANKS + SHORT_BANKS)
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -69,7 +73,10 @@ module cbt_chien
   localparam int unsigned HIT_W = $clog2(LANES + 1);
   localparam int unsigned HEADER_W = (HEADERS > 1) ? $clog2(HEADERS) : 1;
   localparam int unsigned HELD_W = $clog2(HEADERS + 1);
-  localparam logic [2:0] INIT_LAST = 3'(INIT_STEPS - 1);
+  localparam int unsigned ALL_BANKS = BANKS + SHORT_BANKS;
+  localparam int unsigned SHORT_SLOTS = (SHORT_BANKS > 0) ? SHORT_BANKS : 1;
+  localparam int unsigned SHORT_W = (SHORT_SLOTS > 1) ? $clog2(SHORT_SLOTS) : 1;
+  localparam int unsigned FULL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
@@ -112,8 +119,39 @@ module cbt_chien
     return point;
   endfunction
 
+  // Last set-up step of a word. A word of n <= 8 needs no scan factors, so
+  // its steps stop once every column up to n - k has its power of X.
+  function automatic logic [2:0] init_last_of(input logic [POS_W-1:0] n,
+                                              input logic [NK_W-1:0] nk);
+    logic [2:0] last;
+    last = 3'(INIT_STEPS - 1);
+    if (n <= POS_W'(LANES)) begin
+      last = '0;
+      for (int unsigned b = 1; b < INIT_STEPS; b++) begin
+        if ((nk >> b) != '0) begin
+          last = 3'(b);
+        end
+      end
+    end
+    return last;
+  endfunction
+
+  // Exponent of X beside P(X) in the Forney denominator, FCR - 1 + 32 -
+  // (n - k) mod 255, because the odd columns sum to X^(n-k-1) Psi'(X^-1)
+  function automatic gf_t exponent_of(input gf_t fcr, input logic [NK_W-1:0] nk);
+    logic [9:0] sum;
+    sum = 10'(fcr) + 10'(NK_MAX - 1 + 255) - 10'(nk);
+    if (sum >= 10'(510)) begin
+      sum = sum - 10'(510);
+    end else if (sum >= 10'(255)) begin
+      sum = sum - 10'(255);
+    end
+    return SYM_W'(sum);
+  endfunction
+
   state_e                                    state_q;
   logic         [                   2:0]     step_q;
+  logic         [                   2:0]     init_last_q;
   logic                                      load;
 
   // Word of the scan
@@ -125,20 +163,32 @@ module cbt_chien
   logic         [       ERASE_MAX_W-1:0]     erase_max_q;
   logic         [              NK_W-1:0]     length_q;
   logic         [       ERASE_CNT_W-1:0]     erasures_q;
+  logic                                      high_clear_q;
   logic                                      locator_ok_q;
   logic                                      locator_ok_d;
+  errata_t                                   locator_aligned;
+  logic                                      locator_high_clear;
 
-  // Forney constants of each bank's word
+  // Forney constants of each bank's word. A short bank keeps the first
+  // eight coefficients of Omega, because the rest are 0 for n <= 8.
   errata_eval_t                              omega_q       [BANKS];
-  logic         [             SYM_W-1:0]     exponent_q    [BANKS];
-  gf_red_t                                   bank_red_q    [BANKS];
+  gf_t                                       omega_short_q [SHORT_SLOTS][LANES];
+  logic         [             SYM_W-1:0]     exponent_q    [ALL_BANKS];
+  gf_red_t                                   bank_red_q    [ALL_BANKS];
 
   // Banks of the correction stream, and roots of each bank still short of
   // their value
-  logic         [        BANKS-1:0]     bank_busy_q;
-  logic         [       BANK_W-1:0]     bank_next_q;
-  logic         [       BANK_W-1:0]     bank_q;
-  logic         [              NK_W-1:0]     pending_q     [BANKS];
+  logic         [        ALL_BANKS-1:0]      bank_busy_q;
+  logic         [           FULL_W-1:0]      full_next_q;
+  logic         [          SHORT_W-1:0]      short_next_q;
+  logic                                      short_word;
+  logic         [           BANK_W-1:0]      full_bank;
+  logic         [           BANK_W-1:0]      short_bank;
+  logic         [           BANK_W-1:0]      bank_next;
+  logic         [           BANK_W-1:0]      bank_q;
+  logic         [              NK_W-1:0]     pending_q     [ALL_BANKS];
+  logic                                      full_free;
+  logic                                      short_free;
   logic                                      bank_free;
   logic                                      clear_q;
 
@@ -188,7 +238,7 @@ module cbt_chien
   logic         [             LANES-1:0]     pending_rest;
   logic         [            LANE_W-1:0]     serve_lane;
   logic                                      serve_root;
-  logic         [              NK_W-1:0]     served_q      [BANKS];
+  logic         [              NK_W-1:0]     served_q      [ALL_BANKS];
 
   logic                                      root_valid_q;
   logic         [       BANK_W-1:0]     root_bank_q;
@@ -226,7 +276,14 @@ module cbt_chien
   // The lanes take the next word in the last scan cycle when that cycle is
   // sure to advance. The test reads only flops (a free entry in the block
   // queue), because the serializer's pop already depends on the load.
-  assign bank_free       = !bank_busy_q[bank_next_q] && (pending_q[bank_next_q] == '0);
+  assign full_bank       = BANK_W'(full_next_q);
+  assign short_bank      = BANK_W'(BANKS + 32'(short_next_q));
+  assign full_free       = !bank_busy_q[full_bank] && (pending_q[full_bank] == '0);
+  assign short_free      = (SHORT_BANKS > 0) && !bank_busy_q[short_bank]
+      && (pending_q[short_bank] == '0);
+  assign short_word      = (SHORT_BANKS > 0) && (kes_chien_ctx.hdr.prof.user.n <= POS_W'(LANES));
+  assign bank_next       = short_word ? short_bank : full_bank;
+  assign bank_free       = short_word ? short_free : full_free;
   assign reload          = (state_q == ST_SCAN) && scan_last
       && (block_count != $bits(block_count)'(BLOCK_DEPTH));
   assign kes_chien_ready = bank_free && header_room && ((state_q == ST_IDLE) || reload);
@@ -246,7 +303,7 @@ module cbt_chien
           end
         end
         ST_INIT: begin
-          if (step_q == INIT_LAST) begin
+          if (step_q == init_last_q) begin
             state_q <= ST_SCAN;
           end
           step_q <= step_q + 1'b1;
@@ -272,43 +329,85 @@ module cbt_chien
       erase_max_q <= kes_chien_ctx.hdr.prof.user.erase_max;
       length_q    <= kes_chien_length;
       erasures_q  <= kes_chien_erasures;
+      high_clear_q <= locator_high_clear;
+      init_last_q <= init_last_of(kes_chien_ctx.hdr.prof.user.n, kes_chien_ctx.hdr.prof.nk);
+    end
+  end
+
+  // Locator aligned to n - k, so that column u takes Psi_(n-k-u). Terms past
+  // n - k would be lost, so the load notes whether all of them are 0.
+  always_comb begin
+    locator_aligned    = '0;
+    locator_high_clear = 1'b1;
+    for (int unsigned c = 0; c < TERMS; c++) begin
+      if (NK_W'(c) <= kes_chien_ctx.hdr.prof.nk) begin
+        locator_aligned[c] = kes_chien_locator[kes_chien_ctx.hdr.prof.nk - NK_W'(c)];
+      end
+      if (NK_W'(c) > kes_chien_ctx.hdr.prof.nk && kes_chien_locator[c] != '0) begin
+        locator_high_clear = 1'b0;
+      end
     end
   end
 
   // Forney constants, kept until the bank's last value is out
   always_ff @(posedge clk) begin
     if (load) begin
-      omega_q[bank_next_q]    <= kes_chien_evaluator;
-      bank_red_q[bank_next_q] <= kes_chien_ctx.hdr.prof.red;
-      exponent_q[bank_next_q] <= (kes_chien_ctx.hdr.prof.user.fcr == '0) ? SYM_W'(254)
-          : kes_chien_ctx.hdr.prof.user.fcr - 1'b1;
+      bank_red_q[bank_next] <= kes_chien_ctx.hdr.prof.red;
+      exponent_q[bank_next] <= exponent_of(kes_chien_ctx.hdr.prof.user.fcr,
+                                           kes_chien_ctx.hdr.prof.nk);
+    end
+    if (load && !short_word) begin
+      omega_q[full_next_q] <= kes_chien_evaluator;
+    end
+    if (load && short_word) begin
+      for (int unsigned i = 0; i < LANES; i++) begin
+        omega_short_q[short_next_q][i] <= kes_chien_evaluator[i];
+      end
     end
   end
 
-  // Banks in turn. A bank is taken again once the correction stream has
-  // released it and every root of its last word has its value, because a
-  // word the stream does not correct can be released before then.
+  // Omega coefficient i of a bank's word
+  function automatic gf_t omega_of(input logic [BANK_W-1:0] bank, input int unsigned i);
+    gf_t coefficient;
+    coefficient = '0;
+    if (SHORT_BANKS == 0 || 32'(bank) < BANKS) begin
+      coefficient = omega_q[FULL_W'(bank)][i];
+    end else if (i < LANES) begin
+      coefficient = omega_short_q[SHORT_W'(32'(bank) - BANKS)][i];
+    end
+    return coefficient;
+  endfunction
+
+  // Banks in turn, the short ones for words of n <= 8 and the full ones for
+  // the rest. A bank is taken again once the correction stream has released
+  // it and every root of its last word has its value, because a word the
+  // stream does not correct can be released before then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_busy_q <= '0;
-      bank_next_q <= '0;
-      bank_q      <= '0;
-      clear_q     <= 1'b0;
+      bank_busy_q  <= '0;
+      full_next_q  <= '0;
+      short_next_q <= '0;
+      bank_q       <= '0;
+      clear_q      <= 1'b0;
     end else begin
       clear_q <= load;
       if (correct_chien_release_valid) begin
         bank_busy_q[correct_chien_release_bank] <= 1'b0;
       end
       if (load) begin
-        bank_busy_q[bank_next_q] <= 1'b1;
-        bank_next_q              <= (bank_next_q == BANK_W'(BANKS - 1)) ? '0
-            : bank_next_q + 1'b1;
-        bank_q                   <= bank_next_q;
+        bank_busy_q[bank_next] <= 1'b1;
+        bank_q                 <= bank_next;
+      end
+      if (load && !short_word) begin
+        full_next_q <= (full_next_q == FULL_W'(BANKS - 1)) ? '0 : full_next_q + 1'b1;
+      end
+      if (load && short_word) begin
+        short_next_q <= (short_next_q == SHORT_W'(SHORT_SLOTS - 1)) ? '0 : short_next_q + 1'b1;
       end
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_pending
+  for (genvar b = 0; b < ALL_BANKS; b++) begin : g_pending
     logic [NK_W-1:0] found_here;
     logic            value_here;
 
@@ -327,21 +426,24 @@ module cbt_chien
 
   // Locator acceptance: the erasure limit, 2L - f within n - k, the erasure
   // guard if on (L at most n - k - 2 once f >= 1) and a degree of exactly L.
-  // Lane 0 still holds the locator in the first set-up step.
+  // Lane 0 still holds the aligned locator in the first set-up step, with
+  // Psi_j in column n - k - j.
   always_comb begin
     logic [NK_W+ERASE_CNT_W-1:0] reach;
+    logic [NK_W-1:0]             top_column;
     reach        = (NK_W + ERASE_CNT_W)'(nk_q) + (NK_W + ERASE_CNT_W)'(erasures_q);
-    locator_ok_d = (length_q <= NK_W'(NK_MAX))
+    top_column   = nk_q - length_q;
+    locator_ok_d = (length_q <= nk_q) && high_clear_q
         && ((NK_W + ERASE_CNT_W)'({length_q, 1'b0}) <= reach)
         && !(GUARD && erasures_q != '0
              && (NK_W + 1)'(length_q) + (NK_W + 1)'(2) > (NK_W + 1)'(nk_q))
         && !(erase_en_q
              && erasures_q > ERASE_CNT_W'(erase_max_q));
-    for (int unsigned j = 0; j < TERMS; j++) begin
-      if (NK_W'(j) == length_q && lane_q[0][NK_MAX-j] == '0) begin
+    for (int unsigned c = 0; c < TERMS; c++) begin
+      if (NK_W'(c) == top_column && lane_q[0][c] == '0) begin
         locator_ok_d = 1'b0;
       end
-      if (NK_W'(j) > length_q && lane_q[0][NK_MAX-j] != '0) begin
+      if (NK_W'(c) < top_column && lane_q[0][c] != '0) begin
         locator_ok_d = 1'b0;
       end
     end
@@ -394,8 +496,8 @@ module cbt_chien
     end
   end
 
-  // Lanes. Column u of lane m holds Psi_(32-u) X^u for the lane's point X,
-  // so the columns sum to X^32 Psi(X^-1), and column COL_X holds X itself.
+  // Lanes. Column u of lane m holds Psi_(n-k-u) X^u for the lane's point X,
+  // so the columns sum to X^(n-k) Psi(X^-1), and column COL_X holds X itself.
   // Set-up step b multiplies the columns whose u has bit b set by X^(2^b).
   for (genvar m = 0; m < LANES; m++) begin : g_lane
     gf_t lane_d[COLS];
@@ -443,7 +545,7 @@ module cbt_chien
       if (c == COL_X) begin : g_point_load
         assign lane_d[c] = load ? 8'h01 : product;
       end else begin : g_term_load
-        assign lane_d[c] = load ? kes_chien_locator[NK_MAX-c] : product;
+        assign lane_d[c] = load ? locator_aligned[c] : product;
       end
 
       always_ff @(posedge clk) begin
@@ -546,7 +648,7 @@ module cbt_chien
   always_ff @(posedge clk) begin
     if (load) begin
       header_q[header_load_ptr_q] <= '{
-          bank: bank_next_q,
+          bank: bank_next,
           erasures: kes_chien_erasures,
           ctx: kes_chien_ctx
       };
@@ -636,9 +738,9 @@ module cbt_chien
 
   // Root number within the word. A bank restarts its count at the load, when
   // none of its roots are left in the queue.
-  for (genvar b = 0; b < BANKS; b++) begin : g_served
+  for (genvar b = 0; b < ALL_BANKS; b++) begin : g_served
     always_ff @(posedge clk) begin
-      if (load && bank_next_q == BANK_W'(b)) begin
+      if (load && bank_next == BANK_W'(b)) begin
         served_q[b] <= '0;
       end else if (serve_root && block.bank == BANK_W'(b)) begin
         served_q[b] <= served_q[b] + 1'b1;
@@ -674,8 +776,8 @@ module cbt_chien
   assign chien_correct_root_index = root_index_q;
 
   // Forney. With R(X) = X^31 Omega(X^-1) and the odd columns P(X) =
-  // X^31 Psi'(X^-1), the value is X^(1-fcr) R(X) / P(X). Horner's rule gives
-  // R(X), and X^(fcr-1) P(X) enters the inverter at the stage that makes its
+  // X^(n-k-1) Psi'(X^-1), the value is R(X) / (X^e P(X)) with e = fcr - 1 +
+  // 32 - (n - k). Horner's rule gives R(X), and X^e P(X) enters the inverter at the stage that makes its
   // inverse come out beside the last Horner stage. Each stage takes the
   // Omega coefficient and the field of the bank its root carries.
   for (genvar s = 1; s <= HORNER_STAGES; s++) begin : g_horner
@@ -685,7 +787,7 @@ module cbt_chien
 
     if (s == 1) begin : g_head
       assign bank_in  = root_bank_q;
-      assign acc_in   = omega_q[bank_in][0];
+      assign acc_in   = omega_of(bank_in, 0);
       assign point_in = root_point_q;
     end else begin : g_body
       assign bank_in  = horner_bank_q[s-1];
@@ -716,7 +818,7 @@ module cbt_chien
           horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= root_slot_q;
           horner_point_q[s] <= root_point_q;
-          horner_acc_q[s]   <= horner_product[s] ^ omega_q[bank_in][s];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_of(bank_in, s);
         end
       end
     end else begin : g_body_data
@@ -725,13 +827,13 @@ module cbt_chien
           horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= horner_slot_q[s-1];
           horner_point_q[s] <= horner_point_q[s-1];
-          horner_acc_q[s]   <= horner_product[s] ^ omega_q[bank_in][s];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_of(bank_in, s);
         end
       end
     end
   end
 
-  // X^(fcr-1) by squaring, one exponent bit per stage, beside Horner stage e
+  // X^e by squaring, one exponent bit per stage, beside Horner stage e
   for (genvar e = 1; e <= EXP_STAGES; e++) begin : g_exp
     if (e == 1) begin : g_head
       logic    head_bit;

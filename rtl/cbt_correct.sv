@@ -73,6 +73,10 @@ module cbt_correct
   localparam int unsigned WORD_COUNT_W = $clog2(WORD_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(NK_MAX);
   localparam int unsigned BANKS = ROOT_BANKS;
+  localparam int unsigned ALL_BANKS = ROOT_BANKS + ROOT_SHORT_BANKS;
+  // A word in a short bank has n <= 8, so at most eight roots
+  localparam int unsigned SHORT_ROOTS = 8;
+  localparam int unsigned SHORT_SLOT_W = $clog2(SHORT_ROOTS);
   localparam int unsigned PEND_W = 2;
 
   // One symbol on its way from the memories to the correction stage
@@ -179,11 +183,17 @@ module cbt_correct
   logic         [WORD_COUNT_W-1:0] word_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Root banks, written by the Chien stage
+  // Root banks, written by the Chien stage, the full ones first
   logic         [      POS_W-1:0]  root_index_q [BANKS][NK_MAX];
   gf_t                             root_value_q [BANKS][NK_MAX];
-  logic         [       NK_W-1:0]  root_known_q [BANKS];
-  logic         [       NK_W-1:0]  value_known_q[BANKS];
+  logic         [      POS_W-1:0]  short_index_q[ROOT_SHORT_BANKS][SHORT_ROOTS];
+  gf_t                             short_value_q[ROOT_SHORT_BANKS][SHORT_ROOTS];
+  logic         [       NK_W-1:0]  root_known_q [ALL_BANKS];
+  logic         [       NK_W-1:0]  value_known_q[ALL_BANKS];
+  logic                            word_short;
+  logic  [$clog2(ROOT_SHORT_BANKS)-1:0] word_short_bank;
+  logic         [      POS_W-1:0]  next_root_index;
+  gf_t                             next_root_value;
 
   // Correction stage
   logic                            fix_enable;
@@ -406,13 +416,33 @@ module cbt_correct
   end
 
   always_ff @(posedge clk) begin
-    if (chien_correct_root_valid) begin
-      root_index_q[chien_correct_root_bank][chien_correct_root_slot] <= chien_correct_root_index;
+    if (chien_correct_root_valid && chien_correct_root_bank < ROOT_BANK_W'(BANKS)) begin
+      root_index_q[chien_correct_root_bank[$clog2(BANKS)-1:0]][chien_correct_root_slot]
+          <= chien_correct_root_index;
     end
-    if (chien_correct_value_valid) begin
-      root_value_q[chien_correct_value_bank][chien_correct_value_slot] <= chien_correct_value;
+    if (chien_correct_root_valid && chien_correct_root_bank >= ROOT_BANK_W'(BANKS)) begin
+      short_index_q[$clog2(ROOT_SHORT_BANKS)'(chien_correct_root_bank - ROOT_BANK_W'(BANKS))]
+          [SHORT_SLOT_W'(chien_correct_root_slot)] <= chien_correct_root_index;
+    end
+    if (chien_correct_value_valid && chien_correct_value_bank < ROOT_BANK_W'(BANKS)) begin
+      root_value_q[chien_correct_value_bank[$clog2(BANKS)-1:0]][chien_correct_value_slot]
+          <= chien_correct_value;
+    end
+    if (chien_correct_value_valid && chien_correct_value_bank >= ROOT_BANK_W'(BANKS)) begin
+      short_value_q[$clog2(ROOT_SHORT_BANKS)'(chien_correct_value_bank - ROOT_BANK_W'(BANKS))]
+          [SHORT_SLOT_W'(chien_correct_value_slot)] <= chien_correct_value;
     end
   end
+
+  // Next unused root of the word
+  assign word_short      = (word.bank >= ROOT_BANK_W'(BANKS));
+  assign word_short_bank = $clog2(ROOT_SHORT_BANKS)'(word.bank - ROOT_BANK_W'(BANKS));
+  assign next_root_index = word_short
+      ? short_index_q[word_short_bank][SHORT_SLOT_W'(error_ptr)]
+      : root_index_q[word.bank[$clog2(BANKS)-1:0]][SLOT_W'(error_ptr)];
+  assign next_root_value = word_short
+      ? short_value_q[word_short_bank][SHORT_SLOT_W'(error_ptr)]
+      : root_value_q[word.bank[$clog2(BANKS)-1:0]][SLOT_W'(error_ptr)];
 
   // Correction. The roots are ascending, so one comparison per symbol
   // against the next unused root finds every correction. A symbol waits
@@ -422,10 +452,10 @@ module cbt_correct
   assign root_left   = fix_enable && (error_ptr < word.count);
   assign root_known  = (error_ptr < root_known_q[word.bank]);
   assign value_known = (error_ptr < value_known_q[word.bank]);
-  assign root_here   = (root_index_q[word.bank][SLOT_W'(error_ptr)] == item.index);
+  assign root_here   = (next_root_index == item.index);
   assign root_wait   = root_left && (!root_known || (root_here && !value_known));
   assign error_hit   = root_left && root_known && root_here;
-  assign fix_value   = error_hit ? root_value_q[word.bank][SLOT_W'(error_ptr)] : '0;
+  assign fix_value   = error_hit ? next_root_value : '0;
   assign fixed       = (fix_value != '0);
   assign out_symbol  = item.symbol.hard ^ fix_value;
 

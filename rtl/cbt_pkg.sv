@@ -48,7 +48,8 @@ package cbt_pkg;
   localparam int unsigned HARD_SLOTS   = 8;
   localparam int unsigned HARD_SLOT_W  = 3;
   localparam int unsigned ROOT_BANKS   = 8;
-  localparam int unsigned ROOT_BANK_W  = 3;
+  localparam int unsigned ROOT_SHORT_BANKS = 16;
+  localparam int unsigned ROOT_BANK_W  = 5;
   localparam int unsigned CHIEN_HEADERS = 6;
   localparam int unsigned HARD_BUF_W   = SYM_W + REL_W + 1;
 

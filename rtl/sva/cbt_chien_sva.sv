@@ -174,7 +174,7 @@ endmodule
 
 bind cbt_chien cbt_chien_sva #(
     .SLOT_W(SLOT_W),
-    .BANKS (BANKS)
+    .BANKS (BANKS + SHORT_BANKS)
 ) u_cbt_chien_sva (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -200,8 +200,8 @@ bind cbt_chien cbt_chien_sva #(
     .correct_chien_release_valid(correct_chien_release_valid),
     .correct_chien_release_bank (correct_chien_release_bank),
     .bank_busy                  (bank_busy_q),
-    .bank_next                  (bank_next_q),
-    .bank_pending               (pending_q[bank_next_q]),
+    .bank_next                  (bank_next),
+    .bank_pending               (pending_q[bank_next]),
     .locator_ok                 (locator_ok_q),
     .length                     (length_q),
     .horner_last_valid          (horner_valid_q[HORNER_STAGES]),

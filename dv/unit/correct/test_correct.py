@@ -1140,3 +1140,46 @@ async def test_word_rate_short(dut):
     """Words of n = 3, 6, 7 and 8 back to back at n cycles per word."""
     check_rate(await word_rate(dut, 43, [(0x11D, 0, 3, 1), (0x11D, 0, 6, 2), (0x11D, 0, 7, 3),
                                          (0x11D, 0, 8, 4)]))
+
+
+# Chien set-up of short codes
+
+PERIOD_CODES = [(0x11D, 0, 3, 1), (0x11D, 0, 4, 2), (0x11D, 0, 6, 2), (0x11D, 0, 7, 3), (0x11D, 0, 8, 4),
+                (0x12B, 1, 16, 8)]
+# Six words stay within the six headers, so no load waits for the stream
+PERIOD_WORDS = 6
+
+
+def chien_period(code):
+    """Cycles per word that the specification gives the Chien stage:
+    clog2(n - k + 1) set-up steps for a word that one scan cycle covers, six
+    otherwise, and a cycle per block of eight indices."""
+    if code.n <= 8:
+        return code.nk.bit_length() + 1
+    return 6 + -(-code.n // 8)
+
+
+@cocotb.test()
+async def test_chien_period_short(dut):
+    """Words waiting at the solver enter the Chien stage back to back at the
+    stage's own pace, which follows n - k for n <= 8."""
+    env, rng = await setup(dut, 44, solver_delay=0)
+    seq = Sequence()
+    faults = []
+    for key in PERIOD_CODES:
+        code = code_for(*key)
+        words = [build_word(code, rng, seq(), rng.randint(0, code.t)) for _ in range(PERIOD_WORDS)]
+        env.hold_kes = True
+        for word in words:
+            env.submit(word)
+        while len(env.kes_queue) < len(words):
+            await env_cycle(env)
+        env.hold_kes = False
+        await env.drain(limit=20000)
+        gaps = [b.kes_cycle - a.kes_cycle for a, b in zip(words, words[1:])]
+        dut._log.info("RS(%d,%d): Chien loads %s cycles apart, %d expected", code.n, code.k, gaps,
+                      chien_period(code))
+        if max(gaps) > chien_period(code):
+            faults.append(f"RS({code.n},{code.k}): loads {gaps} cycles apart, {chien_period(code)} expected")
+    finish(env)
+    assert not faults, "; ".join(faults)
