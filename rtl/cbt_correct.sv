@@ -33,6 +33,7 @@ module cbt_correct
     output logic                           correct_chien_release_valid,
     output logic         [ROOT_BANK_W-1:0] correct_chien_release_bank,
     input  logic                           entry_hbuf_wr_en,
+    input  logic                           entry_hbuf_wr_ring,
     input  logic         [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     input  logic         [      POS_W-1:0] entry_hbuf_wr_addr,
     input  hard_sym_t                      entry_hbuf_wr_data,
@@ -62,6 +63,8 @@ module cbt_correct
     output esc_req_t                       correct_esc_req,
     output logic                           correct_entry_credit_valid,
     output logic         [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    output logic                           correct_entry_ring_valid,
+    output logic         [      POS_W-1:0] correct_entry_ring_count,
     output logic                           parity_error,
     output logic                           word_escalated,
     output logic                           word_screened
@@ -143,6 +146,10 @@ module cbt_correct
   logic         [       POS_W-1:0] r_index_q;
   logic         [       POS_W-1:0] r_n_q;
   logic         [ HARD_SLOT_W-1:0] r_hard_slot_q;
+  logic                            r_ring_q;
+  logic         [ HARD_RING_W-1:0] r_ring_base_q;
+  logic         [ HARD_RING_W-1:0] ring_next_q;
+  logic                            start_ring;
   logic         [  RET_SLOT_W-1:0] r_ret_slot_q;
   logic                            item_space;
   logic                            revert;
@@ -152,6 +159,10 @@ module cbt_correct
   logic         [       POS_W-1:0] issue_index;
   logic         [       POS_W-1:0] issue_n;
   logic         [ HARD_SLOT_W-1:0] issue_hard_slot;
+  logic                            issue_ring;
+  logic         [ HARD_RING_W-1:0] issue_ring_base;
+  logic         [ HARD_RING_W-1:0] issue_ring_address;
+  logic         [       POS_W-1:0] issue_hbuf_address;
   logic         [  RET_SLOT_W-1:0] issue_ret_slot;
   logic                            issue_retry;
   logic                            issue_last;
@@ -256,6 +267,8 @@ module cbt_correct
   logic                            fin_free;
   logic                            credit_valid_q;
   logic         [ HARD_SLOT_W-1:0] credit_slot_q;
+  logic                            credit_ring_q;
+  logic         [       POS_W-1:0] credit_count_q;
   logic         [ ROOT_BANK_W-1:0] release_bank_q;
   logic                            parity_error_q;
 
@@ -273,6 +286,12 @@ module cbt_correct
   assign issue_index         = r_start ? '0 : r_index_q;
   assign issue_n             = r_start ? chien_correct_ctx.hdr.prof.user.n : r_n_q;
   assign issue_hard_slot     = r_start ? chien_correct_ctx.hard_slot : r_hard_slot_q;
+  assign start_ring          = (chien_correct_ctx.hdr.prof.user.n <= POS_W'(HARD_RING_N));
+  assign issue_ring          = r_start ? start_ring : r_ring_q;
+  // A short word sits in the ring from where the previous one ended
+  assign issue_ring_base     = r_start ? ring_next_q : r_ring_base_q;
+  assign issue_ring_address  = issue_ring_base + HARD_RING_W'(issue_index);
+  assign issue_hbuf_address  = issue_ring ? POS_W'(issue_ring_address) : issue_index;
   assign issue_ret_slot      = r_start ? chien_correct_ctx.ret_slot : r_ret_slot_q;
   assign issue_retry         = r_start ? 1'b0 : r_retry_q;
   assign issue_last          = (issue_index == issue_n - 1'b1);
@@ -293,8 +312,18 @@ module cbt_correct
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_next_q <= '0;
+    end else if (r_start && start_ring) begin
+      ring_next_q <= ring_next_q + HARD_RING_W'(chien_correct_ctx.hdr.prof.user.n);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (r_start) begin
+      r_ring_q      <= start_ring;
+      r_ring_base_q <= ring_next_q;
       r_n_q         <= chien_correct_ctx.hdr.prof.user.n;
       r_erase_en_q  <= chien_correct_ctx.hdr.prof.user.erase_en;
       r_hard_slot_q <= chien_correct_ctx.hard_slot;
@@ -311,12 +340,14 @@ module cbt_correct
       .clk          (clk),
       .rst_n        (rst_n),
       .write_enable (entry_hbuf_wr_en),
+      .write_ring   (entry_hbuf_wr_ring),
       .write_slot   (entry_hbuf_wr_slot),
       .write_address(entry_hbuf_wr_addr),
       .write_data   (entry_hbuf_wr_data),
       .read_enable  (r_issue && !issue_retry),
+      .read_ring    (issue_ring),
       .read_slot    (issue_hard_slot),
-      .read_address (issue_index),
+      .read_address (issue_hbuf_address),
       .read_data    (hbuf_data),
       .parity_error (hbuf_parity_error)
   );
@@ -628,8 +659,8 @@ module cbt_correct
 
   assign takes_done = (!data_wait_q || data_last_take) && (!ext_wait_q || ext_last_take);
 
-  // Credit of the hard slot and release of the root bank once the word's
-  // last symbol is through
+  // Credit of the hard slot or the ring entries, and release of the root
+  // bank, once the word's last symbol is through
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_valid_q <= 1'b0;
@@ -641,12 +672,16 @@ module cbt_correct
   always_ff @(posedge clk) begin
     if (d_go && item.last) begin
       credit_slot_q  <= word.ctx.hard_slot;
+      credit_ring_q  <= (word.ctx.hdr.prof.user.n <= POS_W'(HARD_RING_N));
+      credit_count_q <= word.ctx.hdr.prof.user.n;
       release_bank_q <= word.bank;
     end
   end
 
-  assign correct_entry_credit_valid  = credit_valid_q;
+  assign correct_entry_credit_valid  = credit_valid_q && !credit_ring_q;
   assign correct_entry_credit_slot   = credit_slot_q;
+  assign correct_entry_ring_valid    = credit_valid_q && credit_ring_q;
+  assign correct_entry_ring_count    = credit_count_q;
   assign correct_chien_release_valid = credit_valid_q;
   assign correct_chien_release_bank  = release_bank_q;
 

@@ -51,6 +51,11 @@ package cbt_pkg;
   localparam int unsigned ROOT_SHORT_BANKS = 16;
   localparam int unsigned ROOT_BANK_W  = 5;
   localparam int unsigned CHIEN_HEADERS = 6;
+  // Words of n <= HARD_RING_N go into a ring of the hard word buffer in
+  // place of a hard slot
+  localparam int unsigned HARD_RING_N  = 8;
+  localparam int unsigned HARD_RING    = 128;
+  localparam int unsigned HARD_RING_W  = 7;
   localparam int unsigned HARD_BUF_W   = SYM_W + REL_W + 1;
 
   // Buses

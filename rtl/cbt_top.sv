@@ -176,6 +176,7 @@ module cbt_top
   logic [POS_W-1:0] entry_ret_wr_addr;
   sym_llr_t entry_ret_wr_data;
   logic entry_hbuf_wr_en;
+  logic entry_hbuf_wr_ring;
   logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot;
   logic [POS_W-1:0] entry_hbuf_wr_addr;
   hard_sym_t entry_hbuf_wr_data;
@@ -247,6 +248,8 @@ module cbt_top
   logic correct_esc_ready;
   logic correct_entry_credit_valid;
   logic [HARD_SLOT_W-1:0] correct_entry_credit_slot;
+  logic correct_entry_ring_valid;
+  logic [POS_W-1:0] correct_entry_ring_count;
   logic correct_parity_error;
   logic correct_word_screened;
 
@@ -567,7 +570,10 @@ module cbt_top
       .entry_ret_wr_data         (entry_ret_wr_data),
       .correct_entry_credit_valid(correct_entry_credit_valid),
       .correct_entry_credit_slot (correct_entry_credit_slot),
+      .correct_entry_ring_valid  (correct_entry_ring_valid),
+      .correct_entry_ring_count  (correct_entry_ring_count),
       .entry_hbuf_wr_en          (entry_hbuf_wr_en),
+      .entry_hbuf_wr_ring        (entry_hbuf_wr_ring),
       .entry_hbuf_wr_slot        (entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr        (entry_hbuf_wr_addr),
       .entry_hbuf_wr_data        (entry_hbuf_wr_data),
@@ -709,6 +715,7 @@ module cbt_top
       .correct_chien_release_valid(correct_chien_release_valid),
       .correct_chien_release_bank (correct_chien_release_bank),
       .entry_hbuf_wr_en           (entry_hbuf_wr_en),
+      .entry_hbuf_wr_ring         (entry_hbuf_wr_ring),
       .entry_hbuf_wr_slot         (entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr         (entry_hbuf_wr_addr),
       .entry_hbuf_wr_data         (entry_hbuf_wr_data),
@@ -738,6 +745,8 @@ module cbt_top
       .correct_esc_req            (correct_esc_req),
       .correct_entry_credit_valid (correct_entry_credit_valid),
       .correct_entry_credit_slot  (correct_entry_credit_slot),
+      .correct_entry_ring_valid   (correct_entry_ring_valid),
+      .correct_entry_ring_count   (correct_entry_ring_count),
       .parity_error               (correct_parity_error),
       .word_escalated             (correct_word_escalated),
       .word_screened              (correct_word_screened)

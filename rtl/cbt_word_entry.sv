@@ -1,6 +1,7 @@
 // Word entry: gives each released word its sequence number, reorder buffer
-// entry, retention slot and hard-path credit, then fans its symbols out to the
-// retention store, the hard word buffer and the syndrome unit. All three
+// entry, retention slot and hard-path credit (a hard slot, or n entries of the
+// hard word buffer's ring for a word of n <= 8), then fans its symbols out to
+// the retention store, the hard word buffer and the syndrome unit. All three
 // resources are presented as ready-to-take state, so the first symbol of a
 // word is accepted in the cycle after the last symbol of the previous one.
 module cbt_word_entry
@@ -42,7 +43,10 @@ module cbt_word_entry
     // hard-path credits and hard word buffer writes
     input  logic                        correct_entry_credit_valid,
     input  logic      [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    input  logic                        correct_entry_ring_valid,
+    input  logic      [      POS_W-1:0] correct_entry_ring_count,
     output logic                        entry_hbuf_wr_en,
+    output logic                        entry_hbuf_wr_ring,
     output logic      [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     output logic      [      POS_W-1:0] entry_hbuf_wr_addr,
     output hard_sym_t                   entry_hbuf_wr_data,
@@ -83,6 +87,20 @@ module cbt_word_entry
   logic      [  HARD_SLOTS-1:0]            credit_return_mask;
   logic                                    credit_avail;
   logic      [ HARD_SLOT_W-1:0]            credit_slot;
+
+  // Ring of the hard word buffer
+  logic      [ HARD_RING_W:0]              ring_free_q;
+  logic      [ HARD_RING_W-1:0]            ring_next_q;
+  logic                                    ring_word;
+  logic                                    ring_ok;
+  logic                                    ring_take;
+  logic                                    ring_q;
+  logic      [ HARD_RING_W-1:0]            ring_base_q;
+  logic      [       POS_W-1:0]            hbuf_addr_now;
+  logic                                    stage_ring_q;
+  logic      [       POS_W-1:0]            stage_hbuf_addr_q;
+  logic                                    write_ring_q;
+  logic      [       POS_W-1:0]            write_hbuf_addr_q;
 
   logic                                    resources_ok;
   logic                                    syn_space_ok;
@@ -146,8 +164,13 @@ module cbt_word_entry
     end
   end
 
+  // A short word needs n free ring entries in place of a hard slot
+  assign ring_word = (comb_entry_hdr.prof.user.n <= POS_W'(HARD_RING_N));
+  assign ring_ok   = (ring_free_q >= (HARD_RING_W + 1)'(comb_entry_hdr.prof.user.n));
+
   // acceptance
-  assign resources_ok = rob_entry_alloc_ready && ret_entry_slot_valid && credit_avail;
+  assign resources_ok = rob_entry_alloc_ready && ret_entry_slot_valid
+      && (ring_word ? ring_ok : credit_avail);
   assign syn_space_ok = (syn_fifo_count <= SYN_COUNT_W'(SYN_FIFO_DEPTH - SYN_IN_FLIGHT));
   assign comb_entry_ready = syn_space_ok && (!comb_entry_first || resources_ok);
   assign accept = comb_entry_valid && comb_entry_ready;
@@ -171,7 +194,7 @@ module cbt_word_entry
   always_comb begin
     credit_take_mask   = '0;
     credit_return_mask = '0;
-    if (accept_first) credit_take_mask[credit_slot] = 1'b1;
+    if (accept_first && !ring_word) credit_take_mask[credit_slot] = 1'b1;
     if (correct_entry_credit_valid) credit_return_mask[correct_entry_credit_slot] = 1'b1;
   end
 
@@ -183,24 +206,59 @@ module cbt_word_entry
     end
   end
 
+  // Ring entries, taken in entry order and given back n at a time in the
+  // same order by the correction stream
+  assign ring_take = accept_first && ring_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_free_q <= (HARD_RING_W + 1)'(HARD_RING);
+      ring_next_q <= '0;
+    end else begin
+      if (ring_take || correct_entry_ring_valid) begin
+        ring_free_q <= ring_free_q
+            - (ring_take ? (HARD_RING_W + 1)'(comb_entry_hdr.prof.user.n) : '0)
+            + (correct_entry_ring_valid ? (HARD_RING_W + 1)'(correct_entry_ring_count) : '0);
+      end
+      if (ring_take) begin
+        ring_next_q <= ring_next_q + HARD_RING_W'(comb_entry_hdr.prof.user.n);
+      end
+    end
+  end
+
   // word context
   always_comb begin
     ctx_next.hdr       = comb_entry_hdr;
     ctx_next.seq       = rob_entry_seq;
     ctx_next.rob_idx   = rob_entry_idx;
     ctx_next.ret_slot  = ret_entry_slot;
-    ctx_next.hard_slot = credit_slot;
+    ctx_next.hard_slot = ring_word ? '0 : credit_slot;
   end
 
   assign index_now = comb_entry_first ? '0 : index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_q   <= '0;
-      index_q <= '0;
+      ctx_q       <= '0;
+      index_q     <= '0;
+      ring_q      <= 1'b0;
+      ring_base_q <= '0;
     end else if (accept) begin
-      if (comb_entry_first) ctx_q <= ctx_next;
+      if (comb_entry_first) begin
+        ctx_q       <= ctx_next;
+        ring_q      <= ring_word;
+        ring_base_q <= ring_next_q;
+      end
       index_q <= index_now + POS_W'(1);
+    end
+  end
+
+  // Hard word buffer address, the ring entry of a short word
+  always_comb begin
+    hbuf_addr_now = index_now;
+    if (comb_entry_first ? ring_word : ring_q) begin
+      hbuf_addr_now = POS_W'(HARD_RING_W'(comb_entry_first ? ring_next_q : ring_base_q)
+          + HARD_RING_W'(index_now));
     end
   end
 
@@ -221,6 +279,8 @@ module cbt_word_entry
       stage_poison_q <= comb_entry_poison;
       stage_index_q  <= index_now;
       stage_ctx_q    <= comb_entry_first ? ctx_next : ctx_q;
+      stage_ring_q   <= comb_entry_first ? ring_word : ring_q;
+      stage_hbuf_addr_q <= hbuf_addr_now;
     end
   end
 
@@ -256,6 +316,8 @@ module cbt_word_entry
       write_poison_q    <= stage_poison_q;
       write_index_q     <= stage_index_q;
       write_ctx_q       <= stage_ctx_q;
+      write_ring_q      <= stage_ring_q;
+      write_hbuf_addr_q <= stage_hbuf_addr_q;
     end
   end
 
@@ -279,8 +341,9 @@ module cbt_word_entry
   assign entry_ret_wr_data  = write_llr_q;
 
   assign entry_hbuf_wr_en   = write_valid_q;
+  assign entry_hbuf_wr_ring = write_ring_q;
   assign entry_hbuf_wr_slot = write_ctx_q.hard_slot;
-  assign entry_hbuf_wr_addr = write_index_q;
+  assign entry_hbuf_wr_addr = write_hbuf_addr_q;
   assign entry_hbuf_wr_data = '{erased: write_erased_q, hard: write_hard_q, rel: write_rel};
 
   // Erasure count f of the word at the write stage

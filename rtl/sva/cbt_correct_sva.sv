@@ -7,9 +7,14 @@ module cbt_correct_sva
     input logic                       chien_correct_valid,
     input logic                       chien_correct_ready,
     input logic                       entry_hbuf_wr_en,
+    input logic                       entry_hbuf_wr_ring,
     input logic     [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
+    input logic     [HARD_RING_W-1:0] entry_hbuf_wr_addr,
     input logic                       hbuf_read_enable,
+    input logic                       hbuf_read_ring,
     input logic     [HARD_SLOT_W-1:0] hbuf_read_slot,
+    input logic     [HARD_RING_W-1:0] hbuf_read_address,
+    input logic                       revert,
     input logic                       correct_ret_rd_en,
     input logic                       ret_correct_rd_valid,
     input logic                       correct_dma_valid,
@@ -36,6 +41,8 @@ module cbt_correct_sva
     input logic                       correct_esc_ready,
     input esc_req_t                   correct_esc_req,
     input logic                       correct_entry_credit_valid,
+    input logic                       correct_entry_ring_valid,
+    input logic     [      POS_W-1:0] correct_entry_ring_count,
     input logic                       word_escalated,
     input logic                       dma_push_fire,
     input logic                       dma_push_last,
@@ -112,7 +119,61 @@ module cbt_correct_sva
       open_words_q <= '0;
     end else begin
       open_words_q <= open_words_q + OPEN_W'(chien_correct_valid && chien_correct_ready)
-          - OPEN_W'(correct_entry_credit_valid);
+          - OPEN_W'(correct_entry_credit_valid || correct_entry_ring_valid);
+    end
+  end
+
+  // Ring of the hard word buffer. An entry is held from its write until the
+  // ring credit of its word comes back, and credits come back in ring order.
+  // Reads and writes each step one entry at a time, apart from the entries
+  // that a restart from the retention store leaves unread.
+  logic                   ring_write;
+  logic                   ring_read;
+  logic [HARD_RING_W-1:0] ring_write_address;
+  logic [HARD_RING_W-1:0] ring_read_address;
+  logic [  HARD_RING-1:0] ring_held_q;
+  logic [HARD_RING_W-1:0] ring_return_q;
+  logic [HARD_RING_W-1:0] ring_write_last_q;
+  logic [HARD_RING_W-1:0] ring_read_last_q;
+  logic                   ring_written_q;
+  logic                   ring_read_q;
+  logic                   ring_skip_q;
+
+  assign ring_write         = entry_hbuf_wr_en && entry_hbuf_wr_ring;
+  assign ring_read          = hbuf_read_enable && hbuf_read_ring;
+  assign ring_write_address = entry_hbuf_wr_addr;
+  assign ring_read_address  = hbuf_read_address;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_held_q       <= '0;
+      ring_return_q     <= '0;
+      ring_write_last_q <= '0;
+      ring_read_last_q  <= '0;
+      ring_written_q    <= 1'b0;
+      ring_read_q       <= 1'b0;
+      ring_skip_q       <= 1'b0;
+    end else begin
+      if (correct_entry_ring_valid) begin
+        for (int unsigned i = 0; i < HARD_RING_N; i++) begin
+          if (POS_W'(i) < correct_entry_ring_count) begin
+            ring_held_q[HARD_RING_W'(ring_return_q + HARD_RING_W'(i))] <= 1'b0;
+          end
+        end
+        ring_return_q <= ring_return_q + HARD_RING_W'(correct_entry_ring_count);
+      end
+      if (ring_write) begin
+        ring_held_q[ring_write_address] <= 1'b1;
+        ring_write_last_q               <= ring_write_address;
+        ring_written_q                  <= 1'b1;
+      end
+      if (ring_read) begin
+        ring_read_last_q <= ring_read_address;
+        ring_read_q      <= 1'b1;
+        ring_skip_q      <= 1'b0;
+      end else if (revert) begin
+        ring_skip_q <= 1'b1;
+      end
     end
   end
 
@@ -183,7 +244,27 @@ module cbt_correct_sva
 
   // Buffer banks and queues
   a_bank_free :
-  assert property (entry_hbuf_wr_en && hbuf_read_enable |-> entry_hbuf_wr_slot != hbuf_read_slot);
+  assert property (entry_hbuf_wr_en && !entry_hbuf_wr_ring && hbuf_read_enable && !hbuf_read_ring
+      |-> entry_hbuf_wr_slot != hbuf_read_slot);
+
+  a_ring_write_free :
+  assert property (ring_write |-> !ring_held_q[ring_write_address]);
+
+  a_ring_read_held :
+  assert property (ring_read |-> ring_held_q[ring_read_address]);
+
+  a_ring_return_held :
+  assert property (correct_entry_ring_valid
+      |-> ring_held_q[ring_return_q] && correct_entry_ring_count != '0
+          && correct_entry_ring_count <= POS_W'(HARD_RING_N));
+
+  a_ring_write_order :
+  assert property (ring_write && ring_written_q
+      |-> ring_write_address == ring_write_last_q + 1'b1);
+
+  a_ring_read_order :
+  assert property (ring_read && ring_read_q && !ring_skip_q
+      |-> ring_read_address == ring_read_last_q + 1'b1);
 
   a_item_room :
   assert property (item_push |-> item_push_ready);
@@ -245,7 +326,10 @@ module cbt_correct_sva
       && !correct_rob_screened);
 
   a_credit_once :
-  assert property (correct_entry_credit_valid |-> open_words_q != '0);
+  assert property ((correct_entry_credit_valid || correct_entry_ring_valid) |-> open_words_q != '0);
+
+  a_credit_one_kind :
+  assert property (!(correct_entry_credit_valid && correct_entry_ring_valid));
 
 endmodule
 
@@ -255,9 +339,14 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .chien_correct_valid       (chien_correct_valid),
     .chien_correct_ready       (chien_correct_ready),
     .entry_hbuf_wr_en          (entry_hbuf_wr_en),
+    .entry_hbuf_wr_ring        (entry_hbuf_wr_ring),
     .entry_hbuf_wr_slot        (entry_hbuf_wr_slot),
+    .entry_hbuf_wr_addr        (entry_hbuf_wr_addr[HARD_RING_W-1:0]),
     .hbuf_read_enable          (r_issue && !issue_retry),
+    .hbuf_read_ring            (issue_ring),
     .hbuf_read_slot            (issue_hard_slot),
+    .hbuf_read_address         (issue_ring_address),
+    .revert                    (revert),
     .correct_ret_rd_en         (correct_ret_rd_en),
     .ret_correct_rd_valid      (ret_correct_rd_valid),
     .correct_dma_valid         (correct_dma_valid),
@@ -284,6 +373,8 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .correct_esc_ready         (correct_esc_ready),
     .correct_esc_req           (correct_esc_req),
     .correct_entry_credit_valid(correct_entry_credit_valid),
+    .correct_entry_ring_valid  (correct_entry_ring_valid),
+    .correct_entry_ring_count  (correct_entry_ring_count),
     .word_escalated            (word_escalated),
     .dma_push_fire             (dma_push && dma_push_ready),
     .dma_push_last             (dma_beat.last),

@@ -24,7 +24,12 @@ module cbt_word_entry_sva
     input logic                  syn_fifo_in_ready,
     input logic [HARD_SLOTS-1:0] credit_free_q,
     input logic                  correct_entry_credit_valid,
-    input logic [HARD_SLOT_W-1:0] correct_entry_credit_slot
+    input logic [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    input logic                  ring_word,
+    input logic                  ring_ok,
+    input logic [HARD_RING_W:0]  ring_free_q,
+    input logic                  correct_entry_ring_valid,
+    input logic [POS_W-1:0]      correct_entry_ring_count
 );
 
   // Push never meets a full FIFO
@@ -35,7 +40,19 @@ module cbt_word_entry_sva
   a_first_has_resources :
   assert property (@(posedge clk) disable iff (!rst_n)
       comb_entry_valid && comb_entry_ready && comb_entry_first
-      |-> rob_entry_alloc_ready && ret_entry_slot_valid && (credit_free_q != '0));
+      |-> rob_entry_alloc_ready && ret_entry_slot_valid
+          && (ring_word ? ring_ok : (credit_free_q != '0)));
+
+  // Ring entries: never more free than the ring holds, and a word gives back
+  // no more than was taken
+  a_ring_free_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_free_q <= (HARD_RING_W + 1)'(HARD_RING));
+
+  a_ring_return_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      correct_entry_ring_valid
+      |-> 32'(ring_free_q) + 32'(correct_entry_ring_count) <= HARD_RING);
 
   // Credit returned only while taken
   a_credit_return_taken :

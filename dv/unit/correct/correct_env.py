@@ -13,8 +13,10 @@ import rs_ref
 from model import extrinsic as ext_model
 
 CLOCK_NS = 10
-# HARD_SLOTS of cbt_pkg
+# HARD_SLOTS, HARD_RING_N and HARD_RING of cbt_pkg
 HARD_SLOTS = 8
+HARD_RING_N = 8
+HARD_RING = 128
 RET_SLOTS = 22
 ROB_DEPTH = 64
 
@@ -55,6 +57,7 @@ class Word:
     erase_en: bool = False
     erase_max: int = 0
     hard_slot: int = None
+    ring_base: int = None
     ret_slot: int = None
     # Filled by the environment
     thr: int = None
@@ -235,6 +238,8 @@ class Env:
         self.entry_word = None
         self.entry_index = 0
         self.free_slots = list(range(HARD_SLOTS))
+        self.ring_free = HARD_RING
+        self.ring_next = 0
         self.next_ret_slot = 0
         self.retention = {}
         self.ret_pending = None
@@ -256,7 +261,7 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
-        for name in ("kes_valid", "hbuf_wr_en", "hbuf_wr_erased", "ret_rd_valid", "ret_rd_parity_error",
+        for name in ("kes_valid", "hbuf_wr_en", "hbuf_wr_ring", "hbuf_wr_erased", "ret_rd_valid", "ret_rd_parity_error",
                      "dma_ready", "esc_ready", "ext_ready"):
             getattr(dut, name).value = 0
         dut.screen_thr.value = self.thr
@@ -348,8 +353,10 @@ class Env:
         dut.word_ret_slot.value = ret_slot
         dut.word_hard_slot.value = hard_slot
 
-    def hbuf_mem(self, slot, address):
-        return self.dut.u_correct.u_hard_buf.g_bank[slot].u_ram.mem[address]
+    def hbuf_mem(self, word, address):
+        if word.ring_base is not None:
+            return self.dut.u_correct.u_hard_buf.u_ring.mem[(word.ring_base + address) % HARD_RING]
+        return self.dut.u_correct.u_hard_buf.g_bank[word.hard_slot].u_ram.mem[address]
 
     # One cycle, at the falling edge
 
@@ -372,8 +379,8 @@ class Env:
         cycle = self.cycle
 
         # Parity flips, once entry's write of the address has landed
-        for slot, address in self.flip_pending:
-            handle = self.hbuf_mem(slot, address)
+        for word, address in self.flip_pending:
+            handle = self.hbuf_mem(word, address)
             handle.value = int(handle.value) ^ 1
         self.flip_pending = []
 
@@ -386,6 +393,7 @@ class Env:
         rob_valid = int(dut.rob_valid.value)
         esc_valid = int(dut.esc_valid.value)
         credit_valid = int(dut.credit_valid.value)
+        ring_valid = int(dut.ring_valid.value)
 
         for name in self.stats:
             self.stats[name] += int(getattr(dut, "stat_" + name).value)
@@ -488,7 +496,7 @@ class Env:
         # Credits
         if credit_valid:
             slot = int(dut.credit_slot.value)
-            owners = [w for w in self.words.values() if w.hard_slot == slot and not w.credits
+            owners = [w for w in self.words.values() if w.hard_slot == slot and w.ring_base is None and not w.credits
                       and w.kes_cycle is not None]
             assert owners, f"credit for hard slot {slot} with no word holding it"
             word = min(owners, key=lambda w: w.seq)
@@ -496,6 +504,19 @@ class Env:
             self.credit_cycles.append(cycle)
             assert slot not in self.free_slots, f"hard slot {slot} returned twice"
             self.free_slots.append(slot)
+            self.retry_active.pop(word.ret_slot, None)
+        if ring_valid:
+            assert not credit_valid, "hard slot and ring credits in one cycle"
+            count = int(dut.ring_count.value)
+            owners = [w for w in self.words.values() if w.ring_base is not None and not w.credits
+                      and w.kes_cycle is not None]
+            assert owners, f"ring credit of {count} entries with no word holding any"
+            word = min(owners, key=lambda w: w.seq)
+            assert count == word.code.n, f"ring credit of {count} entries for word {word.seq} of n {word.code.n}"
+            word.credits.append(cycle)
+            self.credit_cycles.append(cycle)
+            self.ring_free += count
+            assert self.ring_free <= HARD_RING, "ring entries returned twice"
             self.retry_active.pop(word.ret_slot, None)
 
         # Solver hand-over
@@ -513,9 +534,19 @@ class Env:
                 self.kes_wait_cycles += 1
 
         # Word entry, one symbol per cycle
-        if self.entry_word is None and self.entry_queue and self.free_slots:
-            self.entry_word = self.entry_queue.pop(0)
-            self.entry_word.hard_slot = self.free_slots.pop(0)
+        # Words of n <= HARD_RING_N take ring entries in place of a hard slot
+        head = self.entry_queue[0] if self.entry_queue else None
+        if self.entry_word is None and head is not None:
+            if head.code.n <= HARD_RING_N and self.ring_free >= head.code.n:
+                self.entry_word = self.entry_queue.pop(0)
+                self.entry_word.hard_slot = 0
+                self.entry_word.ring_base = self.ring_next
+                self.ring_next = (self.ring_next + head.code.n) % HARD_RING
+                self.ring_free -= head.code.n
+            elif head.code.n > HARD_RING_N and self.free_slots:
+                self.entry_word = self.entry_queue.pop(0)
+                self.entry_word.hard_slot = self.free_slots.pop(0)
+        if self.entry_word is not None and self.entry_word.entry_cycle is None:
             self.entry_word.entry_cycle = cycle
             self.entry_index = 0
         if self.entry_word is not None:
@@ -524,14 +555,15 @@ class Env:
             llrs = rs_ref.llrs_for(word.received[i], word.magnitudes[i])
             self.retention[(word.ret_slot, i)] = llrs
             dut.hbuf_wr_en.value = 1
+            dut.hbuf_wr_ring.value = int(word.ring_base is not None)
             dut.hbuf_wr_slot.value = word.hard_slot
-            dut.hbuf_wr_addr.value = i
+            dut.hbuf_wr_addr.value = i if word.ring_base is None else (word.ring_base + i) % HARD_RING
             dut.hbuf_wr_hard.value = word.received[i]
             dut.hbuf_wr_rel.value = rs_ref.reliability(llrs)
             dut.hbuf_wr_erased.value = int(word.erase_en and not any(llrs))
             self.entry_index += 1
             if self.entry_index == word.code.n:
-                self.flip_pending = [(word.hard_slot, a) for a in word.hbuf_flips]
+                self.flip_pending = [(word, a) for a in word.hbuf_flips]
                 delay = self.solver_delay if self.solver_delay is not None else word.code.nk + 4
                 word.kes_ready_cycle = cycle + 1 + delay
                 self.kes_queue.append(word)

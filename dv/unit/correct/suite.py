@@ -5,6 +5,7 @@ SOURCES = [
     "rtl/cbt_gf_mul.sv",
     "rtl/cbt_gf_inv.sv",
     "rtl/cbt_ram_sp.sv",
+    "rtl/cbt_ram_1r1w.sv",
     "rtl/cbt_fifo.sv",
     "rtl/cbt_reg_slice.sv",
     "rtl/cbt_hard_buf.sv",

@@ -40,6 +40,7 @@ module tb_correct
     input  logic [       HARD_SLOT_W-1:0] word_hard_slot,
     // Word entry into the hard word buffer
     input  logic                          hbuf_wr_en,
+    input  logic                          hbuf_wr_ring,
     input  logic [       HARD_SLOT_W-1:0] hbuf_wr_slot,
     input  logic [             POS_W-1:0] hbuf_wr_addr,
     input  logic [             SYM_W-1:0] hbuf_wr_hard,
@@ -95,6 +96,8 @@ module tb_correct
     // Credits and statistics
     output logic                          credit_valid,
     output logic [       HARD_SLOT_W-1:0] credit_slot,
+    output logic                          ring_valid,
+    output logic [             POS_W-1:0] ring_count,
     output logic                          stat_parity_error,
     output logic                          stat_word_escalated,
     output logic                          stat_word_screened,
@@ -219,6 +222,7 @@ module tb_correct
       .correct_chien_release_valid(release_valid),
       .correct_chien_release_bank (release_bank),
       .entry_hbuf_wr_en           (hbuf_wr_en),
+      .entry_hbuf_wr_ring         (hbuf_wr_ring),
       .entry_hbuf_wr_slot         (hbuf_wr_slot),
       .entry_hbuf_wr_addr         (hbuf_wr_addr),
       .entry_hbuf_wr_data         (hbuf_wr_data),
@@ -248,6 +252,8 @@ module tb_correct
       .correct_esc_req            (esc_req),
       .correct_entry_credit_valid (credit_valid),
       .correct_entry_credit_slot  (credit_slot),
+      .correct_entry_ring_valid   (ring_valid),
+      .correct_entry_ring_count   (ring_count),
       .parity_error               (stat_parity_error),
       .word_escalated             (stat_word_escalated),
       .word_screened              (stat_word_screened)
