@@ -84,12 +84,11 @@ module cbt_chien
     ST_SCAN = 2'd2
   } state_e;
 
-  // Header fields known at the load, apart from the syndromes, which sit in
-  // an array of their own so that neither array passes the flop-array limit
-  // of synthesis
+  // Header fields known at the load
   typedef struct packed {
-    logic [BANK_W-1:0] bank;
+    logic [BANK_W-1:0]      bank;
     logic [ERASE_CNT_W-1:0] erasures;
+    syndromes_t             syndromes;
     word_ctx_t              ctx;
   } header_t;
 
@@ -213,8 +212,15 @@ module cbt_chien
   logic         [              NK_W-1:0]     found_d;
 
   // Headers, from the load until the correction stream takes them
-  header_t                                   header_q      [HEADERS];
-  syndromes_t                                header_syndromes_q[HEADERS];
+  header_t                                   header_in;
+  header_t                                   header_out;
+  logic                                      header_read;
+  logic                                      header_read_q;
+  logic                                      header_fetched_q;
+  logic                                      header_parity;
+  logic                                      header_parity_q;
+  logic                                      header_poison;
+  logic         [          HEADER_W-1:0]     header_take_next;
   logic                                      header_accepted_q[HEADERS];
   logic         [              NK_W-1:0]     header_count_q[HEADERS];
   logic         [          HEADER_W-1:0]     header_load_ptr_q;
@@ -645,15 +651,59 @@ module cbt_chien
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load) begin
-      header_q[header_load_ptr_q] <= '{
-          bank: bank_next,
-          erasures: kes_chien_erasures,
-          ctx: kes_chien_ctx
-      };
-      header_syndromes_q[header_load_ptr_q] <= kes_chien_syndromes;
+  // The fields known at the load wait in a RAM, too wide for flops at 16
+  // entries. The read register holds the entry at the take pointer. It is
+  // read the cycle after that entry's load, or in the cycle its predecessor
+  // is taken, which is always before the scan ends.
+  assign header_in = '{
+      bank: bank_next,
+      erasures: kes_chien_erasures,
+      syndromes: kes_chien_syndromes,
+      ctx: kes_chien_ctx
+  };
+
+  assign header_take_next = header_take ? header_next(header_take_ptr_q) : header_take_ptr_q;
+  assign header_read = (header_take || !header_fetched_q)
+      && (header_held_q > HELD_W'(header_take));
+
+  cbt_ram_1r1w #(
+      .WIDTH($bits(header_t)),
+      .DEPTH(HEADERS)
+  ) u_header_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_enable (load),
+      .write_address(header_load_ptr_q),
+      .write_data   (header_in),
+      .read_enable  (header_read),
+      .read_address (header_take_next),
+      .read_data    (header_out),
+      .parity_error (header_parity),
+      .clear        (1'b0)
+  );
+
+  // A parity error poisons the word, which then completes FAILED
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_fetched_q <= 1'b0;
+      header_read_q    <= 1'b0;
+      header_parity_q  <= 1'b0;
+    end else begin
+      header_read_q <= header_read;
+      if (header_read) begin
+        header_fetched_q <= 1'b1;
+      end else if (header_take) begin
+        header_fetched_q <= 1'b0;
+      end
+      if (header_read_q) begin
+        header_parity_q <= header_parity;
+      end
     end
+  end
+
+  assign header_poison = header_read_q ? header_parity : header_parity_q;
+
+  always_ff @(posedge clk) begin
     if (scan_end) begin
       header_count_q[header_scan_ptr_q] <= found_d;
     end
@@ -674,13 +724,17 @@ module cbt_chien
     end
   end
 
-  assign chien_correct_valid     = (header_ready_q != '0);
-  assign chien_correct_bank      = header_q[header_take_ptr_q].bank;
+  assign chien_correct_valid     = (header_ready_q != '0) && header_fetched_q;
+  assign chien_correct_bank      = header_out.bank;
   assign chien_correct_accepted  = header_accepted_q[header_take_ptr_q];
   assign chien_correct_count     = header_count_q[header_take_ptr_q];
-  assign chien_correct_erasures  = header_q[header_take_ptr_q].erasures;
-  assign chien_correct_syndromes = header_syndromes_q[header_take_ptr_q];
-  assign chien_correct_ctx       = header_q[header_take_ptr_q].ctx;
+  assign chien_correct_erasures  = header_out.erasures;
+  assign chien_correct_syndromes = header_out.syndromes;
+
+  always_comb begin
+    chien_correct_ctx              = header_out.ctx;
+    chien_correct_ctx.hdr.poisoned = header_out.ctx.hdr.poisoned || header_poison;
+  end
 
   // Blocks with roots
   always_comb begin

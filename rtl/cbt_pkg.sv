@@ -50,7 +50,7 @@ package cbt_pkg;
   localparam int unsigned ROOT_BANKS   = 8;
   localparam int unsigned ROOT_SHORT_BANKS = 16;
   localparam int unsigned ROOT_BANK_W  = 5;
-  localparam int unsigned CHIEN_HEADERS = 6;
+  localparam int unsigned CHIEN_HEADERS = 16;
   // Words of n <= HARD_RING_N go into a ring of the hard word buffer in
   // place of a hard slot
   localparam int unsigned HARD_RING_N  = 8;

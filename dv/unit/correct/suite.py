@@ -22,6 +22,4 @@ SOURCES = [
 MODULES = ["test_correct"]
 SIMS = ["poppy", "verilator"]
 TIMEOUT_S = 1200
-# Below n = 7 the Chien set-up and scan take seven cycles per word, and at
-# n = 7 and 8 the words in flight need more than the eight hard slots
-KNOWN_FAIL = ["test_word_rate_short"]
+KNOWN_FAIL = []
