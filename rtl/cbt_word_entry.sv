@@ -96,6 +96,7 @@ module cbt_word_entry
   logic                                    ring_take;
   logic                                    ring_q;
   logic      [ HARD_RING_W-1:0]            ring_base_q;
+  logic      [ HARD_RING_W-1:0]            ring_address;
   logic      [       POS_W-1:0]            hbuf_addr_now;
   logic                                    stage_ring_q;
   logic      [       POS_W-1:0]            stage_hbuf_addr_q;
@@ -254,13 +255,8 @@ module cbt_word_entry
   end
 
   // Hard word buffer address, the ring entry of a short word
-  always_comb begin
-    hbuf_addr_now = index_now;
-    if (comb_entry_first ? ring_word : ring_q) begin
-      hbuf_addr_now = POS_W'(HARD_RING_W'(comb_entry_first ? ring_next_q : ring_base_q)
-          + HARD_RING_W'(index_now));
-    end
-  end
+  assign ring_address = (comb_entry_first ? ring_next_q : ring_base_q) + HARD_RING_W'(index_now);
+  assign hbuf_addr_now = (comb_entry_first ? ring_word : ring_q) ? POS_W'(ring_address) : index_now;
 
   // symbol stage
   always_ff @(posedge clk or negedge rst_n) begin

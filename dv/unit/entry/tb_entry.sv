@@ -19,6 +19,7 @@ module tb_entry
     output logic [  CW_IDX_W-1:0]  in_hdr_cw_index,
     output logic [PROF_IDX_W-1:0]  in_hdr_profile,
     output logic [     POS_W-1:0]  in_hdr_k,
+    output logic [     POS_W-1:0]  in_hdr_n,
     output logic [    COPY_W-1:0]  in_hdr_copies,
     output logic                   in_hdr_length_error,
     output logic                   in_hdr_erase_en,
@@ -48,7 +49,10 @@ module tb_entry
     // hard-path credits and hard word buffer
     input  logic                   credit_valid,
     input  logic [HARD_SLOT_W-1:0] credit_slot,
+    input  logic                   ring_valid,
+    input  logic [     POS_W-1:0]  ring_count,
     output logic                   hbuf_wr_en,
+    output logic                   hbuf_wr_ring,
     output logic [HARD_SLOT_W-1:0] hbuf_wr_slot,
     output logic [     POS_W-1:0]  hbuf_wr_addr,
     output logic [     SYM_W-1:0]  hbuf_wr_hard,
@@ -88,6 +92,7 @@ module tb_entry
   assign in_hdr_cw_index     = hdr.cw_index;
   assign in_hdr_profile      = hdr.prof.index;
   assign in_hdr_k            = hdr.prof.user.k;
+  assign in_hdr_n            = hdr.prof.user.n;
   assign in_hdr_copies       = hdr.copies;
   assign in_hdr_length_error = hdr.length_error;
   assign in_hdr_erase_en     = hdr.prof.user.erase_en;
@@ -135,7 +140,10 @@ module tb_entry
       .entry_ret_wr_data         (ret_data),
       .correct_entry_credit_valid(credit_valid),
       .correct_entry_credit_slot (credit_slot),
+      .correct_entry_ring_valid  (ring_valid),
+      .correct_entry_ring_count  (ring_count),
       .entry_hbuf_wr_en          (hbuf_wr_en),
+      .entry_hbuf_wr_ring        (hbuf_wr_ring),
       .entry_hbuf_wr_slot        (hbuf_wr_slot),
       .entry_hbuf_wr_addr        (hbuf_wr_addr),
       .entry_hbuf_wr_data        (hbuf_data),

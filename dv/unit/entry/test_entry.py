@@ -12,6 +12,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 CLOCK_NS = 10
 BITS_PER_SYM = 8
 HARD_SLOTS = 8
+# HARD_RING_N and HARD_RING of cbt_pkg: words of n <= HARD_RING_N take n ring
+# entries of the hard word buffer in place of a hard slot
+HARD_RING_N = 8
+HARD_RING = 128
 SEQ_MASK = (1 << 32) - 1
 ROB_ENTRIES = 64
 RET_SLOTS = 22
@@ -26,6 +30,10 @@ FLAG_COMBINED = 1 << 6
 ERASE_MAX_LSB = 24 + 256 + 5 + 6 + 8 + 8 + 8 + 56 + 4
 ERASE_MAX_MASK = 0x3F
 ERASE_EN_BIT = ERASE_MAX_LSB + 6
+# n of the snapshot, above ERASE_EN, beta, ext_en, overload, stop_rule,
+# max_list, budget, depth and k
+N_LSB = ERASE_EN_BIT + 1 + 7 + 1 + 1 + 1 + 3 + 11 + 4 + 8
+N_MASK = 0xFF
 
 
 @dataclass
@@ -45,6 +53,8 @@ class Context:
     busy_at_take: frozenset = frozenset()
     erase_en: int = 0
     erase_max: int = 0
+    ring_base: int = None
+    n: int = 0
 
     def fields(self):
         return (self.hdr, self.seq, self.rob_idx, self.ret_slot, self.hard_slot)
@@ -71,6 +81,14 @@ def with_erase(hdr, erase_en, erase_max):
     return hdr | (erase_en << ERASE_EN_BIT) | (erase_max << ERASE_MAX_LSB)
 
 
+def n_field(hdr):
+    return (hdr >> N_LSB) & N_MASK
+
+
+def with_n(hdr, n):
+    return (hdr & ~(N_MASK << N_LSB)) | (n << N_LSB)
+
+
 def is_erased(erase_en, values):
     return int(bool(erase_en) and all(value == 0 for value in values))
 
@@ -83,7 +101,7 @@ def random_word(rng, hdr_width, length, pick_llr=None, poison_rate=0.1, zero_rat
     llrs = [[0] * BITS_PER_SYM if rng.random() < zero_rate
             else [pick() for _ in range(BITS_PER_SYM)] for _ in range(length)]
     poison = [int(rng.random() < poison_rate) for _ in range(length)]
-    return Word(llrs, poison, rng.getrandbits(hdr_width))
+    return Word(llrs, poison, with_n(rng.getrandbits(hdr_width), length))
 
 
 def random_lengths(rng, count):
@@ -127,6 +145,10 @@ class Bench:
         self.returns = []
         self.return_now = deque()
         self.credit_returned = None
+        self.ring_free = HARD_RING
+        self.ring_next = 0
+        self.ring_held = deque()
+        self.ring_returned = None
 
         # input side
         self.word = None
@@ -158,6 +180,23 @@ class Bench:
     @property
     def credit_free(self):
         return len(self.held) + len(self.pending) < HARD_SLOTS
+
+    def resource_free(self, hdr):
+        """A hard slot, or n ring entries for a word of n <= HARD_RING_N."""
+        n = n_field(hdr)
+        if n <= HARD_RING_N:
+            return self.ring_free >= n
+        return self.credit_free
+
+    def due_ring_return(self):
+        """Ring entries come back in entry order, as the correction stream gives them."""
+        if self.credit_hold or not self.ring_held:
+            return None
+        due, context = self.ring_held[0]
+        if due is None or due > self.cycle:
+            return None
+        self.ring_held.popleft()
+        return context
 
     def due_return(self):
         if self.return_now:
@@ -209,6 +248,10 @@ class Bench:
         dut.credit_valid.value = int(slot is not None)
         dut.credit_slot.value = slot if slot is not None else rng.randrange(HARD_SLOTS)
         self.credit_returned = slot
+        ring = self.due_ring_return()
+        dut.ring_valid.value = int(ring is not None)
+        dut.ring_count.value = ring.n if ring is not None else rng.randrange(HARD_RING_N + 1)
+        self.ring_returned = ring
 
         dut.syn_ready.value = int(rng.random() < self.syn_rate)
 
@@ -226,8 +269,10 @@ class Bench:
         if accept_first:
             assert rob_ready, f"cycle {self.cycle}: first symbol taken without a reorder buffer entry"
             assert ret_valid, f"cycle {self.cycle}: first symbol taken without a retention slot"
-            assert self.credit_free, f"cycle {self.cycle}: first symbol taken without a hard-path credit"
-        if valid and self.syn_rate == 1.0 and (not first or (rob_ready and ret_valid and self.credit_free)):
+            assert self.resource_free(self.word.hdr), \
+                f"cycle {self.cycle}: first symbol taken without a hard-path credit"
+        if valid and self.syn_rate == 1.0 and (not first or (rob_ready and ret_valid
+                                                             and self.resource_free(self.word.hdr))):
             assert ready, f"cycle {self.cycle}: bubble with every resource ready"
         for name in ("rob_alloc", "ret_alloc", "word_entered"):
             assert int(getattr(dut, name).value) == accept_first, \
@@ -253,10 +298,18 @@ class Bench:
             got = (int(dut.in_hdr_erase_en.value), int(dut.in_hdr_erase_max.value))
             assert got == (erase_en, erase_max), \
                 f"bench header layout: ERASE_EN and ERASE_MAX {got}, want {(erase_en, erase_max)}"
+            assert int(dut.in_hdr_n.value) == n_field(self.word.hdr), "bench header layout: n"
             self.context = Context(self.word.hdr, self.seq, self.rob_idx, self.ret_slot,
                                    busy_at_take=frozenset(self.held), erase_en=erase_en,
-                                   erase_max=erase_max)
-            self.pending.append(self.context)
+                                   erase_max=erase_max, n=n_field(self.word.hdr))
+            if self.context.n <= HARD_RING_N:
+                self.context.hard_slot = 0
+                self.context.ring_base = self.ring_next
+                self.ring_next = (self.ring_next + self.context.n) % HARD_RING
+                self.ring_free -= self.context.n
+                self.ring_held.append([None, self.context])
+            else:
+                self.pending.append(self.context)
             self.entered.append(self.context)
             self.seq = (self.seq + 1) & SEQ_MASK
             self.rob_idx = self.rng.randrange(ROB_ENTRIES)
@@ -264,6 +317,8 @@ class Bench:
         if self.credit_returned is not None:
             assert self.credit_returned in self.held, f"returned credit {self.credit_returned} is not held"
             del self.held[self.credit_returned]
+        if self.ring_returned is not None:
+            self.ring_free += self.ring_returned.n
 
         # fan-out of the accepted symbol
         if accept:
@@ -283,7 +338,13 @@ class Bench:
             if last:
                 self.word = None
                 low, high = self.credit_delay
-                self.returns.append((self.cycle + self.rng.randint(low, high), context))
+                due = self.cycle + self.rng.randint(low, high)
+                if context.ring_base is None:
+                    self.returns.append((due, context))
+                else:
+                    for entry in self.ring_held:
+                        if entry[1] is context:
+                            entry[0] = due
 
         # retention and hard buffer writes
         if int(dut.ret_wr_en.value):
@@ -293,14 +354,17 @@ class Bench:
             assert got == want, f"cycle {self.cycle}: retention write (slot, address, LLRs) {got}, want {want}"
         if int(dut.hbuf_wr_en.value):
             got = (int(dut.hbuf_wr_slot.value), int(dut.hbuf_wr_addr.value), int(dut.hbuf_wr_hard.value),
-                   int(dut.hbuf_wr_rel.value), int(dut.hbuf_wr_erased.value))
+                   int(dut.hbuf_wr_rel.value), int(dut.hbuf_wr_erased.value), int(dut.hbuf_wr_ring.value))
             assert self.hbuf_expected, f"cycle {self.cycle}: hard buffer write {got} without a symbol"
             context, index, hard, rel, erased, last, count = self.hbuf_expected.popleft()
             if context.hard_slot is None:
                 self.resolve(context, got[0])
-            want = (context.hard_slot, index, hard, rel, erased)
+            if context.ring_base is None:
+                want = (context.hard_slot, index, hard, rel, erased, 0)
+            else:
+                want = (0, (context.ring_base + index) % HARD_RING, hard, rel, erased, 1)
             assert got == want, \
-                (f"cycle {self.cycle}: hard buffer write (slot, address, hard, reliability, erased) "
+                (f"cycle {self.cycle}: hard buffer write (slot, address, hard, reliability, erased, ring) "
                  f"{got}, want {want}")
             word_erased = int(last and count >= 1)
             limit = int(last and context.erase_en and count > context.erase_max)
@@ -360,7 +424,7 @@ async def start(dut):
     dut.rst_n.value = 0
     for name in ("in_valid", "in_llr", "in_first", "in_last", "in_poison", "in_hdr", "rob_ready",
                  "rob_seq", "rob_idx", "ret_slot_valid", "ret_slot", "credit_valid", "credit_slot",
-                 "syn_ready"):
+                 "ring_valid", "ring_count", "syn_ready"):
         getattr(dut, name).value = 0
     await Timer(3 * CLOCK_NS, unit="ns")
     dut.rst_n.value = 1
@@ -430,7 +494,7 @@ async def test_credit_return(dut):
     await start(dut)
     rng = random.Random(random.getrandbits(32))
     width = len(dut.in_hdr)
-    words = [random_word(rng, width, rng.randint(1, 6)) for _ in range(HARD_SLOTS + 4)]
+    words = [random_word(rng, width, rng.randint(HARD_RING_N + 1, HARD_RING_N + 6)) for _ in range(HARD_SLOTS + 4)]
     bench = Bench(dut, rng, words)
     bench.credit_hold = True
     for _ in range(200):
@@ -455,6 +519,45 @@ async def test_credit_return(dut):
     bench.returns = [(0, context) for context in bench.held.values()]
     await bench.run()
     assert len(bench.entered) == len(words)
+
+
+@cocotb.test()
+async def test_ring_credit(dut):
+    """Words of n <= 8 take n ring entries each. With none given back, words
+    enter until fewer than n entries are free, the next waits at its first
+    symbol, and it enters once the oldest word gives its entries back."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    width = len(dut.in_hdr)
+    words = [random_word(rng, width, rng.randint(3, HARD_RING_N)) for _ in range(60)]
+    bench = Bench(dut, rng, words)
+    bench.credit_hold = True
+    for _ in range(400):
+        await bench.step()
+    taken = sum(context.n for context in bench.entered)
+    waiting = n_field(bench.word.hdr)
+    assert taken <= HARD_RING < taken + waiting, f"{taken} entries taken, next word needs {waiting}"
+    assert int(dut.in_valid.value) and int(dut.in_first.value) and not int(dut.in_ready.value), \
+        "the word after the last free ring entries is not held at its first symbol"
+    assert [context.hard_slot for context in bench.entered] == [0] * len(bench.entered)
+    bench.credit_hold = False
+    await bench.run()
+    assert len(bench.entered) == len(words)
+    assert bench.ring_free == HARD_RING
+
+
+@cocotb.test()
+async def test_mixed_ring_and_slots(dut):
+    """Short and long words interleaved with credits coming back late: each
+    kind waits only for its own resource."""
+    await start(dut)
+    rng = random.Random(random.getrandbits(32))
+    width = len(dut.in_hdr)
+    words = [random_word(rng, width, rng.choice([3, 4, 7, 8, 9, 16, 40])) for _ in range(150)]
+    bench = Bench(dut, rng, words, in_rate=0.9, credit_delay=(150, 400))
+    await bench.run()
+    assert len(bench.entered) == len(words)
+    assert bench.stall_cycles > 0
 
 
 @cocotb.test()
