@@ -274,8 +274,14 @@ for dual ports.
        and the replay
    * - hard word buffer
      - ``cbt_hard_buf``
-     - 8 slots x 256 x 17 bits
+     - 8 slots x 256 x 17 bits, one single-port RAM per slot, and a ring of
+       128 x 17 bits in a 1R1W RAM (flops) for words of n <= 8
      - written at entry, read by the correction stream
+   * - Chien headers
+     - ``cbt_chien``
+     - 16 x 760 bits, 1R1W (12 ``fakeregfile_64x64`` under
+       ``CBT_SRAM_MACROS``)
+     - written at the Chien load, read by the correction stream's take
    * - output data queue
      - ``cbt_dma_pack``
      - 1R1W
@@ -599,21 +605,27 @@ Chien search
 ~~~~~~~~~~~~
 
 Stream index s has the point X = alpha^(n-1-s). Lane m of the eight lanes
-holds, in column u = 0..32, the term Psi_(32-u) X^u for its current point,
-so the columns sum to X^32 Psi(X^-1), which is zero exactly at a root. One
-more column holds X itself for the Forney stage. At the start every lane
-loads the locator, and lane m loads its point alpha_top alpha^-m, where
-alpha_top = alpha^(n-1) comes with the profile snapshot. Six set-up steps
-then raise the points to the power of every column: step b squares each
-lane's point and multiplies the columns whose u has bit b set, so after six
-steps column u holds Psi_(32-u) X^u. We chose this over a table of powers
+holds, in column u = 0..32, the term Psi_(n-k-u) X^u for its current point,
+so the columns sum to X^(n-k) Psi(X^-1), which is zero exactly at a root.
+Columns past n - k hold 0. One more column holds X itself for the Forney
+stage. At the start every lane loads the locator shifted to that alignment,
+and lane m loads its point alpha_top alpha^-m, where alpha_top =
+alpha^(n-1) comes with the profile snapshot. The set-up steps then raise the
+points to the power of every column: step b squares each lane's point and
+multiplies the columns whose u has bit b set, so after clog2(n - k + 1)
+steps column u holds Psi_(n-k-u) X^u. We chose this over a table of powers
 of alpha_top because it uses the lanes' own multipliers and needs no
-inverse. In the same six cycles the scan factors alpha^(-8u) are built from
+inverse.
+
+A word of n <= 8 is covered by one scan cycle and stops after those
+clog2(n - k + 1) steps, two or three. A longer word takes six steps,
+because the scan factors alpha^(-8u) are built in the same cycles from
 a chain of alpha^-1 steps, run in thirds of at most 11 links over the first
 three cycles, and three squarings. A chain of 16 links in one cycle missed
 the clock in synthesis. Each scan cycle then multiplies column u
 by alpha^(-8u), which moves every lane eight stream indices on. Lanes at or
-past index n never hit.
+past index n never hit. The load notes whether the locator has a term past
+n - k, which the alignment would drop, and such a locator is rejected.
 
 The locator is accepted in the first set-up step when f is within
 ``ERASE_MAX`` (on a profile with ERASE_EN), 2L - f is at most n - k, L is
@@ -627,36 +639,43 @@ waiting at once.
 
 The header of a word is the word's bank, the root count, ``accepted``
 (locator accepted and root count equal to L), f, the syndromes and the
-context. Its bank, f, syndromes and context are written into a header
-store of ``CHIEN_HEADERS`` (6) entries at the load, and the count and
-``accepted`` at the last block. Headers are offered to ``cbt_correct`` in
-load order once scanned. At RS(255,223) a header is offered 39 cycles after
-the solver's result is taken, whatever the number of roots. The store lets
-the lanes run ahead of the correction stream by the Forney latency, which
-short words need (see Word rate below).
+context. Its bank, f, syndromes and context (760 bits) are written into a
+1R1W RAM of ``CHIEN_HEADERS`` (16) entries at the load, and the count and
+``accepted`` into flops at the last block. Headers are offered to
+``cbt_correct`` in load order once scanned. The RAM's read register always
+holds the oldest header: it is read in the cycle after that header's load,
+or in the cycle the header before it is taken, and both come before the
+scan ends, so the RAM adds no cycle. A parity error in that read marks the
+word poisoned in the offered context. At RS(255,223) a header is offered 39
+cycles after the solver's result is taken, whatever the number of roots.
+The store lets the lanes run ahead of the correction stream by the Forney
+latency, which short words need (see Word rate below).
 
 Forney values
 ~~~~~~~~~~~~~
 
 For a root with point X, let R(X) = X^31 Omega(X^-1) and P(X) the sum of the
-lane's odd columns, which is X^31 Psi'(X^-1). The value is then
+lane's odd columns, which is X^(n-k-1) Psi'(X^-1) because n - k is even.
+With e = FCR - 1 + 32 - (n - k) mod 255 the value is then
 
 .. code-block:: text
 
-   Y = X^(1-FCR) Omega(X^-1) / Psi'(X^-1) = R(X) / (X^(FCR-1) P(X))
+   Y = X^(1-FCR) Omega(X^-1) / Psi'(X^-1) = R(X) / (X^e P(X))
 
 The serializer sends X and P(X) of one root per cycle into a Horner chain of
-31 stages for R(X). Beside it, eight stages raise X to the power FCR - 1
-(mod 255, one exponent bit per stage), one stage multiplies by P(X), and the
+31 stages for R(X). Beside it, eight stages raise X to the power e
+(one exponent bit per stage), one stage multiplies by P(X), and the
 product enters the 11-stage inverter at the stage that makes its inverse
 come out beside the last Horner stage. A value is ready 34 cycles after its
 root leaves the serializer.
 
 Every root carries its bank through the pipeline, and the unit keeps
-Omega, the reduction constants and the exponent FCR - 1 per bank, written
-at the load. Each stage takes its Omega coefficient and its field from the
+Omega, the reduction constants and the exponent e per bank, written
+at the load. A short bank keeps only Omega_0 to Omega_7, because the
+evaluator of a word of n <= 8 has degree below n - k. Each stage takes its Omega coefficient and its field from the
 bank of the root it holds, so roots of several words, even of different
-profiles, follow one another without a gap. Banks are taken in turn. A bank
+profiles, follow one another without a gap. The short banks are taken in
+turn by words of n <= 8 and the full banks in turn by the others. A bank
 is taken again when the correction stream has released it and a count of
 its roots still without a value is zero. The second condition matters for
 a word whose locator is not accepted, because the stream releases such a
@@ -665,8 +684,11 @@ word without waiting for its values.
 Interface to the correction stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cbt_correct`` holds ``ROOT_BANKS`` (8) root banks of 32 entries (stream
-index and value) and a count of known indices and known values per bank. The Chien stage
+``cbt_correct`` holds ``ROOT_BANKS`` (8) full root banks of 32 entries
+(stream index and value), numbered 0 to 7, and ``ROOT_SHORT_BANKS`` (16)
+short banks of 8 entries for words of n <= 8, numbered 8 to 23, with a
+count of known indices and known values per bank. A word of n <= 8 has at
+most n roots, so eight entries are enough. The Chien stage
 writes indices as roots leave the serializer and values as they leave the
 Forney pipeline, both in stream order.
 
@@ -774,10 +796,13 @@ Word rate
 A word of n symbols enters every n cycles, and every stage from the
 solver to the end of the correction stream must keep that pace. The lanes
 spend one cycle per block of eight indices and six set-up steps per word,
-the set-up of the next word starting in the last scan cycle, so the Chien
-stage needs 6 + ceil(n / 8) cycles per word. That fits n >= 7. The Forney
-pipeline takes one root per cycle, and a word has fewer roots than
-symbols. The correction stream reads one symbol per cycle.
+or clog2(n - k + 1) for n <= 8, and the set-up of the next word starts in
+the last scan cycle. The Chien stage therefore needs 6 + ceil(n / 8)
+cycles per word above n = 8 and clog2(n - k + 1) + 1 up to it, which is 3
+at RS(3,1) and RS(4,2) and 4 at RS(6,2), RS(7,3) and RS(8,4) (``make test
+SUITE=correct TESTS=test_chien_period_short``). The Forney pipeline takes
+one root per cycle, and a word has fewer roots than symbols. The
+correction stream reads one symbol per cycle.
 
 What limits short words is the number of words in flight. A word's value
 at stream index 0 is ready about 42 cycles after the Chien load, and the
@@ -824,122 +849,92 @@ credit hold per code:
      - 587
      - 2.3
 
-Hence eight hard slots (``HARD_SLOTS``), eight root banks (``ROOT_BANKS``)
-and six waiting headers (``CHIEN_HEADERS``). The figures come from ``make
+Hence eight hard slots (``HARD_SLOTS``) and eight full root banks
+(``ROOT_BANKS``) for words of n > 8. The figures come from ``make
 test SUITE=correct TESTS=test_word_rate`` with 48 words of up to t errors
 per code, which also checks every word against the testbench's reference.
 The unit testbench's solver model takes a word in every cycle. At the top
 level, single copies back to back on the hard path take a soft input beat
 in every cycle (accept fraction 1.0000, target 0.98) at RS(16,8) depth 1
 and 8, RS(16,14), RS(32,16), RS(32,30), RS(33,1) depth 4, RS(40,8),
-RS(48,16), RS(64,32), RS(128,96) and RS(255,223), and in 0.9812 of the
-cycles at RS(8,4) depth 2 (``make test SUITE=top_line_rate
-TESTS=test_short``).
+RS(48,16), RS(64,32), RS(128,96) and RS(255,223), and so do the short
+codes below (``make test SUITE=top_line_rate TESTS=test_short``).
 
 Short codes
 ~~~~~~~~~~~
 
-Codes of n = 8 and below need three changes, because at n cycles a word the
-per-word state of the hard path has to cover more words than for longer
-codes. Before them the unit bench measured (``make test SUITE=correct
+At n <= 8 a word is in flight for many times its own n cycles, so the
+per-word state of the hard path is sized against these hold times rather
+than for longer codes. At RS(3,1) a word holds its entries in the hard word
+buffer from its first symbol at entry to its last symbol through correction,
+about 50 cycles or 17 words at three cycles a word, and its root bank and
+its header for most of that time. Three things cover that:
+
+.. list-table:: Per-word state for words of n <= 8
+   :header-rows: 1
+
+   * - state
+     - words of n <= 8
+     - words of n > 8
+   * - hard word buffer
+     - n entries of a ring of 128 (``HARD_RING``)
+     - one of eight hard slots of 256 entries
+   * - root bank
+     - one of 16 short banks of 8 entries (``ROOT_SHORT_BANKS``)
+     - one of eight full banks of 32 entries
+   * - Chien header
+     - one of 16 (``CHIEN_HEADERS``)
+     - one of 16
+
+Word entry takes n ring entries with the first symbol of a word of n <= 8
+(``HARD_RING_N``), from a count of free entries, and writes the word from
+the ring pointer on. The correction stream reads the words in the same
+order from a pointer of its own and gives n entries back with the word's
+last symbol on a credit port of its own (``correct_entry_ring_valid`` and
+``_count``), so the word context carries no ring address and its hard slot
+is 0. The ring is a 1R1W RAM, so the write and the read never compete for a
+port, and the count keeps the writer off every entry of a word that is not
+through. The checker of ``cbt_correct`` follows each ring entry from its
+write to its word's credit and asserts that a write finds the entry free, a
+read finds it written, and both step through the ring in order. A parity
+error in the ring restarts the word from the retention store as in a slot.
+
+The unit testbench measured (``make test SUITE=correct
 TESTS=test_word_rate_short``):
 
-.. list-table:: Short codes before the changes below
+.. list-table:: Word rate of short codes
    :header-rows: 1
 
    * - code
      - cycles per word at entry
+     - cycles per word through correction, second half
      - longest credit hold (cycles)
-     - limit
    * - RS(3,1)
-     - 6.79
-     - 77
-     - Chien set-up and scan, seven cycles per word
+     - 3.00
+     - 3.00
+     - 50
    * - RS(6,2)
-     - 7.57
-     - 66
-     - Chien set-up and scan
+     - 6.00
+     - 6.00
+     - 60
    * - RS(7,3)
-     - 7.72
-     - 64
-     - hard slots, more than eight words in flight
+     - 7.00
+     - 7.00
+     - 61
    * - RS(8,4)
-     - 8.21
-     - 67
-     - hard slots
+     - 8.00
+     - 8.00
+     - 63
 
-At the top level RS(3,1) took a beat in 0.4314 of the cycles at depth 1 and
-0.4488 at depth 8, RS(4,2) in 0.5705 at depth 1 and RS(8,4) in 0.9812 at
-depth 2 (0.9560 in the last quarter), from ``make test SUITE=top_line_rate
-TESTS=test_short``.
+At the top level single copies back to back take a soft input beat in
+every cycle (accept fraction 1.0000 over all frames and in the last
+quarter, target 0.98) at RS(3,1) depth 1 and 8, RS(4,2) depth 1 and RS(8,4)
+depth 2 (``make test SUITE=top_line_rate TESTS=test_short``).
 
-A word holds four kinds of state on its way, and each is sized against the
-time it is held. Seen from the Chien load, the first Forney value is about
-40 cycles away, so the correction stream runs that far behind the lanes.
-
-.. list-table:: Per-word state of the hard path
-   :header-rows: 1
-
-   * - state
-     - held from, to
-     - words to hold at RS(3,1)
-   * - hard word buffer space
-     - first symbol at entry, last symbol through correction (about 70
-       cycles)
-     - 24
-   * - root bank
-     - Chien load, last symbol through correction (about 45 cycles)
-     - 15
-   * - header
-     - Chien load, take by the correction stream (about 40 cycles)
-     - 14
-   * - retention slot (``cbt_retention``)
-     - first symbol at entry, the word's final outcome
-     - about 25, against 22 slots
-
-The changes are these:
-
-1. The set-up follows the code. Column u of a lane holds Psi_(n-k-u) X^u, so
-   the columns sum to X^(n-k) Psi(X^-1), and the columns past n - k are 0.
-   A word of n <= 8 is covered by one scan cycle and needs no scan factors,
-   so its set-up stops after clog2(n - k + 1) steps. Longer words keep six
-   steps, in which the scan factors are built as before. The odd columns now
-   sum to X^(n-k-1) Psi'(X^-1) for every even n - k, so the Forney
-   exponent becomes FCR - 1 + 32 - (n - k) mod 255 in place of FCR - 1.
-   RS(3,1) and RS(4,2) then take 3 cycles a word in the Chien stage, and
-   RS(6,2), RS(7,3) and RS(8,4) take 4.
-2. Words of n <= 8 (``HARD_RING_N``) are not given a hard slot. Their symbols
-   go into a ring of 128 entries (``HARD_RING``), a 1R1W RAM of 128 x 17 bits
-   behind the wrapper inside ``cbt_hard_buf`` (2,304 bits of flops with
-   parity), which word entry writes in entry order and the correction stream
-   reads in the same order. Word entry takes n entries with a word's first
-   symbol from a count of free entries, and the correction stream gives n
-   back with the word's last symbol on a credit port of its own. Both sides
-   keep a ring pointer and move it by n a word, so the word context carries
-   no ring address, and its hard slot is 0 and unused. The ring has a port
-   for each side, and the count keeps the writer off every entry of a word
-   that is not through, so a write never meets a read of the same entry. The
-   eight single-port slot banks keep the longer words as before.
-3. A short word takes one of 16 short root banks (``ROOT_SHORT_BANKS``) of 8
-   entries, because a word of n <= 8 has at most n roots. They sit beside the
-   eight full banks as bank numbers 8 to 23 (``ROOT_BANK_W`` 5). The Chien
-   stage takes the short banks in turn for short words and the full banks in
-   turn for the others. The short banks add 2,048 bits of flops to the root
-   arrays of ``cbt_correct``, and each array stays at 3,072 bits.
-4. Headers are measured after 1 to 3. If the six headers bind, the header
-   fields known at the load (bank, f, syndromes and context, 760 bits) move
-   into a 1R1W RAM of 16 entries behind the wrapper, and the header is
-   offered from the RAM's read register one cycle after the scan.
-
-Words of n > 8 keep their path through the hard slots, full banks and the
-six-cycle set-up, so their figures above do not move. The retention store
-is not part of the hard path, and it may limit RS(3,1) at the top level
-once the hard path keeps the pace.
-
-``cbt_chien`` takes the number of banks and headers and the erasure guard
-as parameters. The test-pattern decoder's three Chien searches name two
-banks and one header, which lets a search take its next word once the last
-header is taken, and they get no short banks.
+``cbt_chien`` takes the number of full and short banks and headers and the
+erasure guard as parameters. The test-pattern decoder's three Chien
+searches name two banks and one header, which lets a search take its next
+word once the last header is taken, and they get no short banks.
 
 Extrinsic output
 ----------------

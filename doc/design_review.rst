@@ -593,5 +593,22 @@ the specification, and each has a test that fails on the release 1.3 RTL.
      - ``top_line_rate::test_short_*`` (input rate of 15 codes from RS(3,1)
        to RS(255,223)), ``correct::test_word_rate`` and
        ``test_word_rate_short``, ``kes::test_period_k1_codes`` and
-       ``ingest::test_short_code_rate``. Codes with n of 8 or less stay
-       under one symbol per cycle (README, known issues).
+       ``ingest::test_short_code_rate``. Codes with n of 8 or less are row
+       A-3.
+   * - A-3
+     - Single copies of RS(3,1) back to back took a beat in 43% of input
+       cycles and RS(4,2) in 57%, because the Chien stage took seven cycles
+       a word. RS(8,4) at depth 2 fell to 95.6% in the last quarter, because
+       its words in flight outnumbered the eight hard slots. With the set-up
+       shortened and the ring in place, six Chien headers held RS(3,1) at
+       about 5.7 cycles a word.
+     - major
+     - The Chien columns are aligned to X^(n-k) Psi(X^-1), so a word of
+       n <= 8 takes clog2(n - k + 1) set-up steps. Words of n <= 8 take n
+       entries of a 128-entry ring of the hard word buffer and one of 16
+       short root banks, and the Chien stage keeps 16 headers in a RAM.
+     - ``top_line_rate::test_short_rs3_1_depth1``, ``_depth8``,
+       ``test_short_rs4_2_depth1`` and ``test_short_rs8_4_depth2``,
+       ``correct::test_word_rate_short`` and ``test_chien_period_short``,
+       ``entry::test_ring_credit`` and ``test_mixed_ring_and_slots``, and the
+       ring checks in ``cbt_correct_sva``.

@@ -184,14 +184,15 @@ module cbt_correct
   logic                            item_valid;
   item_t                           item;
   logic         [ITEM_COUNT_W-1:0] item_count;
-  logic                            word_push_ready;
+  logic                            word_room;
   logic                            word_valid;
   word_rec_t                       word_in;
   word_rec_t                       word;
+  logic         [WORD_COUNT_W-1:0] word_count;
   // Queue status, read by the bound assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            item_push_ready;
-  logic         [WORD_COUNT_W-1:0] word_count;
+  logic                            word_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Root banks, written by the Chien stage, the full ones first
@@ -278,10 +279,14 @@ module cbt_correct
   assign item_space          = (item_count + ITEM_COUNT_W'(m_valid_q)) < ITEM_COUNT_W'(ITEM_DEPTH);
   assign revert              = m_valid_q && m_parity_error && !m_retry_q;
   assign r_start_ok          = !r_busy_q && item_space && !revert;
-  assign r_start             = r_start_ok && chien_correct_valid && word_push_ready;
+  // The word queue's room comes from its count alone, because a take in the
+  // cycle of the last symbol's pop would put the whole correction stage in
+  // front of the ring's read address
+  assign word_room           = (word_count != WORD_COUNT_W'(WORD_DEPTH));
+  assign r_start             = r_start_ok && chien_correct_valid && word_room;
   assign r_issue             = r_start || (r_busy_q && item_space && !revert);
 
-  assign chien_correct_ready = r_start_ok && word_push_ready;
+  assign chien_correct_ready = r_start_ok && word_room;
 
   assign issue_index         = r_start ? '0 : r_index_q;
   assign issue_n             = r_start ? chien_correct_ctx.hdr.prof.user.n : r_n_q;
