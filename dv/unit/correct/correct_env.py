@@ -50,6 +50,8 @@ class Word:
     max_list: int = 1
     tp_eta: int = 0
     hbuf_flips: tuple = ()
+    # Flip one bit of the word's f in the Chien stage's header RAM
+    header_flip: bool = False
     ret_errors: tuple = ()
     ret_first_errors: tuple = ()
     ext_en: bool = False
@@ -245,6 +247,7 @@ class Env:
         self.ret_pending = None
         self.ret_reads = []
         self.flip_pending = []
+        self.header_flip_pending = None
         self.retry_active = {}
         self.chien_busy_word = None
         self.credit_cycles = []
@@ -383,6 +386,14 @@ class Env:
             handle = self.hbuf_mem(word, address)
             handle.value = int(handle.value) ^ 1
         self.flip_pending = []
+
+        # Header RAM flip, once the load has written the entry and before it
+        # is read. Bit 9 below the top of an entry is in f, under the parity
+        # bit and the bank.
+        if self.header_flip_pending is not None:
+            handle = dut.u_chien.u_header_ram.mem[self.header_flip_pending]
+            handle.value = int(handle.value) ^ (1 << (len(handle.value) - 10))
+            self.header_flip_pending = None
 
         # Outputs of the cycle
         kes_ready = int(dut.kes_ready.value)
@@ -527,6 +538,8 @@ class Env:
         dut.kes_valid.value = int(self.kes_word is not None)
         if self.kes_word is not None:
             if kes_ready:
+                if self.kes_word.header_flip:
+                    self.header_flip_pending = int(dut.u_chien.header_load_ptr_q.value)
                 self.kes_word.kes_cycle = cycle
                 self.chien_busy_word = self.kes_word
                 self.kes_word = None

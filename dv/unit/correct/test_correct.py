@@ -1183,3 +1183,27 @@ async def test_chien_period_short(dut):
             faults.append(f"RS({code.n},{code.k}): loads {gaps} cycles apart, {chien_period(code)} expected")
     finish(env)
     assert not faults, "; ".join(faults)
+
+
+@cocotb.test()
+async def test_header_parity(dut):
+    """A parity error in the Chien stage's header RAM poisons the word read
+    with it, which completes FAILED on the hard path, while the words before
+    and after it decode."""
+    env, rng = await setup(dut, 45)
+    seq = Sequence()
+    faults = []
+    for key in [(0x11D, 0, 3, 1), (0x12B, 1, 16, 8), (0x11D, 0, N_FULL, K_FULL)]:
+        code = code_for(*key)
+        words = [build_word(code, rng, seq(), code.t) for _ in range(5)]
+        words[2].header_flip = True
+        for word in words:
+            env.submit(word)
+        await env.drain(limit=20000)
+        hit = words[2]
+        if not (hit.outcomes and hit.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD)
+                and hit.outcomes[0][3] & 4):
+            faults.append(f"RS({code.n},{code.k}): word with the flipped header ended {hit.outcomes}")
+        faults.extend(env.check(words[:2] + words[3:]))
+    assert env.stats["parity_error"] == 0, "the header flip reached the hard word buffer's count"
+    assert not faults, "; ".join(faults[:10])
