@@ -888,7 +888,9 @@ its header for most of that time. Three things cover that:
 
 Word entry takes n ring entries with the first symbol of a word of n <= 8
 (``HARD_RING_N``), from a count of free entries, and writes the word from
-the ring pointer on. The correction stream reads the words in the same
+the ring pointer on. It waits until at least eight entries are free,
+whatever the word's n, so that its ready does not wait for a compare with
+the header. The correction stream reads the words in the same
 order from a pointer of its own and gives n entries back with the word's
 last symbol on a credit port of its own (``correct_entry_ring_valid`` and
 ``_count``), so the word context carries no ring address and its hard slot

@@ -165,9 +165,11 @@ module cbt_word_entry
     end
   end
 
-  // A short word needs n free ring entries in place of a hard slot
+  // A short word needs ring entries in place of a hard slot. Room is judged
+  // for the longest short word, so that the ready does not wait for a
+  // compare with the header's n.
   assign ring_word = (comb_entry_hdr.prof.user.n <= POS_W'(HARD_RING_N));
-  assign ring_ok   = (ring_free_q >= (HARD_RING_W + 1)'(comb_entry_hdr.prof.user.n));
+  assign ring_ok   = (ring_free_q >= (HARD_RING_W + 1)'(HARD_RING_N));
 
   // acceptance
   assign resources_ok = rob_entry_alloc_ready && ret_entry_slot_valid

@@ -182,10 +182,10 @@ class Bench:
         return len(self.held) + len(self.pending) < HARD_SLOTS
 
     def resource_free(self, hdr):
-        """A hard slot, or n ring entries for a word of n <= HARD_RING_N."""
-        n = n_field(hdr)
-        if n <= HARD_RING_N:
-            return self.ring_free >= n
+        """A hard slot, or for a word of n <= HARD_RING_N room in the ring for
+        the longest such word."""
+        if n_field(hdr) <= HARD_RING_N:
+            return self.ring_free >= HARD_RING_N
         return self.credit_free
 
     def due_ring_return(self):
@@ -524,7 +524,7 @@ async def test_credit_return(dut):
 @cocotb.test()
 async def test_ring_credit(dut):
     """Words of n <= 8 take n ring entries each. With none given back, words
-    enter until fewer than n entries are free, the next waits at its first
+    enter until fewer than eight entries are free, the next waits at its first
     symbol, and it enters once the oldest word gives its entries back."""
     await start(dut)
     rng = random.Random(random.getrandbits(32))
@@ -535,8 +535,7 @@ async def test_ring_credit(dut):
     for _ in range(400):
         await bench.step()
     taken = sum(context.n for context in bench.entered)
-    waiting = n_field(bench.word.hdr)
-    assert taken <= HARD_RING < taken + waiting, f"{taken} entries taken, next word needs {waiting}"
+    assert taken <= HARD_RING < taken + HARD_RING_N, f"{taken} entries taken before the first wait"
     assert int(dut.in_valid.value) and int(dut.in_first.value) and not int(dut.in_ready.value), \
         "the word after the last free ring entries is not held at its first symbol"
     assert [context.hard_slot for context in bench.entered] == [0] * len(bench.entered)
