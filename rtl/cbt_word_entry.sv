@@ -242,17 +242,22 @@ module cbt_word_entry
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_q       <= '0;
-      index_q     <= '0;
+      ctx_q   <= '0;
+      index_q <= '0;
+    end else if (accept) begin
+      if (comb_entry_first) ctx_q <= ctx_next;
+      index_q <= index_now + POS_W'(1);
+    end
+  end
+
+  // Ring base of the word being taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ring_q      <= 1'b0;
       ring_base_q <= '0;
-    end else if (accept) begin
-      if (comb_entry_first) begin
-        ctx_q       <= ctx_next;
-        ring_q      <= ring_word;
-        ring_base_q <= ring_next_q;
-      end
-      index_q <= index_now + POS_W'(1);
+    end else if (accept_first) begin
+      ring_q      <= ring_word;
+      ring_base_q <= ring_next_q;
     end
   end
 
