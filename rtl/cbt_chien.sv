@@ -282,7 +282,11 @@ module cbt_chien
   // The lanes take the next word in the last scan cycle when that cycle is
   // sure to advance. The test reads only flops (a free entry in the block
   // queue), because the serializer's pop already depends on the load.
-  assign full_bank       = BANK_W'(full_next_q);
+  always_comb begin
+    full_bank                = '0;
+    full_bank[FULL_W-1:0]    = full_next_q;
+  end
+
   assign short_bank      = BANK_W'(BANKS + 32'(short_next_q));
   assign full_free       = !bank_busy_q[full_bank] && (pending_q[full_bank] == '0);
   assign short_free      = (SHORT_BANKS > 0) && !bank_busy_q[short_bank]
@@ -377,7 +381,7 @@ module cbt_chien
     gf_t coefficient;
     coefficient = '0;
     if (SHORT_BANKS == 0 || 32'(bank) < BANKS) begin
-      coefficient = omega_q[FULL_W'(bank)][i];
+      coefficient = omega_q[bank[FULL_W-1:0]][i];
     end else if (i < LANES) begin
       coefficient = omega_short_q[SHORT_W'(32'(bank) - BANKS)][i];
     end
@@ -664,7 +668,7 @@ module cbt_chien
 
   assign header_take_next = header_take ? header_next(header_take_ptr_q) : header_take_ptr_q;
   assign header_read = (header_take || !header_fetched_q)
-      && (header_held_q > HELD_W'(header_take));
+      && (header_held_q > (header_take ? HELD_W'(1) : '0));
 
   cbt_ram_1r1w #(
       .WIDTH($bits(header_t)),

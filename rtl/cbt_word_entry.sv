@@ -220,8 +220,8 @@ module cbt_word_entry
     end else begin
       if (ring_take || correct_entry_ring_valid) begin
         ring_free_q <= ring_free_q
-            - (ring_take ? (HARD_RING_W + 1)'(comb_entry_hdr.prof.user.n) : '0)
-            + (correct_entry_ring_valid ? (HARD_RING_W + 1)'(correct_entry_ring_count) : '0);
+            - (ring_take ? comb_entry_hdr.prof.user.n : '0)
+            + (correct_entry_ring_valid ? correct_entry_ring_count : '0);
       end
       if (ring_take) begin
         ring_next_q <= ring_next_q + HARD_RING_W'(comb_entry_hdr.prof.user.n);

@@ -157,7 +157,7 @@ module cbt_correct_sva
       if (correct_entry_ring_valid) begin
         for (int unsigned i = 0; i < HARD_RING_N; i++) begin
           if (POS_W'(i) < correct_entry_ring_count) begin
-            ring_held_q[HARD_RING_W'(ring_return_q + HARD_RING_W'(i))] <= 1'b0;
+            ring_held_q[ring_return_q + HARD_RING_W'(i)] <= 1'b0;
           end
         end
         ring_return_q <= ring_return_q + HARD_RING_W'(correct_entry_ring_count);
