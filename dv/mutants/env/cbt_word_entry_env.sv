@@ -35,7 +35,10 @@ module cbt_word_entry_env
 
     input  logic                   correct_entry_credit_valid,
     input  logic [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    input  logic                   correct_entry_ring_valid,
+    input  logic [     POS_W-1:0]  correct_entry_ring_count,
     output logic                   entry_hbuf_wr_en,
+    output logic                   entry_hbuf_wr_ring,
     output logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     output logic [     POS_W-1:0]  entry_hbuf_wr_addr,
     output hard_sym_t              entry_hbuf_wr_data,
@@ -64,6 +67,7 @@ module cbt_word_entry_env
 
   logic      dut_ret_wr_en;
   logic      dut_hbuf_wr_en;
+  logic      dut_hbuf_wr_ring;
   logic      dut_syn_valid;
   sym_llr_t  dut_ret_wr_data;
   hard_sym_t dut_hbuf_wr_data;
@@ -123,7 +127,10 @@ module cbt_word_entry_env
       .entry_ret_wr_data         (dut_ret_wr_data),
       .correct_entry_credit_valid(correct_entry_credit_valid),
       .correct_entry_credit_slot (correct_entry_credit_slot),
+      .correct_entry_ring_valid  (correct_entry_ring_valid),
+      .correct_entry_ring_count  (correct_entry_ring_count),
       .entry_hbuf_wr_en          (dut_hbuf_wr_en),
+      .entry_hbuf_wr_ring        (dut_hbuf_wr_ring),
       .entry_hbuf_wr_slot        (dut_hbuf_wr_slot),
       .entry_hbuf_wr_addr        (dut_hbuf_wr_addr),
       .entry_hbuf_wr_data        (dut_hbuf_wr_data),
@@ -147,6 +154,7 @@ module cbt_word_entry_env
   assign entry_ret_wr_addr  = dut_ret_wr_en ? dut_ret_wr_addr : '0;
   assign entry_ret_wr_data  = dut_ret_wr_en ? dut_ret_wr_data : '0;
   assign entry_hbuf_wr_en   = dut_hbuf_wr_en;
+  assign entry_hbuf_wr_ring = dut_hbuf_wr_en && dut_hbuf_wr_ring;
   assign entry_hbuf_wr_slot = dut_hbuf_wr_en ? dut_hbuf_wr_slot : '0;
   assign entry_hbuf_wr_addr = dut_hbuf_wr_en ? dut_hbuf_wr_addr : '0;
   assign entry_hbuf_wr_data = dut_hbuf_wr_en ? dut_hbuf_wr_data : '0;

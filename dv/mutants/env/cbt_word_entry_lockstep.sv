@@ -22,6 +22,8 @@ module cbt_word_entry_lockstep
 
     input logic                   correct_entry_credit_valid,
     input logic [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    input logic                   correct_entry_ring_valid,
+    input logic [      POS_W-1:0] correct_entry_ring_count,
 
     input logic entry_syn_ready
 );
@@ -43,6 +45,7 @@ module cbt_word_entry_lockstep
     logic [POS_W-1:0]       entry_ret_wr_addr;
     sym_llr_t               entry_ret_wr_data;
     logic                   entry_hbuf_wr_en;
+    logic                   entry_hbuf_wr_ring;
     logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot;
     logic [POS_W-1:0]       entry_hbuf_wr_addr;
     hard_sym_t              entry_hbuf_wr_data;
@@ -92,7 +95,10 @@ module cbt_word_entry_lockstep
       .entry_ret_wr_data         (gold_out.entry_ret_wr_data),
       .correct_entry_credit_valid(correct_entry_credit_valid),
       .correct_entry_credit_slot (correct_entry_credit_slot),
+      .correct_entry_ring_valid  (correct_entry_ring_valid),
+      .correct_entry_ring_count  (correct_entry_ring_count),
       .entry_hbuf_wr_en          (gold_out.entry_hbuf_wr_en),
+      .entry_hbuf_wr_ring        (gold_out.entry_hbuf_wr_ring),
       .entry_hbuf_wr_slot        (gold_out.entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr        (gold_out.entry_hbuf_wr_addr),
       .entry_hbuf_wr_data        (gold_out.entry_hbuf_wr_data),
@@ -139,7 +145,10 @@ module cbt_word_entry_lockstep
       .entry_ret_wr_data         (gate_out.entry_ret_wr_data),
       .correct_entry_credit_valid(correct_entry_credit_valid),
       .correct_entry_credit_slot (correct_entry_credit_slot),
+      .correct_entry_ring_valid  (correct_entry_ring_valid),
+      .correct_entry_ring_count  (correct_entry_ring_count),
       .entry_hbuf_wr_en          (gate_out.entry_hbuf_wr_en),
+      .entry_hbuf_wr_ring        (gate_out.entry_hbuf_wr_ring),
       .entry_hbuf_wr_slot        (gate_out.entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr        (gate_out.entry_hbuf_wr_addr),
       .entry_hbuf_wr_data        (gate_out.entry_hbuf_wr_data),
@@ -170,6 +179,10 @@ module cbt_word_entry_lockstep
     assert (gold.env_started_q == gate.env_started_q);
     assert (gold.env_word_open_q == gate.env_word_open_q);
     assert (gold.u_entry.credit_free_q == gate.u_entry.credit_free_q);
+    assert (gold.u_entry.ring_free_q == gate.u_entry.ring_free_q);
+    assert (gold.u_entry.ring_next_q == gate.u_entry.ring_next_q);
+    assert (gold.u_entry.ring_q == gate.u_entry.ring_q);
+    assert (gold.u_entry.ring_base_q == gate.u_entry.ring_base_q);
     assert (gold.u_entry.index_q == gate.u_entry.index_q);
     assert (gold.u_entry.stage_valid_q == gate.u_entry.stage_valid_q);
     assert (gold.u_entry.write_valid_q == gate.u_entry.write_valid_q);
@@ -196,6 +209,8 @@ module cbt_word_entry_lockstep
       assert (gold.u_entry.stage_poison_q == gate.u_entry.stage_poison_q);
       assert (gold.u_entry.stage_index_q == gate.u_entry.stage_index_q);
       assert (gold.u_entry.stage_ctx_q == gate.u_entry.stage_ctx_q);
+      assert (gold.u_entry.stage_ring_q == gate.u_entry.stage_ring_q);
+      assert (gold.u_entry.stage_hbuf_addr_q == gate.u_entry.stage_hbuf_addr_q);
     end
     if (gold.u_entry.write_valid_q) begin
       assert (gold.u_entry.write_llr_q == gate.u_entry.write_llr_q);
@@ -207,6 +222,8 @@ module cbt_word_entry_lockstep
       assert (gold.u_entry.write_erased_q == gate.u_entry.write_erased_q);
       assert (gold.u_entry.write_index_q == gate.u_entry.write_index_q);
       assert (gold.u_entry.write_ctx_q == gate.u_entry.write_ctx_q);
+      assert (gold.u_entry.write_ring_q == gate.u_entry.write_ring_q);
+      assert (gold.u_entry.write_hbuf_addr_q == gate.u_entry.write_hbuf_addr_q);
     end
     for (int unsigned entry = 0; entry < FIFO_DEPTH; entry++) begin
       if (occupied(
