@@ -915,6 +915,10 @@ TESTS=test_word_rate_short``):
      - 3.00
      - 3.00
      - 50
+   * - RS(4,2)
+     - 4.00
+     - 4.00
+     - 53
    * - RS(6,2)
      - 6.00
      - 6.00

@@ -1137,9 +1137,9 @@ async def test_word_rate(dut):
 
 @cocotb.test()
 async def test_word_rate_short(dut):
-    """Words of n = 3, 6, 7 and 8 back to back at n cycles per word."""
+    """Words of n = 3, 4, 6, 7 and 8 back to back at n cycles per word."""
     check_rate(await word_rate(dut, 43, [(0x11D, 0, 3, 1), (0x11D, 0, 6, 2), (0x11D, 0, 7, 3),
-                                         (0x11D, 0, 8, 4)]))
+                                         (0x11D, 0, 8, 4), (0x11D, 0, 4, 2)]))
 
 
 # Chien set-up of short codes
