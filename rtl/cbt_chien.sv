@@ -172,6 +172,7 @@ module cbt_chien
   // eight coefficients of Omega, because the rest are 0 for n <= 8.
   errata_eval_t                              omega_q       [BANKS];
   gf_t                                       omega_short_q [SHORT_SLOTS][LANES];
+  errata_eval_t                              omega_bank    [ALL_BANKS];
   logic         [             SYM_W-1:0]     exponent_q    [ALL_BANKS];
   gf_red_t                                   bank_red_q    [ALL_BANKS];
 
@@ -344,15 +345,17 @@ module cbt_chien
     end
   end
 
-  // Locator aligned to n - k, so that column u takes Psi_(n-k-u). Terms past
-  // n - k would be lost, so the load notes whether all of them are 0.
+  // Locator aligned to n - k, so that column u takes Psi_(n-k-u): the terms
+  // in reverse order, shifted down by 32 - (n - k). Terms past n - k would be
+  // lost, so the load notes whether all of them are 0.
   always_comb begin
-    locator_aligned    = '0;
+    errata_t reversed;
+    for (int unsigned c = 0; c < TERMS; c++) begin
+      reversed[c] = kes_chien_locator[NK_MAX-c];
+    end
+    locator_aligned    = reversed >> (SYM_W * (NK_MAX - 32'(kes_chien_ctx.hdr.prof.nk)));
     locator_high_clear = 1'b1;
     for (int unsigned c = 0; c < TERMS; c++) begin
-      if (NK_W'(c) <= kes_chien_ctx.hdr.prof.nk) begin
-        locator_aligned[c] = kes_chien_locator[kes_chien_ctx.hdr.prof.nk - NK_W'(c)];
-      end
       if (NK_W'(c) > kes_chien_ctx.hdr.prof.nk && kes_chien_locator[c] != '0) begin
         locator_high_clear = 1'b0;
       end
@@ -376,17 +379,18 @@ module cbt_chien
     end
   end
 
-  // Omega coefficient i of a bank's word
-  function automatic gf_t omega_of(input logic [BANK_W-1:0] bank, input int unsigned i);
-    gf_t coefficient;
-    coefficient = '0;
-    if (SHORT_BANKS == 0 || 32'(bank) < BANKS) begin
-      coefficient = omega_q[bank[FULL_W-1:0]][i];
-    end else if (i < LANES) begin
-      coefficient = omega_short_q[SHORT_W'(32'(bank) - BANKS)][i];
+  // Omega of every bank, the short ones padded with zeros
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      omega_bank[b] = omega_q[b];
     end
-    return coefficient;
-  endfunction
+    for (int unsigned b = BANKS; b < ALL_BANKS; b++) begin
+      omega_bank[b] = '0;
+      for (int unsigned i = 0; i < LANES; i++) begin
+        omega_bank[b][i] = omega_short_q[b-BANKS][i];
+      end
+    end
+  end
 
   // Banks in turn, the short ones for words of n <= 8 and the full ones for
   // the rest. A bank is taken again once the correction stream has released
@@ -845,7 +849,7 @@ module cbt_chien
 
     if (s == 1) begin : g_head
       assign bank_in  = root_bank_q;
-      assign acc_in   = omega_of(bank_in, 0);
+      assign acc_in   = omega_bank[bank_in][0];
       assign point_in = root_point_q;
     end else begin : g_body
       assign bank_in  = horner_bank_q[s-1];
@@ -876,7 +880,7 @@ module cbt_chien
           horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= root_slot_q;
           horner_point_q[s] <= root_point_q;
-          horner_acc_q[s]   <= horner_product[s] ^ omega_of(bank_in, s);
+          horner_acc_q[s]   <= horner_product[s] ^ omega_bank[bank_in][s];
         end
       end
     end else begin : g_body_data
@@ -885,7 +889,7 @@ module cbt_chien
           horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= horner_slot_q[s-1];
           horner_point_q[s] <= horner_point_q[s-1];
-          horner_acc_q[s]   <= horner_product[s] ^ omega_of(bank_in, s);
+          horner_acc_q[s]   <= horner_product[s] ^ omega_bank[bank_in][s];
         end
       end
     end
