@@ -345,15 +345,19 @@ module cbt_chien
     end
   end
 
-  // Locator aligned to n - k, so that column u takes Psi_(n-k-u): the terms
-  // in reverse order, shifted down by 32 - (n - k). Terms past n - k would be
+  // Locator aligned to n - k, so that column u takes Psi_(n-k-u). The terms
+  // are padded to every value of the 6-bit index. Terms past n - k would be
   // lost, so the load notes whether all of them are 0.
   always_comb begin
-    errata_t reversed;
+    logic [(1 << NK_W)-1:0][SYM_W-1:0] padded;
+    padded             = '0;
+    padded[NK_MAX:0]   = kes_chien_locator;
+    locator_aligned    = '0;
     for (int unsigned c = 0; c < TERMS; c++) begin
-      reversed[c] = kes_chien_locator[NK_MAX-c];
+      if (NK_W'(c) <= kes_chien_ctx.hdr.prof.nk) begin
+        locator_aligned[c] = padded[kes_chien_ctx.hdr.prof.nk - NK_W'(c)];
+      end
     end
-    locator_aligned    = reversed >> (SYM_W * (NK_MAX - 32'(kes_chien_ctx.hdr.prof.nk)));
     locator_high_clear = 1'b1;
     for (int unsigned c = 0; c < TERMS; c++) begin
       if (NK_W'(c) > kes_chien_ctx.hdr.prof.nk && kes_chien_locator[c] != '0) begin
