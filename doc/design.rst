@@ -670,11 +670,12 @@ come out beside the last Horner stage. A value is ready 34 cycles after its
 root leaves the serializer.
 
 Every root carries its bank through the pipeline, and the unit keeps
-Omega, the reduction constants and the exponent e per bank, written
-at the load. A short bank keeps only Omega_0 to Omega_7, because the
-evaluator of a word of n <= 8 has degree below n - k. Each stage takes its Omega coefficient and its field from the
-bank of the root it holds, so roots of several words, even of different
-profiles, follow one another without a gap. The short banks are taken in
+Omega, the reduction constants and the exponent e per bank, written at the
+load. A short bank keeps only Omega_0 to Omega_7, because the evaluator of
+a word of n <= 8 has degree below n - k. Each stage takes its Omega
+coefficient and its field from the bank of the root it holds, so roots of
+several words, even of different profiles, follow one another without a
+gap. The short banks are taken in
 turn by words of n <= 8 and the full banks in turn by the others. A bank
 is taken again when the correction stream has released it and a count of
 its roots still without a value is zero. The second condition matters for
