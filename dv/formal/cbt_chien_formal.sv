@@ -82,12 +82,45 @@ module cbt_chien_formal
   h_state :
   assert property (@(posedge clk) !rst_n || (u_chien.state_q != 2'd3));
 
-  // The scan's own copy of the word's fields matches its header entry
+  // Header RAM entries, with f and the context at the bottom of each
   localparam int unsigned HEADERS = CHIEN_HEADERS;
+  localparam int unsigned CTX_W = $bits(word_ctx_t);
+  localparam int unsigned SYN_W = $bits(syndromes_t);
+  localparam int unsigned ENTRY_W = ROOT_BANK_W + ERASE_CNT_W + SYN_W + CTX_W;
 
-  word_ctx_t scan_ctx;
+  function automatic word_ctx_t ctx_of(input logic [ENTRY_W-1:0] entry);
+    return entry[CTX_W-1:0];
+  endfunction
 
-  assign scan_ctx = u_chien.header_q[u_chien.header_scan_ptr_q].ctx;
+  function automatic logic [ERASE_CNT_W-1:0] erasures_of(input logic [ENTRY_W-1:0] entry);
+    return entry[CTX_W+SYN_W+:ERASE_CNT_W];
+  endfunction
+
+  logic [ENTRY_W-1:0] entry_q[HEADERS];
+  word_ctx_t          scan_ctx;
+
+  for (genvar i = 0; i < HEADERS; i++) begin : g_ram
+    assign entry_q[i] = u_chien.u_header_ram.mem[i][ENTRY_W-1:0];
+  end
+
+  // The scan's own copy of the word's fields matches its header entry
+  assign scan_ctx = ctx_of(entry_q[u_chien.header_scan_ptr_q]);
+
+  // Entries held from load to take, and the read register holds the oldest
+  // A word is loaded but not yet scanned only while the lanes are busy
+  h_held :
+  assert property (@(posedge clk) !rst_n
+                   || ((u_chien.header_held_q <= HEADERS)
+                       && (u_chien.header_held_q - u_chien.header_ready_q
+                           == ((u_chien.state_q != 2'd0) ? 5'd1 : 5'd0))
+                       && ((u_chien.header_load_ptr_q - u_chien.header_take_ptr_q)
+                           == u_chien.header_held_q[$clog2(HEADERS)-1:0])));
+
+  h_fetched :
+  assert property (@(posedge clk) !rst_n || !u_chien.header_fetched_q
+                   || ((u_chien.header_held_q != '0)
+                       && (u_chien.u_header_ram.read_word_q[ENTRY_W-1:0]
+                           == entry_q[u_chien.header_take_ptr_q])));
 
   h_pointers :
   assert property (@(posedge clk) !rst_n
@@ -108,7 +141,7 @@ module cbt_chien_formal
                        && (u_chien.erase_en_q == scan_ctx.hdr.prof.user.erase_en)
                        && (u_chien.erase_max_q == scan_ctx.hdr.prof.user.erase_max)
                        && (u_chien.erasures_q
-                           == u_chien.header_q[u_chien.header_scan_ptr_q].erasures)));
+                           == erasures_of(entry_q[u_chien.header_scan_ptr_q]))));
 
   h_locator :
   assert property (@(posedge clk) !rst_n || !scanning || !u_chien.locator_ok_q
@@ -118,10 +151,9 @@ module cbt_chien_formal
   for (genvar i = 0; i < HEADERS; i++) begin : g_entry
     h_entry_accepted :
     assert property (@(posedge clk) !rst_n || !u_chien.header_accepted_q[i]
-                     || (within_bound(u_chien.header_count_q[i], u_chien.header_q[i].erasures,
-                                      u_chien.header_q[i].ctx)
-                         && within_limit(u_chien.header_q[i].erasures,
-                                         u_chien.header_q[i].ctx)));
+                     || (within_bound(u_chien.header_count_q[i], erasures_of(entry_q[i]),
+                                      ctx_of(entry_q[i]))
+                         && within_limit(erasures_of(entry_q[i]), ctx_of(entry_q[i]))));
   end
 
 `endif

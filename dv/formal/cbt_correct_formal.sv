@@ -20,6 +20,7 @@ module cbt_correct_formal
     input logic  [$clog2(NK_MAX)-1:0]     chien_correct_value_slot,
     input gf_t                            chien_correct_value,
     input logic                           entry_hbuf_wr_en,
+    input logic                           entry_hbuf_wr_ring,
     input logic         [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     input logic         [      POS_W-1:0] entry_hbuf_wr_addr,
     input hard_sym_t                      entry_hbuf_wr_data,
@@ -67,6 +68,8 @@ module cbt_correct_formal
   esc_req_t                correct_esc_req;
   logic                    correct_entry_credit_valid;
   logic [HARD_SLOT_W-1:0]  correct_entry_credit_slot;
+  logic                    correct_entry_ring_valid;
+  logic [      POS_W-1:0]  correct_entry_ring_count;
   logic                    parity_error;
   logic                    word_escalated;
   logic                    word_screened;
