@@ -202,6 +202,9 @@ module cbt_correct
   gf_t                             short_value_q[ROOT_SHORT_BANKS][SHORT_ROOTS];
   logic         [       NK_W-1:0]  root_known_q [ALL_BANKS];
   logic         [       NK_W-1:0]  value_known_q[ALL_BANKS];
+  // Read through views padded to every bank number
+  logic         [       NK_W-1:0]  root_known_view [1 << ROOT_BANK_W];
+  logic         [       NK_W-1:0]  value_known_view[1 << ROOT_BANK_W];
   logic                            word_short;
   logic  [$clog2(ROOT_SHORT_BANKS)-1:0] word_short_bank;
   logic         [      POS_W-1:0]  next_root_index;
@@ -486,8 +489,19 @@ module cbt_correct
   assign fix_enable  = word.accepted && !word.ctx.hdr.incomplete;
   assign error_ptr   = item.first ? '0 : error_ptr_q;
   assign root_left   = fix_enable && (error_ptr < word.count);
-  assign root_known  = (error_ptr < root_known_q[word.bank]);
-  assign value_known = (error_ptr < value_known_q[word.bank]);
+  always_comb begin
+    for (int unsigned b = 0; b < (1 << ROOT_BANK_W); b++) begin
+      root_known_view[b]  = '0;
+      value_known_view[b] = '0;
+    end
+    for (int unsigned b = 0; b < ALL_BANKS; b++) begin
+      root_known_view[b]  = root_known_q[b];
+      value_known_view[b] = value_known_q[b];
+    end
+  end
+
+  assign root_known  = (error_ptr < root_known_view[word.bank]);
+  assign value_known = (error_ptr < value_known_view[word.bank]);
   assign root_here   = (next_root_index == item.index);
   assign root_wait   = root_left && (!root_known || (root_here && !value_known));
   assign error_hit   = root_left && root_known && root_here;
