@@ -53,7 +53,8 @@ module cbt_chien
     output logic         [$clog2(NK_MAX)-1:0]    chien_correct_value_slot,
     output gf_t                                  chien_correct_value,
     input  logic                                 correct_chien_release_valid,
-    input  logic         [      BANK_W-1:0] correct_chien_release_bank
+    input  logic         [      BANK_W-1:0] correct_chien_release_bank,
+    output logic                                 parity_error
 );
 
   localparam int unsigned LANES = 8;
@@ -77,6 +78,10 @@ module cbt_chien
   localparam int unsigned SHORT_SLOTS = (SHORT_BANKS > 0) ? SHORT_BANKS : 1;
   localparam int unsigned SHORT_W = (SHORT_SLOTS > 1) ? $clog2(SHORT_SLOTS) : 1;
   localparam int unsigned FULL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  // Bank and header arrays are read through views padded to every value of
+  // their index, so that no read can pass the end of an array
+  localparam int unsigned BANK_SPAN = 1 << BANK_W;
+  localparam int unsigned HEADER_SPAN = 1 << HEADER_W;
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
@@ -84,13 +89,50 @@ module cbt_chien
     ST_SCAN = 2'd2
   } state_e;
 
-  // Header fields known at the load
+  // Header fields known at the load. Every field that steers the word, goes
+  // into its record or moves a pointer or credit is held in flops. The RAM
+  // holds the syndromes and the profile fields that only shape the decode,
+  // which a parity error may corrupt because it then poisons the word.
   typedef struct packed {
     logic [BANK_W-1:0]      bank;
     logic [ERASE_CNT_W-1:0] erasures;
-    syndromes_t             syndromes;
-    word_ctx_t              ctx;
-  } header_t;
+    logic [SEQ_W-1:0]       seq;
+    logic [ROB_IDX_W-1:0]   rob_idx;
+    logic [RET_SLOT_W-1:0]  ret_slot;
+    logic [HARD_SLOT_W-1:0] hard_slot;
+    logic [TAG_W-1:0]       tag;
+    logic [CW_IDX_W-1:0]    cw_index;
+    logic [COPY_W-1:0]      copies;
+    logic                   length_error;
+    logic                   incomplete;
+    logic                   poisoned;
+    logic [PROF_IDX_W-1:0]  index;
+    logic [NK_W-1:0]        nk;
+    logic [T_W-1:0]         t;
+    logic [POS_W-1:0]       n;
+    logic [POS_W-1:0]       k;
+    logic [DEPTH_W-1:0]     depth;
+    logic [TP_ETA_W-1:0]    tp_eta;
+    logic [LIST_W-1:0]      max_list;
+    logic                   ext_en;
+    logic                   erase_en;
+    logic [ERASE_MAX_W-1:0] erase_max;
+  } header_route_t;
+
+  typedef struct packed {
+    syndromes_t                   syndromes;
+    logic [NK_MAX-1:0][SYM_W-1:0] roots;
+    gf_red_t                      red;
+    gf_t                          alpha_fcr;
+    gf_t                          alpha_1mfcr;
+    gf_t                          alpha_top;
+    logic [SYM_W-1:0]             poly;
+    logic [SYM_W-1:0]             fcr;
+    logic [BUDGET_W-1:0]          budget;
+    logic                         stop_rule;
+    logic                         overload;
+    logic [BETA_W-1:0]            beta;
+  } header_shape_t;
 
   // One block of the scan with at least one root
   typedef struct packed {
@@ -172,9 +214,11 @@ module cbt_chien
   // eight coefficients of Omega, because the rest are 0 for n <= 8.
   errata_eval_t                              omega_q       [BANKS];
   gf_t                                       omega_short_q [SHORT_SLOTS][LANES];
-  errata_eval_t                              omega_bank    [ALL_BANKS];
+  errata_eval_t                              omega_bank    [BANK_SPAN];
   logic         [             SYM_W-1:0]     exponent_q    [ALL_BANKS];
+  logic         [             SYM_W-1:0]     exponent_bank [BANK_SPAN];
   gf_red_t                                   bank_red_q    [ALL_BANKS];
+  gf_red_t                                   bank_red      [BANK_SPAN];
 
   // Banks of the correction stream, and roots of each bank still short of
   // their value
@@ -187,6 +231,8 @@ module cbt_chien
   logic         [           BANK_W-1:0]      bank_next;
   logic         [           BANK_W-1:0]      bank_q;
   logic         [              NK_W-1:0]     pending_q     [ALL_BANKS];
+  logic         [        BANK_SPAN-1:0]      bank_busy;
+  logic         [              NK_W-1:0]     pending_bank  [BANK_SPAN];
   logic                                      full_free;
   logic                                      short_free;
   logic                                      bank_free;
@@ -213,15 +259,25 @@ module cbt_chien
   logic         [              NK_W-1:0]     found_d;
 
   // Headers, from the load until the correction stream takes them
-  header_t                                   header_in;
-  header_t                                   header_out;
+  header_route_t                             header_route_in;
+  header_route_t                             header_route_q[HEADERS];
+  header_route_t                             header_route_view[HEADER_SPAN];
+  logic                                      header_accepted_view[HEADER_SPAN];
+  logic         [              NK_W-1:0]     header_count_view[HEADER_SPAN];
+  header_route_t                             header_route;
+  header_shape_t                             header_shape_in;
+  header_shape_t                             header_shape;
   logic                                      header_read;
+  logic                                      header_fetch;
+  logic                                      header_reread;
   logic                                      header_read_q;
   logic                                      header_fetched_q;
+  logic                                      header_checked_q;
+  logic                                      header_retried_q;
   logic                                      header_parity;
-  logic                                      header_parity_q;
-  logic                                      header_poison;
-  logic         [          HEADER_W-1:0]     header_take_next;
+  logic                                      header_error;
+  logic                                      header_poison_q;
+  logic                                      parity_error_q;
   logic                                      header_accepted_q[HEADERS];
   logic         [              NK_W-1:0]     header_count_q[HEADERS];
   logic         [          HEADER_W-1:0]     header_load_ptr_q;
@@ -246,6 +302,7 @@ module cbt_chien
   logic         [            LANE_W-1:0]     serve_lane;
   logic                                      serve_root;
   logic         [              NK_W-1:0]     served_q      [ALL_BANKS];
+  logic         [              NK_W-1:0]     served_bank   [BANK_SPAN];
 
   logic                                      root_valid_q;
   logic         [       BANK_W-1:0]     root_bank_q;
@@ -289,9 +346,9 @@ module cbt_chien
   end
 
   assign short_bank      = BANK_W'(BANKS + 32'(short_next_q));
-  assign full_free       = !bank_busy_q[full_bank] && (pending_q[full_bank] == '0);
-  assign short_free      = (SHORT_BANKS > 0) && !bank_busy_q[short_bank]
-      && (pending_q[short_bank] == '0);
+  assign full_free       = !bank_busy[full_bank] && (pending_bank[full_bank] == '0);
+  assign short_free      = (SHORT_BANKS > 0) && !bank_busy[short_bank]
+      && (pending_bank[short_bank] == '0);
   assign short_word      = (SHORT_BANKS > 0) && (kes_chien_ctx.hdr.prof.user.n <= POS_W'(LANES));
   assign bank_next       = short_word ? short_bank : full_bank;
   assign bank_free       = short_word ? short_free : full_free;
@@ -383,18 +440,33 @@ module cbt_chien
     end
   end
 
-  // Omega of every bank, the short ones padded with zeros
+  // Bank views. Omega of a short bank is padded with zeros, and a bank
+  // number past the last bank reads zeros.
   always_comb begin
+    for (int unsigned b = 0; b < BANK_SPAN; b++) begin
+      omega_bank[b]    = '0;
+      exponent_bank[b] = '0;
+      bank_red[b]      = '0;
+      pending_bank[b]  = '0;
+      served_bank[b]   = '0;
+    end
     for (int unsigned b = 0; b < BANKS; b++) begin
       omega_bank[b] = omega_q[b];
     end
     for (int unsigned b = BANKS; b < ALL_BANKS; b++) begin
-      omega_bank[b] = '0;
       for (int unsigned i = 0; i < LANES; i++) begin
         omega_bank[b][i] = omega_short_q[b-BANKS][i];
       end
     end
+    for (int unsigned b = 0; b < ALL_BANKS; b++) begin
+      exponent_bank[b] = exponent_q[b];
+      bank_red[b]      = bank_red_q[b];
+      pending_bank[b]  = pending_q[b];
+      served_bank[b]   = served_q[b];
+    end
   end
+
+  assign bank_busy = BANK_SPAN'(bank_busy_q);
 
   // Banks in turn, the short ones for words of n <= 8 and the full ones for
   // the rest. A bank is taken again once the correction stream has released
@@ -663,57 +735,148 @@ module cbt_chien
     end
   end
 
-  // The fields known at the load wait in a RAM, too wide for flops at 16
-  // entries. The read register holds the entry at the take pointer. It is
-  // read the cycle after that entry's load, or in the cycle its predecessor
-  // is taken, which is always before the scan ends.
-  assign header_in = '{
-      bank: bank_next,
-      erasures: kes_chien_erasures,
-      syndromes: kes_chien_syndromes,
-      ctx: kes_chien_ctx
-  };
+  // Header entries, split at the load
+  always_comb begin
+    header_route_in.bank         = bank_next;
+    header_route_in.erasures     = kes_chien_erasures;
+    header_route_in.seq          = kes_chien_ctx.seq;
+    header_route_in.rob_idx      = kes_chien_ctx.rob_idx;
+    header_route_in.ret_slot     = kes_chien_ctx.ret_slot;
+    header_route_in.hard_slot    = kes_chien_ctx.hard_slot;
+    header_route_in.tag          = kes_chien_ctx.hdr.tag;
+    header_route_in.cw_index     = kes_chien_ctx.hdr.cw_index;
+    header_route_in.copies       = kes_chien_ctx.hdr.copies;
+    header_route_in.length_error = kes_chien_ctx.hdr.length_error;
+    header_route_in.incomplete   = kes_chien_ctx.hdr.incomplete;
+    header_route_in.poisoned     = kes_chien_ctx.hdr.poisoned;
+    header_route_in.index        = kes_chien_ctx.hdr.prof.index;
+    header_route_in.nk           = kes_chien_ctx.hdr.prof.nk;
+    header_route_in.t            = kes_chien_ctx.hdr.prof.t;
+    header_route_in.n            = kes_chien_ctx.hdr.prof.user.n;
+    header_route_in.k            = kes_chien_ctx.hdr.prof.user.k;
+    header_route_in.depth        = kes_chien_ctx.hdr.prof.user.depth;
+    header_route_in.tp_eta       = kes_chien_ctx.hdr.prof.user.tp_eta;
+    header_route_in.max_list     = kes_chien_ctx.hdr.prof.user.max_list;
+    header_route_in.ext_en       = kes_chien_ctx.hdr.prof.user.ext_en;
+    header_route_in.erase_en     = kes_chien_ctx.hdr.prof.user.erase_en;
+    header_route_in.erase_max    = kes_chien_ctx.hdr.prof.user.erase_max;
 
-  assign header_take_next = header_take ? header_next(header_take_ptr_q) : header_take_ptr_q;
-  assign header_read = (header_take || !header_fetched_q)
+    header_shape_in.syndromes    = kes_chien_syndromes;
+    header_shape_in.roots        = kes_chien_ctx.hdr.prof.roots;
+    header_shape_in.red          = kes_chien_ctx.hdr.prof.red;
+    header_shape_in.alpha_fcr    = kes_chien_ctx.hdr.prof.alpha_fcr;
+    header_shape_in.alpha_1mfcr  = kes_chien_ctx.hdr.prof.alpha_1mfcr;
+    header_shape_in.alpha_top    = kes_chien_ctx.hdr.prof.alpha_top;
+    header_shape_in.poly         = kes_chien_ctx.hdr.prof.user.poly;
+    header_shape_in.fcr          = kes_chien_ctx.hdr.prof.user.fcr;
+    header_shape_in.budget       = kes_chien_ctx.hdr.prof.user.budget;
+    header_shape_in.stop_rule    = kes_chien_ctx.hdr.prof.user.stop_rule;
+    header_shape_in.overload     = kes_chien_ctx.hdr.prof.user.overload;
+    header_shape_in.beta         = kes_chien_ctx.hdr.prof.user.beta;
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      header_route_q[header_load_ptr_q] <= header_route_in;
+    end
+  end
+
+  // Header views, padded past the last entry
+  always_comb begin
+    for (int unsigned h = 0; h < HEADER_SPAN; h++) begin
+      header_route_view[h]    = '0;
+      header_accepted_view[h] = 1'b0;
+      header_count_view[h]    = '0;
+    end
+    for (int unsigned h = 0; h < HEADERS; h++) begin
+      header_route_view[h]    = header_route_q[h];
+      header_accepted_view[h] = header_accepted_q[h];
+      header_count_view[h]    = header_count_q[h];
+    end
+  end
+
+  assign header_route = header_route_view[header_take_ptr_q];
+
+  // The read register holds the shape of the entry at the take pointer. It
+  // is read the cycle after that entry's load, or in the cycle its
+  // predecessor is taken, and is offered from the cycle after its parity is
+  // seen, because the parity tree would otherwise sit in front of the
+  // correction stream's read address. A first parity error reads the entry
+  // again. A second one poisons the word.
+  assign header_fetch     = (header_take || !header_fetched_q)
       && (header_held_q > (header_take ? HELD_W'(1) : '0));
+  assign header_error     = header_read_q && header_parity;
+  assign header_reread    = header_error && !header_retried_q;
+  assign header_read      = header_fetch || header_reread;
 
-  cbt_ram_1r1w #(
-      .WIDTH($bits(header_t)),
-      .DEPTH(HEADERS)
-  ) u_header_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .write_enable (load),
-      .write_address(header_load_ptr_q),
-      .write_data   (header_in),
-      .read_enable  (header_read),
-      .read_address (header_take_next),
-      .read_data    (header_out),
-      .parity_error (header_parity),
-      .clear        (1'b0)
-  );
+  if (HEADERS > 1) begin : g_shape_ram
+    logic [HEADER_W-1:0] header_take_next;
 
-  // A parity error poisons the word, which then completes FAILED
+    assign header_take_next = header_take ? header_next(header_take_ptr_q) : header_take_ptr_q;
+
+    cbt_ram_1r1w #(
+        .WIDTH($bits(header_shape_t)),
+        .DEPTH(HEADERS)
+    ) u_header_ram (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_enable (load),
+        .write_address(header_load_ptr_q),
+        .write_data   (header_shape_in),
+        .read_enable  (header_read),
+        .read_address (header_take_next),
+        .read_data    (header_shape),
+        .parity_error (header_parity),
+        .clear        (1'b0)
+    );
+  end else begin : g_shape_flops
+    // One entry is written only while the header is empty, so flops serve
+    header_shape_t header_shape_q;
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        header_shape_q <= header_shape_in;
+      end
+    end
+
+    assign header_shape  = header_shape_q;
+    assign header_parity = 1'b0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      header_fetched_q <= 1'b0;
       header_read_q    <= 1'b0;
-      header_parity_q  <= 1'b0;
+      header_fetched_q <= 1'b0;
+      header_checked_q <= 1'b0;
+      header_retried_q <= 1'b0;
+      header_poison_q  <= 1'b0;
+      parity_error_q   <= 1'b0;
     end else begin
-      header_read_q <= header_read;
-      if (header_read) begin
+      header_read_q  <= header_read;
+      parity_error_q <= header_error;
+      if (header_fetch) begin
         header_fetched_q <= 1'b1;
+        header_retried_q <= 1'b0;
       end else if (header_take) begin
         header_fetched_q <= 1'b0;
       end
-      if (header_read_q) begin
-        header_parity_q <= header_parity;
+      if (header_reread) begin
+        header_retried_q <= 1'b1;
+      end
+      if (header_read) begin
+        header_checked_q <= 1'b0;
+      end else if (header_read_q) begin
+        header_checked_q <= 1'b1;
+      end else if (header_take) begin
+        header_checked_q <= 1'b0;
+      end
+      if (header_read_q && !header_reread) begin
+        header_poison_q <= header_error;
       end
     end
   end
 
-  assign header_poison = header_read_q ? header_parity : header_parity_q;
+  assign parity_error = parity_error_q;
 
   always_ff @(posedge clk) begin
     if (scan_end) begin
@@ -736,16 +899,46 @@ module cbt_chien
     end
   end
 
-  assign chien_correct_valid     = (header_ready_q != '0) && header_fetched_q;
-  assign chien_correct_bank      = header_out.bank;
-  assign chien_correct_accepted  = header_accepted_q[header_take_ptr_q];
-  assign chien_correct_count     = header_count_q[header_take_ptr_q];
-  assign chien_correct_erasures  = header_out.erasures;
-  assign chien_correct_syndromes = header_out.syndromes;
+  assign chien_correct_valid     = (header_ready_q != '0) && header_checked_q;
+  assign chien_correct_bank      = header_route.bank;
+  assign chien_correct_accepted  = header_accepted_view[header_take_ptr_q];
+  assign chien_correct_count     = header_count_view[header_take_ptr_q];
+  assign chien_correct_erasures  = header_route.erasures;
+  assign chien_correct_syndromes = header_shape.syndromes;
 
   always_comb begin
-    chien_correct_ctx              = header_out.ctx;
-    chien_correct_ctx.hdr.poisoned = header_out.ctx.hdr.poisoned || header_poison;
+    chien_correct_ctx.seq                      = header_route.seq;
+    chien_correct_ctx.rob_idx                  = header_route.rob_idx;
+    chien_correct_ctx.ret_slot                 = header_route.ret_slot;
+    chien_correct_ctx.hard_slot                = header_route.hard_slot;
+    chien_correct_ctx.hdr.tag                  = header_route.tag;
+    chien_correct_ctx.hdr.cw_index             = header_route.cw_index;
+    chien_correct_ctx.hdr.copies               = header_route.copies;
+    chien_correct_ctx.hdr.length_error         = header_route.length_error;
+    chien_correct_ctx.hdr.incomplete           = header_route.incomplete;
+    chien_correct_ctx.hdr.poisoned             = header_route.poisoned || header_poison_q;
+    chien_correct_ctx.hdr.prof.index           = header_route.index;
+    chien_correct_ctx.hdr.prof.nk              = header_route.nk;
+    chien_correct_ctx.hdr.prof.t               = header_route.t;
+    chien_correct_ctx.hdr.prof.user.n          = header_route.n;
+    chien_correct_ctx.hdr.prof.user.k          = header_route.k;
+    chien_correct_ctx.hdr.prof.user.depth      = header_route.depth;
+    chien_correct_ctx.hdr.prof.user.tp_eta     = header_route.tp_eta;
+    chien_correct_ctx.hdr.prof.user.max_list   = header_route.max_list;
+    chien_correct_ctx.hdr.prof.user.ext_en     = header_route.ext_en;
+    chien_correct_ctx.hdr.prof.user.erase_en   = header_route.erase_en;
+    chien_correct_ctx.hdr.prof.user.erase_max  = header_route.erase_max;
+    chien_correct_ctx.hdr.prof.roots           = header_shape.roots;
+    chien_correct_ctx.hdr.prof.red             = header_shape.red;
+    chien_correct_ctx.hdr.prof.alpha_fcr       = header_shape.alpha_fcr;
+    chien_correct_ctx.hdr.prof.alpha_1mfcr     = header_shape.alpha_1mfcr;
+    chien_correct_ctx.hdr.prof.alpha_top       = header_shape.alpha_top;
+    chien_correct_ctx.hdr.prof.user.poly       = header_shape.poly;
+    chien_correct_ctx.hdr.prof.user.fcr        = header_shape.fcr;
+    chien_correct_ctx.hdr.prof.user.budget     = header_shape.budget;
+    chien_correct_ctx.hdr.prof.user.stop_rule  = header_shape.stop_rule;
+    chien_correct_ctx.hdr.prof.user.overload   = header_shape.overload;
+    chien_correct_ctx.hdr.prof.user.beta       = header_shape.beta;
   end
 
   // Blocks with roots
@@ -825,7 +1018,7 @@ module cbt_chien
   always_ff @(posedge clk) begin
     if (serve_root) begin
       root_bank_q  <= block.bank;
-      root_slot_q  <= SLOT_W'(served_q[block.bank]);
+      root_slot_q  <= SLOT_W'(served_bank[block.bank]);
       root_index_q <= block.index + POS_W'(serve_lane);
       root_point_q <= block.point[serve_lane];
       root_odd_q   <= block.odd[serve_lane];
@@ -864,7 +1057,7 @@ module cbt_chien
     cbt_gf_mul u_gf_mul (
         .a_in       (acc_in),
         .b_in       (point_in),
-        .red_in     (bank_red_q[bank_in]),
+        .red_in     (bank_red[bank_in]),
         .product_out(horner_product[s])
     );
 
@@ -905,8 +1098,8 @@ module cbt_chien
       logic    head_bit;
       gf_red_t head_red;
 
-      assign head_bit = exponent_q[root_bank_q][0];
-      assign head_red = bank_red_q[root_bank_q];
+      assign head_bit = exponent_bank[root_bank_q][0];
+      assign head_red = bank_red[root_bank_q];
 
       always_ff @(posedge clk) begin
         if (root_valid_q) begin
@@ -919,8 +1112,8 @@ module cbt_chien
       logic    body_bit;
       gf_red_t body_red;
 
-      assign body_bit = exponent_q[horner_bank_q[e-1]][e-1];
-      assign body_red = bank_red_q[horner_bank_q[e-1]];
+      assign body_bit = exponent_bank[horner_bank_q[e-1]][e-1];
+      assign body_red = bank_red[horner_bank_q[e-1]];
 
       cbt_gf_mul u_gf_mul (
           .a_in       (exp_acc_q[e-1]),
@@ -942,7 +1135,7 @@ module cbt_chien
   cbt_gf_mul u_den_mul (
       .a_in       (exp_acc_q[EXP_STAGES]),
       .b_in       (exp_odd_q[EXP_STAGES]),
-      .red_in     (bank_red_q[horner_bank_q[EXP_STAGES]]),
+      .red_in     (bank_red[horner_bank_q[EXP_STAGES]]),
       .product_out(den_product)
   );
 
@@ -969,7 +1162,7 @@ module cbt_chien
       .rst_n      (rst_n),
       .in_valid   (horner_valid_q[INV_FEED]),
       .in_operand (den_q[INV_FEED]),
-      .in_red     (bank_red_q[horner_bank_q[INV_FEED]]),
+      .in_red     (bank_red[horner_bank_q[INV_FEED]]),
       .in_tag     (horner_slot_q[INV_FEED]),
       .out_valid  (inv_valid),
       .out_inverse(inv_value),
@@ -981,7 +1174,7 @@ module cbt_chien
   cbt_gf_mul u_value_mul (
       .a_in       (horner_acc_q[HORNER_STAGES]),
       .b_in       (inv_value),
-      .red_in     (bank_red_q[horner_bank_q[HORNER_STAGES]]),
+      .red_in     (bank_red[horner_bank_q[HORNER_STAGES]]),
       .product_out(error_value)
   );
 

@@ -251,6 +251,7 @@ module cbt_top
   logic correct_entry_ring_valid;
   logic [POS_W-1:0] correct_entry_ring_count;
   logic correct_parity_error;
+  logic chien_parity_error;
   logic correct_word_screened;
 
   // retention readers (0 correction retry, 1 and 2 soft engines, 3 fallback)
@@ -689,7 +690,8 @@ module cbt_top
       .chien_correct_value_slot(chien_correct_value_slot),
       .chien_correct_value    (chien_correct_value),
       .correct_chien_release_valid(correct_chien_release_valid),
-      .correct_chien_release_bank(correct_chien_release_bank)
+      .correct_chien_release_bank(correct_chien_release_bank),
+      .parity_error           (chien_parity_error)
   );
 
   cbt_correct u_correct (
@@ -1062,6 +1064,7 @@ module cbt_top
     // port, 2 for the combining store and one each for the rest
     stat_events.parity_errors = PARITY_COUNT_W'(buffer_parity_error)
         + PARITY_COUNT_W'(combine_parity_errors) + PARITY_COUNT_W'(correct_parity_error)
+        + PARITY_COUNT_W'(chien_parity_error)
         + PARITY_COUNT_W'(dma_parity_error) + PARITY_COUNT_W'(tp_parity_errors);
     for (int engine = 0; engine < SOFT_ENGINES; engine++) begin
       stat_events.parity_errors = stat_events.parity_errors

@@ -113,6 +113,8 @@ module cbt_tp_patterns
   syndromes_t    [      CHIENS-1:0]                       chien_patterns_syndromes;
   word_ctx_t     [      CHIENS-1:0]                       chien_patterns_ctx;
   logic          [      CHIENS-1:0]                       chien_patterns_clear;
+  // A search of one header holds it in flops, so its parity never rises
+  logic          [      CHIENS-1:0]                       chien_patterns_parity_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Root banks
@@ -377,7 +379,8 @@ module cbt_tp_patterns
         .chien_correct_value_slot   (chien_patterns_value_slot[chien]),
         .chien_correct_value        (chien_patterns_value[chien]),
         .correct_chien_release_valid(release_valid_q[chien]),
-        .correct_chien_release_bank (release_bank_q[chien])
+        .correct_chien_release_bank (release_bank_q[chien]),
+        .parity_error               (chien_patterns_parity_error[chien])
     );
 
     // Bank of the stage's next load. Each stage alternates its banks from

@@ -46,6 +46,7 @@ module cbt_chien_formal
   logic [ROOT_BANK_W-1:0]     chien_correct_value_bank;
   logic [$clog2(NK_MAX)-1:0]  chien_correct_value_slot;
   gf_t                        chien_correct_value;
+  logic                       parity_error;
 
   cbt_chien #(
       .BANKS  (ROOT_BANKS),
@@ -82,29 +83,31 @@ module cbt_chien_formal
   h_state :
   assert property (@(posedge clk) !rst_n || (u_chien.state_q != 2'd3));
 
-  // Header RAM entries, with f and the context at the bottom of each
+  // Header entries. The fields that the bounds read are held in flops.
   localparam int unsigned HEADERS = CHIEN_HEADERS;
-  localparam int unsigned CTX_W = $bits(word_ctx_t);
-  localparam int unsigned SYN_W = $bits(syndromes_t);
-  localparam int unsigned ENTRY_W = ROOT_BANK_W + ERASE_CNT_W + SYN_W + CTX_W;
 
-  function automatic word_ctx_t ctx_of(input logic [ENTRY_W-1:0] entry);
-    return entry[CTX_W-1:0];
+  function automatic word_ctx_t ctx_of(input logic [NK_W-1:0] nk, input logic erase_en,
+                                       input logic [ERASE_MAX_W-1:0] erase_max);
+    word_ctx_t ctx;
+    ctx                         = '0;
+    ctx.hdr.prof.nk             = nk;
+    ctx.hdr.prof.user.erase_en  = erase_en;
+    ctx.hdr.prof.user.erase_max = erase_max;
+    return ctx;
   endfunction
 
-  function automatic logic [ERASE_CNT_W-1:0] erasures_of(input logic [ENTRY_W-1:0] entry);
-    return entry[CTX_W+SYN_W+:ERASE_CNT_W];
-  endfunction
+  word_ctx_t                    entry_ctx     [HEADERS];
+  logic      [ERASE_CNT_W-1:0]  entry_erasures[HEADERS];
+  word_ctx_t                    scan_ctx;
 
-  logic [ENTRY_W-1:0] entry_q[HEADERS];
-  word_ctx_t          scan_ctx;
-
-  for (genvar i = 0; i < HEADERS; i++) begin : g_ram
-    assign entry_q[i] = u_chien.u_header_ram.mem[i][ENTRY_W-1:0];
+  for (genvar i = 0; i < HEADERS; i++) begin : g_route
+    assign entry_ctx[i] = ctx_of(u_chien.header_route_q[i].nk, u_chien.header_route_q[i].erase_en,
+                                 u_chien.header_route_q[i].erase_max);
+    assign entry_erasures[i] = u_chien.header_route_q[i].erasures;
   end
 
   // The scan's own copy of the word's fields matches its header entry
-  assign scan_ctx = ctx_of(entry_q[u_chien.header_scan_ptr_q]);
+  assign scan_ctx = entry_ctx[u_chien.header_scan_ptr_q];
 
   // Entries held from load to take, and the read register holds the oldest
   // A word is loaded but not yet scanned only while the lanes are busy
@@ -119,8 +122,11 @@ module cbt_chien_formal
   h_fetched :
   assert property (@(posedge clk) !rst_n || !u_chien.header_fetched_q
                    || ((u_chien.header_held_q != '0)
-                       && (u_chien.u_header_ram.read_word_q[ENTRY_W-1:0]
-                           == entry_q[u_chien.header_take_ptr_q])));
+                       && (u_chien.g_shape_ram.u_header_ram.read_word_q
+                           == u_chien.g_shape_ram.u_header_ram.mem[u_chien.header_take_ptr_q])));
+
+  h_checked :
+  assert property (@(posedge clk) !rst_n || !u_chien.header_checked_q || u_chien.header_fetched_q);
 
   h_pointers :
   assert property (@(posedge clk) !rst_n
@@ -140,8 +146,7 @@ module cbt_chien_formal
                    || ((u_chien.nk_q == scan_ctx.hdr.prof.nk)
                        && (u_chien.erase_en_q == scan_ctx.hdr.prof.user.erase_en)
                        && (u_chien.erase_max_q == scan_ctx.hdr.prof.user.erase_max)
-                       && (u_chien.erasures_q
-                           == erasures_of(entry_q[u_chien.header_scan_ptr_q]))));
+                       && (u_chien.erasures_q == entry_erasures[u_chien.header_scan_ptr_q])));
 
   h_locator :
   assert property (@(posedge clk) !rst_n || !scanning || !u_chien.locator_ok_q
@@ -151,9 +156,8 @@ module cbt_chien_formal
   for (genvar i = 0; i < HEADERS; i++) begin : g_entry
     h_entry_accepted :
     assert property (@(posedge clk) !rst_n || !u_chien.header_accepted_q[i]
-                     || (within_bound(u_chien.header_count_q[i], erasures_of(entry_q[i]),
-                                      ctx_of(entry_q[i]))
-                         && within_limit(erasures_of(entry_q[i]), ctx_of(entry_q[i]))));
+                     || (within_bound(u_chien.header_count_q[i], entry_erasures[i], entry_ctx[i])
+                         && within_limit(entry_erasures[i], entry_ctx[i])));
   end
 
 `endif

@@ -50,8 +50,11 @@ class Word:
     max_list: int = 1
     tp_eta: int = 0
     hbuf_flips: tuple = ()
-    # Flip one bit of the word's f in the Chien stage's header RAM
-    header_flip: bool = False
+    # Flip one bit of the word's entry in the Chien stage's header RAM, counted
+    # from bit 0, or from the top when negative. A flip that is once is undone
+    # before the entry is read again.
+    header_flip: int = None
+    header_flip_once: bool = False
     ret_errors: tuple = ()
     ret_first_errors: tuple = ()
     ext_en: bool = False
@@ -199,7 +202,8 @@ def expected(word):
     # Erasure guard: a word at f = n - k - 2 never escalates
     at_guard = word.erase_en and f >= 1 and f == code.nk - 2
     retried = word.retried
-    poisoned = word.poisoned or (retried and bool(word.ret_errors))
+    poisoned = (word.poisoned or (retried and bool(word.ret_errors))
+                or (word.header_flip is not None and not word.header_flip_once))
     flags = flags_value(combined=word.copies != 0,
                         length_error=word.length_error or word.incomplete,
                         retried=retried, poisoned=poisoned,
@@ -248,11 +252,13 @@ class Env:
         self.ret_reads = []
         self.flip_pending = []
         self.header_flip_pending = None
+        self.header_unflip = None
         self.retry_active = {}
         self.chien_busy_word = None
         self.credit_cycles = []
         self.esc_waiting = None
-        self.stats = {"parity_error": 0, "word_escalated": 0, "word_screened": 0}
+        self.stats = {"parity_error": 0, "header_parity_error": 0, "word_escalated": 0,
+                      "word_screened": 0}
         self.kes_wait_cycles = 0
         self.parity_events = []
         self.last_chien_valid = 0
@@ -388,11 +394,21 @@ class Env:
         self.flip_pending = []
 
         # Header RAM flip, once the load has written the entry and before it
-        # is read. Bit 9 below the top of an entry is in f, under the parity
-        # bit and the bank.
+        # is read. A flip that is once goes in the cycle the first erroneous
+        # read is seen, before the read again lands.
+        if self.header_unflip is not None and self.header_read_error():
+            address, mask = self.header_unflip
+            handle = self.header_ram().mem[address]
+            handle.value = int(handle.value) ^ mask
+            self.header_unflip = None
         if self.header_flip_pending is not None:
-            handle = dut.u_chien.u_header_ram.mem[self.header_flip_pending]
-            handle.value = int(handle.value) ^ (1 << (len(handle.value) - 10))
+            address, word = self.header_flip_pending
+            handle = self.header_ram().mem[address]
+            width = len(handle.value)
+            bit = word.header_flip % width
+            handle.value = int(handle.value) ^ (1 << bit)
+            if word.header_flip_once:
+                self.header_unflip = (address, 1 << bit)
             self.header_flip_pending = None
 
         # Outputs of the cycle
@@ -407,7 +423,8 @@ class Env:
         ring_valid = int(dut.ring_valid.value)
 
         for name in self.stats:
-            self.stats[name] += int(getattr(dut, "stat_" + name).value)
+            if hasattr(dut, "stat_" + name):
+                self.stats[name] += int(getattr(dut, "stat_" + name).value)
         if int(dut.stat_parity_error.value):
             # The pulse trails the error by a cycle
             self.parity_events.append((cycle, self.last_chien_valid))
@@ -538,8 +555,8 @@ class Env:
         dut.kes_valid.value = int(self.kes_word is not None)
         if self.kes_word is not None:
             if kes_ready:
-                if self.kes_word.header_flip:
-                    self.header_flip_pending = int(dut.u_chien.header_load_ptr_q.value)
+                if self.kes_word.header_flip is not None:
+                    self.header_flip_pending = (int(dut.u_chien.header_load_ptr_q.value), self.kes_word)
                 self.kes_word.kes_cycle = cycle
                 self.chien_busy_word = self.kes_word
                 self.kes_word = None
@@ -606,6 +623,18 @@ class Env:
         word = self.retry_active[slot]
         if word is not None and address == 0:
             word.runs += 1
+
+    def header_ram(self):
+        chien = self.dut.u_chien
+        if hasattr(chien, "g_shape_ram"):
+            return chien.g_shape_ram.u_header_ram
+        return chien.u_header_ram
+
+    def header_read_error(self):
+        chien = self.dut.u_chien
+        if hasattr(chien, "header_error"):
+            return int(chien.header_error.value) == 1
+        return int(chien.header_read_q.value) == 1
 
     def check_taken(self, word):
         """An outcome may only follow its word's last data byte and last extrinsic symbol."""

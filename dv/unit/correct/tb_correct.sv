@@ -99,6 +99,7 @@ module tb_correct
     output logic                          ring_valid,
     output logic [             POS_W-1:0] ring_count,
     output logic                          stat_parity_error,
+    output logic                          stat_header_parity_error,
     output logic                          stat_word_escalated,
     output logic                          stat_word_screened,
     // Chien output, for latency measurements
@@ -196,7 +197,8 @@ module tb_correct
       .chien_correct_value_slot(value_slot),
       .chien_correct_value    (value),
       .correct_chien_release_valid(release_valid),
-      .correct_chien_release_bank(release_bank)
+      .correct_chien_release_bank(release_bank),
+      .parity_error              (stat_header_parity_error)
   );
 
   cbt_correct u_correct (

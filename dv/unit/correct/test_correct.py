@@ -1187,23 +1187,33 @@ async def test_chien_period_short(dut):
 
 @cocotb.test()
 async def test_header_parity(dut):
-    """A parity error in the Chien stage's header RAM poisons the word read
-    with it, which completes FAILED on the hard path, while the words before
-    and after it decode."""
+    """A parity error in the Chien stage's header RAM reads the entry again.
+    A flip that is gone by then leaves the word to decode as usual, and one
+    that stays poisons it: FAILED, path hard, flag poisoned. Bits 0 and 8 held
+    the hard slot and the reorder-buffer index when the whole header sat in
+    the RAM, and bit 20 below the top is a syndrome. Every erroneous read
+    counts, and the words around the hit one decode."""
     env, rng = await setup(dut, 45)
     seq = Sequence()
     faults = []
+    counted = 0
     for key in [(0x11D, 0, 3, 1), (0x12B, 1, 16, 8), (0x11D, 0, N_FULL, K_FULL)]:
         code = code_for(*key)
-        words = [build_word(code, rng, seq(), code.t) for _ in range(5)]
-        words[2].header_flip = True
-        for word in words:
-            env.submit(word)
-        await env.drain(limit=20000)
-        hit = words[2]
-        if not (hit.outcomes and hit.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD)
-                and hit.outcomes[0][3] & 4):
-            faults.append(f"RS({code.n},{code.k}): word with the flipped header ended {hit.outcomes}")
-        faults.extend(env.check(words[:2] + words[3:]))
+        for bit, once in [(8, False), (0, True), (-20, False), (-20, True)]:
+            words = [build_word(code, rng, seq(), code.t) for _ in range(5)]
+            words[2].header_flip = bit
+            words[2].header_flip_once = once
+            for word in words:
+                env.submit(word)
+            await env.drain(limit=20000)
+            counted += 1 if once else 2
+            for fault in env.check(words):
+                faults.append(f"RS({code.n},{code.k}) flip at bit {bit}{' once' if once else ''}: {fault}")
+            if env.stats["header_parity_error"] != counted:
+                faults.append(f"RS({code.n},{code.k}) flip at bit {bit}{' once' if once else ''}: "
+                              f"{env.stats['header_parity_error']} header parity errors counted, "
+                              f"{counted} expected")
+                counted = env.stats["header_parity_error"]
     assert env.stats["parity_error"] == 0, "the header flip reached the hard word buffer's count"
     assert not faults, "; ".join(faults[:10])
+
