@@ -6,6 +6,7 @@ module cbt_correct_sva
     input logic                       rst_n,
     input logic                       chien_correct_valid,
     input logic                       chien_correct_ready,
+    input logic                       ring_start,
     input logic                       entry_hbuf_wr_en,
     input logic                       entry_hbuf_wr_ring,
     input logic     [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
@@ -67,8 +68,10 @@ module cbt_correct_sva
   localparam int unsigned ROB_SLOTS = 1 << ROB_IDX_W;
   localparam int unsigned BOUND_W = NK_W + ERASE_CNT_W + 1;
 
-  // Words taken from the Chien stage and not yet given back as a credit
+  // Words taken from the Chien stage and not yet given back as a credit, and
+  // those of them that hold ring entries
   logic [OPEN_W-1:0] open_words_q;
+  logic [OPEN_W-1:0] open_ring_q;
 
   // Next index each output expects, and the lasts taken per reorder entry
   logic [POS_W-1:0] data_next_q;
@@ -117,9 +120,11 @@ module cbt_correct_sva
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_words_q <= '0;
+      open_ring_q  <= '0;
     end else begin
       open_words_q <= open_words_q + OPEN_W'(chien_correct_valid && chien_correct_ready)
           - OPEN_W'(correct_entry_credit_valid || correct_entry_ring_valid);
+      open_ring_q <= open_ring_q + OPEN_W'(ring_start) - OPEN_W'(correct_entry_ring_valid);
     end
   end
 
@@ -328,6 +333,10 @@ module cbt_correct_sva
   a_credit_once :
   assert property ((correct_entry_credit_valid || correct_entry_ring_valid) |-> open_words_q != '0);
 
+  // A ring word gives its entries back once, after its last run
+  a_ring_credit_once :
+  assert property (correct_entry_ring_valid |-> open_ring_q != '0);
+
   a_credit_one_kind :
   assert property (!(correct_entry_credit_valid && correct_entry_ring_valid));
 
@@ -338,6 +347,7 @@ bind cbt_correct cbt_correct_sva u_cbt_correct_sva (
     .rst_n                     (rst_n),
     .chien_correct_valid       (chien_correct_valid),
     .chien_correct_ready       (chien_correct_ready),
+    .ring_start                (r_start && start_ring),
     .entry_hbuf_wr_en          (entry_hbuf_wr_en),
     .entry_hbuf_wr_ring        (entry_hbuf_wr_ring),
     .entry_hbuf_wr_slot        (entry_hbuf_wr_slot),

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import rs_ref
-from correct_env import (ESC_LOCATOR, ESC_RECHECK, ESC_SCREEN, PATH_HARD, STATUS_FAILED,
+from correct_env import (ESC_LOCATOR, ESC_RECHECK, ESC_SCREEN, HARD_RING, PATH_HARD, STATUS_FAILED,
                          STATUS_OK, Env, build_word, expected)
 
 N_FULL, K_FULL = 255, 223
@@ -1217,3 +1217,41 @@ async def test_header_parity(dut):
     assert env.stats["parity_error"] == 0, "the header flip reached the hard word buffer's count"
     assert not faults, "; ".join(faults[:10])
 
+
+@cocotb.test()
+async def test_ring_retry_last(dut):
+    """A hard word buffer parity error on the last symbol of an RS(3,1) word
+    runs it again from the retention store. Its three ring entries come back
+    once, after the second run, and the short words behind it read their own
+    entries, through more than one turn of the ring."""
+    env, rng = await setup(dut, 46, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 0, 3, 1)
+    other = code_for(0x12D, 0, 7, 3)
+    words = []
+    for i in range(60):
+        flips = (code.n - 1,) if i % 10 == 3 else ()
+        words.append(build_word(code, rng, seq(), rng.randint(0, code.t), hbuf_flips=flips))
+        if i % 15 == 7:
+            words.append(build_word(other, rng, seq(), rng.randint(0, other.t),
+                                    hbuf_flips=(other.n - 1,)))
+    # Batches stay below the bench's 22 retention slots, which it hands out
+    # in turn without waiting for their words
+    for start in range(0, len(words), 16):
+        env.hold_kes = True
+        for word in words[start:start + 16]:
+            env.submit(word)
+        while len(env.kes_queue) < 4:
+            await env_cycle(env)
+        env.hold_kes = False
+        await env.drain(limit=40000)
+    flipped = sum(1 for w in words if w.hbuf_flips)
+    assert env.stats["parity_error"] == flipped, env.stats
+    for word in words:
+        assert len(word.credits) == 1, f"word {word.seq}: {len(word.credits)} ring credits"
+        if word.hbuf_flips:
+            flags = word.outcomes[0][3 if word.outcomes[0][0] == "rob" else 2] if word.outcomes else 0
+            assert word.runs == 1 and flags & 2, \
+                f"word {word.seq} not run again from the retention store: {word.outcomes}"
+    assert env.ring_free == HARD_RING, f"{env.ring_free} ring entries free at the end"
+    finish(env)
