@@ -1595,6 +1595,11 @@ depends on the memory.
      - the engine restarts the word once from the retention store, and the
        word carries the retried flag
      - FAILED, path soft, flags poisoned and retried
+   * - Chien header store, read before the correction stream takes the
+       word
+     - the entry is read again once
+     - the word is poisoned: FAILED, path hard, flag poisoned, never
+       escalated
    * - output data queue or output extrinsic queue
      - the word is poisoned: FAILED, flag poisoned, path as reached
      -
