@@ -279,9 +279,11 @@ for dual ports.
      - written at entry, read by the correction stream
    * - Chien headers
      - ``cbt_chien``
-     - 16 x 760 bits, 1R1W (12 ``fakeregfile_64x64`` under
-       ``CBT_SRAM_MACROS``)
-     - written at the Chien load, read by the correction stream's take
+     - 16 x 628 bits, 1R1W (10 ``fakeregfile_64x64`` under
+       ``CBT_SRAM_MACROS``), holding the syndromes and the profile fields
+       that only shape the decode (roots, field constants, POLY, FCR, BETA,
+       BUDGET, STOP_RULE, OVERLOAD)
+     - written at the Chien load, read ahead of the correction stream's take
    * - output data queue
      - ``cbt_dma_pack``
      - 1R1W
@@ -639,15 +641,30 @@ waiting at once.
 
 The header of a word is the word's bank, the root count, ``accepted``
 (locator accepted and root count equal to L), f, the syndromes and the
-context. Its bank, f, syndromes and context (760 bits) are written into a
-1R1W RAM of ``CHIEN_HEADERS`` (16) entries at the load, and the count and
-``accepted`` into flops at the last block. Headers are offered to
-``cbt_correct`` in load order once scanned. The RAM's read register always
-holds the oldest header: it is read in the cycle after that header's load,
-or in the cycle the header before it is taken, and both come before the
-scan ends, so the RAM adds no cycle. A parity error in that read marks the
-word poisoned in the offered context. At RS(255,223) a header is offered 39
-cycles after the solver's result is taken, whatever the number of roots.
+context. There are ``CHIEN_HEADERS`` (16) entries, written at the load, and
+each is split in two. Every field that steers the word, goes into its
+record or moves a pointer or a credit stays in flops (132 bits an entry,
+2,112 in all): the bank, f, the sequence number, the reorder-buffer index,
+the retention and hard slots, the tag, the codeword index, the copies, the
+incomplete, length-error and poisoned flags, and the profile's index, n, k,
+n - k, t, DEPTH, TP_ETA, MAX_LIST, EXT_EN, ERASE_EN and ERASE_MAX. The rest
+(628 bits) goes into a 1R1W RAM. A poisoned word is never decoded or
+escalated, so a parity error there can only cost the word itself. The count
+and ``accepted`` go into flops at the last block. Headers are offered to
+``cbt_correct`` in load order once scanned.
+
+The RAM's read register holds the oldest header. It is read in the cycle
+after that header's load, or in the cycle the header before it is taken,
+and the header is offered from the cycle after the read lands, once its
+parity has been seen. We pay that cycle because the parity tree of 629
+bits would otherwise sit in front of the correction stream's read address.
+Takes are at least n cycles apart, so the header is always ready in time.
+A parity error reads the entry again. If the second read errs too, the
+word is offered poisoned and completes FAILED on the hard path. Every
+erroneous read pulses the unit's ``parity_error`` port, which the top sums
+into ``PARITY_ERRORS`` beside the correction stream's own port, so a header
+error and a hard word buffer error in one cycle count two. The
+test-pattern decoder's searches keep one header each, in flops.
 The store lets the lanes run ahead of the correction stream by the Forney
 latency, which short words need (see Word rate below).
 
@@ -901,6 +918,14 @@ through. The checker of ``cbt_correct`` follows each ring entry from its
 write to its word's credit and asserts that a write finds the entry free, a
 read finds it written, and both step through the ring in order. A parity
 error in the ring restarts the word from the retention store as in a slot.
+The item that meets the error is dropped before the correction stage, so
+the credit goes out once, with the last symbol of the second run, even
+when the error is on the word's last symbol. The stream's ring pointer
+moves by n when its read stage takes the header, so the next word starts
+on its own entries whether or not the word before it runs again. The
+checker counts ring words between the take and the credit and asserts that
+no credit comes without one, and word entry's checker bounds the free count
+by 128.
 
 The unit testbench measured (``make test SUITE=correct
 TESTS=test_word_rate_short``):

@@ -612,3 +612,41 @@ the specification, and each has a test that fails on the release 1.3 RTL.
        ``correct::test_word_rate_short`` and ``test_chien_period_short``,
        ``entry::test_ring_credit`` and ``test_mixed_ring_and_slots``, and the
        ring checks in ``cbt_correct_sva``.
+   * - A-4
+     - The Chien header RAM held the whole header, and a parity error there
+       only marked the word poisoned. A flip in the reorder-buffer index, a
+       slot, n, k, the sequence number, the tag or the bank then sent the
+       result to another word, lost a completion and hung the block, freed
+       a retention slot still in use or moved the ring pointer by the wrong
+       n. The error was not counted in ``PARITY_ERRORS`` either.
+     - major
+     - Every steering and record field stays in flops, and the RAM holds
+       only the syndromes and the profile fields that shape the decode. A
+       first parity error reads the entry again and a second one poisons
+       the word. Every erroneous read counts.
+     - ``correct::test_header_parity`` (bits 0 and 8 of an entry and a
+       syndrome bit, flipped once and for good, at RS(3,1), RS(16,8) and
+       RS(255,223)). On the RTL before the fix it hangs at the first case.
+   * - A-5
+     - Reads of the 24 root banks and of a one-entry header store could
+       pass the end of their arrays, which simulation reads as x and the
+       equivalence check of a netlist treats strictly, so that it gives no
+       answer.
+     - minor
+     - Such arrays are read through views padded with zeros to every value
+       of the index.
+     - ``make elab`` and ``make pnr-synth UNIT=cbt_chien`` report no
+       SV-276 finding in ``cbt_chien`` or ``cbt_correct``.
+   * - A-6
+     - A hard word buffer parity error on the last symbol of a short word
+       runs the word again. Its ring entries must come back once, and the
+       next word must not read the entries of the word before it.
+     - major
+     - No change was needed. The erroneous item is dropped before the
+       correction stage, so the credit goes with the last symbol of the
+       second run, and the ring pointer moves at the take. The checkers
+       bound the free count and allow no ring credit without a ring word
+       in flight.
+     - ``correct::test_ring_retry_last`` (60 RS(3,1) words with a flip on
+       every tenth word's last symbol, and RS(7,3) words between them, over
+       more than one turn of the ring).
