@@ -1255,3 +1255,12 @@ async def test_ring_retry_last(dut):
                 f"word {word.seq} not run again from the retention store: {word.outcomes}"
     assert env.ring_free == HARD_RING, f"{env.ring_free} ring entries free at the end"
     finish(env)
+
+
+@cocotb.test()
+async def test_word_rate_mid(dut):
+    """Words of n = 9 to 16, which take hard slots, back to back at n cycles
+    per word."""
+    check_rate(await word_rate(dut, 47, [(0x11D, 0, 9, 1), (0x11D, 0, 9, 3), (0x11D, 0, 10, 2),
+                                         (0x11D, 0, 11, 1), (0x11D, 0, 12, 4), (0x11D, 0, 13, 1),
+                                         (0x11D, 0, 15, 1), (0x11D, 0, 16, 2)]))
