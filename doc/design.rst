@@ -963,6 +963,58 @@ every cycle (accept fraction 1.0000 over all frames and in the last
 quarter, target 0.98) at RS(3,1) depth 1 and 8, RS(4,2) depth 1 and RS(8,4)
 depth 2 (``make test SUITE=top_line_rate TESTS=test_short``).
 
+Codes of n = 9 to 16 take hard slots, and the slots are what bounds them.
+The unit testbench measured (``make test SUITE=correct
+TESTS=test_word_rate_mid``):
+
+.. list-table:: Word rate of codes of n = 9 to 16
+   :header-rows: 1
+
+   * - code
+     - cycles per word at entry
+     - longest credit hold (cycles)
+     - credits in use (hold / n)
+   * - RS(9,1)
+     - 9.04
+     - 73
+     - 8.1
+   * - RS(9,3)
+     - 9.00
+     - 70
+     - 7.8
+   * - RS(10,2)
+     - 10.00
+     - 74
+     - 7.4
+   * - RS(11,1)
+     - 11.00
+     - 79
+     - 7.2
+   * - RS(12,4)
+     - 12.00
+     - 78
+     - 6.5
+   * - RS(13,1)
+     - 13.00
+     - 84
+     - 6.5
+   * - RS(15,1)
+     - 15.00
+     - 90
+     - 6.0
+   * - RS(16,2)
+     - 16.00
+     - 92
+     - 5.8
+
+RS(9,1) needs slightly more than the eight slots, so entry waits now and
+then and the unit test of n cycles a word fails there. It is listed as a
+known issue. At the top level, where the input has more buffering in
+front of entry, every one of these codes takes a beat in at least 98% of
+input cycles at depth 1 and 8 (``make test SUITE=top_line_rate
+TESTS=test_short``). RS(9,1) at depth 1 is the closest, at 0.9980 after
+the first two frames and 0.9921 in the last quarter.
+
 ``cbt_chien`` takes the number of full and short banks and headers and the
 erasure guard as parameters. The test-pattern decoder's three Chien
 searches name two banks and one header, which lets a search take its next

@@ -650,3 +650,24 @@ the specification, and each has a test that fails on the release 1.3 RTL.
      - ``correct::test_ring_retry_last`` (60 RS(3,1) words with a flip on
        every tenth word's last symbol, and RS(7,3) words between them, over
        more than one turn of the ring).
+   * - A-7
+     - Codes of n = 9 to 16 take hard slots and were not measured after the
+       short-code change. RS(9,1) was estimated at exactly eight slots of
+       words in flight, and RS(9,3) and RS(10,2) close to it.
+     - minor
+     - No change. RS(9,1) holds a slot for up to 73 cycles (8.1 slots) and
+       enters at 9.04 cycles a word on the unit testbench, while the top
+       level keeps at least 98% of input cycles for every code.
+     - ``top_line_rate::test_short_rs9_1_depth1`` to
+       ``test_short_rs16_2_depth8`` (eight codes at depths 1 and 8).
+       ``correct::test_word_rate_mid`` fails at RS(9,1) and is listed as a
+       known issue.
+   * - A-8
+     - The test-pattern decoder's Chien searches name their own bank count
+       and get no short banks, so a short word in the fallback must take a
+       full bank.
+     - minor
+     - No change. With no short banks a word of n <= 8 is not treated as
+       short in the search and takes a full bank.
+     - ``tp_core::test_rs3_1`` and ``test_codeword`` and the RS(3,1) cases
+       of ``tp::`` tests.
