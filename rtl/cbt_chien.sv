@@ -443,6 +443,7 @@ module cbt_chien
   // Bank views. Omega of a short bank is padded with zeros, and a bank
   // number past the last bank reads zeros.
   always_comb begin
+    bank_busy = '0;
     for (int unsigned b = 0; b < BANK_SPAN; b++) begin
       omega_bank[b]    = '0;
       exponent_bank[b] = '0;
@@ -459,14 +460,13 @@ module cbt_chien
       end
     end
     for (int unsigned b = 0; b < ALL_BANKS; b++) begin
+      bank_busy[b]     = bank_busy_q[b];
       exponent_bank[b] = exponent_q[b];
       bank_red[b]      = bank_red_q[b];
       pending_bank[b]  = pending_q[b];
       served_bank[b]   = served_q[b];
     end
   end
-
-  assign bank_busy = BANK_SPAN'(bank_busy_q);
 
   // Banks in turn, the short ones for words of n <= 8 and the full ones for
   // the rest. A bank is taken again once the correction stream has released
