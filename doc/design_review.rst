@@ -593,5 +593,81 @@ the specification, and each has a test that fails on the release 1.3 RTL.
      - ``top_line_rate::test_short_*`` (input rate of 15 codes from RS(3,1)
        to RS(255,223)), ``correct::test_word_rate`` and
        ``test_word_rate_short``, ``kes::test_period_k1_codes`` and
-       ``ingest::test_short_code_rate``. Codes with n of 8 or less stay
-       under one symbol per cycle (README, known issues).
+       ``ingest::test_short_code_rate``. Codes with n of 8 or less are row
+       A-3.
+   * - A-3
+     - Single copies of RS(3,1) back to back took a beat in 43% of input
+       cycles and RS(4,2) in 57%, because the Chien stage took seven cycles
+       a word. RS(8,4) at depth 2 fell to 95.6% in the last quarter, because
+       its words in flight outnumbered the eight hard slots. With the set-up
+       shortened and the ring in place, six Chien headers held RS(3,1) at
+       about 5.7 cycles a word.
+     - major
+     - The Chien columns are aligned to X^(n-k) Psi(X^-1), so a word of
+       n <= 8 takes clog2(n - k + 1) set-up steps. Words of n <= 8 take n
+       entries of a 128-entry ring of the hard word buffer and one of 16
+       short root banks, and the Chien stage keeps 16 headers in a RAM.
+     - ``top_line_rate::test_short_rs3_1_depth1``, ``_depth8``,
+       ``test_short_rs4_2_depth1`` and ``test_short_rs8_4_depth2``,
+       ``correct::test_word_rate_short`` and ``test_chien_period_short``,
+       ``entry::test_ring_credit`` and ``test_mixed_ring_and_slots``, and the
+       ring checks in ``cbt_correct_sva``.
+   * - A-4
+     - The Chien header RAM held the whole header, and a parity error there
+       only marked the word poisoned. A flip in the reorder-buffer index, a
+       slot, n, k, the sequence number, the tag or the bank then sent the
+       result to another word, lost a completion and hung the block, freed
+       a retention slot still in use or moved the ring pointer by the wrong
+       n. The error was not counted in ``PARITY_ERRORS`` either.
+     - major
+     - Every steering and record field stays in flops, and the RAM holds
+       only the syndromes and the profile fields that shape the decode. A
+       first parity error reads the entry again and a second one poisons
+       the word. Every erroneous read counts.
+     - ``correct::test_header_parity`` (bits 0 and 8 of an entry and a
+       syndrome bit, flipped once and for good, at RS(3,1), RS(16,8) and
+       RS(255,223)). On the RTL before the fix it hangs at the first case.
+   * - A-5
+     - Reads of the 24 root banks and of a one-entry header store could
+       pass the end of their arrays, which simulation reads as x and the
+       equivalence check of a netlist treats strictly, so that it gives no
+       answer.
+     - minor
+     - Such arrays are read through views padded with zeros to every value
+       of the index.
+     - ``make elab`` and ``make pnr-synth UNIT=cbt_chien`` report no
+       SV-276 finding in ``cbt_chien`` or ``cbt_correct``.
+   * - A-6
+     - A hard word buffer parity error on the last symbol of a short word
+       runs the word again. Its ring entries must come back once, and the
+       next word must not read the entries of the word before it.
+     - major
+     - No change was needed. The erroneous item is dropped before the
+       correction stage, so the credit goes with the last symbol of the
+       second run, and the ring pointer moves at the take. The checkers
+       bound the free count and allow no ring credit without a ring word
+       in flight.
+     - ``correct::test_ring_retry_last`` (60 RS(3,1) words with a flip on
+       every tenth word's last symbol, and RS(7,3) words between them, over
+       more than one turn of the ring).
+   * - A-7
+     - Codes of n = 9 to 16 take hard slots and were not measured after the
+       short-code change. RS(9,1) was estimated at exactly eight slots of
+       words in flight, and RS(9,3) and RS(10,2) close to it.
+     - minor
+     - No change. RS(9,1) holds a slot for up to 73 cycles (8.1 slots) and
+       enters at 9.04 cycles a word on the unit testbench, while the top
+       level keeps at least 98% of input cycles for every code.
+     - ``top_line_rate::test_short_rs9_1_depth1`` to
+       ``test_short_rs16_2_depth8`` (eight codes at depths 1 and 8).
+       ``correct::test_word_rate_mid`` fails at RS(9,1) and is listed as a
+       known issue.
+   * - A-8
+     - The test-pattern decoder's Chien searches name their own bank count
+       and get no short banks, so a short word in the fallback must take a
+       full bank.
+     - minor
+     - No change. With no short banks a word of n <= 8 is not treated as
+       short in the search and takes a full bank.
+     - ``tp_core::test_rs3_1`` and ``test_codeword`` and the RS(3,1) cases
+       of ``tp::`` tests.

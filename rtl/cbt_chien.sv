@@ -1,6 +1,7 @@
 // Root search and Forney values of the errata locator, in stream order. The
-// eight lanes start on stream indices 0 to 7 after six set-up steps that
-// raise each lane's point X to the power of every term, then step eight
+// eight lanes start on stream indices 0 to 7 after set-up steps that raise
+// each lane's point X to the power of every term, six of them or, for a word
+// that one scan cycle covers, as many as n - k needs, then step eight
 // indices per cycle, so the root count and every root's index are known when
 // the scan ends and the word is offered to the correction stream. Roots leave
 // one per cycle into a Horner evaluator of Omega beside the one pipelined
@@ -15,11 +16,14 @@ module cbt_chien
     // Root banks of the correction stream, and headers that can wait for it.
     // The defaults are the hard path's, so that a layout of the unit alone
     // is the one the block uses.
-    parameter  int unsigned BANKS   = ROOT_BANKS,
-    parameter  int unsigned HEADERS = CHIEN_HEADERS,
+    parameter  int unsigned BANKS       = ROOT_BANKS,
+    parameter  int unsigned HEADERS     = CHIEN_HEADERS,
+    // Banks of eight roots for words of n <= 8, numbered after the full ones.
+    // A search that names its own bank count takes none.
+    parameter  int unsigned SHORT_BANKS = (BANKS == ROOT_BANKS) ? ROOT_SHORT_BANKS : 0,
     // The erasure guard on L
-    parameter  bit          GUARD   = 1'b1,
-    localparam int unsigned BANK_W  = $clog2(BANKS)
+    parameter  bit          GUARD       = 1'b1,
+    localparam int unsigned BANK_W      = $clog2(BANKS + SHORT_BANKS)
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
@@ -49,7 +53,8 @@ module cbt_chien
     output logic         [$clog2(NK_MAX)-1:0]    chien_correct_value_slot,
     output gf_t                                  chien_correct_value,
     input  logic                                 correct_chien_release_valid,
-    input  logic         [      BANK_W-1:0] correct_chien_release_bank
+    input  logic         [      BANK_W-1:0] correct_chien_release_bank,
+    output logic                                 parity_error
 );
 
   localparam int unsigned LANES = 8;
@@ -69,7 +74,14 @@ module cbt_chien
   localparam int unsigned HIT_W = $clog2(LANES + 1);
   localparam int unsigned HEADER_W = (HEADERS > 1) ? $clog2(HEADERS) : 1;
   localparam int unsigned HELD_W = $clog2(HEADERS + 1);
-  localparam logic [2:0] INIT_LAST = 3'(INIT_STEPS - 1);
+  localparam int unsigned ALL_BANKS = BANKS + SHORT_BANKS;
+  localparam int unsigned SHORT_SLOTS = (SHORT_BANKS > 0) ? SHORT_BANKS : 1;
+  localparam int unsigned SHORT_W = (SHORT_SLOTS > 1) ? $clog2(SHORT_SLOTS) : 1;
+  localparam int unsigned FULL_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  // Bank and header arrays are read through views padded to every value of
+  // their index, so that no read can pass the end of an array
+  localparam int unsigned BANK_SPAN = 1 << BANK_W;
+  localparam int unsigned HEADER_SPAN = 1 << HEADER_W;
 
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
@@ -77,14 +89,50 @@ module cbt_chien
     ST_SCAN = 2'd2
   } state_e;
 
-  // Header fields known at the load, apart from the syndromes, which sit in
-  // an array of their own so that neither array passes the flop-array limit
-  // of synthesis
+  // Header fields known at the load. Every field that steers the word, goes
+  // into its record or moves a pointer or credit is held in flops. The RAM
+  // holds the syndromes and the profile fields that only shape the decode,
+  // which a parity error may corrupt because it then poisons the word.
   typedef struct packed {
-    logic [BANK_W-1:0] bank;
+    logic [BANK_W-1:0]      bank;
     logic [ERASE_CNT_W-1:0] erasures;
-    word_ctx_t              ctx;
-  } header_t;
+    logic [SEQ_W-1:0]       seq;
+    logic [ROB_IDX_W-1:0]   rob_idx;
+    logic [RET_SLOT_W-1:0]  ret_slot;
+    logic [HARD_SLOT_W-1:0] hard_slot;
+    logic [TAG_W-1:0]       tag;
+    logic [CW_IDX_W-1:0]    cw_index;
+    logic [COPY_W-1:0]      copies;
+    logic                   length_error;
+    logic                   incomplete;
+    logic                   poisoned;
+    logic [PROF_IDX_W-1:0]  index;
+    logic [NK_W-1:0]        nk;
+    logic [T_W-1:0]         t;
+    logic [POS_W-1:0]       n;
+    logic [POS_W-1:0]       k;
+    logic [DEPTH_W-1:0]     depth;
+    logic [TP_ETA_W-1:0]    tp_eta;
+    logic [LIST_W-1:0]      max_list;
+    logic                   ext_en;
+    logic                   erase_en;
+    logic [ERASE_MAX_W-1:0] erase_max;
+  } header_route_t;
+
+  typedef struct packed {
+    syndromes_t                   syndromes;
+    logic [NK_MAX-1:0][SYM_W-1:0] roots;
+    gf_red_t                      red;
+    gf_t                          alpha_fcr;
+    gf_t                          alpha_1mfcr;
+    gf_t                          alpha_top;
+    logic [SYM_W-1:0]             poly;
+    logic [SYM_W-1:0]             fcr;
+    logic [BUDGET_W-1:0]          budget;
+    logic                         stop_rule;
+    logic                         overload;
+    logic [BETA_W-1:0]            beta;
+  } header_shape_t;
 
   // One block of the scan with at least one root
   typedef struct packed {
@@ -112,8 +160,39 @@ module cbt_chien
     return point;
   endfunction
 
+  // Last set-up step of a word. A word of n <= 8 needs no scan factors, so
+  // its steps stop once every column up to n - k has its power of X.
+  function automatic logic [2:0] init_last_of(input logic [POS_W-1:0] n,
+                                              input logic [NK_W-1:0] nk);
+    logic [2:0] last;
+    last = 3'(INIT_STEPS - 1);
+    if (n <= POS_W'(LANES)) begin
+      last = '0;
+      for (int unsigned b = 1; b < INIT_STEPS; b++) begin
+        if ((nk >> b) != '0) begin
+          last = 3'(b);
+        end
+      end
+    end
+    return last;
+  endfunction
+
+  // Exponent of X beside P(X) in the Forney denominator, FCR - 1 + 32 -
+  // (n - k) mod 255, because the odd columns sum to X^(n-k-1) Psi'(X^-1)
+  function automatic gf_t exponent_of(input gf_t fcr, input logic [NK_W-1:0] nk);
+    logic [9:0] sum;
+    sum = 10'(fcr) + 10'(NK_MAX - 1 + 255) - 10'(nk);
+    if (sum >= 10'(510)) begin
+      sum = sum - 10'(510);
+    end else if (sum >= 10'(255)) begin
+      sum = sum - 10'(255);
+    end
+    return SYM_W'(sum);
+  endfunction
+
   state_e                                    state_q;
   logic         [                   2:0]     step_q;
+  logic         [                   2:0]     init_last_q;
   logic                                      load;
 
   // Word of the scan
@@ -125,20 +204,37 @@ module cbt_chien
   logic         [       ERASE_MAX_W-1:0]     erase_max_q;
   logic         [              NK_W-1:0]     length_q;
   logic         [       ERASE_CNT_W-1:0]     erasures_q;
+  logic                                      high_clear_q;
   logic                                      locator_ok_q;
   logic                                      locator_ok_d;
+  errata_t                                   locator_aligned;
+  logic                                      locator_high_clear;
 
-  // Forney constants of each bank's word
+  // Forney constants of each bank's word. A short bank keeps the first
+  // eight coefficients of Omega, because the rest are 0 for n <= 8.
   errata_eval_t                              omega_q       [BANKS];
-  logic         [             SYM_W-1:0]     exponent_q    [BANKS];
-  gf_red_t                                   bank_red_q    [BANKS];
+  gf_t                                       omega_short_q [SHORT_SLOTS][LANES];
+  errata_eval_t                              omega_bank    [BANK_SPAN];
+  logic         [             SYM_W-1:0]     exponent_q    [ALL_BANKS];
+  logic         [             SYM_W-1:0]     exponent_bank [BANK_SPAN];
+  gf_red_t                                   bank_red_q    [ALL_BANKS];
+  gf_red_t                                   bank_red      [BANK_SPAN];
 
   // Banks of the correction stream, and roots of each bank still short of
   // their value
-  logic         [        BANKS-1:0]     bank_busy_q;
-  logic         [       BANK_W-1:0]     bank_next_q;
-  logic         [       BANK_W-1:0]     bank_q;
-  logic         [              NK_W-1:0]     pending_q     [BANKS];
+  logic         [        ALL_BANKS-1:0]      bank_busy_q;
+  logic         [           FULL_W-1:0]      full_next_q;
+  logic         [          SHORT_W-1:0]      short_next_q;
+  logic                                      short_word;
+  logic         [           BANK_W-1:0]      full_bank;
+  logic         [           BANK_W-1:0]      short_bank;
+  logic         [           BANK_W-1:0]      bank_next;
+  logic         [           BANK_W-1:0]      bank_q;
+  logic         [              NK_W-1:0]     pending_q     [ALL_BANKS];
+  logic         [        BANK_SPAN-1:0]      bank_busy;
+  logic         [              NK_W-1:0]     pending_bank  [BANK_SPAN];
+  logic                                      full_free;
+  logic                                      short_free;
   logic                                      bank_free;
   logic                                      clear_q;
 
@@ -163,8 +259,25 @@ module cbt_chien
   logic         [              NK_W-1:0]     found_d;
 
   // Headers, from the load until the correction stream takes them
-  header_t                                   header_q      [HEADERS];
-  syndromes_t                                header_syndromes_q[HEADERS];
+  header_route_t                             header_route_in;
+  header_route_t                             header_route_q[HEADERS];
+  header_route_t                             header_route_view[HEADER_SPAN];
+  logic                                      header_accepted_view[HEADER_SPAN];
+  logic         [              NK_W-1:0]     header_count_view[HEADER_SPAN];
+  header_route_t                             header_route;
+  header_shape_t                             header_shape_in;
+  header_shape_t                             header_shape;
+  logic                                      header_read;
+  logic                                      header_fetch;
+  logic                                      header_reread;
+  logic                                      header_read_q;
+  logic                                      header_fetched_q;
+  logic                                      header_checked_q;
+  logic                                      header_retried_q;
+  logic                                      header_parity;
+  logic                                      header_error;
+  logic                                      header_poison_q;
+  logic                                      parity_error_q;
   logic                                      header_accepted_q[HEADERS];
   logic         [              NK_W-1:0]     header_count_q[HEADERS];
   logic         [          HEADER_W-1:0]     header_load_ptr_q;
@@ -188,7 +301,8 @@ module cbt_chien
   logic         [             LANES-1:0]     pending_rest;
   logic         [            LANE_W-1:0]     serve_lane;
   logic                                      serve_root;
-  logic         [              NK_W-1:0]     served_q      [BANKS];
+  logic         [              NK_W-1:0]     served_q      [ALL_BANKS];
+  logic         [              NK_W-1:0]     served_bank   [BANK_SPAN];
 
   logic                                      root_valid_q;
   logic         [       BANK_W-1:0]     root_bank_q;
@@ -226,7 +340,18 @@ module cbt_chien
   // The lanes take the next word in the last scan cycle when that cycle is
   // sure to advance. The test reads only flops (a free entry in the block
   // queue), because the serializer's pop already depends on the load.
-  assign bank_free       = !bank_busy_q[bank_next_q] && (pending_q[bank_next_q] == '0);
+  always_comb begin
+    full_bank                = '0;
+    full_bank[FULL_W-1:0]    = full_next_q;
+  end
+
+  assign short_bank      = BANK_W'(BANKS + 32'(short_next_q));
+  assign full_free       = !bank_busy[full_bank] && (pending_bank[full_bank] == '0);
+  assign short_free      = (SHORT_BANKS > 0) && !bank_busy[short_bank]
+      && (pending_bank[short_bank] == '0);
+  assign short_word      = (SHORT_BANKS > 0) && (kes_chien_ctx.hdr.prof.user.n <= POS_W'(LANES));
+  assign bank_next       = short_word ? short_bank : full_bank;
+  assign bank_free       = short_word ? short_free : full_free;
   assign reload          = (state_q == ST_SCAN) && scan_last
       && (block_count != $bits(block_count)'(BLOCK_DEPTH));
   assign kes_chien_ready = bank_free && header_room && ((state_q == ST_IDLE) || reload);
@@ -246,7 +371,7 @@ module cbt_chien
           end
         end
         ST_INIT: begin
-          if (step_q == INIT_LAST) begin
+          if (step_q == init_last_q) begin
             state_q <= ST_SCAN;
           end
           step_q <= step_q + 1'b1;
@@ -272,43 +397,107 @@ module cbt_chien
       erase_max_q <= kes_chien_ctx.hdr.prof.user.erase_max;
       length_q    <= kes_chien_length;
       erasures_q  <= kes_chien_erasures;
+      high_clear_q <= locator_high_clear;
+      init_last_q <= init_last_of(kes_chien_ctx.hdr.prof.user.n, kes_chien_ctx.hdr.prof.nk);
+    end
+  end
+
+  // Locator aligned to n - k, so that column u takes Psi_(n-k-u). The terms
+  // are padded to every value of the 6-bit index. Terms past n - k would be
+  // lost, so the load notes whether all of them are 0.
+  always_comb begin
+    logic [(1 << NK_W)-1:0][SYM_W-1:0] padded;
+    padded             = '0;
+    padded[NK_MAX:0]   = kes_chien_locator;
+    locator_aligned    = '0;
+    for (int unsigned c = 0; c < TERMS; c++) begin
+      if (NK_W'(c) <= kes_chien_ctx.hdr.prof.nk) begin
+        locator_aligned[c] = padded[kes_chien_ctx.hdr.prof.nk - NK_W'(c)];
+      end
+    end
+    locator_high_clear = 1'b1;
+    for (int unsigned c = 0; c < TERMS; c++) begin
+      if (NK_W'(c) > kes_chien_ctx.hdr.prof.nk && kes_chien_locator[c] != '0) begin
+        locator_high_clear = 1'b0;
+      end
     end
   end
 
   // Forney constants, kept until the bank's last value is out
   always_ff @(posedge clk) begin
     if (load) begin
-      omega_q[bank_next_q]    <= kes_chien_evaluator;
-      bank_red_q[bank_next_q] <= kes_chien_ctx.hdr.prof.red;
-      exponent_q[bank_next_q] <= (kes_chien_ctx.hdr.prof.user.fcr == '0) ? SYM_W'(254)
-          : kes_chien_ctx.hdr.prof.user.fcr - 1'b1;
+      bank_red_q[bank_next] <= kes_chien_ctx.hdr.prof.red;
+      exponent_q[bank_next] <= exponent_of(kes_chien_ctx.hdr.prof.user.fcr,
+                                           kes_chien_ctx.hdr.prof.nk);
+    end
+    if (load && !short_word) begin
+      omega_q[full_next_q] <= kes_chien_evaluator;
+    end
+    if (load && short_word) begin
+      for (int unsigned i = 0; i < LANES; i++) begin
+        omega_short_q[short_next_q][i] <= kes_chien_evaluator[i];
+      end
     end
   end
 
-  // Banks in turn. A bank is taken again once the correction stream has
-  // released it and every root of its last word has its value, because a
-  // word the stream does not correct can be released before then.
+  // Bank views. Omega of a short bank is padded with zeros, and a bank
+  // number past the last bank reads zeros.
+  always_comb begin
+    bank_busy = '0;
+    for (int unsigned b = 0; b < BANK_SPAN; b++) begin
+      omega_bank[b]    = '0;
+      exponent_bank[b] = '0;
+      bank_red[b]      = '0;
+      pending_bank[b]  = '0;
+      served_bank[b]   = '0;
+    end
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      omega_bank[b] = omega_q[b];
+    end
+    for (int unsigned b = BANKS; b < ALL_BANKS; b++) begin
+      for (int unsigned i = 0; i < LANES; i++) begin
+        omega_bank[b][i] = omega_short_q[b-BANKS][i];
+      end
+    end
+    for (int unsigned b = 0; b < ALL_BANKS; b++) begin
+      bank_busy[b]     = bank_busy_q[b];
+      exponent_bank[b] = exponent_q[b];
+      bank_red[b]      = bank_red_q[b];
+      pending_bank[b]  = pending_q[b];
+      served_bank[b]   = served_q[b];
+    end
+  end
+
+  // Banks in turn, the short ones for words of n <= 8 and the full ones for
+  // the rest. A bank is taken again once the correction stream has released
+  // it and every root of its last word has its value, because a word the
+  // stream does not correct can be released before then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_busy_q <= '0;
-      bank_next_q <= '0;
-      bank_q      <= '0;
-      clear_q     <= 1'b0;
+      bank_busy_q  <= '0;
+      full_next_q  <= '0;
+      short_next_q <= '0;
+      bank_q       <= '0;
+      clear_q      <= 1'b0;
     end else begin
       clear_q <= load;
       if (correct_chien_release_valid) begin
         bank_busy_q[correct_chien_release_bank] <= 1'b0;
       end
       if (load) begin
-        bank_busy_q[bank_next_q] <= 1'b1;
-        bank_next_q              <= (bank_next_q == BANK_W'(BANKS - 1)) ? '0
-            : bank_next_q + 1'b1;
-        bank_q                   <= bank_next_q;
+        bank_busy_q[bank_next] <= 1'b1;
+        bank_q                 <= bank_next;
+      end
+      if (load && !short_word) begin
+        full_next_q <= (full_next_q == FULL_W'(BANKS - 1)) ? '0 : full_next_q + 1'b1;
+      end
+      if (load && short_word) begin
+        short_next_q <= (short_next_q == SHORT_W'(SHORT_SLOTS - 1)) ? '0 : short_next_q + 1'b1;
       end
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_pending
+  for (genvar b = 0; b < ALL_BANKS; b++) begin : g_pending
     logic [NK_W-1:0] found_here;
     logic            value_here;
 
@@ -327,21 +516,24 @@ module cbt_chien
 
   // Locator acceptance: the erasure limit, 2L - f within n - k, the erasure
   // guard if on (L at most n - k - 2 once f >= 1) and a degree of exactly L.
-  // Lane 0 still holds the locator in the first set-up step.
+  // Lane 0 still holds the aligned locator in the first set-up step, with
+  // Psi_j in column n - k - j.
   always_comb begin
     logic [NK_W+ERASE_CNT_W-1:0] reach;
+    logic [NK_W-1:0]             top_column;
     reach        = (NK_W + ERASE_CNT_W)'(nk_q) + (NK_W + ERASE_CNT_W)'(erasures_q);
-    locator_ok_d = (length_q <= NK_W'(NK_MAX))
+    top_column   = nk_q - length_q;
+    locator_ok_d = (length_q <= nk_q) && high_clear_q
         && ((NK_W + ERASE_CNT_W)'({length_q, 1'b0}) <= reach)
         && !(GUARD && erasures_q != '0
              && (NK_W + 1)'(length_q) + (NK_W + 1)'(2) > (NK_W + 1)'(nk_q))
         && !(erase_en_q
              && erasures_q > ERASE_CNT_W'(erase_max_q));
-    for (int unsigned j = 0; j < TERMS; j++) begin
-      if (NK_W'(j) == length_q && lane_q[0][NK_MAX-j] == '0) begin
+    for (int unsigned c = 0; c < TERMS; c++) begin
+      if (NK_W'(c) == top_column && lane_q[0][c] == '0) begin
         locator_ok_d = 1'b0;
       end
-      if (NK_W'(j) > length_q && lane_q[0][NK_MAX-j] != '0) begin
+      if (NK_W'(c) < top_column && lane_q[0][c] != '0) begin
         locator_ok_d = 1'b0;
       end
     end
@@ -394,8 +586,8 @@ module cbt_chien
     end
   end
 
-  // Lanes. Column u of lane m holds Psi_(32-u) X^u for the lane's point X,
-  // so the columns sum to X^32 Psi(X^-1), and column COL_X holds X itself.
+  // Lanes. Column u of lane m holds Psi_(n-k-u) X^u for the lane's point X,
+  // so the columns sum to X^(n-k) Psi(X^-1), and column COL_X holds X itself.
   // Set-up step b multiplies the columns whose u has bit b set by X^(2^b).
   for (genvar m = 0; m < LANES; m++) begin : g_lane
     gf_t lane_d[COLS];
@@ -443,7 +635,7 @@ module cbt_chien
       if (c == COL_X) begin : g_point_load
         assign lane_d[c] = load ? 8'h01 : product;
       end else begin : g_term_load
-        assign lane_d[c] = load ? kes_chien_locator[NK_MAX-c] : product;
+        assign lane_d[c] = load ? locator_aligned[c] : product;
       end
 
       always_ff @(posedge clk) begin
@@ -543,15 +735,150 @@ module cbt_chien
     end
   end
 
+  // Header entries, split at the load
+  always_comb begin
+    header_route_in.bank         = bank_next;
+    header_route_in.erasures     = kes_chien_erasures;
+    header_route_in.seq          = kes_chien_ctx.seq;
+    header_route_in.rob_idx      = kes_chien_ctx.rob_idx;
+    header_route_in.ret_slot     = kes_chien_ctx.ret_slot;
+    header_route_in.hard_slot    = kes_chien_ctx.hard_slot;
+    header_route_in.tag          = kes_chien_ctx.hdr.tag;
+    header_route_in.cw_index     = kes_chien_ctx.hdr.cw_index;
+    header_route_in.copies       = kes_chien_ctx.hdr.copies;
+    header_route_in.length_error = kes_chien_ctx.hdr.length_error;
+    header_route_in.incomplete   = kes_chien_ctx.hdr.incomplete;
+    header_route_in.poisoned     = kes_chien_ctx.hdr.poisoned;
+    header_route_in.index        = kes_chien_ctx.hdr.prof.index;
+    header_route_in.nk           = kes_chien_ctx.hdr.prof.nk;
+    header_route_in.t            = kes_chien_ctx.hdr.prof.t;
+    header_route_in.n            = kes_chien_ctx.hdr.prof.user.n;
+    header_route_in.k            = kes_chien_ctx.hdr.prof.user.k;
+    header_route_in.depth        = kes_chien_ctx.hdr.prof.user.depth;
+    header_route_in.tp_eta       = kes_chien_ctx.hdr.prof.user.tp_eta;
+    header_route_in.max_list     = kes_chien_ctx.hdr.prof.user.max_list;
+    header_route_in.ext_en       = kes_chien_ctx.hdr.prof.user.ext_en;
+    header_route_in.erase_en     = kes_chien_ctx.hdr.prof.user.erase_en;
+    header_route_in.erase_max    = kes_chien_ctx.hdr.prof.user.erase_max;
+
+    header_shape_in.syndromes    = kes_chien_syndromes;
+    header_shape_in.roots        = kes_chien_ctx.hdr.prof.roots;
+    header_shape_in.red          = kes_chien_ctx.hdr.prof.red;
+    header_shape_in.alpha_fcr    = kes_chien_ctx.hdr.prof.alpha_fcr;
+    header_shape_in.alpha_1mfcr  = kes_chien_ctx.hdr.prof.alpha_1mfcr;
+    header_shape_in.alpha_top    = kes_chien_ctx.hdr.prof.alpha_top;
+    header_shape_in.poly         = kes_chien_ctx.hdr.prof.user.poly;
+    header_shape_in.fcr          = kes_chien_ctx.hdr.prof.user.fcr;
+    header_shape_in.budget       = kes_chien_ctx.hdr.prof.user.budget;
+    header_shape_in.stop_rule    = kes_chien_ctx.hdr.prof.user.stop_rule;
+    header_shape_in.overload     = kes_chien_ctx.hdr.prof.user.overload;
+    header_shape_in.beta         = kes_chien_ctx.hdr.prof.user.beta;
+  end
+
   always_ff @(posedge clk) begin
     if (load) begin
-      header_q[header_load_ptr_q] <= '{
-          bank: bank_next_q,
-          erasures: kes_chien_erasures,
-          ctx: kes_chien_ctx
-      };
-      header_syndromes_q[header_load_ptr_q] <= kes_chien_syndromes;
+      header_route_q[header_load_ptr_q] <= header_route_in;
     end
+  end
+
+  // Header views, padded past the last entry
+  always_comb begin
+    for (int unsigned h = 0; h < HEADER_SPAN; h++) begin
+      header_route_view[h]    = '0;
+      header_accepted_view[h] = 1'b0;
+      header_count_view[h]    = '0;
+    end
+    for (int unsigned h = 0; h < HEADERS; h++) begin
+      header_route_view[h]    = header_route_q[h];
+      header_accepted_view[h] = header_accepted_q[h];
+      header_count_view[h]    = header_count_q[h];
+    end
+  end
+
+  assign header_route = header_route_view[header_take_ptr_q];
+
+  // The read register holds the shape of the entry at the take pointer. It
+  // is read the cycle after that entry's load, or in the cycle its
+  // predecessor is taken, and is offered from the cycle after its parity is
+  // seen, because the parity tree would otherwise sit in front of the
+  // correction stream's read address. A first parity error reads the entry
+  // again. A second one poisons the word.
+  assign header_fetch     = (header_take || !header_fetched_q)
+      && (header_held_q > (header_take ? HELD_W'(1) : '0));
+  assign header_error     = header_read_q && header_parity;
+  assign header_reread    = header_error && !header_retried_q;
+  assign header_read      = header_fetch || header_reread;
+
+  if (HEADERS > 1) begin : g_shape_ram
+    logic [HEADER_W-1:0] header_take_next;
+
+    assign header_take_next = header_take ? header_next(header_take_ptr_q) : header_take_ptr_q;
+
+    cbt_ram_1r1w #(
+        .WIDTH($bits(header_shape_t)),
+        .DEPTH(HEADERS)
+    ) u_header_ram (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_enable (load),
+        .write_address(header_load_ptr_q),
+        .write_data   (header_shape_in),
+        .read_enable  (header_read),
+        .read_address (header_take_next),
+        .read_data    (header_shape),
+        .parity_error (header_parity),
+        .clear        (1'b0)
+    );
+  end else begin : g_shape_flops
+    // One entry is written only while the header is empty, so flops serve
+    header_shape_t header_shape_q;
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        header_shape_q <= header_shape_in;
+      end
+    end
+
+    assign header_shape  = header_shape_q;
+    assign header_parity = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_read_q    <= 1'b0;
+      header_fetched_q <= 1'b0;
+      header_checked_q <= 1'b0;
+      header_retried_q <= 1'b0;
+      header_poison_q  <= 1'b0;
+      parity_error_q   <= 1'b0;
+    end else begin
+      header_read_q  <= header_read;
+      parity_error_q <= header_error;
+      if (header_fetch) begin
+        header_fetched_q <= 1'b1;
+        header_retried_q <= 1'b0;
+      end else if (header_take) begin
+        header_fetched_q <= 1'b0;
+      end
+      if (header_reread) begin
+        header_retried_q <= 1'b1;
+      end
+      if (header_read) begin
+        header_checked_q <= 1'b0;
+      end else if (header_read_q) begin
+        header_checked_q <= 1'b1;
+      end else if (header_take) begin
+        header_checked_q <= 1'b0;
+      end
+      if (header_read_q && !header_reread) begin
+        header_poison_q <= header_error;
+      end
+    end
+  end
+
+  assign parity_error = parity_error_q;
+
+  always_ff @(posedge clk) begin
     if (scan_end) begin
       header_count_q[header_scan_ptr_q] <= found_d;
     end
@@ -572,13 +899,47 @@ module cbt_chien
     end
   end
 
-  assign chien_correct_valid     = (header_ready_q != '0);
-  assign chien_correct_bank      = header_q[header_take_ptr_q].bank;
-  assign chien_correct_accepted  = header_accepted_q[header_take_ptr_q];
-  assign chien_correct_count     = header_count_q[header_take_ptr_q];
-  assign chien_correct_erasures  = header_q[header_take_ptr_q].erasures;
-  assign chien_correct_syndromes = header_syndromes_q[header_take_ptr_q];
-  assign chien_correct_ctx       = header_q[header_take_ptr_q].ctx;
+  assign chien_correct_valid     = (header_ready_q != '0) && header_checked_q;
+  assign chien_correct_bank      = header_route.bank;
+  assign chien_correct_accepted  = header_accepted_view[header_take_ptr_q];
+  assign chien_correct_count     = header_count_view[header_take_ptr_q];
+  assign chien_correct_erasures  = header_route.erasures;
+  assign chien_correct_syndromes = header_shape.syndromes;
+
+  always_comb begin
+    chien_correct_ctx.seq                      = header_route.seq;
+    chien_correct_ctx.rob_idx                  = header_route.rob_idx;
+    chien_correct_ctx.ret_slot                 = header_route.ret_slot;
+    chien_correct_ctx.hard_slot                = header_route.hard_slot;
+    chien_correct_ctx.hdr.tag                  = header_route.tag;
+    chien_correct_ctx.hdr.cw_index             = header_route.cw_index;
+    chien_correct_ctx.hdr.copies               = header_route.copies;
+    chien_correct_ctx.hdr.length_error         = header_route.length_error;
+    chien_correct_ctx.hdr.incomplete           = header_route.incomplete;
+    chien_correct_ctx.hdr.poisoned             = header_route.poisoned || header_poison_q;
+    chien_correct_ctx.hdr.prof.index           = header_route.index;
+    chien_correct_ctx.hdr.prof.nk              = header_route.nk;
+    chien_correct_ctx.hdr.prof.t               = header_route.t;
+    chien_correct_ctx.hdr.prof.user.n          = header_route.n;
+    chien_correct_ctx.hdr.prof.user.k          = header_route.k;
+    chien_correct_ctx.hdr.prof.user.depth      = header_route.depth;
+    chien_correct_ctx.hdr.prof.user.tp_eta     = header_route.tp_eta;
+    chien_correct_ctx.hdr.prof.user.max_list   = header_route.max_list;
+    chien_correct_ctx.hdr.prof.user.ext_en     = header_route.ext_en;
+    chien_correct_ctx.hdr.prof.user.erase_en   = header_route.erase_en;
+    chien_correct_ctx.hdr.prof.user.erase_max  = header_route.erase_max;
+    chien_correct_ctx.hdr.prof.roots           = header_shape.roots;
+    chien_correct_ctx.hdr.prof.red             = header_shape.red;
+    chien_correct_ctx.hdr.prof.alpha_fcr       = header_shape.alpha_fcr;
+    chien_correct_ctx.hdr.prof.alpha_1mfcr     = header_shape.alpha_1mfcr;
+    chien_correct_ctx.hdr.prof.alpha_top       = header_shape.alpha_top;
+    chien_correct_ctx.hdr.prof.user.poly       = header_shape.poly;
+    chien_correct_ctx.hdr.prof.user.fcr        = header_shape.fcr;
+    chien_correct_ctx.hdr.prof.user.budget     = header_shape.budget;
+    chien_correct_ctx.hdr.prof.user.stop_rule  = header_shape.stop_rule;
+    chien_correct_ctx.hdr.prof.user.overload   = header_shape.overload;
+    chien_correct_ctx.hdr.prof.user.beta       = header_shape.beta;
+  end
 
   // Blocks with roots
   always_comb begin
@@ -636,9 +997,9 @@ module cbt_chien
 
   // Root number within the word. A bank restarts its count at the load, when
   // none of its roots are left in the queue.
-  for (genvar b = 0; b < BANKS; b++) begin : g_served
+  for (genvar b = 0; b < ALL_BANKS; b++) begin : g_served
     always_ff @(posedge clk) begin
-      if (load && bank_next_q == BANK_W'(b)) begin
+      if (load && bank_next == BANK_W'(b)) begin
         served_q[b] <= '0;
       end else if (serve_root && block.bank == BANK_W'(b)) begin
         served_q[b] <= served_q[b] + 1'b1;
@@ -657,7 +1018,7 @@ module cbt_chien
   always_ff @(posedge clk) begin
     if (serve_root) begin
       root_bank_q  <= block.bank;
-      root_slot_q  <= SLOT_W'(served_q[block.bank]);
+      root_slot_q  <= SLOT_W'(served_bank[block.bank]);
       root_index_q <= block.index + POS_W'(serve_lane);
       root_point_q <= block.point[serve_lane];
       root_odd_q   <= block.odd[serve_lane];
@@ -674,8 +1035,8 @@ module cbt_chien
   assign chien_correct_root_index = root_index_q;
 
   // Forney. With R(X) = X^31 Omega(X^-1) and the odd columns P(X) =
-  // X^31 Psi'(X^-1), the value is X^(1-fcr) R(X) / P(X). Horner's rule gives
-  // R(X), and X^(fcr-1) P(X) enters the inverter at the stage that makes its
+  // X^(n-k-1) Psi'(X^-1), the value is R(X) / (X^e P(X)) with e = fcr - 1 +
+  // 32 - (n - k). Horner's rule gives R(X), and X^e P(X) enters the inverter at the stage that makes its
   // inverse come out beside the last Horner stage. Each stage takes the
   // Omega coefficient and the field of the bank its root carries.
   for (genvar s = 1; s <= HORNER_STAGES; s++) begin : g_horner
@@ -685,7 +1046,7 @@ module cbt_chien
 
     if (s == 1) begin : g_head
       assign bank_in  = root_bank_q;
-      assign acc_in   = omega_q[bank_in][0];
+      assign acc_in   = omega_bank[bank_in][0];
       assign point_in = root_point_q;
     end else begin : g_body
       assign bank_in  = horner_bank_q[s-1];
@@ -696,7 +1057,7 @@ module cbt_chien
     cbt_gf_mul u_gf_mul (
         .a_in       (acc_in),
         .b_in       (point_in),
-        .red_in     (bank_red_q[bank_in]),
+        .red_in     (bank_red[bank_in]),
         .product_out(horner_product[s])
     );
 
@@ -716,7 +1077,7 @@ module cbt_chien
           horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= root_slot_q;
           horner_point_q[s] <= root_point_q;
-          horner_acc_q[s]   <= horner_product[s] ^ omega_q[bank_in][s];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_bank[bank_in][s];
         end
       end
     end else begin : g_body_data
@@ -725,20 +1086,20 @@ module cbt_chien
           horner_bank_q[s]  <= bank_in;
           horner_slot_q[s]  <= horner_slot_q[s-1];
           horner_point_q[s] <= horner_point_q[s-1];
-          horner_acc_q[s]   <= horner_product[s] ^ omega_q[bank_in][s];
+          horner_acc_q[s]   <= horner_product[s] ^ omega_bank[bank_in][s];
         end
       end
     end
   end
 
-  // X^(fcr-1) by squaring, one exponent bit per stage, beside Horner stage e
+  // X^e by squaring, one exponent bit per stage, beside Horner stage e
   for (genvar e = 1; e <= EXP_STAGES; e++) begin : g_exp
     if (e == 1) begin : g_head
       logic    head_bit;
       gf_red_t head_red;
 
-      assign head_bit = exponent_q[root_bank_q][0];
-      assign head_red = bank_red_q[root_bank_q];
+      assign head_bit = exponent_bank[root_bank_q][0];
+      assign head_red = bank_red[root_bank_q];
 
       always_ff @(posedge clk) begin
         if (root_valid_q) begin
@@ -751,8 +1112,8 @@ module cbt_chien
       logic    body_bit;
       gf_red_t body_red;
 
-      assign body_bit = exponent_q[horner_bank_q[e-1]][e-1];
-      assign body_red = bank_red_q[horner_bank_q[e-1]];
+      assign body_bit = exponent_bank[horner_bank_q[e-1]][e-1];
+      assign body_red = bank_red[horner_bank_q[e-1]];
 
       cbt_gf_mul u_gf_mul (
           .a_in       (exp_acc_q[e-1]),
@@ -774,7 +1135,7 @@ module cbt_chien
   cbt_gf_mul u_den_mul (
       .a_in       (exp_acc_q[EXP_STAGES]),
       .b_in       (exp_odd_q[EXP_STAGES]),
-      .red_in     (bank_red_q[horner_bank_q[EXP_STAGES]]),
+      .red_in     (bank_red[horner_bank_q[EXP_STAGES]]),
       .product_out(den_product)
   );
 
@@ -801,7 +1162,7 @@ module cbt_chien
       .rst_n      (rst_n),
       .in_valid   (horner_valid_q[INV_FEED]),
       .in_operand (den_q[INV_FEED]),
-      .in_red     (bank_red_q[horner_bank_q[INV_FEED]]),
+      .in_red     (bank_red[horner_bank_q[INV_FEED]]),
       .in_tag     (horner_slot_q[INV_FEED]),
       .out_valid  (inv_valid),
       .out_inverse(inv_value),
@@ -813,7 +1174,7 @@ module cbt_chien
   cbt_gf_mul u_value_mul (
       .a_in       (horner_acc_q[HORNER_STAGES]),
       .b_in       (inv_value),
-      .red_in     (bank_red_q[horner_bank_q[HORNER_STAGES]]),
+      .red_in     (bank_red[horner_bank_q[HORNER_STAGES]]),
       .product_out(error_value)
   );
 

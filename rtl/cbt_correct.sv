@@ -33,6 +33,7 @@ module cbt_correct
     output logic                           correct_chien_release_valid,
     output logic         [ROOT_BANK_W-1:0] correct_chien_release_bank,
     input  logic                           entry_hbuf_wr_en,
+    input  logic                           entry_hbuf_wr_ring,
     input  logic         [HARD_SLOT_W-1:0] entry_hbuf_wr_slot,
     input  logic         [      POS_W-1:0] entry_hbuf_wr_addr,
     input  hard_sym_t                      entry_hbuf_wr_data,
@@ -62,6 +63,8 @@ module cbt_correct
     output esc_req_t                       correct_esc_req,
     output logic                           correct_entry_credit_valid,
     output logic         [HARD_SLOT_W-1:0] correct_entry_credit_slot,
+    output logic                           correct_entry_ring_valid,
+    output logic         [      POS_W-1:0] correct_entry_ring_count,
     output logic                           parity_error,
     output logic                           word_escalated,
     output logic                           word_screened
@@ -73,6 +76,10 @@ module cbt_correct
   localparam int unsigned WORD_COUNT_W = $clog2(WORD_DEPTH + 1);
   localparam int unsigned SLOT_W = $clog2(NK_MAX);
   localparam int unsigned BANKS = ROOT_BANKS;
+  localparam int unsigned ALL_BANKS = ROOT_BANKS + ROOT_SHORT_BANKS;
+  // A word in a short bank has n <= 8, so at most eight roots
+  localparam int unsigned SHORT_ROOTS = 8;
+  localparam int unsigned SHORT_SLOT_W = $clog2(SHORT_ROOTS);
   localparam int unsigned PEND_W = 2;
 
   // One symbol on its way from the memories to the correction stage
@@ -139,6 +146,10 @@ module cbt_correct
   logic         [       POS_W-1:0] r_index_q;
   logic         [       POS_W-1:0] r_n_q;
   logic         [ HARD_SLOT_W-1:0] r_hard_slot_q;
+  logic                            r_ring_q;
+  logic         [ HARD_RING_W-1:0] r_ring_base_q;
+  logic         [ HARD_RING_W-1:0] ring_next_q;
+  logic                            start_ring;
   logic         [  RET_SLOT_W-1:0] r_ret_slot_q;
   logic                            item_space;
   logic                            revert;
@@ -148,6 +159,10 @@ module cbt_correct
   logic         [       POS_W-1:0] issue_index;
   logic         [       POS_W-1:0] issue_n;
   logic         [ HARD_SLOT_W-1:0] issue_hard_slot;
+  logic                            issue_ring;
+  logic         [ HARD_RING_W-1:0] issue_ring_base;
+  logic         [ HARD_RING_W-1:0] issue_ring_address;
+  logic         [       POS_W-1:0] issue_hbuf_address;
   logic         [  RET_SLOT_W-1:0] issue_ret_slot;
   logic                            issue_retry;
   logic                            issue_last;
@@ -169,21 +184,31 @@ module cbt_correct
   logic                            item_valid;
   item_t                           item;
   logic         [ITEM_COUNT_W-1:0] item_count;
-  logic                            word_push_ready;
+  logic                            word_room;
   logic                            word_valid;
   word_rec_t                       word_in;
   word_rec_t                       word;
+  logic         [WORD_COUNT_W-1:0] word_count;
   // Queue status, read by the bound assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            item_push_ready;
-  logic         [WORD_COUNT_W-1:0] word_count;
+  logic                            word_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Root banks, written by the Chien stage
+  // Root banks, written by the Chien stage, the full ones first
   logic         [      POS_W-1:0]  root_index_q [BANKS][NK_MAX];
   gf_t                             root_value_q [BANKS][NK_MAX];
-  logic         [       NK_W-1:0]  root_known_q [BANKS];
-  logic         [       NK_W-1:0]  value_known_q[BANKS];
+  logic         [      POS_W-1:0]  short_index_q[ROOT_SHORT_BANKS][SHORT_ROOTS];
+  gf_t                             short_value_q[ROOT_SHORT_BANKS][SHORT_ROOTS];
+  logic         [       NK_W-1:0]  root_known_q [ALL_BANKS];
+  logic         [       NK_W-1:0]  value_known_q[ALL_BANKS];
+  // Read through views padded to every bank number
+  logic         [       NK_W-1:0]  root_known_view [1 << ROOT_BANK_W];
+  logic         [       NK_W-1:0]  value_known_view[1 << ROOT_BANK_W];
+  logic                            word_short;
+  logic  [$clog2(ROOT_SHORT_BANKS)-1:0] word_short_bank;
+  logic         [      POS_W-1:0]  next_root_index;
+  gf_t                             next_root_value;
 
   // Correction stage
   logic                            fix_enable;
@@ -246,6 +271,8 @@ module cbt_correct
   logic                            fin_free;
   logic                            credit_valid_q;
   logic         [ HARD_SLOT_W-1:0] credit_slot_q;
+  logic                            credit_ring_q;
+  logic         [       POS_W-1:0] credit_count_q;
   logic         [ ROOT_BANK_W-1:0] release_bank_q;
   logic                            parity_error_q;
 
@@ -255,14 +282,24 @@ module cbt_correct
   assign item_space          = (item_count + ITEM_COUNT_W'(m_valid_q)) < ITEM_COUNT_W'(ITEM_DEPTH);
   assign revert              = m_valid_q && m_parity_error && !m_retry_q;
   assign r_start_ok          = !r_busy_q && item_space && !revert;
-  assign r_start             = r_start_ok && chien_correct_valid && word_push_ready;
+  // The word queue's room comes from its count alone, because a take in the
+  // cycle of the last symbol's pop would put the whole correction stage in
+  // front of the ring's read address
+  assign word_room           = (word_count != WORD_COUNT_W'(WORD_DEPTH));
+  assign r_start             = r_start_ok && chien_correct_valid && word_room;
   assign r_issue             = r_start || (r_busy_q && item_space && !revert);
 
-  assign chien_correct_ready = r_start_ok && word_push_ready;
+  assign chien_correct_ready = r_start_ok && word_room;
 
   assign issue_index         = r_start ? '0 : r_index_q;
   assign issue_n             = r_start ? chien_correct_ctx.hdr.prof.user.n : r_n_q;
   assign issue_hard_slot     = r_start ? chien_correct_ctx.hard_slot : r_hard_slot_q;
+  assign start_ring          = (chien_correct_ctx.hdr.prof.user.n <= POS_W'(HARD_RING_N));
+  assign issue_ring          = r_start ? start_ring : r_ring_q;
+  // A short word sits in the ring from where the previous one ended
+  assign issue_ring_base     = r_start ? ring_next_q : r_ring_base_q;
+  assign issue_ring_address  = issue_ring_base + HARD_RING_W'(issue_index);
+  assign issue_hbuf_address  = issue_ring ? POS_W'(issue_ring_address) : issue_index;
   assign issue_ret_slot      = r_start ? chien_correct_ctx.ret_slot : r_ret_slot_q;
   assign issue_retry         = r_start ? 1'b0 : r_retry_q;
   assign issue_last          = (issue_index == issue_n - 1'b1);
@@ -283,8 +320,18 @@ module cbt_correct
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_next_q <= '0;
+    end else if (r_start && start_ring) begin
+      ring_next_q <= ring_next_q + HARD_RING_W'(chien_correct_ctx.hdr.prof.user.n);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (r_start) begin
+      r_ring_q      <= start_ring;
+      r_ring_base_q <= ring_next_q;
       r_n_q         <= chien_correct_ctx.hdr.prof.user.n;
       r_erase_en_q  <= chien_correct_ctx.hdr.prof.user.erase_en;
       r_hard_slot_q <= chien_correct_ctx.hard_slot;
@@ -301,12 +348,14 @@ module cbt_correct
       .clk          (clk),
       .rst_n        (rst_n),
       .write_enable (entry_hbuf_wr_en),
+      .write_ring   (entry_hbuf_wr_ring),
       .write_slot   (entry_hbuf_wr_slot),
       .write_address(entry_hbuf_wr_addr),
       .write_data   (entry_hbuf_wr_data),
       .read_enable  (r_issue && !issue_retry),
+      .read_ring    (issue_ring),
       .read_slot    (issue_hard_slot),
-      .read_address (issue_index),
+      .read_address (issue_hbuf_address),
       .read_data    (hbuf_data),
       .parity_error (hbuf_parity_error)
   );
@@ -406,13 +455,33 @@ module cbt_correct
   end
 
   always_ff @(posedge clk) begin
-    if (chien_correct_root_valid) begin
-      root_index_q[chien_correct_root_bank][chien_correct_root_slot] <= chien_correct_root_index;
+    if (chien_correct_root_valid && chien_correct_root_bank < ROOT_BANK_W'(BANKS)) begin
+      root_index_q[chien_correct_root_bank[$clog2(BANKS)-1:0]][chien_correct_root_slot]
+          <= chien_correct_root_index;
     end
-    if (chien_correct_value_valid) begin
-      root_value_q[chien_correct_value_bank][chien_correct_value_slot] <= chien_correct_value;
+    if (chien_correct_root_valid && chien_correct_root_bank >= ROOT_BANK_W'(BANKS)) begin
+      short_index_q[$clog2(ROOT_SHORT_BANKS)'(chien_correct_root_bank - ROOT_BANK_W'(BANKS))]
+          [SHORT_SLOT_W'(chien_correct_root_slot)] <= chien_correct_root_index;
+    end
+    if (chien_correct_value_valid && chien_correct_value_bank < ROOT_BANK_W'(BANKS)) begin
+      root_value_q[chien_correct_value_bank[$clog2(BANKS)-1:0]][chien_correct_value_slot]
+          <= chien_correct_value;
+    end
+    if (chien_correct_value_valid && chien_correct_value_bank >= ROOT_BANK_W'(BANKS)) begin
+      short_value_q[$clog2(ROOT_SHORT_BANKS)'(chien_correct_value_bank - ROOT_BANK_W'(BANKS))]
+          [SHORT_SLOT_W'(chien_correct_value_slot)] <= chien_correct_value;
     end
   end
+
+  // Next unused root of the word
+  assign word_short      = (word.bank >= ROOT_BANK_W'(BANKS));
+  assign word_short_bank = $clog2(ROOT_SHORT_BANKS)'(word.bank - ROOT_BANK_W'(BANKS));
+  assign next_root_index = word_short
+      ? short_index_q[word_short_bank][SHORT_SLOT_W'(error_ptr)]
+      : root_index_q[word.bank[$clog2(BANKS)-1:0]][SLOT_W'(error_ptr)];
+  assign next_root_value = word_short
+      ? short_value_q[word_short_bank][SHORT_SLOT_W'(error_ptr)]
+      : root_value_q[word.bank[$clog2(BANKS)-1:0]][SLOT_W'(error_ptr)];
 
   // Correction. The roots are ascending, so one comparison per symbol
   // against the next unused root finds every correction. A symbol waits
@@ -420,12 +489,23 @@ module cbt_correct
   assign fix_enable  = word.accepted && !word.ctx.hdr.incomplete;
   assign error_ptr   = item.first ? '0 : error_ptr_q;
   assign root_left   = fix_enable && (error_ptr < word.count);
-  assign root_known  = (error_ptr < root_known_q[word.bank]);
-  assign value_known = (error_ptr < value_known_q[word.bank]);
-  assign root_here   = (root_index_q[word.bank][SLOT_W'(error_ptr)] == item.index);
+  always_comb begin
+    for (int unsigned b = 0; b < (1 << ROOT_BANK_W); b++) begin
+      root_known_view[b]  = '0;
+      value_known_view[b] = '0;
+    end
+    for (int unsigned b = 0; b < ALL_BANKS; b++) begin
+      root_known_view[b]  = root_known_q[b];
+      value_known_view[b] = value_known_q[b];
+    end
+  end
+
+  assign root_known  = (error_ptr < root_known_view[word.bank]);
+  assign value_known = (error_ptr < value_known_view[word.bank]);
+  assign root_here   = (next_root_index == item.index);
   assign root_wait   = root_left && (!root_known || (root_here && !value_known));
   assign error_hit   = root_left && root_known && root_here;
-  assign fix_value   = error_hit ? root_value_q[word.bank][SLOT_W'(error_ptr)] : '0;
+  assign fix_value   = error_hit ? next_root_value : '0;
   assign fixed       = (fix_value != '0);
   assign out_symbol  = item.symbol.hard ^ fix_value;
 
@@ -598,8 +678,8 @@ module cbt_correct
 
   assign takes_done = (!data_wait_q || data_last_take) && (!ext_wait_q || ext_last_take);
 
-  // Credit of the hard slot and release of the root bank once the word's
-  // last symbol is through
+  // Credit of the hard slot or the ring entries, and release of the root
+  // bank, once the word's last symbol is through
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_valid_q <= 1'b0;
@@ -611,12 +691,16 @@ module cbt_correct
   always_ff @(posedge clk) begin
     if (d_go && item.last) begin
       credit_slot_q  <= word.ctx.hard_slot;
+      credit_ring_q  <= (word.ctx.hdr.prof.user.n <= POS_W'(HARD_RING_N));
+      credit_count_q <= word.ctx.hdr.prof.user.n;
       release_bank_q <= word.bank;
     end
   end
 
-  assign correct_entry_credit_valid  = credit_valid_q;
+  assign correct_entry_credit_valid  = credit_valid_q && !credit_ring_q;
   assign correct_entry_credit_slot   = credit_slot_q;
+  assign correct_entry_ring_valid    = credit_valid_q && credit_ring_q;
+  assign correct_entry_ring_count    = credit_count_q;
   assign correct_chien_release_valid = credit_valid_q;
   assign correct_chien_release_bank  = release_bank_q;
 

@@ -176,6 +176,7 @@ module cbt_top
   logic [POS_W-1:0] entry_ret_wr_addr;
   sym_llr_t entry_ret_wr_data;
   logic entry_hbuf_wr_en;
+  logic entry_hbuf_wr_ring;
   logic [HARD_SLOT_W-1:0] entry_hbuf_wr_slot;
   logic [POS_W-1:0] entry_hbuf_wr_addr;
   hard_sym_t entry_hbuf_wr_data;
@@ -247,7 +248,10 @@ module cbt_top
   logic correct_esc_ready;
   logic correct_entry_credit_valid;
   logic [HARD_SLOT_W-1:0] correct_entry_credit_slot;
+  logic correct_entry_ring_valid;
+  logic [POS_W-1:0] correct_entry_ring_count;
   logic correct_parity_error;
+  logic chien_parity_error;
   logic correct_word_screened;
 
   // retention readers (0 correction retry, 1 and 2 soft engines, 3 fallback)
@@ -567,7 +571,10 @@ module cbt_top
       .entry_ret_wr_data         (entry_ret_wr_data),
       .correct_entry_credit_valid(correct_entry_credit_valid),
       .correct_entry_credit_slot (correct_entry_credit_slot),
+      .correct_entry_ring_valid  (correct_entry_ring_valid),
+      .correct_entry_ring_count  (correct_entry_ring_count),
       .entry_hbuf_wr_en          (entry_hbuf_wr_en),
+      .entry_hbuf_wr_ring        (entry_hbuf_wr_ring),
       .entry_hbuf_wr_slot        (entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr        (entry_hbuf_wr_addr),
       .entry_hbuf_wr_data        (entry_hbuf_wr_data),
@@ -683,7 +690,8 @@ module cbt_top
       .chien_correct_value_slot(chien_correct_value_slot),
       .chien_correct_value    (chien_correct_value),
       .correct_chien_release_valid(correct_chien_release_valid),
-      .correct_chien_release_bank(correct_chien_release_bank)
+      .correct_chien_release_bank(correct_chien_release_bank),
+      .parity_error           (chien_parity_error)
   );
 
   cbt_correct u_correct (
@@ -709,6 +717,7 @@ module cbt_top
       .correct_chien_release_valid(correct_chien_release_valid),
       .correct_chien_release_bank (correct_chien_release_bank),
       .entry_hbuf_wr_en           (entry_hbuf_wr_en),
+      .entry_hbuf_wr_ring         (entry_hbuf_wr_ring),
       .entry_hbuf_wr_slot         (entry_hbuf_wr_slot),
       .entry_hbuf_wr_addr         (entry_hbuf_wr_addr),
       .entry_hbuf_wr_data         (entry_hbuf_wr_data),
@@ -738,6 +747,8 @@ module cbt_top
       .correct_esc_req            (correct_esc_req),
       .correct_entry_credit_valid (correct_entry_credit_valid),
       .correct_entry_credit_slot  (correct_entry_credit_slot),
+      .correct_entry_ring_valid   (correct_entry_ring_valid),
+      .correct_entry_ring_count   (correct_entry_ring_count),
       .parity_error               (correct_parity_error),
       .word_escalated             (correct_word_escalated),
       .word_screened              (correct_word_screened)
@@ -1053,6 +1064,7 @@ module cbt_top
     // port, 2 for the combining store and one each for the rest
     stat_events.parity_errors = PARITY_COUNT_W'(buffer_parity_error)
         + PARITY_COUNT_W'(combine_parity_errors) + PARITY_COUNT_W'(correct_parity_error)
+        + PARITY_COUNT_W'(chien_parity_error)
         + PARITY_COUNT_W'(dma_parity_error) + PARITY_COUNT_W'(tp_parity_errors);
     for (int engine = 0; engine < SOFT_ENGINES; engine++) begin
       stat_events.parity_errors = stat_events.parity_errors

@@ -13,8 +13,10 @@ import rs_ref
 from model import extrinsic as ext_model
 
 CLOCK_NS = 10
-# HARD_SLOTS of cbt_pkg
+# HARD_SLOTS, HARD_RING_N and HARD_RING of cbt_pkg
 HARD_SLOTS = 8
+HARD_RING_N = 8
+HARD_RING = 128
 RET_SLOTS = 22
 ROB_DEPTH = 64
 
@@ -48,6 +50,11 @@ class Word:
     max_list: int = 1
     tp_eta: int = 0
     hbuf_flips: tuple = ()
+    # Flip one bit of the word's entry in the Chien stage's header RAM, counted
+    # from bit 0, or from the top when negative. A flip that is once is undone
+    # before the entry is read again.
+    header_flip: int = None
+    header_flip_once: bool = False
     ret_errors: tuple = ()
     ret_first_errors: tuple = ()
     ext_en: bool = False
@@ -55,6 +62,7 @@ class Word:
     erase_en: bool = False
     erase_max: int = 0
     hard_slot: int = None
+    ring_base: int = None
     ret_slot: int = None
     # Filled by the environment
     thr: int = None
@@ -194,7 +202,8 @@ def expected(word):
     # Erasure guard: a word at f = n - k - 2 never escalates
     at_guard = word.erase_en and f >= 1 and f == code.nk - 2
     retried = word.retried
-    poisoned = word.poisoned or (retried and bool(word.ret_errors))
+    poisoned = (word.poisoned or (retried and bool(word.ret_errors))
+                or (word.header_flip is not None and not word.header_flip_once))
     flags = flags_value(combined=word.copies != 0,
                         length_error=word.length_error or word.incomplete,
                         retried=retried, poisoned=poisoned,
@@ -235,16 +244,21 @@ class Env:
         self.entry_word = None
         self.entry_index = 0
         self.free_slots = list(range(HARD_SLOTS))
+        self.ring_free = HARD_RING
+        self.ring_next = 0
         self.next_ret_slot = 0
         self.retention = {}
         self.ret_pending = None
         self.ret_reads = []
         self.flip_pending = []
+        self.header_flip_pending = None
+        self.header_unflip = None
         self.retry_active = {}
         self.chien_busy_word = None
         self.credit_cycles = []
         self.esc_waiting = None
-        self.stats = {"parity_error": 0, "word_escalated": 0, "word_screened": 0}
+        self.stats = {"parity_error": 0, "header_parity_error": 0, "word_escalated": 0,
+                      "word_screened": 0}
         self.kes_wait_cycles = 0
         self.parity_events = []
         self.last_chien_valid = 0
@@ -256,7 +270,7 @@ class Env:
         dut = self.dut
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
-        for name in ("kes_valid", "hbuf_wr_en", "hbuf_wr_erased", "ret_rd_valid", "ret_rd_parity_error",
+        for name in ("kes_valid", "hbuf_wr_en", "hbuf_wr_ring", "hbuf_wr_erased", "ret_rd_valid", "ret_rd_parity_error",
                      "dma_ready", "esc_ready", "ext_ready"):
             getattr(dut, name).value = 0
         dut.screen_thr.value = self.thr
@@ -348,8 +362,10 @@ class Env:
         dut.word_ret_slot.value = ret_slot
         dut.word_hard_slot.value = hard_slot
 
-    def hbuf_mem(self, slot, address):
-        return self.dut.u_correct.u_hard_buf.g_bank[slot].u_ram.mem[address]
+    def hbuf_mem(self, word, address):
+        if word.ring_base is not None:
+            return self.dut.u_correct.u_hard_buf.u_ring.mem[(word.ring_base + address) % HARD_RING]
+        return self.dut.u_correct.u_hard_buf.g_bank[word.hard_slot].u_ram.mem[address]
 
     # One cycle, at the falling edge
 
@@ -372,10 +388,28 @@ class Env:
         cycle = self.cycle
 
         # Parity flips, once entry's write of the address has landed
-        for slot, address in self.flip_pending:
-            handle = self.hbuf_mem(slot, address)
+        for word, address in self.flip_pending:
+            handle = self.hbuf_mem(word, address)
             handle.value = int(handle.value) ^ 1
         self.flip_pending = []
+
+        # Header RAM flip, once the load has written the entry and before it
+        # is read. A flip that is once goes in the cycle the first erroneous
+        # read is seen, before the read again lands.
+        if self.header_unflip is not None and self.header_read_error():
+            address, mask = self.header_unflip
+            handle = self.header_ram().mem[address]
+            handle.value = int(handle.value) ^ mask
+            self.header_unflip = None
+        if self.header_flip_pending is not None:
+            address, word = self.header_flip_pending
+            handle = self.header_ram().mem[address]
+            width = len(handle.value)
+            bit = word.header_flip % width
+            handle.value = int(handle.value) ^ (1 << bit)
+            if word.header_flip_once:
+                self.header_unflip = (address, 1 << bit)
+            self.header_flip_pending = None
 
         # Outputs of the cycle
         kes_ready = int(dut.kes_ready.value)
@@ -386,9 +420,11 @@ class Env:
         rob_valid = int(dut.rob_valid.value)
         esc_valid = int(dut.esc_valid.value)
         credit_valid = int(dut.credit_valid.value)
+        ring_valid = int(dut.ring_valid.value)
 
         for name in self.stats:
-            self.stats[name] += int(getattr(dut, "stat_" + name).value)
+            if hasattr(dut, "stat_" + name):
+                self.stats[name] += int(getattr(dut, "stat_" + name).value)
         if int(dut.stat_parity_error.value):
             # The pulse trails the error by a cycle
             self.parity_events.append((cycle, self.last_chien_valid))
@@ -488,7 +524,7 @@ class Env:
         # Credits
         if credit_valid:
             slot = int(dut.credit_slot.value)
-            owners = [w for w in self.words.values() if w.hard_slot == slot and not w.credits
+            owners = [w for w in self.words.values() if w.hard_slot == slot and w.ring_base is None and not w.credits
                       and w.kes_cycle is not None]
             assert owners, f"credit for hard slot {slot} with no word holding it"
             word = min(owners, key=lambda w: w.seq)
@@ -496,6 +532,19 @@ class Env:
             self.credit_cycles.append(cycle)
             assert slot not in self.free_slots, f"hard slot {slot} returned twice"
             self.free_slots.append(slot)
+            self.retry_active.pop(word.ret_slot, None)
+        if ring_valid:
+            assert not credit_valid, "hard slot and ring credits in one cycle"
+            count = int(dut.ring_count.value)
+            owners = [w for w in self.words.values() if w.ring_base is not None and not w.credits
+                      and w.kes_cycle is not None]
+            assert owners, f"ring credit of {count} entries with no word holding any"
+            word = min(owners, key=lambda w: w.seq)
+            assert count == word.code.n, f"ring credit of {count} entries for word {word.seq} of n {word.code.n}"
+            word.credits.append(cycle)
+            self.credit_cycles.append(cycle)
+            self.ring_free += count
+            assert self.ring_free <= HARD_RING, "ring entries returned twice"
             self.retry_active.pop(word.ret_slot, None)
 
         # Solver hand-over
@@ -506,6 +555,8 @@ class Env:
         dut.kes_valid.value = int(self.kes_word is not None)
         if self.kes_word is not None:
             if kes_ready:
+                if self.kes_word.header_flip is not None:
+                    self.header_flip_pending = (int(dut.u_chien.header_load_ptr_q.value), self.kes_word)
                 self.kes_word.kes_cycle = cycle
                 self.chien_busy_word = self.kes_word
                 self.kes_word = None
@@ -513,9 +564,19 @@ class Env:
                 self.kes_wait_cycles += 1
 
         # Word entry, one symbol per cycle
-        if self.entry_word is None and self.entry_queue and self.free_slots:
-            self.entry_word = self.entry_queue.pop(0)
-            self.entry_word.hard_slot = self.free_slots.pop(0)
+        # Words of n <= HARD_RING_N take ring entries in place of a hard slot
+        head = self.entry_queue[0] if self.entry_queue else None
+        if self.entry_word is None and head is not None:
+            if head.code.n <= HARD_RING_N and self.ring_free >= head.code.n:
+                self.entry_word = self.entry_queue.pop(0)
+                self.entry_word.hard_slot = 0
+                self.entry_word.ring_base = self.ring_next
+                self.ring_next = (self.ring_next + head.code.n) % HARD_RING
+                self.ring_free -= head.code.n
+            elif head.code.n > HARD_RING_N and self.free_slots:
+                self.entry_word = self.entry_queue.pop(0)
+                self.entry_word.hard_slot = self.free_slots.pop(0)
+        if self.entry_word is not None and self.entry_word.entry_cycle is None:
             self.entry_word.entry_cycle = cycle
             self.entry_index = 0
         if self.entry_word is not None:
@@ -524,14 +585,15 @@ class Env:
             llrs = rs_ref.llrs_for(word.received[i], word.magnitudes[i])
             self.retention[(word.ret_slot, i)] = llrs
             dut.hbuf_wr_en.value = 1
+            dut.hbuf_wr_ring.value = int(word.ring_base is not None)
             dut.hbuf_wr_slot.value = word.hard_slot
-            dut.hbuf_wr_addr.value = i
+            dut.hbuf_wr_addr.value = i if word.ring_base is None else (word.ring_base + i) % HARD_RING
             dut.hbuf_wr_hard.value = word.received[i]
             dut.hbuf_wr_rel.value = rs_ref.reliability(llrs)
             dut.hbuf_wr_erased.value = int(word.erase_en and not any(llrs))
             self.entry_index += 1
             if self.entry_index == word.code.n:
-                self.flip_pending = [(word.hard_slot, a) for a in word.hbuf_flips]
+                self.flip_pending = [(word, a) for a in word.hbuf_flips]
                 delay = self.solver_delay if self.solver_delay is not None else word.code.nk + 4
                 word.kes_ready_cycle = cycle + 1 + delay
                 self.kes_queue.append(word)
@@ -561,6 +623,18 @@ class Env:
         word = self.retry_active[slot]
         if word is not None and address == 0:
             word.runs += 1
+
+    def header_ram(self):
+        chien = self.dut.u_chien
+        if hasattr(chien, "g_shape_ram"):
+            return chien.g_shape_ram.u_header_ram
+        return chien.u_header_ram
+
+    def header_read_error(self):
+        chien = self.dut.u_chien
+        if hasattr(chien, "header_error"):
+            return int(chien.header_error.value) == 1
+        return int(chien.header_read_q.value) == 1
 
     def check_taken(self, word):
         """An outcome may only follow its word's last data byte and last extrinsic symbol."""
