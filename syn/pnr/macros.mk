@@ -1,4 +1,5 @@
 # SRAM macros of each unit that holds any
+UNIT_MACROS_cbt_chien = fakeregfile_64x64
 UNIT_MACROS_cbt_correct = fakeram7_256x34
 UNIT_MACROS_cbt_combine = fakeram7_256x34
 UNIT_MACROS_cbt_out_dma = fakeregfile_64x64 fakeregfile_128x64
