@@ -73,6 +73,7 @@ Instances                                  Wrapper    Words x bits  Macros per i
 ``u_retention`` slots (22)                 single     256 x 65      2 ``fakeram7_256x34``       44
 ``u_tp`` copy banks (4)                    single     256 x 65      2 ``fakeram7_256x34``       8
 ``u_correct.u_hard_buf`` slots (8)         single     256 x 18      1 ``fakeram7_256x34``       8
+``u_chien`` header RAM                     1R1W       16 x 629      10 ``fakeregfile_64x64``    10
 ``u_out_dma`` queue RAMs (4)               1R1W       64 x 129      3 ``fakeregfile_64x64``     12
 ``u_ext_queue`` of the correction stream   1R1W       256 x 129     6 ``fakeregfile_128x64``    6
 ``u_ext_queue`` of the soft sources (3)    1R1W       128 x 129     3 ``fakeregfile_128x64``    9
@@ -81,15 +82,27 @@ Instances                                  Wrapper    Words x bits  Macros per i
 ``u_table_ram`` of each engine (2)         single     256 x 18      1 ``fakeram7_256x34``       2
 ``u_row_ram`` of each engine (2)           1R1W       256 x 33      2 ``fakeregfile_128x64``    4
 ``u_sort.u_list_ram`` (2)                  1R1W       256 x 17      2 ``fakeregfile_128x64``    4
-Total                                                                                           227
+Total                                                                                           237
 =========================================  =========  ============  ==========================  ======
 
-The table follows the current RTL, whose hard word buffer has eight slots.
-Release 1.3 had four, and its synthesis reported 223 macros (see
-Test-pattern fallback). The whole block has not been synthesized since the
-buffer grew, but the layout of ``cbt_correct`` holds its eight macros (see
-Layout at both corners). Release 1.0 had 16 retention slots, three output sources
-and no extrinsic queue or test-pattern decoder, 185 macros in all.
+The table follows the current RTL, whose hard word buffer has eight slots
+and whose Chien stage keeps part of its 16 headers in a RAM. The synthesis
+of release 1.3.1 reported 227 macros (see Release 1.3.1), with the eight
+slots and with every Chien header in flops. The whole block has not been
+synthesized since the header store moved into its RAM. The unit's own
+synthesis, the first step of ``make pnr UNIT=cbt_chien``, holds the ten
+register files. Release 1.3 had four hard word buffer slots and 223
+macros (see Test-pattern fallback). Release 1.0 had 16 retention slots,
+three output sources and no extrinsic queue or test-pattern decoder, 185
+macros in all.
+
+The Chien header RAM holds the syndromes and the profile fields that only
+shape the decode (``doc/design.rst``, Chien search), 628 bits and the
+parity bit, so it takes ten 64-bit slices of one ``fakeregfile_64x64``
+each, with 16 of their 64 words used. The fields that steer a word or go
+into its record stay in flops, 132 bits for each of the 16 headers (2,112
+in all). The test-pattern decoder's three Chien searches keep their single
+header in flops and hold no macro.
 
 The combining store holds each of its four slots as four wrappers of 256
 pair words, one per quarter of the slot's address range, so a slot takes
@@ -140,6 +153,11 @@ fill eleven ``fakeregfile_64x64`` (45,056 bits of macro), and the queue is
 specified as flops, so all three stay flop arrays. ``u_regs.prof_gen_q`` holds
 exactly 4,096 bits and the assigner's sorted queue 4,031, both below the
 limit, and the queue needs every slot at once for its compares.
+
+The hard word buffer's ring for words of n <= 8 is a ``cbt_ram_1r1w`` of
+128 words of 17 bits and the parity bit (``u_correct.u_hard_buf.u_ring``,
+2,304 bits), below the limit, so it is a flop array. No synthesis of the
+block has included it yet.
 
 Most of the remaining flops are wrapper RAMs below the 4,096-bit limit in
 the soft engines. These are flop arrays by the rule above:
@@ -708,6 +726,10 @@ whose RTL has not changed since release 1.3. It had more than the aim in
 the release 1.3 run, so the path moved with the rest of the netlist, as
 paths near the aim do. It was not fixed in this release (README, known
 issues).
+
+The block has not been synthesized since the short-code hard path added
+the Chien header RAM, 16 short root banks and the hard word buffer's ring
+(see Memories), so the figures above do not include them.
 
 Gate-level simulation
 ---------------------
@@ -2170,17 +2192,18 @@ Layout at both corners
 The tables in the sections above come from runs whose check read setup at
 the slow corner and hold at the fast corner only, as their column heads
 say. The table here holds the units whose RTL changed after release 1.3,
-laid out on the current RTL and judged at both corners as described under
+laid out on the release 1.3.1 RTL and judged at both corners as described under
 Pass criteria.
 
-The erasure guard now acts in the Chien stage's acceptance, the correction
-stream's decision stage, the engine selector and the fallback's collector.
-The solver can take the next word in the cycle in which the Chien search
-takes its result, and the frame buffer keeps each small frame in one
-sub-bank. The Chien stage and the correction stream take a word every n
-cycles, with eight root banks, six headers that wait for the correction
-stream and eight hard word buffer slots. A hard slot number takes 3 bits,
-so ``word_ctx_t`` is wider in every unit that carries it. The combining
+In the RTL of these runs the erasure guard acts in the Chien stage's
+acceptance, the correction stream's decision stage, the engine selector and
+the fallback's collector. The solver can take the next word in the cycle in
+which the Chien search takes its result, and the frame buffer keeps each
+small frame in one sub-bank. The Chien stage and the correction stream take
+a word every n cycles, with eight root banks, six headers in flops that wait
+for the correction stream and eight hard word buffer slots. A hard slot
+number takes 3 bits, so ``word_ctx_t`` is wider in every unit that carries
+it. The combining
 store reads out one symbol per cycle across copies, behind a new write
 queue (``cbt_combine_write``).
 
@@ -2197,6 +2220,16 @@ The hard word buffer holds one ``fakeram7_256x34`` per slot, eight in all.
 ``syn/pnr/macros.mk`` names the kind of macro of each unit, not the number,
 so its line for ``cbt_correct`` stays as it was. The unit's synthesis and its
 final netlist both hold eight macros.
+
+The short-code hard path came after these runs. It changes ``cbt_chien``
+(16 headers, part of each in a RAM, 16 short root banks and a shorter
+set-up for words of n <= 8), ``cbt_correct`` and its hard word buffer (the
+ring), ``cbt_word_entry``, ``cbt_top``, and ``cbt_tp_patterns`` and
+``cbt_tp``, whose three Chien searches are ``cbt_chien`` instances with one
+header each. None of these units has been laid out on it.
+``syn/pnr/macros.mk`` now names ``fakeregfile_64x64`` for ``cbt_chien``,
+whose synthesis holds ten of them (see Memories). The ring of
+``cbt_correct`` is a flop array, so that unit keeps its eight macros.
 
 Every run was
 
@@ -2289,8 +2322,10 @@ hold the proof up. With six headers the reads of ``header_q``,
 ``header_take_ptr_q`` can pass the end of their arrays as far as the
 reference knows, and the reference gives x there. The pointer wraps at 5,
 so the reads never do that in operation, but the proof must first find
-that the pointer stays below 6. The router's repair also rebuilt 78 cones
-of logic in this unit, which makes the netlist harder to match. A second
+that the pointer stays below 6. The current RTL has 16 headers, which a
+4-bit pointer fills, and reads the header and bank arrays through views
+padded to every value of their index, so no read there can pass an end.
+The router's repair also rebuilt 78 cones of logic in this unit, which makes the netlist harder to match. A second
 run of the checker by hand outside ``make pnr``, with every x of the
 reference taken as don't care, had no answer either when we stopped it
 after 360 s, so the runs do not tell which of the two is the cause.
