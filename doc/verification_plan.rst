@@ -501,10 +501,16 @@ kept every cycle for its first 14 frames and then fell, which a shorter run
 does not show. ``CONS_IDX`` is written every 4 cycles,
 because a small code completes a word every few cycles.
 
-The codes are RS(16,8) at depth 8 and 1, RS(16,14) at depth 8, RS(32,16) at
-depth 1, RS(32,30) at depth 8, RS(33,1) at depth 4, RS(40,8), RS(48,16),
-RS(64,32) and RS(128,96) at depth 8, RS(3,1) at depth 1 and 8, RS(4,2) at
-depth 1, RS(8,4) at depth 2 and RS(255,223) at depth 1.
+The 31 tests cover these codes:
+
+* RS(3,1) at depth 1 and 8, RS(4,2) at depth 1 and RS(8,4) at depth 2,
+  which take the ring of the hard word buffer,
+* RS(9,1), RS(9,3), RS(10,2), RS(11,1), RS(12,4), RS(13,1), RS(15,1) and
+  RS(16,2), each at depth 1 and 8, which take hard slots and keep the most
+  of them in flight,
+* RS(16,8) at depth 8 and 1, RS(16,14) at depth 8, RS(32,16) at depth 1,
+  RS(32,30) at depth 8, RS(33,1) at depth 4, RS(40,8), RS(48,16), RS(64,32)
+  and RS(128,96) at depth 8, and RS(255,223) at depth 1.
 
 .. list-table::
    :header-rows: 1
@@ -528,8 +534,8 @@ Figures
 ~~~~~~~
 
 At seed 1 and the CI size, ``make test SUITE=top_line_rate`` gives the
-figures below on the current RTL. The tests that miss their target are
-listed in the suite's ``KNOWN_FAIL``.
+figures below on the current RTL. Every test meets its target, so the
+suite's ``KNOWN_FAIL`` is empty.
 
 .. list-table::
    :header-rows: 1
@@ -537,45 +543,30 @@ listed in the suite's ``KNOWN_FAIL``.
    * - test
      - input cycles that accept a beat
      - tag latency (cycles)
-   * - ``test_copies_two_per_tag``, and the three variants with two copies
+   * - ``test_copies_two_per_tag``, ``three`` and ``four``, and the three
+       variants with two copies
      - 100%, no stall after the first frame
-     - 574 at the first tag and 5 more at each later one, 604 at the
-       seventh
-   * - ``test_copies_three_per_tag``
-     - 100%, no stall
-     - 579 and 10 more a tag, 609 at the fourth
-   * - ``test_copies_four_per_tag``
-     - 100%, no stall
-     - 584 and 15 more a tag, 614 at the third
+     - 569 at every tag
 
 .. list-table::
    :header-rows: 1
 
-   * - code
-     - input cycles that accept a beat after the first two frames, and in
-       the last quarter
-   * - RS(3,1), depth 1 and 8
-     - 11.3% and 11.7%, 11.0% and 11.7%
-   * - RS(4,2), depth 1
-     - 15.7%, 15.8%
-   * - RS(8,4), depth 2
-     - 24.0%, 23.5%
-   * - RS(16,8), depth 8 and 1
-     - 46.5% and 43.3%, 42.6% and 43.3%
-   * - RS(16,14), depth 8
-     - 58.4%, 54.2%
-   * - RS(32,16), depth 1
-     - 79.2%, 70.7%
-   * - RS(32,30), depth 8
-     - 100%, 100%
-   * - RS(33,1), depth 4
-     - 74.5%, 66.6%
-   * - RS(40,8), depth 8
-     - 91.0%, 77.3% (100% in the first two quarters)
-   * - RS(48,16), RS(64,32) and RS(128,96), depth 8
-     - 100%, 100%
-   * - RS(255,223), depth 1
-     - 100%, 100%
+   * - codes
+     - input cycles that accept a beat
+   * - RS(3,1) at depth 1 and 8, RS(4,2) at depth 1 and RS(8,4) at depth 2
+     - 1.0000 after the first two frames, over every frame and in the last
+       quarter, at the CI and the full size
+   * - RS(9,1) at depth 1
+     - 0.9980 after the first two frames, 0.9921 in the last quarter
+   * - RS(9,1) at depth 8, and the other seven codes of n = 9 to 16 at depth
+       1 and 8
+     - 1.0000
+   * - the ten codes of n = 16 to 255
+     - 1.0000
+
+RS(9,1) at depth 1 is the closest to the target. Its words hold a hard slot
+for up to 73 cycles on the unit testbench, about eight slots' worth
+(``doc/design.rst``, Short codes), and the README lists it as a known issue.
 
 At the full size (``make test SUITE=top_line_rate SIZE=full``), on the RTL
 before short frames took one sub-bank each, two copies a tag climbed by 5
@@ -584,7 +575,8 @@ dropped ``tready`` for 49 cycles after the first frame, and 99.97% of input
 cycles accepted a beat.
 
 On a machine with a load of six to eight, the copies tests took 470 s of
-simulation on one core at the CI size and the short codes 370 s.
+simulation on one core at the CI size and the short codes 370 s, before
+the 16 tests of codes of n = 9 to 16 were added.
 
 Short codes mixed with long ones
 --------------------------------
@@ -785,7 +777,12 @@ not asserted. The targets of each short code alone are asserted in
 
 At the CI size most of the short frames' span is one wait. The second
 short frame after RS(255,223), an RS(4,2) frame at depth 2, waited 2,028
-cycles at its SOF. Per code, RS(3,1) at depth 1 took a beat in 14.6%
+cycles at its SOF. Frames take the two frame buffer banks in turn, so that
+frame is placed in a sub-bank of the bank that the RS(255,223) frame still
+holds, and a frame that is not small hands a sub-bank back only once its
+last codeword has passed it, near the end of its 2,040-cycle read-out at
+depth 8. That is read from the frame buffer's rules and was not traced in
+a waveform, and the README lists the wait as a known issue. Per code, RS(3,1) at depth 1 took a beat in 14.6%
 of its cycles (6 beats in 41), RS(4,2) at depth 2 in 1.4% (32 in 2,315, the
 wait above), RS(8,4) at depth 1 in 33.0% (32 in 97), and every other code
 in 100%.
@@ -795,6 +792,75 @@ SUITE=top_short_mixed JOBS=2`` took 98 s (16 to 24 s a test) and, in a
 second run on a machine with a load of nine, 117 s (18 to 28 s a test). The
 suite is one simulation, so it keeps one core busy. With ``SIZE=full`` it
 took 270 s (26 to 73 s a test), and 350 s in the second run.
+
+Hard path of short codes
+------------------------
+
+Words of n <= 8 take a ring of the hard word buffer, a short root bank and a
+Chien header (``doc/design.rst``, Short codes). The unit suites ``correct``
+and ``entry`` test these resources at their limits, and the figures of the
+word rate tests are in ``doc/design.rst`` (Word rate, Short codes). Run them
+with ``make test SUITE=correct,entry``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - checks
+   * - ``correct::test_word_rate_short``
+     - words of RS(3,1), RS(4,2), RS(6,2), RS(7,3) and RS(8,4) back to back
+       from word entry, with the solver model taking a word every cycle
+     - at most n cycles per word at entry, the last word's last symbol
+       through the correction stream at most n cycles a word plus one word's
+       latency after the first word entered, and every word equal to the
+       testbench's reference
+   * - ``correct::test_word_rate_mid``
+     - the same for RS(9,1), RS(9,3), RS(10,2), RS(11,1), RS(12,4),
+       RS(13,1), RS(15,1) and RS(16,2), which take hard slots
+     - the same. It fails at RS(9,1), whose words enter every 9.04 cycles,
+       and is listed in the suite's ``KNOWN_FAIL``
+   * - ``correct::test_chien_period_short``
+     - six words of each of RS(3,1), RS(4,2), RS(6,2), RS(7,3), RS(8,4) and
+       RS(16,8) held at the solver and then let go at once
+     - Chien loads at most clog2(n - k + 1) + 1 cycles apart for n <= 8 and
+       6 + ceil(n/8) above
+   * - ``correct::test_header_parity``
+     - a flip in the Chien header RAM on the middle one of five words at
+       RS(3,1), RS(16,8) and RS(255,223): bit 8 kept, bit 0 gone before the
+       second read, and a syndrome bit both ways
+     - a flip that is gone decodes as usual, one that is kept completes
+       FAILED with path hard and the poisoned flag, the words around it
+       decode, every erroneous read pulses the Chien stage's parity port,
+       and the hard word buffer's count stays 0
+   * - ``correct::test_ring_retry_last``
+     - 60 RS(3,1) words with a hard word buffer flip on the last symbol of
+       one word in ten, and four RS(7,3) words with the same flip between
+       them, over more than one turn of the ring
+     - every flipped word runs again from the retention store with the
+       retried flag, every word gives its ring entries back once, and all
+       128 entries are free at the end
+   * - ``entry::test_ring_credit``
+     - words of n = 3 to 8 with no ring entry given back
+     - words enter until fewer than eight entries are free, the next waits
+       at its first symbol, every short word's hard slot is 0, and all
+       words enter once the entries come back
+   * - ``entry::test_mixed_ring_and_slots``
+     - 150 words of n = 3, 4, 7, 8, 9, 16 and 40 with credits returned 150 to
+       400 cycles late and the input valid in 90% of cycles
+     - every word enters, and the bench's per-cycle checks hold: a first
+       symbol is taken only with its own resource free (eight ring entries
+       or a hard slot), and no cycle is lost while every resource is free
+
+The ring is also checked by assertions in every suite that holds the unit.
+``cbt_correct_sva`` follows each ring entry from its write to its word's
+credit (a write finds the entry free, a read finds it written, both step in
+order) and allows no ring credit without a ring word between take and
+credit, and ``cbt_word_entry_sva`` bounds the free count by 128. At the top
+level, ``top_line_rate`` (above) and ``top_short_mixed`` run short words
+through the whole block. ``top_parity`` flips no bit of the Chien header
+RAM or of the ring, so the header's read again, the ring's retry and the
+header's count in ``PARITY_ERRORS`` are tested on the unit bench only.
 
 Cover points
 ------------
