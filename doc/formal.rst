@@ -1099,12 +1099,15 @@ locator was accepted and keeps a word over the limit off the queue, so the
 proof is split at the Chien stage's header.
 
 ``dv/formal/cbt_chien_formal.sv`` instantiates ``cbt_chien`` with every
-input free. The script cuts ``lane_q`` and ``lane_hit``, so the root hits
-and the locator's degree check take any value in every cycle. This removes
+input free, the hard path's 16 headers and 24 root banks, and the header
+RAM as the wrapper's behavioural array. The script cuts ``lane_q`` and
+``lane_hit``, so the root hits and the locator's degree check take any
+value in every cycle. This removes
 the field arithmetic from the model, and the proof then holds for any
 locator and any root pattern. ``dv/formal/cbt_correct_formal.sv``
-instantiates ``cbt_correct`` with its Chien inputs, memory read data and
-output readies free. The decision registers that its helpers read sit in
+instantiates ``cbt_correct`` with its Chien inputs, its hard word buffer
+writes (ring or slot), memory read data and output readies free. The
+decision registers that its helpers read sit in
 ``cbt_correct_decide`` inside it. Its one assumption,
 ``a_accepted_bound``, is ``p_accept_bound`` of the Chien harness. The harness takes the count L of
 the word at the head of the word queue when its last symbol leaves the
@@ -1133,10 +1136,40 @@ Both designs start in reset for the first cycle and never reset again.
      - a result with status OK has 2L <= (n - k) + f, and f <= ERASE_MAX if
        its profile has ERASE_EN
 
-The induction closes with helpers. In the Chien harness they tie the
-header to the TAIL state (``h_header_state``), the accepted locator to the
-bound on the stored length, erasure count and profile (``h_locator``), and
-an accepted header to its locator (``h_accepted``). In the correction
+The induction closes with helpers. The bounds read n - k, f, ERASE_EN and
+ERASE_MAX from the header fields that stay in flops, so the Chien helpers
+need the header RAM only for its bookkeeping:
+
+.. list-table::
+   :header-rows: 1
+
+   * - helper
+     - holds
+   * - ``h_state``
+     - the lanes' state is one of its three values
+   * - ``h_held``
+     - at most 16 headers are held, all of them scanned but the one in the
+       lanes while the lanes are busy, and the load pointer is ahead of the
+       take pointer by the held count
+   * - ``h_fetched``
+     - while the read register counts as fetched, a header is held and the
+       RAM's read register equals the entry at the take pointer
+   * - ``h_checked``
+     - a header is marked checked only once it is fetched
+   * - ``h_pointers``, ``h_scan_entry``
+     - the load, scan and take pointers are below 16, and the scan pointer
+       equals the load pointer while the lanes are idle and is one behind
+       it otherwise
+   * - ``h_scan_fields``
+     - the scan's own n - k, ERASE_EN, ERASE_MAX and f equal those of its
+       header entry
+   * - ``h_locator``
+     - an accepted locator meets the bound and the limit of its word
+   * - ``h_entry_accepted``
+     - every entry marked accepted meets the bound and the limit for its
+       root count
+
+In the correction
 harness they keep the bound on every word held in the word queue
 (``h_word_pointers``, ``h_word_bound``) and on the word in the decision
 registers (``h_decided``, ``h_fin_bound``), and tie the escalation request
@@ -1155,25 +1188,27 @@ length.
    * - ``cbt_chien:prove``
      - smtbmc bitwuzla, k-induction depth 4, lanes cut
      - PASS
-     - 14 s
+     - 137 s
    * - ``cbt_chien:cover``
      - smtbmc bitwuzla, 12 steps, lanes cut
-     - PASS, ``c_accepted_with_erasures`` reached in step 10
+     - PASS, ``c_accepted_with_erasures`` reached in step 10 (before the
+       header RAM)
      - 20 s
    * - ``cbt_correct:prove``
      - smtbmc bitwuzla, k-induction depth 4
      - PASS
-     - 60 s
+     - 84 s
    * - ``cbt_correct:cover``
      - smtbmc bitwuzla, 8 steps
      - PASS, ``c_escalated_with_erasures`` (f = ERASE_MAX) and
-       ``c_ok_with_erasures`` reached in step 6
+       ``c_ok_with_erasures`` reached in step 6 (before the ring)
      - 232 s
 
-The times are from ``make formal FORMAL_TASKS="cbt_chien:prove
-cbt_chien:cover cbt_correct:prove cbt_correct:cover"`` on the shared
-8-core machine, with a simulation and other jobs beside it. An earlier run
-of ``cbt_correct:prove`` at a higher load took 122 s. Most of the correction
+The prove times are from ``make formal`` runs of the two prove tasks
+(``FORMAL_TASKS=cbt_chien:prove`` and ``cbt_correct:prove``) on the RTL
+with the header RAM and the ring, on the shared 8-core machine. The cover times are from ``make formal
+FORMAL_TASKS="cbt_chien:cover cbt_correct:cover"`` on the RTL before the
+short-code hard path. Most of the correction
 cover's time goes into writing its two traces of the whole unit. Both prove
 tasks are in the default list of ``make formal``, which adds one to two
 minutes to the formal job of ``.ci/run``. That job keeps one core beside
@@ -1221,6 +1256,17 @@ cbt_correct:prove"`` passed both tasks (13 s and 81 s), both with a
 simulation beside them. A first version of the correction task that kept
 the helpers and wrote its traces took over four minutes for the first
 fault alone, which is why the fault tasks of both units leave them out.
+
+The three ``cbt_chien`` rows of ``dv/formal/faults.csv`` no longer apply.
+Their original lines read the scan's fields from ``ctx_q`` and write
+``accepted_q``, and ``cbt_chien.sv`` now keeps those fields in registers of
+their own (``nk_q``, ``erase_max_q``) and writes the acceptance into
+``header_accepted_q``. ``make formal-faults FAULT_UNITS=cbt_chien`` reports
+each row's original line as not found and fails with none of the three
+caught. The runner counts such a row as not caught, so ``make
+formal-faults`` over every unit fails on the same rows (not run). The rows
+must be drawn again on the current lines before the Chien stage's planted
+faults count.
 
 The same rules run in simulation as concurrent assertions.
 ``rtl/sva/cbt_chien_sva.sv`` has ``a_accepted_within_bound`` and
@@ -1308,6 +1354,12 @@ below, the ``sched`` suite stopped on ``a_located`` and
 Not proved
 ----------
 
+* The planted faults of ``cbt_chien`` do not run, because their rows name
+  lines that the unit no longer has (see Decoding bound and erasure
+  limit). ``make formal-faults`` fails on them.
+* The hard word buffer's ring is checked by assertions in simulation only
+  (``cbt_correct_sva``, ``cbt_word_entry_sva``). The correction harness
+  leaves the ring's writes free, and no property is about the ring.
 * The assigner's capacity property is proved against the ``m_r_q``
   register. That this register is the smallest multiplicity on R is
   asserted in simulation (``a_m_r_floor`` and ``a_m_r_top``), not proved.
