@@ -35,7 +35,7 @@ Units
    * - word entry
      - ``cbt_word_entry``
      - sequence number, reorder buffer entry, retention slot and hard-path
-       credit, fan-out of every symbol
+       credit (a hard slot or ring entries), fan-out of every symbol
    * - 3 syndromes and key equation
      - ``cbt_syndrome``, ``cbt_kes``, ``cbt_kes_pe``
      - 32 syndromes and the erasure points at one symbol per cycle,
@@ -122,8 +122,9 @@ Life of a word
    8-bit sums, while the copies of a multi-copy frame are summed in a slot
    and released as one frame (see the combining store below).
 3. Word entry takes the next reorder buffer entry (which carries the 32-bit
-   sequence number), a retention slot and a hard-path credit. All three are
-   kept as ready-to-take state, so the first symbol of a word follows the last
+   sequence number), a retention slot and a hard-path credit, which is a
+   hard slot or, for a word of n <= 8, n entries of the hard word buffer's
+   ring. All three are kept as ready-to-take state, so the first symbol of a word follows the last
    symbol of the previous one without a bubble. Each symbol goes to the
    retention store (64 bits of LLR sums), the hard word buffer (hard symbol,
    reliability, the smallest magnitude of its eight LLRs, and the erased
@@ -1316,15 +1317,17 @@ Error handling
 A frame buffer parity error is read again once, and a second error poisons the
 symbol and so the word. A combining slot word is handled the same way, except
 that a second error poisons both symbols of the pair word, which belong to
-two codewords when the pair straddles a codeword boundary. A hard word buffer parity error makes the correction
-stream read the word again from the retention store, and the record carries
-the retried flag. A data write answered with an error makes its word FAILED
+two codewords when the pair straddles a codeword boundary. A hard word
+buffer parity error, in a slot or in the ring, makes the correction stream
+read the word again from the retention store, and the record carries the
+retried flag. A Chien header parity error reads the entry again once, and a
+second error poisons the word, which completes FAILED on the hard path. A data write answered with an error makes its word FAILED
 with the bus-error flag, while a failed record write halts the DMA until a
 flush. The outcomes are listed in ``interface.rst``.
 
 Every unit reports how many of its memory reads returned a parity error in
-the cycle: one at most for the frame buffer, the correction stage and the
-output DMA, two for the combining store (its stream and replay readers), and
+the cycle: one at most for the frame buffer, the Chien stage, the
+correction stage and the output DMA, two for the combining store (its stream and replay readers), and
 up to 21 for each soft engine, where every engine unit counts its own
 memories and the engine adds the counts behind two registers
 (``doc/soft_engine.rst``). ``cbt_top`` adds them into the ``parity_errors``

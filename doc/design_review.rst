@@ -528,8 +528,12 @@ Cases found after release 1.3
 -----------------------------
 
 Three faults were found at the ports of release 1.3 by measurement and by
-a directed case, each with its failing input. They are fixed in the RTL and
-the specification, and each has a test that fails on the release 1.3 RTL.
+a directed case, each with its failing input (X-5, A-1 and A-2). They are
+fixed in the RTL and the specification, and each has a test that fails on
+the release 1.3 RTL. Rows A-3 to A-8 come from the hard path for codes of
+n <= 8 that followed release 1.3.1. A-3 to A-5 are fixed in the RTL, and
+A-6 to A-8 needed no change. The test of A-7 at RS(9,1) fails and is
+listed as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -587,11 +591,12 @@ the specification, and each has a test that fails on the release 1.3 RTL.
      - major
      - The Chien stage takes the next word in its last scan cycle, and roots
        carry their bank through the Forney pipeline (eight root banks, a
-       store of six headers), with eight hard word buffer slots. The solver
-       takes the next syndromes in the cycle its result is taken, and a
-       frame of at most 512 beats takes one sub-bank of the frame buffer.
-     - ``top_line_rate::test_short_*`` (input rate of 15 codes from RS(3,1)
-       to RS(255,223)), ``correct::test_word_rate`` and
+       store of six headers, 16 since A-3), with eight hard word buffer
+       slots. The solver takes the next syndromes in the cycle its result
+       is taken, and a frame of at most 512 beats takes one sub-bank of the
+       frame buffer.
+     - ``top_line_rate::test_short_*`` (input rate of 21 codes from RS(3,1)
+       to RS(255,223) in 31 tests), ``correct::test_word_rate`` and
        ``test_word_rate_short``, ``kes::test_period_k1_codes`` and
        ``ingest::test_short_code_rate``. Codes with n of 8 or less are row
        A-3.
@@ -606,7 +611,8 @@ the specification, and each has a test that fails on the release 1.3 RTL.
      - The Chien columns are aligned to X^(n-k) Psi(X^-1), so a word of
        n <= 8 takes clog2(n - k + 1) set-up steps. Words of n <= 8 take n
        entries of a 128-entry ring of the hard word buffer and one of 16
-       short root banks, and the Chien stage keeps 16 headers in a RAM.
+       short root banks, and the Chien stage keeps 16 headers in a RAM (split
+       between flops and the RAM by A-4).
      - ``top_line_rate::test_short_rs3_1_depth1``, ``_depth8``,
        ``test_short_rs4_2_depth1`` and ``test_short_rs8_4_depth2``,
        ``correct::test_word_rate_short`` and ``test_chien_period_short``,
