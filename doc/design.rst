@@ -124,11 +124,11 @@ Life of a word
 3. Word entry takes the next reorder buffer entry (which carries the 32-bit
    sequence number), a retention slot and a hard-path credit, which is a
    hard slot or, for a word of n <= 8, n entries of the hard word buffer's
-   ring. All three are kept as ready-to-take state, so the first symbol of a word follows the last
-   symbol of the previous one without a bubble. Each symbol goes to the
-   retention store (64 bits of LLR sums), the hard word buffer (hard symbol,
-   reliability, the smallest magnitude of its eight LLRs, and the erased
-   mark) and the syndrome unit.
+   ring. All three are kept as ready-to-take state, so the first symbol of
+   a word follows the last symbol of the previous one without a bubble.
+   Each symbol goes to the retention store (64 bits of LLR sums), the hard
+   word buffer (hard symbol, reliability, the smallest magnitude of its
+   eight LLRs, and the erased mark) and the syndrome unit.
 4. The syndrome unit runs Horner's rule on the hard symbols, highest position
    first, so the virtual zeros of a shortened code cost nothing. The
    key-equation solver works on one word's syndromes while the next word
@@ -1321,17 +1321,18 @@ two codewords when the pair straddles a codeword boundary. A hard word
 buffer parity error, in a slot or in the ring, makes the correction stream
 read the word again from the retention store, and the record carries the
 retried flag. A Chien header parity error reads the entry again once, and a
-second error poisons the word, which completes FAILED on the hard path. A data write answered with an error makes its word FAILED
-with the bus-error flag, while a failed record write halts the DMA until a
-flush. The outcomes are listed in ``interface.rst``.
+second error poisons the word, which completes FAILED on the hard path. A
+data write answered with an error makes its word FAILED with the bus-error
+flag, while a failed record write halts the DMA until a flush. The
+outcomes are listed in ``interface.rst``.
 
 Every unit reports how many of its memory reads returned a parity error in
 the cycle: one at most for the frame buffer, the Chien stage, the
-correction stage and the output DMA, two for the combining store (its stream and replay readers), and
-up to 21 for each soft engine, where every engine unit counts its own
-memories and the engine adds the counts behind two registers
-(``doc/soft_engine.rst``). ``cbt_top`` adds them into the ``parity_errors``
-field of the statistics events, so ``PARITY_ERRORS`` can step by more than
+correction stage and the output DMA, two for the combining store (its
+stream and replay readers), and up to 21 for each soft engine, where every
+engine unit counts its own memories and the engine adds the counts behind
+two registers (``doc/soft_engine.rst``). ``cbt_top`` adds them into the
+``parity_errors`` field of the statistics events, so ``PARITY_ERRORS`` can step by more than
 one in a cycle, and ``IRQ_STATUS.PARITY`` is set when the sum is not 0.
 
 Interrupts

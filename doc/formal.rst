@@ -1205,15 +1205,15 @@ length.
      - 232 s
 
 The prove times are from ``make formal`` runs of the two prove tasks
-(``FORMAL_TASKS=cbt_chien:prove`` and ``cbt_correct:prove``) on the RTL
-with the header RAM and the ring, on the shared 8-core machine. The cover times are from ``make formal
-FORMAL_TASKS="cbt_chien:cover cbt_correct:cover"`` on the RTL before the
-short-code hard path. Most of the correction
-cover's time goes into writing its two traces of the whole unit. Both prove
-tasks are in the default list of ``make formal``, which adds one to two
-minutes to the formal job of ``.ci/run``. That job keeps one core beside
-the test suites, which take far longer, so the list should still fit the
-CI time, but the default list and ``.ci/run`` have not been run with the
+(``FORMAL_TASKS=cbt_chien:prove`` and ``cbt_correct:prove``) on the RTL with
+the header RAM and the ring, on the shared 8-core machine. The cover times
+are from ``make formal FORMAL_TASKS="cbt_chien:cover cbt_correct:cover"`` on
+the RTL before the short-code hard path. Most of the correction cover's time
+goes into writing its two traces of the whole unit. Both prove tasks are in
+the default list of ``make formal``, which adds about four minutes (221 s in
+the runs above) to the formal job of ``.ci/run``. That job keeps one core
+beside the test suites, which take far longer, so the list should still fit
+the CI time, but the default list and ``.ci/run`` have not been run with the
 new tasks.
 
 The planted faults of the two units are deliberate test bugs, run by

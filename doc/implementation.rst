@@ -2325,7 +2325,8 @@ so the reads never do that in operation, but the proof must first find
 that the pointer stays below 6. The current RTL has 16 headers, which a
 4-bit pointer fills, and reads the header and bank arrays through views
 padded to every value of their index, so no read there can pass an end.
-The router's repair also rebuilt 78 cones of logic in this unit, which makes the netlist harder to match. A second
+The router's repair also rebuilt 78 cones of logic in this unit, which
+makes the netlist harder to match. A second
 run of the checker by hand outside ``make pnr``, with every x of the
 reference taken as don't care, had no answer either when we stopped it
 after 360 s, so the runs do not tell which of the two is the cause.

@@ -775,17 +775,17 @@ not asserted. The targets of each short code alone are asserted in
      - 2,028 cycles, the second short frame after RS(255,223)
      - 2,041 cycles
 
-At the CI size most of the short frames' span is one wait. The second
-short frame after RS(255,223), an RS(4,2) frame at depth 2, waited 2,028
-cycles at its SOF. Frames take the two frame buffer banks in turn, so that
-frame is placed in a sub-bank of the bank that the RS(255,223) frame still
-holds, and a frame that is not small hands a sub-bank back only once its
-last codeword has passed it, near the end of its 2,040-cycle read-out at
-depth 8. That is read from the frame buffer's rules and was not traced in
-a waveform, and the README lists the wait as a known issue. Per code, RS(3,1) at depth 1 took a beat in 14.6%
-of its cycles (6 beats in 41), RS(4,2) at depth 2 in 1.4% (32 in 2,315, the
-wait above), RS(8,4) at depth 1 in 33.0% (32 in 97), and every other code
-in 100%.
+At the CI size most of the short frames' span is one wait. The second short
+frame after RS(255,223), an RS(4,2) frame at depth 2, waited 2,028 cycles at
+its SOF. Frames take the two frame buffer banks in turn, so that frame is
+placed in a sub-bank of the bank that the RS(255,223) frame still holds, and
+a frame that is not small hands a sub-bank back only once its last codeword
+has passed it, near the end of its 2,040-cycle read-out at depth 8. That is
+read from the frame buffer's rules and was not traced in a waveform, and the
+README lists the wait as a known issue. Per code, RS(3,1) at depth 1 took a
+beat in 14.6% of its cycles (6 beats in 41), RS(4,2) at depth 2 in 1.4% (32
+in 2,315, the wait above), RS(8,4) at depth 1 in 33.0% (32 in 97), and every
+other code in 100%.
 
 The whole suite passed on the current RTL at both sizes. ``make test
 SUITE=top_short_mixed JOBS=2`` took 98 s (16 to 24 s a test) and, in a
