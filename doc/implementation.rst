@@ -157,7 +157,12 @@ limit, and the queue needs every slot at once for its compares.
 The hard word buffer's ring for words of n <= 8 is a ``cbt_ram_1r1w`` of
 128 words of 17 bits and the parity bit (``u_correct.u_hard_buf.u_ring``,
 2,304 bits), below the limit, so it is a flop array. No synthesis of the
-block has included it yet.
+block has included it yet. The root banks of ``cbt_correct`` are flop
+arrays as well. The eight full banks hold 32 stream indices and 32 values
+each (``root_index_q`` and ``root_value_q``, 2,048 bits apiece), and the 16
+short banks eight of each (``short_index_q`` and ``short_value_q``, 1,024
+bits apiece), all below the limit. Bank numbers take 5 bits
+(``ROOT_BANK_W``) on the ports between ``cbt_chien`` and ``cbt_correct``.
 
 Most of the remaining flops are wrapper RAMs below the 4,096-bit limit in
 the soft engines. These are flop arrays by the rule above:
