@@ -8,7 +8,7 @@ from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
-from model import channel
+from model import channel, parity
 from model.hard import PATH_HARD, PATH_SOFT, STATUS_FAILED, STATUS_OK
 from model.profiles import ProfileFields
 from model.records import FLAG_POISONED, FLAG_RETRIED
@@ -27,6 +27,8 @@ MEMORIES = {
     "frame buffer": "u_deinterleave.g_bank[{bank}].g_sub[{sub}].u_ram.mem",
     "retention store": "u_retention.g_bank[{slot}].u_ram.mem",
     "hard word buffer": "u_correct.u_hard_buf.g_bank[{slot}].u_ram.mem",
+    "hard word ring": "u_correct.u_hard_buf.u_ring.mem",
+    "Chien header": "u_chien.u_header_ram.mem",
     "output data queue": "u_out_dma.g_src[{source}].u_pack.u_queue_ram.mem",
     "position RAM": ENGINE + ".u_engine.u_frontend.u_position_ram.mem",
     "histogram": ENGINE + ".u_engine.u_sort.u_hist_ram.mem",
@@ -305,6 +307,239 @@ async def test_parity_retention_twice(dut):
     bench.check(record.path == PATH_SOFT and record.status == STATUS_FAILED
                 and record.flags == FLAG_POISONED | FLAG_RETRIED, f"model: {record}")
     await finish_with_count(bench, 2)
+
+
+# Short word ring and Chien headers
+RS3 = ProfileFields(poly=0x1D, fcr=1, n=3, k=1, depth=1, budget=256)
+RS8 = ProfileFields(poly=0x1D, fcr=1, n=8, k=4, depth=2, budget=256)
+RS40 = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=2, budget=640, max_list=2, stop_rule=0, overload=0)
+# 112 of the ring's 128 entries at n = 8 and 14 of the 16 Chien headers, so no entry is written twice
+SHORT_WORDS = 14
+# reliabilities that no other symbol of the traffic has, so a marked symbol's ring entry is unique
+MARKS = (13, 14)
+DRAIN_BOUND = 2000
+
+
+def traffic(fields, rng, count, least_errors, marked=None, most_errors=None):
+    """LLRs of ``count`` words with weak errors, and a unique reliability on each marked (word, symbol).
+
+    A marked symbol carries no error and gets the reliability as the
+    magnitude of its bit 0 LLR.
+    """
+    marked = marked or {}
+    t = (fields.n - fields.k) // 2
+    most_errors = t if most_errors is None else most_errors
+    generator = np.random.default_rng(rng.randrange(1 << 30))
+    words = []
+    for number in range(count):
+        codeword = encode(fields, random_message(rng, fields.k))
+        spare = [symbol for symbol in range(fields.n) if (number, symbol) not in marked]
+        errors = rng.randint(least_errors, most_errors)
+        positions = generator.choice(spare, errors, replace=False) if errors else []
+        llrs = channel.plant_errors(channel.clean_llrs(codeword, 20), codeword, positions, generator, magnitude=2)
+        for (word, symbol), reliability in marked.items():
+            if word == number:
+                llrs[symbol][0] = reliability if llrs[symbol][0] > 0 else -reliability
+        words.append(llrs)
+    return words
+
+
+def send_back_to_back(bench, fields, words):
+    depth = fields.depth
+    beats = []
+    for start in range(0, len(words), depth):
+        beats += frame_beats(words[start:start + depth], profile=2, tag=0x80 + start // depth)
+    bench.send_beats(beats)
+
+
+def data_mask(array):
+    return parity_bit(array) - 1
+
+
+class RingFlip:
+    """Flips the ring entry of each marked symbol once its word has written it.
+
+    With ``stays`` false a flip is put back once PARITY_ERRORS shows the
+    read that met it, so it fails the first run's read alone.
+    """
+
+    def __init__(self, bench, ring, targets, stays):
+        self.bench = bench
+        self.ring = ring
+        self.targets = dict(targets)
+        self.stays = stays
+        self.flipped = []
+        self.found = {}
+        self.restored = 0
+        self.done = False
+        # stale entries of an earlier test could match a marked value
+        for address in range(len(ring)):
+            ring[address].value = 0
+
+    def _scan(self):
+        mask = data_mask(self.ring) & 0xFFFF
+        waiting = {value: key for key, value in self.targets.items() if key not in self.found}
+        if not waiting:
+            return
+        for address in range(len(self.ring)):
+            value = int(self.ring[address].value)
+            key = waiting.pop(value & mask, None)
+            if key is None:
+                continue
+            self.ring[address].value = value ^ parity_bit(self.ring)
+            self.found[key] = address
+            self.flipped.append((address, value ^ parity_bit(self.ring)))
+            self.bench.dut._log.info("ring entry %d of word %d symbol %d flipped at cycle %d", address, *key,
+                                     self.bench.cycle)
+
+    async def run(self):
+        if not self.stays:
+            cocotb.start_soon(self._put_back())
+        while not self.done and len(self.found) < len(self.targets):
+            await FallingEdge(self.bench.dut.clk)
+            self._scan()
+
+    async def _put_back(self):
+        # flips are met in ring order, so the count says how many reads have met one
+        while not self.done and self.restored < len(self.targets):
+            count = await self.bench.read(PARITY_ERRORS)
+            while self.restored < min(count, len(self.flipped)):
+                address, value = self.flipped[self.restored]
+                if int(self.ring[address].value) == value:
+                    self.ring[address].value = value ^ parity_bit(self.ring)
+                self.restored += 1
+
+
+def ring_symbol(octet):
+    return hard_symbol(octet) << 8 | int(np.abs(octet).min())
+
+
+async def ring_case(dut, fields, stays):
+    """Word 3's first symbol and word 9's last symbol flipped in the ring, the other words clean of flips."""
+    bench = await parity_bench(dut, fields)
+    marked = {(3, 0): MARKS[0], (9, fields.n - 1): MARKS[1]}
+    words = traffic(fields, bench.rng, SHORT_WORDS, 0, marked)
+    for word, _ in marked:
+        if stays:
+            bench.fixups[word] = lambda entry: parity.stored_flip(bench.model, entry, "hard word ring")
+        else:
+            bench.fixups[word] = lambda entry: parity.read_errors(bench.model, entry, "hard word ring", 1)
+    targets = {key: ring_symbol(words[key[0]][key[1]]) for key in marked}
+    flipper = RingFlip(bench, memory(dut, "hard word ring"), targets, stays)
+    task = cocotb.start_soon(flipper.run())
+    send_back_to_back(bench, fields, words)
+    await bench.drain(bound=DRAIN_BOUND)
+    flipper.done = True
+    task.cancel()
+    missing = [key for key in marked if key not in flipper.found]
+    if missing:
+        raise AssertionError(f"ring entries of (word, symbol) {missing} never took their values")
+    dut._log.info("ring flips %s, %d put back", flipper.found, flipper.restored)
+    await finish_against_model(bench, SHORT_WORDS)
+
+
+async def finish_against_model(bench, words):
+    """Records, slots, counters and PARITY_ERRORS against the model, with every word answered in order."""
+    count = await bench.read(PARITY_ERRORS)
+    bench.dut._log.info("PARITY_ERRORS %d, model %d; records %s", count, bench.model.stats["PARITY_ERRORS"],
+                        [str(record) for record in bench.records])
+    bench.check(len(bench.model.words) == words, f"model has {len(bench.model.words)} words, {words} sent")
+    bench.check([record.seq for record in bench.records] == list(range(words)),
+                f"records in order {[record.seq for record in bench.records]}")
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_parity_ring_rs3_once(dut):
+    await ring_case(dut, RS3, stays=False)
+
+
+@cocotb.test()
+async def test_parity_ring_rs3_stays(dut):
+    await ring_case(dut, RS3, stays=True)
+
+
+@cocotb.test()
+async def test_parity_ring_rs8_depth2_once(dut):
+    await ring_case(dut, RS8, stays=False)
+
+
+@cocotb.test()
+async def test_parity_ring_rs8_depth2_stays(dut):
+    await ring_case(dut, RS8, stays=True)
+
+
+class HeaderFlip:
+    """Flips the Chien header entry that the word numbered ``target`` loads, and leaves it flipped.
+
+    Every entry is cleared first and every word has an error, so each load
+    changes the entry it writes, and the (target + 1)-th change is the
+    target's load.
+    """
+
+    def __init__(self, bench, headers, target):
+        self.bench = bench
+        self.headers = headers
+        self.target = target
+        self.loads = 0
+        self.address = None
+        self.done = False
+        for address in range(len(headers)):
+            headers[address].value = 0
+        self.values = [0] * len(headers)
+
+    async def run(self):
+        dut = self.bench.dut
+        while not self.done and self.address is None:
+            await FallingEdge(dut.clk)
+            for address in range(len(self.headers)):
+                value = int(self.headers[address].value)
+                if value == self.values[address]:
+                    continue
+                self.values[address] = value
+                if self.loads == self.target:
+                    self.headers[address].value = value ^ parity_bit(self.headers)
+                    self.address = address
+                    dut._log.info("Chien header entry %d of word %d flipped at cycle %d", address, self.target,
+                                  self.bench.cycle)
+                self.loads += 1
+
+
+async def header_case(dut, fields, target, target_errors=None):
+    bench = await parity_bench(dut, fields)
+    count = SHORT_WORDS if fields.n <= 8 else 6
+    words = traffic(fields, bench.rng, count, 1)
+    if target_errors is not None:
+        words[target] = traffic(fields, bench.rng, 1, target_errors, most_errors=target_errors)[0]
+    bench.fixups[target] = lambda word: parity.stored_flip(bench.model, word, "Chien header")
+    flipper = HeaderFlip(bench, memory(dut, "Chien header"), target)
+    task = cocotb.start_soon(flipper.run())
+    send_back_to_back(bench, fields, words)
+    await bench.drain(bound=DRAIN_BOUND)
+    flipper.done = True
+    task.cancel()
+    if flipper.address is None:
+        raise AssertionError(f"{flipper.loads} header loads seen, word {target}'s never")
+    word = bench.model.words[target]
+    bench.check(word.result.escalation == (target_errors is not None) and not word.handed,
+                f"stimulus: word {target} escalation {word.result.escalation}, handed {word.handed}")
+    await finish_against_model(bench, count)
+
+
+@cocotb.test()
+async def test_parity_chien_header_rs3(dut):
+    await header_case(dut, RS3, target=5)
+
+
+@cocotb.test()
+async def test_parity_chien_header_rs8_depth2(dut):
+    await header_case(dut, RS8, target=6)
+
+
+@cocotb.test()
+async def test_parity_chien_header_rs40_not_escalated(dut):
+    # beyond t on a profile with MAX_LIST 2, so only the poison keeps the word off the engines
+    await header_case(dut, RS40, target=3, target_errors=5)
 
 
 # Soft engine RAMs
