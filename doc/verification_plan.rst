@@ -38,6 +38,10 @@ Reference model
      - the block: frame rules (short, long, dropped beats, invalid profile,
        incomplete codewords, multi-copy frames), sequence numbers, records,
        data slots, statistics counters and interrupt status bits
+   * - ``parity.py``
+     - the parity rule of each hard-path memory (read again, or run again
+       from the retention store) with the outcome and the PARITY_ERRORS of
+       one or two failing reads, and the reads that a flip which stays meets
 
 The model is driven by the beats that the monitor sees accepted, in order, so
 the expected words exist before the design can write them. Bus errors and
@@ -231,6 +235,23 @@ Tests
    * -
      - ``test_parity_data_queue_hard``, ``_engine``
      - flips in the output data queue of the hard path and of engine 0
+   * -
+     - ``test_parity_ring_rs3_once``, ``_stays``,
+       ``test_parity_ring_rs8_depth2_once``, ``_stays``
+     - 14 words of RS(3,1), or of RS(8,4) at depth 2, sent back to back,
+       with the ring entries of word 3's first symbol and word 9's last
+       symbol flipped after their write. Each word is run again from the
+       retention store and completes with the retried flag, and
+       PARITY_ERRORS is 2. The flips are put back after their reads, or
+       stay, which the second run must not read
+   * -
+     - ``test_parity_chien_header_rs3``, ``_rs8_depth2``,
+       ``test_parity_chien_header_rs40_not_escalated``
+     - the Chien header entry of one word flipped after its load and left
+       flipped, among 14 short words or 6 RS(40,32) words at depth 2. The
+       read and the read again fail, so the word completes FAILED with
+       path hard and poisoned, and PARITY_ERRORS is 2. The RS(40,32) word
+       has five errors on a profile with MAX_LIST 2 and must not escalate
    * - ``test_top_parity_rows``
      - ``test_parity_node_rows_same_cycle``
      - rows 0 and 1 of engine 0's node RAM flipped on every write from a
@@ -933,6 +954,15 @@ Open items
   before a read, and a timing change can leave it without an error. Every
   parity test stops with "no read met a flipped word" when ``PARITY_ERRORS``
   is 0 after the drain.
+* The ring tests find a flipped symbol's entry by its value, so the
+  symbol carries a reliability (13 or 14) that no other symbol of the
+  traffic has, and every ring entry is cleared first. The header tests
+  cannot predict an entry's content, so they clear all 16 entries, give
+  every word at least one error, and take the entry that changes in the
+  (w + 1)-th change as word w's. The "once" ring tests put a flip back when
+  PARITY_ERRORS shows its read, which an APB read sees a few cycles late.
+  Since the second run does not read the ring, that delay does not change
+  the outcome.
 * The same-cycle parity tests of ``top_combine`` expect an exact count
   whatever the timing, because every read of a flipped word fails and is
   read again once. The bench cannot see the cycle of each error, so the
