@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 import rs_ref
-from correct_env import (ESC_LOCATOR, ESC_RECHECK, ESC_SCREEN, PATH_HARD, STATUS_FAILED,
+from correct_env import (ESC_LOCATOR, ESC_RECHECK, ESC_SCREEN, HARD_RING, PATH_HARD, STATUS_FAILED,
                          STATUS_OK, Env, build_word, expected)
 
 N_FULL, K_FULL = 255, 223
@@ -1187,23 +1187,80 @@ async def test_chien_period_short(dut):
 
 @cocotb.test()
 async def test_header_parity(dut):
-    """A parity error in the Chien stage's header RAM poisons the word read
-    with it, which completes FAILED on the hard path, while the words before
-    and after it decode."""
+    """A parity error in the Chien stage's header RAM reads the entry again.
+    A flip that is gone by then leaves the word to decode as usual, and one
+    that stays poisons it: FAILED, path hard, flag poisoned. Bits 0 and 8 held
+    the hard slot and the reorder-buffer index when the whole header sat in
+    the RAM, and bit 20 below the top is a syndrome. Every erroneous read
+    counts, and the words around the hit one decode."""
     env, rng = await setup(dut, 45)
     seq = Sequence()
     faults = []
+    counted = 0
     for key in [(0x11D, 0, 3, 1), (0x12B, 1, 16, 8), (0x11D, 0, N_FULL, K_FULL)]:
         code = code_for(*key)
-        words = [build_word(code, rng, seq(), code.t) for _ in range(5)]
-        words[2].header_flip = True
-        for word in words:
-            env.submit(word)
-        await env.drain(limit=20000)
-        hit = words[2]
-        if not (hit.outcomes and hit.outcomes[0][:3] == ("rob", STATUS_FAILED, PATH_HARD)
-                and hit.outcomes[0][3] & 4):
-            faults.append(f"RS({code.n},{code.k}): word with the flipped header ended {hit.outcomes}")
-        faults.extend(env.check(words[:2] + words[3:]))
+        for bit, once in [(8, False), (0, True), (-20, False), (-20, True)]:
+            words = [build_word(code, rng, seq(), code.t) for _ in range(5)]
+            words[2].header_flip = bit
+            words[2].header_flip_once = once
+            for word in words:
+                env.submit(word)
+            await env.drain(limit=20000)
+            counted += 1 if once else 2
+            for fault in env.check(words):
+                faults.append(f"RS({code.n},{code.k}) flip at bit {bit}{' once' if once else ''}: {fault}")
+            if env.stats["header_parity_error"] != counted:
+                faults.append(f"RS({code.n},{code.k}) flip at bit {bit}{' once' if once else ''}: "
+                              f"{env.stats['header_parity_error']} header parity errors counted, "
+                              f"{counted} expected")
+                counted = env.stats["header_parity_error"]
     assert env.stats["parity_error"] == 0, "the header flip reached the hard word buffer's count"
     assert not faults, "; ".join(faults[:10])
+
+
+@cocotb.test()
+async def test_ring_retry_last(dut):
+    """A hard word buffer parity error on the last symbol of an RS(3,1) word
+    runs it again from the retention store. Its three ring entries come back
+    once, after the second run, and the short words behind it read their own
+    entries, through more than one turn of the ring."""
+    env, rng = await setup(dut, 46, solver_delay=0)
+    seq = Sequence()
+    code = code_for(0x11D, 0, 3, 1)
+    other = code_for(0x12D, 0, 7, 3)
+    words = []
+    for i in range(60):
+        flips = (code.n - 1,) if i % 10 == 3 else ()
+        words.append(build_word(code, rng, seq(), rng.randint(0, code.t), hbuf_flips=flips))
+        if i % 15 == 7:
+            words.append(build_word(other, rng, seq(), rng.randint(0, other.t),
+                                    hbuf_flips=(other.n - 1,)))
+    # Batches stay below the bench's 22 retention slots, which it hands out
+    # in turn without waiting for their words
+    for start in range(0, len(words), 16):
+        env.hold_kes = True
+        for word in words[start:start + 16]:
+            env.submit(word)
+        while len(env.kes_queue) < 4:
+            await env_cycle(env)
+        env.hold_kes = False
+        await env.drain(limit=40000)
+    flipped = sum(1 for w in words if w.hbuf_flips)
+    assert env.stats["parity_error"] == flipped, env.stats
+    for word in words:
+        assert len(word.credits) == 1, f"word {word.seq}: {len(word.credits)} ring credits"
+        if word.hbuf_flips:
+            flags = word.outcomes[0][3 if word.outcomes[0][0] == "rob" else 2] if word.outcomes else 0
+            assert word.runs == 1 and flags & 2, \
+                f"word {word.seq} not run again from the retention store: {word.outcomes}"
+    assert env.ring_free == HARD_RING, f"{env.ring_free} ring entries free at the end"
+    finish(env)
+
+
+@cocotb.test()
+async def test_word_rate_mid(dut):
+    """Words of n = 9 to 16, which take hard slots, back to back at n cycles
+    per word."""
+    check_rate(await word_rate(dut, 47, [(0x11D, 0, 9, 1), (0x11D, 0, 9, 3), (0x11D, 0, 10, 2),
+                                         (0x11D, 0, 11, 1), (0x11D, 0, 12, 4), (0x11D, 0, 13, 1),
+                                         (0x11D, 0, 15, 1), (0x11D, 0, 16, 2)]))
