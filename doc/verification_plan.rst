@@ -245,13 +245,18 @@ Tests
        PARITY_ERRORS is 2. The flips are put back after their reads, or
        stay, which the second run must not read
    * -
-     - ``test_parity_chien_header_rs3``, ``_rs8_depth2``,
-       ``test_parity_chien_header_rs40_not_escalated``
+     - ``test_parity_ring_rs3_across_end``
+     - as ``_stays`` over 48 RS(3,1) words, with word 21's first symbol
+       (entry 63) and word 42's last symbol, which wraps to entry 0
+   * -
+     - ``test_parity_chien_header_rs3``, ``_rs3_second_turn``,
+       ``_rs8_depth2``, ``test_parity_chien_header_rs40_not_escalated``
      - the Chien header entry of one word flipped after its load and left
-       flipped, among 14 short words or 6 RS(40,32) words at depth 2. The
-       read and the read again fail, so the word completes FAILED with
-       path hard and poisoned, and PARITY_ERRORS is 2. The RS(40,32) word
-       has five errors on a profile with MAX_LIST 2 and must not escalate
+       flipped, among 14 short words (24 for word 20, whose entry was used
+       before), or 6 RS(40,32) words at depth 2. The read and the read again
+       fail, so the word completes FAILED with path hard and poisoned, and
+       PARITY_ERRORS is 2. The RS(40,32) word has five errors on a profile
+       with MAX_LIST 2 and must not escalate
    * - ``test_top_parity_rows``
      - ``test_parity_node_rows_same_cycle``
      - rows 0 and 1 of engine 0's node RAM flipped on every write from a

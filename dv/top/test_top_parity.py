@@ -28,7 +28,7 @@ MEMORIES = {
     "retention store": "u_retention.g_bank[{slot}].u_ram.mem",
     "hard word buffer": "u_correct.u_hard_buf.g_bank[{slot}].u_ram.mem",
     "hard word ring": "u_correct.u_hard_buf.u_ring.mem",
-    "Chien header": "u_chien.u_header_ram.mem",
+    "Chien header": "u_chien.g_shape_ram.u_header_ram.mem",
     "output data queue": "u_out_dma.g_src[{source}].u_pack.u_queue_ram.mem",
     "position RAM": ENGINE + ".u_engine.u_frontend.u_position_ram.mem",
     "histogram": ENGINE + ".u_engine.u_sort.u_hist_ram.mem",
@@ -315,6 +315,8 @@ RS8 = ProfileFields(poly=0x1D, fcr=1, n=8, k=4, depth=2, budget=256)
 RS40 = ProfileFields(poly=0x1D, fcr=1, n=40, k=32, depth=2, budget=640, max_list=2, stop_rule=0, overload=0)
 # 112 of the ring's 128 entries at n = 8 and 14 of the 16 Chien headers, so no entry is written twice
 SHORT_WORDS = 14
+# RS(3,1) words of a second turn: word 42 takes ring entries 126, 127 and 0, word 20 header entry 4
+TURN_WORDS = 48
 # reliabilities that no other symbol of the traffic has, so a marked symbol's ring entry is unique
 MARKS = (13, 14)
 DRAIN_BOUND = 2000
@@ -414,11 +416,13 @@ def ring_symbol(octet):
     return hard_symbol(octet) << 8 | int(np.abs(octet).min())
 
 
-async def ring_case(dut, fields, stays):
-    """Word 3's first symbol and word 9's last symbol flipped in the ring, the other words clean of flips."""
+async def ring_case(dut, fields, stays, count=SHORT_WORDS, flips=None):
+    """The ring entries of the (word, symbol) pairs in ``flips`` flipped, by default word 3's first symbol
+    and word 9's last."""
     bench = await parity_bench(dut, fields)
-    marked = {(3, 0): MARKS[0], (9, fields.n - 1): MARKS[1]}
-    words = traffic(fields, bench.rng, SHORT_WORDS, 0, marked)
+    flips = flips or [(3, 0), (9, fields.n - 1)]
+    marked = dict(zip(flips, MARKS))
+    words = traffic(fields, bench.rng, count, 0, marked)
     for word, _ in marked:
         if stays:
             bench.fixups[word] = lambda entry: parity.stored_flip(bench.model, entry, "hard word ring")
@@ -435,7 +439,7 @@ async def ring_case(dut, fields, stays):
     if missing:
         raise AssertionError(f"ring entries of (word, symbol) {missing} never took their values")
     dut._log.info("ring flips %s, %d put back", flipper.found, flipper.restored)
-    await finish_against_model(bench, SHORT_WORDS)
+    await finish_against_model(bench, count)
 
 
 async def finish_against_model(bench, words):
@@ -457,6 +461,12 @@ async def test_parity_ring_rs3_once(dut):
 @cocotb.test()
 async def test_parity_ring_rs3_stays(dut):
     await ring_case(dut, RS3, stays=True)
+
+
+@cocotb.test()
+async def test_parity_ring_rs3_across_end(dut):
+    # word 42's last symbol lands in entry 0 again, after the ring's end
+    await ring_case(dut, RS3, stays=True, count=TURN_WORDS, flips=[(21, 0), (42, 2)])
 
 
 @cocotb.test()
@@ -505,9 +515,9 @@ class HeaderFlip:
                 self.loads += 1
 
 
-async def header_case(dut, fields, target, target_errors=None):
+async def header_case(dut, fields, target, target_errors=None, count=None):
     bench = await parity_bench(dut, fields)
-    count = SHORT_WORDS if fields.n <= 8 else 6
+    count = count or (SHORT_WORDS if fields.n <= 8 else 6)
     words = traffic(fields, bench.rng, count, 1)
     if target_errors is not None:
         words[target] = traffic(fields, bench.rng, 1, target_errors, most_errors=target_errors)[0]
@@ -529,6 +539,11 @@ async def header_case(dut, fields, target, target_errors=None):
 @cocotb.test()
 async def test_parity_chien_header_rs3(dut):
     await header_case(dut, RS3, target=5)
+
+
+@cocotb.test()
+async def test_parity_chien_header_rs3_second_turn(dut):
+    await header_case(dut, RS3, target=20, count=TURN_WORDS // 2)
 
 
 @cocotb.test()
