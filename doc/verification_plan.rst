@@ -963,11 +963,15 @@ Open items
   symbol carries a reliability (13 or 14) that no other symbol of the
   traffic has, and every ring entry is cleared first. The header tests
   cannot predict an entry's content, so they clear all 16 entries, give
-  every word at least one error, and take the entry that changes in the
-  (w + 1)-th change as word w's. The "once" ring tests put a flip back when
+  every word at least one error, and take the entry of the (w + 1)-th
+  change as word w's. The "once" ring tests put a flip back when
   PARITY_ERRORS shows its read, which an APB read sees a few cycles late.
   Since the second run does not read the ring, that delay does not change
   the outcome.
+* A Chien header error that the read again clears is not produced at the
+  top level, because the read again follows the first read too closely for
+  the bench to put the flip back. Only the model's unit test
+  (``test_header_read_again_clears``) has that case.
 * The same-cycle parity tests of ``top_combine`` expect an exact count
   whatever the timing, because every read of a flipped word fails and is
   read again once. The bench cannot see the cycle of each error, so the
