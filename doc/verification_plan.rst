@@ -1851,6 +1851,86 @@ points named in the table below, the stall and slow-consumer tests need
 their words to back the input up, the rescue tests need the first two hard
 failures (words 128 and 160), and the directed lists run whole.
 
+Most of a top-level test's CPU time is spent in the simulator, not in the
+testbench. A throwaway test let ``cbt_top`` run 10,000 clock cycles under a
+single ``Timer`` with no Python task awake, and then awaited every edge,
+with and without reading five valids a cycle. All three cost about the
+same, within the spread between runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - simulator, one thread
+     - CPU seconds for 10,000 idle cycles
+     - load average
+   * - the simulator of ``make test``
+     - 6.0 to 7.5
+     - about 2
+   * - the simulator of ``make test``
+     - 16 to 20
+     - 13
+   * - Verilator, as built for ``SIM=verilator``
+     - 17.7 to 19.3
+     - 6 to 10
+   * - Verilator without ``--public-flat-rw`` (``--public-depth 1``)
+     - 4.3 to 5.0
+     - 7 to 10
+
+The top-level tests run at 1.3 to 2.7 ms a cycle on the simulator of
+``make test``, so the simulator takes half or more of their time there, and
+only fewer cycles shorten that part. Under Verilator the Python profiler
+counted 6.0 s of Python in ``top_random_timeout``, which takes 29 CPU
+seconds without the profiler. The last row shows
+where the coverage run's time goes, since ``--public-flat-rw`` makes every
+signal of the model visible and writable. About twenty test files reach
+into the block by path (memories that take injected faults, and a few
+states and handshakes), so a Verilator configuration file that marks only
+those signals could make the coverage suites several times faster. That is
+a change to the runner, and it has not been made or tried on a test.
+
+The port monitor now reads its handles as the simulator's bit strings and
+writes its outputs only when they change, and the bench's waits reuse one
+clock-edge trigger. ``top_random_timeout``, ``top_random_bus``,
+``top_ext_faults`` and ``top_flush`` logged the same lines at the same
+simulation times before and after the change. Under Verilator
+``top_random_timeout`` took 29.1 CPU seconds after it and 36.0 s before, at
+loads of 6 and 10, so part of that difference is the load.
+
+Halving the beats of the random top-level tests saves little, because
+bring-up, recommits, input toggling and the drain at the end of each phase
+do not shrink with the stimulus. We tried two and kept neither:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - CI size
+     - words
+     - cycles at seed 1
+   * - ``test_random_mixed_profiles``
+     - 6 phases of 400 beats
+     - 69
+     - 63,422
+   * - ``test_random_mixed_profiles``
+     - 6 phases of 200 beats
+     - 26
+     - 54,572
+   * - ``test_random_frame_errors``
+     - 5 phases of 1,000 beats
+     - 158
+     - 106,048
+   * - ``test_random_frame_errors``
+     - 5 phases of 500 beats
+     - 108
+     - 85,568
+
+The second frame-errors run also met only 11 of the 13 fault kinds.
+Seed 11 of ``top_ext_random`` is the exception, because its words are long
+and the run is mostly its traffic. At 6 frames instead of 10 it ends at
+112,315 ns of simulated time instead of 177,840 ns (104 s instead of 135 s
+at a load of 7 to 13) and still releases 27 OK words with the extrinsic
+output, against the 20 it needs.
+
 Test sizes
 ^^^^^^^^^^
 
@@ -1895,7 +1975,9 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
    * - ``top_ext_random``
      - the three seeds
      - 40 frames each
-     - 10 frames each
+     - 6 frames for seed 11, whose words are the longest, and 10 each for
+       seeds 23 and 37. At least 20 OK words with the extrinsic output at
+       either size (27, 23 and 31 at seed 1)
    * - ``top_erase_random``
      - the three seeds
      - 40 frames each, at least 10 OK words with erasures
