@@ -1931,6 +1931,13 @@ and the run is mostly its traffic. At 6 frames instead of 10 it ends at
 at a load of 7 to 13) and still releases 27 OK words with the extrinsic
 output, against the 20 it needs.
 
+With these changes ``make test JOBS=6`` took 2,696 s and 10,190 CPU seconds
+(user and system) on 8 cores beside other work, at a load average of 7 to
+24 and mostly 13 to 18. It passed 955 tests with one skipped, and the five
+known issues failed as expected. Its suites added up to 15,485 s, longer
+than their CPU time because of the load. ``.ci/run`` has not been run
+since.
+
 Test sizes
 ^^^^^^^^^^
 
