@@ -1888,14 +1888,6 @@ states and handshakes), so a Verilator configuration file that marks only
 those signals could make the coverage suites several times faster. That is
 a change to the runner, and it has not been made or tried on a test.
 
-The port monitor now reads its handles as the simulator's bit strings and
-writes its outputs only when they change, and the bench's waits reuse one
-clock-edge trigger. ``top_random_timeout``, ``top_random_bus``,
-``top_ext_faults`` and ``top_flush`` logged the same lines at the same
-simulation times before and after the change. Under Verilator
-``top_random_timeout`` took 29.1 CPU seconds after it and 36.0 s before, at
-loads of 6 and 10, so part of that difference is the load.
-
 Halving the beats of the random top-level tests saves little, because
 bring-up, recommits, input toggling and the drain at the end of each phase
 do not shrink with the stimulus. We tried two and kept neither:
