@@ -466,7 +466,11 @@ async def test_random_bus_errors(dut):
 
     # One record error near the end of the traffic. Words of frames still in the frame
     # buffer then have no sequence numbers, so WORDS_ENTERED is only bounded.
-    faults.record_error_seq = planned - rng.randint(1, 30)
+    # The pick starts past the records already answered, because a run of few long
+    # frames answers most of its records by the settle, and an answered record
+    # never fails.
+    first_open = max(planned - 30, len(bench.records))
+    faults.record_error_seq = rng.randint(first_open, planned - 1)
     await bench.wait_for(lambda: faults.record_error_seen is not None, "the failing record", bound=8000)
     halt = faults.record_error_seq
 
