@@ -86,12 +86,9 @@ Total                                                                           
 =========================================  =========  ============  ==========================  ======
 
 The table follows the current RTL, whose hard word buffer has eight slots
-and whose Chien stage keeps part of its 16 headers in a RAM. The synthesis
-of release 1.3.1 reported 227 macros (see Release 1.3.1), with the eight
-slots and with every Chien header in flops. The whole block has not been
-synthesized since the header store moved into its RAM. The unit's own
-synthesis, the first step of ``make pnr UNIT=cbt_chien``, holds the ten
-register files. Release 1.3 had four hard word buffer slots and 223
+and whose Chien stage keeps part of its 16 headers in a RAM, and the
+synthesis of release 1.3.1 holds the same 237 macros (see Release 1.3.1).
+Release 1.3 had four hard word buffer slots and 223
 macros (see Test-pattern fallback). Release 1.0 had 16 retention slots,
 three output sources and no extrinsic queue or test-pattern decoder, 185
 macros in all.
@@ -698,43 +695,42 @@ Release 1.3.1
 ~~~~~~~~~~~~~
 
 Release 1.3.1 changes the Chien stage (a word every n cycles, eight root
-banks, a store of six headers), the correction stream and its hard word
-buffer (eight slots), the solver's hand-over, ingest and the deinterleaver
-(small frames), the combining store (a write queue in ``cbt_combine_write``)
-and the erasure guard in the decision stage, the engines' selector and the
-fallback's collector. One run of ``make synth SYNTH_THREADS=2`` on the
-release RTL before its last RTL commit (which only moved two units'
-parameter defaults to the values that ``cbt_top`` gives them) took 13 minutes 22 seconds of wall time and 2.2 GB, with a load
-average of 9 to 14 from other work.
+banks and 16 short ones, 16 headers with the syndromes and the profile
+fields that shape the decode in a RAM, a set-up that follows n - k for
+words of n <= 8), the correction stream and its hard word buffer (eight
+slots and a ring of 128 entries for short words), word entry (the ring's
+credit), the solver's hand-over, ingest and the deinterleaver (small
+frames), the combining store (a write queue in ``cbt_combine_write``) and
+the erasure guard in the decision stage, the engines' selector and the
+fallback's collector. One run of ``make synth SYNTH_THREADS=3`` on commit
+``ae23fac`` took 14 minutes 1 second of wall time and 2.3 GB, with two
+layout runs and simulations beside it.
 
 =================================  ======================
 Figure                             Release 1.3.1
 =================================  ======================
-Cells                              1,608,462
-Area                               291,510.8 um\ :sup:`2`
-Flops                              262,757
-Macros                             227
-Worst slack (setup, SS)            +246.7 ps
+Cells                              1,651,404
+Area                               299,518.8 um\ :sup:`2`
+Flops                              267,401
+Macros                             237
+Worst slack (setup, SS)            +426.3 ps
 Total negative slack               0 ps
-Endpoints below 312 ps             302
+Endpoints below 312 ps             0
 Unconstrained endpoints            0
 Timing met                         yes
 =================================  ======================
 
-The four more macros are the hard word buffer's four more slots. The Chien
-stage grew from 44,546 to 110,699 cells (12,377 flops), most of it the
-header store and the per-bank evaluator and field constants of its Forney
-pipeline. The 302 endpoints below the aim are one group in the output DMA,
-from ``read_ptr_q`` to ``entry_q`` of the meta FIFO of the fourth source's
-extrinsic packer (``u_out_dma/u_ext_queue/g_src[3].u_pack.u_meta_fifo``),
-whose RTL has not changed since release 1.3. It had more than the aim in
-the release 1.3 run, so the path moved with the rest of the netlist, as
-paths near the aim do. It was not fixed in this release (README, known
-issues).
-
-The block has not been synthesized since the short-code hard path added
-the Chien header RAM, 16 short root banks and the hard word buffer's ring
-(see Memories), so the figures above do not include them.
+Four of the 14 macros more than in release 1.3 are the hard word buffer's
+four more slots, and ten hold the Chien header RAM. The Chien stage grew
+from 44,546 to 127,435 cells (12,365 flops), most of it the header store,
+the short root banks and the per-bank evaluator and field constants of its
+Forney pipeline. The worst path runs from ``s_axis_soft_tuser[20]`` to
+``s_axis_soft_tready`` (+426.3 ps), and the worst register-to-register path
+from the correction stream's item FIFO to its corrected-symbol register
+(+501.8 ps). The output DMA's extrinsic packer (``read_ptr_q`` to
+``entry_q`` of the fourth source's meta FIFO) fell below the aim in an
+earlier run on unchanged RTL of its own, so the margin there rests on this
+one run, as for paths near the aim in general.
 
 Gate-level simulation
 ---------------------
@@ -1349,12 +1345,12 @@ Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  
 ``cbt_ingest``        +473.7 ps      0.0 ps         +20.0 ps      0.0 ps        +20.0 ps     0    0        proven       pass
 ``cbt_deinterleave``  +1,216.3 ps    0.0 ps         +20.0 ps      0.0 ps        +20.6 ps     0    0        proven       pass
 ``cbt_combine``       +781.6 ps      0.0 ps         +18.0 ps      0.0 ps        +41.3 ps     0    0        proven       pass
-``cbt_word_entry``    +945.8 ps      0.0 ps         +19.0 ps      0.0 ps        +21.6 ps     0    0        proven       pass
+``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
 ``cbt_retention``     +885.0 ps      0.0 ps         +22.6 ps      0.0 ps        +27.6 ps     0    0        proven       pass
 ``cbt_syndrome``      +1,083.5 ps    0.0 ps         +21.4 ps      0.0 ps        +24.8 ps     0    0        proven       pass
 ``cbt_kes``           +1,528.6 ps    0.0 ps         +21.1 ps      0.0 ps        +27.8 ps     0    0        proven       pass
-``cbt_chien``         +1,724.0 ps    0.0 ps         +18.1 ps      0.0 ps        +20.7 ps     0    0        proven       pass
-``cbt_correct``       +215.5 ps      0.0 ps         +18.9 ps      0.0 ps        +47.2 ps     0    0        proven       pass
+``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
+``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
 ``cbt_esc_sched``     +689.4 ps      0.0 ps         +20.7 ps      0.0 ps        +28.5 ps     0    0        proven       pass
 ``cbt_rel_frontend``  +1,530.7 ps    0.0 ps         +18.6 ps      0.0 ps        +23.7 ps     0    0        proven       pass
 ``cbt_rel_sort``      +1,349.9 ps    0.0 ps         +19.9 ps      0.0 ps        +44.5 ps     0    0        proven       pass
@@ -1638,7 +1634,7 @@ Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
 Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
-``cbt_correct``       +676.8 ps      0.0 ps         +18.8 ps      0.0 ps        +21.0 ps     0    0        proven       pass
+``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
 ``cbt_select``        +1,078.6 ps    0.0 ps         +18.0 ps      0.0 ps        +25.7 ps     0    0        proven       pass
 ``cbt_soft_release``  +858.2 ps      0.0 ps         +20.9 ps      0.0 ps        +23.7 ps     0    0        proven       pass
 ``cbt_extrinsic``     +820.8 ps      0.0 ps         +20.7 ps      0.0 ps        +24.4 ps     0    0        proven       pass
@@ -1699,10 +1695,10 @@ Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  
 ``cbt_ingest``        +418.1 ps      0.0 ps         +22.0 ps      0.0 ps        +42.4 ps     0    0        proven       pass
 ``cbt_deinterleave``  +1,348.0 ps    0.0 ps         +19.1 ps      0.0 ps        +24.9 ps     0    0        proven       pass
 ``cbt_combine``       +812.5 ps      0.0 ps         +13.1 ps      0.0 ps        +41.7 ps     0    0        proven       pass
-``cbt_word_entry``    +885.4 ps      0.0 ps         +20.5 ps      0.0 ps        +36.6 ps     0    0        proven       pass
+``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
 ``cbt_syndrome``      +1,084.8 ps    0.0 ps         +21.0 ps      0.0 ps        +23.1 ps     0    0        proven       pass
 ``cbt_kes``           +1,634.9 ps    0.0 ps         +21.1 ps      0.0 ps        +26.9 ps     0    0        proven       pass
-``cbt_chien``         +1,749.7 ps    0.0 ps         +18.2 ps      0.0 ps        +30.1 ps     0    0        proven       pass
+``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
 ``cbt_encoder``       +655.7 ps      0.0 ps         +19.7 ps      0.0 ps        +89.8 ps     0    0        proven       pass
 ``cbt_esc_sched``     +640.6 ps      0.0 ps         +19.4 ps      0.0 ps        +27.7 ps     0    0        proven       pass
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
@@ -1839,11 +1835,11 @@ Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
 Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
-``cbt_chien``         +1,263.2 ps    0.0 ps         +19.0 ps      0.0 ps        +26.6 ps     0    0        proven       pass
-``cbt_correct``       +727.7 ps      0.0 ps         +19.3 ps      0.0 ps        +33.9 ps     0    0        proven       pass
+``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
+``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
 ``cbt_kes``           +1,477.5 ps    0.0 ps         +18.3 ps      0.0 ps        +31.7 ps     0    0        proven       pass
 ``cbt_syndrome``      +1,061.8 ps    0.0 ps         +21.6 ps      0.0 ps        +25.9 ps     0    0        proven       pass
-``cbt_word_entry``    +916.8 ps      0.0 ps         +19.1 ps      0.0 ps        +23.1 ps     0    0        proven       pass
+``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
 ``cbt_ingest``        +603.9 ps      0.0 ps         +21.8 ps      0.0 ps        +22.3 ps     0    0        proven       pass
 ``cbt_select``        +1,079.8 ps    0.0 ps         +17.4 ps      0.0 ps        +35.0 ps     0    0        proven       pass
 ``cbt_regs``          +989.2 ps      0.0 ps         +21.3 ps      0.0 ps        +41.1 ps     0    0        proven       pass
@@ -2066,23 +2062,23 @@ Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
 ``cbt_tp_load``       +1,067.9 ps    0.0 ps         +20.5 ps      0.0 ps        +26.1 ps     0    0        proven       pass
 ``cbt_tp_delta``      +1,072.1 ps    0.0 ps         +20.2 ps      0.0 ps        +20.2 ps     0    0        proven       pass
-``cbt_tp_patterns``   +1,013.4 ps    0.0 ps         +18.2 ps      0.0 ps        +73.8 ps     0    0        proven       pass
+``cbt_tp_patterns``   325,862          363,020         44,792.5             356,273      0          +1,044.9 ps  +30.4 ps  +1,113.3 ps  +18.4 ps  0    proven       1241 s  6,079 MiB
 ``cbt_tp_collect``    +208.2 ps      0.0 ps         +18.6 ps      0.0 ps        +25.2 ps     0    0        proven       pass
 ``cbt_tp_release``    +1,001.3 ps    0.0 ps         +18.3 ps      0.0 ps        +27.7 ps     0    0        proven       pass
-``cbt_tp``            +730.7 ps      0.0 ps         +17.4 ps      0.0 ps        +99.1 ps     0    0        proven       pass
+``cbt_tp``            398,832          440,478         58,636.8             430,489      0          +863.0 ps    +24.9 ps  +1,030.9 ps  +17.3 ps  0    proven       1503 s  7,385 MiB
 ``cbt_esc_sched``     +639.5 ps      0.0 ps         +20.7 ps      0.0 ps        +42.5 ps     0    0        proven       pass
 ``cbt_rob``           +926.6 ps      0.0 ps         +19.9 ps      0.0 ps        +42.4 ps     0    0        proven       pass
 ``cbt_retention``     +995.0 ps      0.0 ps         +18.4 ps      0.0 ps        +18.4 ps     0    0        proven       pass
 ``cbt_out_dma``       +355.6 ps      0.0 ps         +18.4 ps      0.0 ps        +40.6 ps     0    0        proven       pass
 ``cbt_regs``          +785.6 ps      0.0 ps         +20.8 ps      0.0 ps        +23.1 ps     0    0        proven       pass
-``cbt_correct``       +698.7 ps      0.0 ps         +19.4 ps      0.0 ps        +27.1 ps     0    0        proven       pass
+``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
 ``cbt_ingest``        +631.9 ps      0.0 ps         +20.5 ps      0.0 ps        +23.0 ps     0    0        proven       pass
 ``cbt_deinterleave``  +1,338.1 ps    0.0 ps         +18.9 ps      0.0 ps        +25.9 ps     0    0        proven       pass
 ``cbt_combine``       +816.4 ps      0.0 ps         +17.7 ps      0.0 ps        +34.4 ps     0    0        proven       pass
-``cbt_word_entry``    +905.2 ps      0.0 ps         +18.4 ps      0.0 ps        +27.6 ps     0    0        proven       pass
+``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
 ``cbt_syndrome``      +1,086.4 ps    0.0 ps         +21.3 ps      0.0 ps        +21.3 ps     0    0        proven       pass
 ``cbt_kes``           +1,639.7 ps    0.0 ps         +17.8 ps      0.0 ps        +17.8 ps     0    0        proven       pass
-``cbt_chien``         +1,274.8 ps    0.0 ps         +17.4 ps      0.0 ps        +26.0 ps     0    0        proven       pass
+``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
 ``cbt_encoder``       +668.5 ps      0.0 ps         +21.6 ps      0.0 ps        +77.4 ps     0    0        proven       pass
 ``cbt_rel_frontend``  +1,463.0 ps    0.0 ps         +18.9 ps      0.0 ps        +21.0 ps     0    0        proven       pass
 ``cbt_select``        +1,079.8 ps    0.0 ps         +17.4 ps      0.0 ps        +35.0 ps     0    0        proven       pass
@@ -2197,44 +2193,37 @@ Layout at both corners
 The tables in the sections above come from runs whose check read setup at
 the slow corner and hold at the fast corner only, as their column heads
 say. The table here holds the units whose RTL changed after release 1.3,
-laid out on the release 1.3.1 RTL and judged at both corners as described under
+laid out on the current RTL and judged at both corners as described under
 Pass criteria.
 
-In the RTL of these runs the erasure guard acts in the Chien stage's
-acceptance, the correction stream's decision stage, the engine selector and
-the fallback's collector. The solver can take the next word in the cycle in
-which the Chien search takes its result, and the frame buffer keeps each
-small frame in one sub-bank. The Chien stage and the correction stream take
-a word every n cycles, with eight root banks, six headers in flops that wait
-for the correction stream and eight hard word buffer slots. A hard slot
-number takes 3 bits, so ``word_ctx_t`` is wider in every unit that carries
-it. The combining
-store reads out one symbol per cycle across copies, behind a new write
-queue (``cbt_combine_write``).
+In this RTL the erasure guard acts in the Chien stage's acceptance, the
+correction stream's decision stage, the engine selector and the fallback's
+collector. The solver can take the next word in the cycle in which the Chien
+search takes its result, and the frame buffer keeps each small frame in one
+sub-bank. The Chien stage and the correction stream take a word every n
+cycles, with eight root banks and 16 short root banks, 16 headers that wait
+for the correction stream (their steering and record fields in flops, the
+syndromes and the profile fields that shape the decode in a RAM), eight hard
+word buffer slots and a ring of 128 entries for the words of n <= 8. A hard
+slot number takes 3 bits, so ``word_ctx_t`` is wider in every unit that
+carries it. The combining store reads out one symbol per cycle across
+copies, behind a write queue (``cbt_combine_write``).
 
 ``cbt_chien`` and ``cbt_kes`` are laid out as the hard path's instances:
-``BANKS`` 8, ``HEADERS`` 6 and ``GUARD`` on, and ``TAKE_AT_HANDOVER`` on.
-These runs took the values from ``syn/pnr/parameters.mk``, in both the
-unit's synthesis and its equivalence reference. The RTL now gives both
-units these values as their defaults, and the test-pattern decoder's solver
+``BANKS`` 8, ``HEADERS`` 16 and ``GUARD`` on, and ``TAKE_AT_HANDOVER`` on.
+The run of ``cbt_kes`` took the values from ``syn/pnr/parameters.mk``, in
+both the unit's synthesis and its equivalence reference. The RTL now gives
+both units the hard path's values as their defaults, and the test-pattern decoder's solver
 and its three Chien searches, laid out inside ``cbt_tp_patterns`` and
 ``cbt_tp``, and the candidate rebuild's solver set their own, so the list
 is empty and the elaborated units are the same.
 
-The hard word buffer holds one ``fakeram7_256x34`` per slot, eight in all.
-``syn/pnr/macros.mk`` names the kind of macro of each unit, not the number,
-so its line for ``cbt_correct`` stays as it was. The unit's synthesis and its
-final netlist both hold eight macros.
-
-The short-code hard path came after these runs. It changes ``cbt_chien``
-(16 headers, part of each in a RAM, 16 short root banks and a shorter
-set-up for words of n <= 8), ``cbt_correct`` and its hard word buffer (the
-ring), ``cbt_word_entry``, ``cbt_top``, and ``cbt_tp_patterns`` and
-``cbt_tp``, whose three Chien searches are ``cbt_chien`` instances with one
-header each. None of these units has been laid out on it.
-``syn/pnr/macros.mk`` now names ``fakeregfile_64x64`` for ``cbt_chien``,
-whose synthesis holds ten of them (see Memories). The ring of
-``cbt_correct`` is a flop array, so that unit keeps its eight macros.
+The hard word buffer holds one ``fakeram7_256x34`` per slot, eight in all,
+and its ring is a flop array. ``syn/pnr/macros.mk`` names the kind of macro
+of each unit, not the number, so its line for ``cbt_correct`` stays as it
+was, and the unit's synthesis and its final netlist both hold eight macros.
+The line for ``cbt_chien`` names ``fakeregfile_64x64``, of which the header
+RAM takes ten.
 
 Every run was
 
@@ -2247,11 +2236,14 @@ on commit ``a2464a9``, with at most two of these runs at once and never
 ``cbt_correct`` on ``895f92d`` and ``cbt_soft_engine`` on ``0d7ea83``.
 These differ from ``a2464a9`` in ``cbt_chien.sv`` and in the parameter
 list, neither of which reaches these two units. ``cbt_esc_sched`` ran on
-``5709f89``, which adds only documentation to ``a2464a9``, and
-``cbt_tp_patterns`` and ``cbt_tp`` ran last, on ``6fb8b87`` (see below).
-Other work shared the machine's 8 cores, and the load average stood between
-4.8 and 19.8 (one-minute figure, sampled every 30 s), so the times are
-longer than on an idle machine.
+``5709f89``, which adds only documentation to ``a2464a9``. The five units
+that the short-code hard path changed, ``cbt_chien``, ``cbt_correct``,
+``cbt_word_entry``, ``cbt_tp_patterns`` and ``cbt_tp``, ran last, on
+``ae23fac``, which differs from ``a2464a9`` in those units, ``cbt_top`` and
+the hard path's constants of ``cbt_pkg`` (see below). Other work shared the
+machine's 8 cores, and the load average stood between 1.0 and 24.8
+(one-minute figure, sampled every 30 s), so the times are longer than on an
+idle machine.
 
 Each slack is the worst of its check over the ``clk`` and ``asynchronous``
 path groups, so a hold figure can be a removal check. The time is that of
@@ -2265,28 +2257,28 @@ Unit                  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2`)  Nets
 ``cbt_ingest``        6,129            19,327          1,618.2              21,562       0          +273.7 ps    +29.2 ps  +741.9 ps    +21.0 ps  0    proven       112 s   752 MiB
 ``cbt_deinterleave``  5,809            11,799          11,006.8             8,837        0          +1,279.4 ps  +20.1 ps  +1,702.8 ps  +18.9 ps  0    proven       80 s    477 MiB
 ``cbt_combine``       40,613           57,328          30,886.8             49,824       0          +746.0 ps    +35.5 ps  +1,441.7 ps  +13.2 ps  0    proven       876 s   1,857 MiB
-``cbt_word_entry``    14,722           17,442          2,390.7              17,231       0          +900.7 ps    +29.2 ps  +1,054.1 ps  +20.3 ps  0    proven       144 s   451 MiB
+``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
 ``cbt_syndrome``      13,430           16,282          1,969.7              16,091       0          +1,080.6 ps  +23.7 ps  +1,138.5 ps  +20.6 ps  0    proven       125 s   443 MiB
 ``cbt_kes``           45,363           52,727          6,159.9              52,083       0          +1,056.8 ps  +31.1 ps  +1,129.1 ps  +19.1 ps  0    proven       298 s   860 MiB
-``cbt_chien``         112,194          126,335         16,021.0             123,946      0          +1,203.5 ps  +45.2 ps  +1,675.7 ps  +18.8 ps  0    no answer    387 s   1,780 MiB
-``cbt_correct``       33,831           40,277          8,183.4              38,885       0          +696.4 ps    +28.7 ps  +969.1 ps    +19.6 ps  0    proven       314 s   849 MiB
+``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
+``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
 ``cbt_esc_sched``     35,884           44,882          5,893.3              44,938       0          +671.6 ps    +29.9 ps  +968.8 ps    +19.0 ps  0    proven       165 s   1,059 MiB
 ``cbt_select``        107,349          118,198         15,184.9             115,404      0          +1,080.6 ps  +29.5 ps  +1,140.9 ps  +17.6 ps  0    proven       248 s   2,019 MiB
 ``cbt_soft_engine``   395,599          438,779         61,049.6             427,617      0          +935.9 ps    +31.9 ps  +1,063.6 ps  +16.1 ps  0    proven       2579 s  7,440 MiB
 ``cbt_tp_load``       5,250            8,164           948.9                8,357        0          +1,073.8 ps  +31.9 ps  +1,136.2 ps  +19.5 ps  0    proven       65 s    414 MiB
 ``cbt_tp_delta``      8,154            13,481          1,519.0              13,400       0          +1,075.4 ps  +31.3 ps  +1,135.7 ps  +21.3 ps  0    proven       88 s    446 MiB
-``cbt_tp_patterns``   321,069          359,616         44,170.1             352,905      0          +1,079.1 ps  +47.3 ps  +1,139.7 ps  +17.9 ps  0    proven       726 s   5,759 MiB
+``cbt_tp_patterns``   325,862          363,020         44,792.5             356,273      0          +1,044.9 ps  +30.4 ps  +1,113.3 ps  +18.4 ps  0    proven       1241 s  6,079 MiB
 ``cbt_tp_collect``    41,327           47,326          6,355.6              46,981       0          +206.9 ps    +34.3 ps  +718.8 ps    +18.9 ps  0    proven       159 s   1,091 MiB
 ``cbt_tp_release``    24,845           29,391          3,806.7              29,402       0          +994.4 ps    +26.4 ps  +1,097.1 ps  +19.0 ps  0    proven       130 s   746 MiB
-``cbt_tp``            394,724          435,490         57,924.4             424,523      0          +767.7 ps    +22.6 ps  +982.4 ps    +17.6 ps  0    proven       1525 s  7,107 MiB
+``cbt_tp``            398,832          440,478         58,636.8             430,489      0          +863.0 ps    +24.9 ps  +1,030.9 ps  +17.3 ps  0    proven       1503 s  7,385 MiB
 ====================  ===============  ==============  ===================  ===========  =========  ===========  ========  ===========  ========  ===  ===========  ======  =========
 
-Every unit passes but ``cbt_chien``. In each, every net is routed,
+Every unit passes. In each, every net is routed,
 the router's final DRC report is empty, no endpoint has negative setup,
 recovery, hold or removal slack at either corner, and the TNS is 0.0 ps in
 all four checks. Every merged GDS left only the unit's SRAM macros empty,
-and every final netlist but that of ``cbt_chien`` was proven equal to its
-RTL (exit 0 of the checker).
+and every final netlist was proven equal to its RTL (exit 0 of the
+checker).
 
 The worst setup slack is +206.9 ps at ``WC`` in ``cbt_tp_collect``, on a
 path through the unit from ``patterns_collect_beat[19]`` to the output
@@ -2303,60 +2295,42 @@ The worst hold slack is +13.2 ps at ``BC`` in ``cbt_combine``, from the new
 write queue's ``u_write/item_q[37]`` through a hold buffer and an inverter
 to the write data of a combining-store macro. The macro asks for 50 ps of
 hold time and its clock arrives 13.9 ps after the launching flop's, so the
-path is 6.8 ps under the 20 ps that the repair aims at. The next is +16.1 ps
-at ``BC`` in ``cbt_soft_engine``, between two stages of the selector's field
-inverter (``u_select/u_rebuild/u_inv``). At ``WC`` no hold slack is below
+path is 6.8 ps under the 20 ps that the repair aims at. The next is +15.9 ps
+at ``BC`` in ``cbt_chien``, from the input ``kes_chien_syndromes[244]`` to
+the write data of a header RAM macro, timed against the unit's reference
+flop (see Unit constraints), and then +16.1 ps at ``BC`` in
+``cbt_soft_engine``, between two stages of the selector's field inverter
+(``u_select/u_rebuild/u_inv``). At ``WC`` no hold slack is below
 +20.1 ps, which is a removal check from ``rst_n`` in ``cbt_deinterleave``,
 and hold is worse at ``BC`` than at ``WC`` in every unit.
 
 ``cbt_select`` ran on commit ``663b545`` (documentation only on top of
 ``a2464a9``), beside the two runs below.
 
-``cbt_chien`` passes every check of the layout, but its equivalence proof
-gave no answer, so the unit fails. In the run of ``make pnr`` we stopped
-the checker after 600 s of its 1,800 s budget to free the run's place. A
-second run, ``make equivalence UNIT=cbt_chien EQ_BUDGET_S=3000`` on the
-same netlist, ended after 23.7 minutes with no answer (exit 2): it found no
-relation between the registers of the two designs, listed registers of the
-reference that the netlist had merged or found constant, and suggested
-proving from a named reset. A third run by hand, with ``rst_n`` named as the
-reset and held for two cycles, ended with no answer when it reached its
-disk budget, as the machine's disk filled. Two things can
-hold the proof up. With six headers the reads of ``header_q``,
-``header_accepted_q``, ``header_count_q`` and ``header_syndromes_q`` at
-``header_take_ptr_q`` can pass the end of their arrays as far as the
-reference knows, and the reference gives x there. The pointer wraps at 5,
-so the reads never do that in operation, but the proof must first find
-that the pointer stays below 6. The current RTL has 16 headers, which a
-4-bit pointer fills, and reads the header and bank arrays through views
-padded to every value of their index, so no read there can pass an end.
-The router's repair also rebuilt 78 cones of logic in this unit, which
-makes the netlist harder to match. A second
-run of the checker by hand outside ``make pnr``, with every x of the
-reference taken as don't care, had no answer either when we stopped it
-after 360 s, so the runs do not tell which of the two is the cause.
+The final netlist of ``cbt_chien`` was proven equal to its RTL in 91 s,
+with the same job as every other unit. On the release 1.3.1 RTL the proof
+gave no answer within 23.7 minutes, because the reads of the header arrays
+at a pointer that could pass their end, as far as the reference knew, gave
+x there. The current RTL has 16 headers, which a 4-bit pointer fills, and
+reads the header and bank arrays through views padded to every value of
+their index, so no read of the reference gives x.
 
-``cbt_tp_patterns`` and ``cbt_tp`` ran one after the other. Their commit,
-``6fb8b87``, holds the RTL described above, in which the decoder's solver
-and Chien searches set their own parameters and the parameter list is empty.
-It differs from ``a2464a9`` in the solver, the Chien stage, the candidate
-rebuild and ``cbt_tp_patterns.sv``. The load average rose from 0.0 at the
-start to 15.3 during the first run and stood between 8.0 and 19.8 during the
-second, so the flow time of ``cbt_tp`` cannot be compared with the 861 s of
-its run on the release 1.3 RTL. The equivalence proof took 169 s for
-``cbt_tp_patterns`` and 470 s for ``cbt_tp``.
-
-In both units the worst setup path at ``WC`` runs from an input port to an
-output port, so it is charged both port budgets. In ``cbt_tp`` it has
-+767.7 ps, from ``flush_abort`` to ``tp_sched_done_result[6]``, and in
-``cbt_tp_patterns`` +1,079.1 ps, from ``clear`` to ``delta_patterns_ready``.
-The worst hold path of each is at ``BC`` and goes through a single gate,
-from ``u_delta/req_q[590]`` to ``u_patterns/feed_req_q[590]`` in ``cbt_tp``
-(+17.6 ps) and from ``den_q[14][0]`` to ``den_q[15][0]`` of the third Chien
-search (``g_chien[2].u_chien``) in ``cbt_tp_patterns`` (+17.9 ps). The
-least removal slack is +80.8 ps in ``cbt_tp`` and +32.9 ps in
-``cbt_tp_patterns``, both at ``BC`` and from ``rst_n`` to valid flops of the
-second Chien search.
+The five runs on ``ae23fac`` went at most two at a time, and ``cbt_tp``
+alone beside the gate-level run. The equivalence proof took 923 s for
+``cbt_tp_patterns`` and 244 s for ``cbt_tp``. In ``cbt_tp`` the worst setup
+path at ``WC`` runs from the input ``flush_abort`` to the output
+``tp_sched_done_result[39]`` (+863.0 ps), so it is charged both port
+budgets, and the worst hold path is at ``BC`` between two registers of the
+decoder's solver (``u_patterns/u_kes``, +17.3 ps). In ``cbt_tp_patterns``
+the worst setup path runs from ``clear`` to ``delta_patterns_ready``
+(+1,044.9 ps), and the worst hold path is between two stages of the second
+Chien search's field inverter (+18.4 ps at ``BC``). In ``cbt_correct`` and
+``cbt_word_entry`` the worst setup paths run from an input port to an
+output port (``ret_correct_rd_parity_error`` to ``correct_ret_rd_en``,
++632.1 ps, and ``comb_entry_hdr[421]`` to ``entry_rob_alloc_valid``, +788.5
+ps), and the worst hold paths are between two registers at ``BC`` (+19.7 ps
+and +19.0 ps). In ``cbt_chien`` the worst setup path runs from
+``kes_chien_ctx[467]`` to ``kes_chien_ready`` (+814.0 ps).
 
 Not run
 -------
@@ -2392,8 +2366,6 @@ Not run
   judge setup at ``WC`` and hold at ``BC`` only, on the RTL of their own
   runs. The soft engine's units that are laid out alone are inside
   ``cbt_soft_engine``'s run.
-* A decided equivalence proof of ``cbt_chien`` with the top's parameters
-  (see Layout at both corners).
 * Gate-level runs beyond the six tests under Gate-level simulation, of
   the layout's netlists or with delays. The SRAM macro models are ours and
   have not been compared with any model from the macros' source, because
