@@ -1041,20 +1041,17 @@ deposits into a memory whose name the netlist does not keep.
 Netlist of release 1.3.1
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the netlist of release 1.3.1 from Results (1,608,462 cells) with
-``make gls GLS_THREADS=2``. It was synthesized from the release RTL before
-its last RTL commit, which only moved the Chien stage's and the solver's
-parameter defaults to the values that ``cbt_top`` already gives them, so
-the block elaborates the same. All six tests passed with seed 1 in 3,519 s
-of wall time, with a layout run and simulations beside them (load average
-9 to 14), and the simulator held up to 12.3 GB. Reset from X left every
+We ran the netlist of release 1.3.1 from Results (1,651,404 cells, commit
+``ae23fac``) with ``make gls GLS_THREADS=2``. All six tests passed with
+seed 1 in 5,040 s of wall time, with layout runs and simulations beside
+them, and the simulator held up to 15.1 GB. Reset from X left every
 control output known from the first cycle after ``rst_n`` rises. The
 fallback's test released the word that two patterns decode (TP_FOUND 2)
 with its extrinsic output, each value against the model, and its screen
 refused the other. The six tests are those of the release 1.3 table, with
 the same checks, so the new hard-path and combining logic runs there at
-RS(40,32) and RS(24,16) only, and no short code or copy stream runs on the
-netlist.
+RS(40,32) and RS(24,16) only, and no short code, ring word or copy stream
+runs on the netlist.
 
 Layout
 ------
