@@ -532,8 +532,9 @@ a directed case, each with its failing input (X-5, A-1 and A-2). They are
 fixed in the RTL and the specification, and each has a test that fails on
 the release 1.3 RTL. Rows A-3 to A-8 come from the hard path for codes of
 n <= 8 that followed release 1.3.1. A-3 to A-5 are fixed in the RTL, and
-A-6 to A-8 needed no change. The test of A-7 at RS(9,1) fails and is
-listed as a known issue.
+A-6 to A-11 needed no change. The test of A-7 at RS(9,1) fails and is
+listed as a known issue, and the limits of A-10 and A-11 are listed there
+too.
 
 .. list-table::
    :header-rows: 1
@@ -677,3 +678,31 @@ listed as a known issue.
        short in the search and takes a full bank.
      - ``tp_core::test_rs3_1`` and ``test_codeword`` and the RS(3,1) cases
        of ``tp::`` tests.
+   * - A-9
+     - A long word (RS(255,223)) followed by short words: the short words'
+       syndromes complete while the solver and the Chien stage still hold
+       the long word, and word entry, which has ring room and credits,
+       could overwrite the syndrome unit's full output register.
+     - none
+     - No change. The syndrome unit holds a word's last symbol while its
+       output register is full, so word entry waits there.
+     - ``top_short_mixed::test_mixed_backpressure`` and
+       ``test_mixed_always_ready`` (short frames right after RS(255,223) at
+       depth 8, every record and slot against the model).
+   * - A-10
+     - At RS(3,1) a word completes every three cycles and takes two of the
+       output DMA's eight outstanding bursts (data and record), so a write
+       response slower than about 12 cycles holds the input back. With
+       EXT_EN a short word needs more W beats than it takes input cycles.
+     - minor
+     - No change. A limit of the output bus, stated in the README's known
+       issues. The line-rate tests answer within one or two cycles.
+     - Not measured.
+   * - A-11
+     - After a long frame the first short words wait for the solver and the
+       Chien stage to finish the long word, which costs a switch from long
+       to short codes some tens of input cycles that are not made up.
+     - minor
+     - No change. The specification sets no rate for mixed traffic.
+     - ``top_short_mixed::test_mixed_always_ready`` reports the input
+       fractions and the longest wait at a frame's first beat.
