@@ -1979,7 +1979,8 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
        either size (27, 23 and 31 at seed 1)
    * - ``top_erase_random``
      - the three seeds
-     - 40 frames each, at least 10 OK words with erasures
+     - 60 frames each, at least 10 OK words with erasures (seed 29 gives
+       12; with the erasure guard 40 frames gave it 8)
      - 16 frames each, at least 4
    * - ``top_soft``
      - ``test_rescue_rs40_32``, ``test_rescue_rs40_32_list_size_1``,

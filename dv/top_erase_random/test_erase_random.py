@@ -19,8 +19,8 @@ from sizes import scaled  # noqa: E402
 from tb import start_bench, standard_setup  # noqa: E402
 
 KINDS = ("short", "short", "short", "short", "k_one", "short", "any")
-# frames a seed: 16 in CI, 40 in make regress
-FRAMES = scaled(40, 16)
+# frames a seed: 16 in CI, 60 in make regress
+FRAMES = scaled(60, 16)
 # a volume of OK words with erasures, 4 in CI and 10 in make regress
 ERASED_OK_LEAST = scaled(10, 4)
 
