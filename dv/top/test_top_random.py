@@ -665,6 +665,13 @@ async def test_random_timeout_between_copies(dut):
 
     for split in pending:
         bench.send_beats(split.rest())
+
+    # A late copy makes no record, and the block judges it only when it is
+    # read out, which can be a whole frame after it closed at the input. We
+    # end with a single frame, whose record shows that every copy ahead of it
+    # has been judged and counted.
+    index = rng.choices(indices, weights)[0]
+    bench.send_beats(random_frame(rng, index, profiles[index], tag))
     await quiesce(bench)
     await consumer.stop()
 
