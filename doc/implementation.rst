@@ -1342,12 +1342,12 @@ Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  
 ``cbt_ingest``        +473.7 ps      0.0 ps         +20.0 ps      0.0 ps        +20.0 ps     0    0        proven       pass
 ``cbt_deinterleave``  +1,216.3 ps    0.0 ps         +20.0 ps      0.0 ps        +20.6 ps     0    0        proven       pass
 ``cbt_combine``       +781.6 ps      0.0 ps         +18.0 ps      0.0 ps        +41.3 ps     0    0        proven       pass
-``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
+``cbt_word_entry``    +945.8 ps      0.0 ps         +19.0 ps      0.0 ps        +21.6 ps     0    0        proven       pass
 ``cbt_retention``     +885.0 ps      0.0 ps         +22.6 ps      0.0 ps        +27.6 ps     0    0        proven       pass
 ``cbt_syndrome``      +1,083.5 ps    0.0 ps         +21.4 ps      0.0 ps        +24.8 ps     0    0        proven       pass
 ``cbt_kes``           +1,528.6 ps    0.0 ps         +21.1 ps      0.0 ps        +27.8 ps     0    0        proven       pass
-``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
-``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
+``cbt_chien``         +1,724.0 ps    0.0 ps         +18.1 ps      0.0 ps        +20.7 ps     0    0        proven       pass
+``cbt_correct``       +215.5 ps      0.0 ps         +18.9 ps      0.0 ps        +47.2 ps     0    0        proven       pass
 ``cbt_esc_sched``     +689.4 ps      0.0 ps         +20.7 ps      0.0 ps        +28.5 ps     0    0        proven       pass
 ``cbt_rel_frontend``  +1,530.7 ps    0.0 ps         +18.6 ps      0.0 ps        +23.7 ps     0    0        proven       pass
 ``cbt_rel_sort``      +1,349.9 ps    0.0 ps         +19.9 ps      0.0 ps        +44.5 ps     0    0        proven       pass
@@ -1631,7 +1631,7 @@ Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
 Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
-``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
+``cbt_correct``       +676.8 ps      0.0 ps         +18.8 ps      0.0 ps        +21.0 ps     0    0        proven       pass
 ``cbt_select``        +1,078.6 ps    0.0 ps         +18.0 ps      0.0 ps        +25.7 ps     0    0        proven       pass
 ``cbt_soft_release``  +858.2 ps      0.0 ps         +20.9 ps      0.0 ps        +23.7 ps     0    0        proven       pass
 ``cbt_extrinsic``     +820.8 ps      0.0 ps         +20.7 ps      0.0 ps        +24.4 ps     0    0        proven       pass
@@ -1692,10 +1692,10 @@ Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  
 ``cbt_ingest``        +418.1 ps      0.0 ps         +22.0 ps      0.0 ps        +42.4 ps     0    0        proven       pass
 ``cbt_deinterleave``  +1,348.0 ps    0.0 ps         +19.1 ps      0.0 ps        +24.9 ps     0    0        proven       pass
 ``cbt_combine``       +812.5 ps      0.0 ps         +13.1 ps      0.0 ps        +41.7 ps     0    0        proven       pass
-``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
+``cbt_word_entry``    +885.4 ps      0.0 ps         +20.5 ps      0.0 ps        +36.6 ps     0    0        proven       pass
 ``cbt_syndrome``      +1,084.8 ps    0.0 ps         +21.0 ps      0.0 ps        +23.1 ps     0    0        proven       pass
 ``cbt_kes``           +1,634.9 ps    0.0 ps         +21.1 ps      0.0 ps        +26.9 ps     0    0        proven       pass
-``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
+``cbt_chien``         +1,749.7 ps    0.0 ps         +18.2 ps      0.0 ps        +30.1 ps     0    0        proven       pass
 ``cbt_encoder``       +655.7 ps      0.0 ps         +19.7 ps      0.0 ps        +89.8 ps     0    0        proven       pass
 ``cbt_esc_sched``     +640.6 ps      0.0 ps         +19.4 ps      0.0 ps        +27.7 ps     0    0        proven       pass
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
@@ -1832,11 +1832,11 @@ Unit                  Macros  Cells (netlist)  Cells (routed)  Area (um\ :sup:`2
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
 Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  Removal, BC  DRC  Antenna  Equivalence  Verdict
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
-``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
-``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
+``cbt_chien``         +1,263.2 ps    0.0 ps         +19.0 ps      0.0 ps        +26.6 ps     0    0        proven       pass
+``cbt_correct``       +727.7 ps      0.0 ps         +19.3 ps      0.0 ps        +33.9 ps     0    0        proven       pass
 ``cbt_kes``           +1,477.5 ps    0.0 ps         +18.3 ps      0.0 ps        +31.7 ps     0    0        proven       pass
 ``cbt_syndrome``      +1,061.8 ps    0.0 ps         +21.6 ps      0.0 ps        +25.9 ps     0    0        proven       pass
-``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
+``cbt_word_entry``    +916.8 ps      0.0 ps         +19.1 ps      0.0 ps        +23.1 ps     0    0        proven       pass
 ``cbt_ingest``        +603.9 ps      0.0 ps         +21.8 ps      0.0 ps        +22.3 ps     0    0        proven       pass
 ``cbt_select``        +1,079.8 ps    0.0 ps         +17.4 ps      0.0 ps        +35.0 ps     0    0        proven       pass
 ``cbt_regs``          +989.2 ps      0.0 ps         +21.3 ps      0.0 ps        +41.1 ps     0    0        proven       pass
@@ -2059,23 +2059,23 @@ Unit                  Setup WNS, WC  Setup TNS, WC  Hold WNS, BC  Hold TNS, BC  
 ====================  =============  =============  ============  ============  ===========  ===  =======  ===========  =======
 ``cbt_tp_load``       +1,067.9 ps    0.0 ps         +20.5 ps      0.0 ps        +26.1 ps     0    0        proven       pass
 ``cbt_tp_delta``      +1,072.1 ps    0.0 ps         +20.2 ps      0.0 ps        +20.2 ps     0    0        proven       pass
-``cbt_tp_patterns``   325,862          363,020         44,792.5             356,273      0          +1,044.9 ps  +30.4 ps  +1,113.3 ps  +18.4 ps  0    proven       1241 s  6,079 MiB
+``cbt_tp_patterns``   +1,013.4 ps    0.0 ps         +18.2 ps      0.0 ps        +73.8 ps     0    0        proven       pass
 ``cbt_tp_collect``    +208.2 ps      0.0 ps         +18.6 ps      0.0 ps        +25.2 ps     0    0        proven       pass
 ``cbt_tp_release``    +1,001.3 ps    0.0 ps         +18.3 ps      0.0 ps        +27.7 ps     0    0        proven       pass
-``cbt_tp``            398,832          440,478         58,636.8             430,489      0          +863.0 ps    +24.9 ps  +1,030.9 ps  +17.3 ps  0    proven       1503 s  7,385 MiB
+``cbt_tp``            +730.7 ps      0.0 ps         +17.4 ps      0.0 ps        +99.1 ps     0    0        proven       pass
 ``cbt_esc_sched``     +639.5 ps      0.0 ps         +20.7 ps      0.0 ps        +42.5 ps     0    0        proven       pass
 ``cbt_rob``           +926.6 ps      0.0 ps         +19.9 ps      0.0 ps        +42.4 ps     0    0        proven       pass
 ``cbt_retention``     +995.0 ps      0.0 ps         +18.4 ps      0.0 ps        +18.4 ps     0    0        proven       pass
 ``cbt_out_dma``       +355.6 ps      0.0 ps         +18.4 ps      0.0 ps        +40.6 ps     0    0        proven       pass
 ``cbt_regs``          +785.6 ps      0.0 ps         +20.8 ps      0.0 ps        +23.1 ps     0    0        proven       pass
-``cbt_correct``       51,634           59,682          10,884.4             57,238       0          +632.1 ps    +30.3 ps  +921.3 ps    +19.7 ps  0    proven       266 s   1,184 MiB
+``cbt_correct``       +698.7 ps      0.0 ps         +19.4 ps      0.0 ps        +27.1 ps     0    0        proven       pass
 ``cbt_ingest``        +631.9 ps      0.0 ps         +20.5 ps      0.0 ps        +23.0 ps     0    0        proven       pass
 ``cbt_deinterleave``  +1,338.1 ps    0.0 ps         +18.9 ps      0.0 ps        +25.9 ps     0    0        proven       pass
 ``cbt_combine``       +816.4 ps      0.0 ps         +17.7 ps      0.0 ps        +34.4 ps     0    0        proven       pass
-``cbt_word_entry``    14,891           17,776          2,419.8              17,594       0          +788.5 ps    +30.4 ps  +1,001.0 ps  +19.0 ps  0    proven       102 s   451 MiB
+``cbt_word_entry``    +905.2 ps      0.0 ps         +18.4 ps      0.0 ps        +27.6 ps     0    0        proven       pass
 ``cbt_syndrome``      +1,086.4 ps    0.0 ps         +21.3 ps      0.0 ps        +21.3 ps     0    0        proven       pass
 ``cbt_kes``           +1,639.7 ps    0.0 ps         +17.8 ps      0.0 ps        +17.8 ps     0    0        proven       pass
-``cbt_chien``         128,368          151,767         21,352.3             149,086      0          +814.0 ps    +41.1 ps  +1,011.3 ps  +15.9 ps  0    proven       739 s   3,297 MiB
+``cbt_chien``         +1,274.8 ps    0.0 ps         +17.4 ps      0.0 ps        +26.0 ps     0    0        proven       pass
 ``cbt_encoder``       +668.5 ps      0.0 ps         +21.6 ps      0.0 ps        +77.4 ps     0    0        proven       pass
 ``cbt_rel_frontend``  +1,463.0 ps    0.0 ps         +18.9 ps      0.0 ps        +21.0 ps     0    0        proven       pass
 ``cbt_select``        +1,079.8 ps    0.0 ps         +17.4 ps      0.0 ps        +35.0 ps     0    0        proven       pass
