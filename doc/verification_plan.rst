@@ -2277,6 +2277,15 @@ and both count their time, so the same targets gave 6,800 s in one run and
      - 16,246 s
      - 950 passed, 1 skipped, five known issues
      - one to three processes, load average 9 to 16
+   * - release 1.3.1 with the short-code hard path, ``top_short_mixed``
+       and the parity tests of the ring and the header store
+     - 8
+     - 3,886 s (64.8 minutes): test 3,111 s, coverage 3,835 s, mutants
+       685 s, formal 1,534 s, lint 342 s
+     - 19,600 s
+     - 997 passed, 1 skipped, one known issue
+     - ``make regress`` on three slots and the rescue runs, load average
+       9 to 20
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
 beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
