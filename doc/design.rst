@@ -1178,20 +1178,52 @@ chunk ends after its sixteenth symbol or at the word's last symbol, and then
 takes a ticket. Tickets are handed out across the four sources in the order
 the chunks finish, the same way data words get theirs, and ``cbt_ext_queue``
 holds the chunk with the next ticket as the extrinsic head. Each chunk goes
-out as one INCR burst at ``EXT_BASE + 2048 (s mod N) + 128 c``, through the
-same two-stage window test and address adder as data.
+out as one INCR burst at ``EXT_BASE + 2048 (s mod N) + 128 c``. The
+extrinsic head has its own two-stage window test and address adder, and a
+new chunk at the head waits two cycles for them. A chunk is at least two
+beats, so that wait never limits the rate.
 
 The DMA issues at most one burst per cycle, and a record wins over data,
-which wins over extrinsic. Extrinsic also waits while a data word is moving
-into the data head or settling there, so a data word that is about to be
-ready is never passed. A data head that the consumer window holds does not
-block extrinsic. An extrinsic burst is issued only once the previous one has
+which wins over extrinsic. Extrinsic also waits while a data word is on its
+way to the data head, so a data word that is about to be ready is never
+passed. A data head that the consumer window holds does not block
+extrinsic. An extrinsic burst is issued only once the previous one has
 had its last beat read into the 4-beat W buffer (the stage register counts
 as part of that buffer). A data burst that is ready therefore waits only
 for the records and earlier data bursts that are ready with it, the rest of
 one extrinsic burst and the W buffer, and back-to-back chunks still leave
-without a gap. Extrinsic bursts use at most six of the eight outstanding
+without a gap. Extrinsic bursts use at most 14 of the 16 outstanding
 bursts, so a data burst and a record can always be issued.
+
+Issue rate. Records and data bursts can each be issued in every cycle, so at
+RS(3,1), where a word brings one data burst and one record every three
+cycles, the DMA has room to catch up after a cycle lost on the bus. The
+window test takes two register stages (the distance to ``CONS_IDX``, then its
+bits from ``RING_LOG2`` up), and for records and data it runs ahead of the
+issue:
+
+* A data word passes through two stages in front of the data head. The
+  first holds the word as its ticket comes up, the second its distance to
+  ``CONS_IDX``, so the word reaches the head with its window test and slot
+  address done and can be issued in its first cycle there. A word that stays
+  in a stage (the head is held by the window or a record takes the cycle)
+  repeats the test on its own sequence number every cycle.
+* Records leave in sequence order and word entry hands out consecutive
+  sequence numbers, so for each of these the DMA tests the three sequence
+  numbers from its counter's value two cycles earlier and picks the result
+  by how many records were issued, or words entered, since. After a reset,
+  and after the rewind that restarts a halted output, the record counter
+  takes ``PROD_IDX`` and its test is trusted again after two cycles.
+
+The slot and record addresses are the base plus the ring index over the 16
+index bits above the slot or record offset. The carry into the upper bits
+selects between the base's upper bits and a register holding them plus one,
+so the address takes a single stage and is ready with the window test.
+
+Up to 16 bursts can be outstanding. A burst counts from its issue to its
+response, about four cycles plus the response's delay after the last W
+beat, so at RS(3,1) 16 bursts keep the pace with a response up to about 20
+cycles after the last W beat.
 
 Sizing. At RS(255,223) with extrinsic on every word, the correction stream
 produces 128 extrinsic beats, 14 data beats and a record every 255 cycles.
