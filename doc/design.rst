@@ -1180,24 +1180,34 @@ the chunks finish, the same way data words get theirs, and ``cbt_ext_queue``
 holds the chunk with the next ticket as the extrinsic head. Each chunk goes
 out as one INCR burst at ``EXT_BASE + 2048 (s mod N) + 128 c``. The
 extrinsic head has its own two-stage window test and address adder, and a
-new chunk at the head waits two cycles for them. A chunk is at least two
-beats, so that wait never limits the rate.
+new chunk at the head waits two cycles for them, so chunks go out at most
+every third cycle. That wait matters only for chunks of one or two beats (a
+word's last chunk when n mod 16 is 1 to 4, and every chunk of RS(3,1) and
+RS(4,2)), and on the codes made of such chunks the W channel is the tighter
+limit.
 
-The DMA issues at most one burst per cycle, and a record wins over data,
-which wins over extrinsic. Extrinsic also waits while a data word is on its
-way to the data head, so a data word that is about to be ready is never
-passed. A data head that the consumer window holds does not block
-extrinsic. An extrinsic burst is issued only once the previous one has
+The DMA issues at most one burst per cycle, from any class. A record wins
+over data, which wins over extrinsic, except in the cycle right after a
+record issue, when a data burst that is ready goes before the next record.
+A run of records that an escalated word held back therefore delays a ready
+data burst by at most one record, and the frame latency does not grow with
+the run. Extrinsic also waits while a data word is on its way to the data
+head (its ticket is up, or it is in one of the two stages in front of the
+head), so a data word that is about to be ready is never passed. A data
+head that the consumer window holds does not block extrinsic, but words
+queued behind it in the two stages do. An extrinsic burst is issued only once the previous one has
 had its last beat read into the 4-beat W buffer (the stage register counts
 as part of that buffer). A data burst that is ready therefore waits only
 for the records and earlier data bursts that are ready with it, the rest of
 one extrinsic burst and the W buffer, and back-to-back chunks still leave
 without a gap. Extrinsic bursts use at most 14 of the 16 outstanding
-bursts, so a data burst and a record can always be issued.
+bursts, so two outstanding bursts are always left for data and records
+(shared between them).
 
-Issue rate. Records and data bursts can each be issued in every cycle, so at
-RS(3,1), where a word brings one data burst and one record every three
-cycles, the DMA has room to catch up after a cycle lost on the bus. The
+Issue rate. Neither records nor data need a gap between two bursts of their
+class, so at RS(3,1), where a word brings one data burst and one record
+every three cycles, the DMA has room to catch up after a cycle lost on the
+bus. The
 window test takes two register stages (the distance to ``CONS_IDX``, then its
 bits from ``RING_LOG2`` up), and for records and data it runs ahead of the
 issue:
@@ -1207,23 +1217,36 @@ issue:
   ``CONS_IDX``, so the word reaches the head with its window test and slot
   address done and can be issued in its first cycle there. A word that stays
   in a stage (the head is held by the window or a record takes the cycle)
-  repeats the test on its own sequence number every cycle.
+  repeats the test on its own sequence number every cycle, and a word that
+  moves into the next stage has its distance computed again from its own
+  sequence number there, not carried along.
 * Records leave in sequence order and word entry hands out consecutive
   sequence numbers, so for each of these the DMA tests the three sequence
   numbers from its counter's value two cycles earlier and picks the result
   by how many records were issued, or words entered, since. After a reset,
   and after the rewind that restarts a halted output, the record counter
-  takes ``PROD_IDX`` and its test is trusted again after two cycles.
+  takes ``PROD_IDX``, and its test is trusted from the third cycle on (a
+  record can be issued no earlier than two cycles after the reset or rewind
+  cycle). The reorder buffer offers the next record in the cycle after the
+  DMA takes one, when that record is ready, and the DMA checks that an
+  offered record's sequence number equals its counter.
 
 The slot and record addresses are the base plus the ring index over the 16
 index bits above the slot or record offset. The carry into the upper bits
 selects between the base's upper bits and a register holding them plus one,
-so the address takes a single stage and is ready with the window test.
+so the address takes a single register stage. Every stage forms its address
+again in every cycle from the current bases, like the window test. The
+record address follows its counter the same way as the window test, formed
+for the counter and the counter plus one and picked by whether a record was
+issued in the previous cycle, so back-to-back records get consecutive
+entries.
 
-Up to 16 bursts can be outstanding. A burst counts from its issue to its
-response, about four cycles plus the response's delay after the last W
-beat, so at RS(3,1) 16 bursts keep the pace with a response up to about 20
-cycles after the last W beat.
+Up to 16 bursts can be outstanding. A one-beat burst counts from its issue
+to its response, about four cycles plus the response's delay after its W
+beat when the W buffer is empty, so at RS(3,1), with two one-beat bursts
+every three cycles, 16 bursts keep the pace with a response up to about 20
+cycles after the last W beat. The figure is for RS(3,1). Longer bursts
+take their beats and the W buffer's time on top, but come less often.
 
 Sizing. At RS(255,223) with extrinsic on every word, the correction stream
 produces 128 extrinsic beats, 14 data beats and a record every 255 cycles.

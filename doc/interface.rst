@@ -1063,15 +1063,17 @@ The block issues three classes of bursts on its one write ID: records, data
 and extrinsic chunks. Each class is issued in its production order (records
 in sequence order, data words in the order their last byte was produced,
 extrinsic chunks in the order their last symbol was produced). At every
-burst issue a record goes first, then data, then extrinsic. An extrinsic
+burst issue a record goes first, then data, then extrinsic, except right
+after a record issue, when a data burst that is ready goes before the next
+record. An extrinsic
 chunk is issued only once all its symbols are held inside the block, so a
 burst never waits on the W channel for a source.
 
 An extrinsic burst is issued only when no other extrinsic burst has beats
 that are not yet in the block's 4-beat W buffer. A data burst that is ready
-to issue therefore goes out behind the records and earlier data bursts that
-are ready with it, and its W beats follow theirs, the rest of one extrinsic
-burst and the W buffer.
+to issue therefore goes out behind at most one record and the earlier data
+bursts that are ready with it, and its W beats follow theirs, the rest of
+one extrinsic burst and the W buffer.
 
 Every slot's writes land in order. The hard path's data and extrinsic for a
 word are produced while the word passes the correction stream, before the
@@ -1662,8 +1664,8 @@ Requests that meet
        ``CONS_IDX`` must never move backwards
    * - ``SLOT_BASE``, ``RING_BASE`` or ``RING_LOG2`` written with words in
        flight
-     - the new value applies to every burst issued afterwards. Software
-       should change them only while the input is disabled,
+     - the new value applies to every burst issued from the fourth cycle
+       after the APB write on. Software should change them only while the input is disabled,
        ``STATUS.INPUT_IDLE`` is set and ``PROD_IDX`` has equalled the words
        entered since reset for at least 32 cycles, so that no released frame
        is still waiting to enter decoding. That count is ``WORDS_ENTERED``
