@@ -387,15 +387,16 @@ a cycle more, and the pass times of ``make test SUITE=engine``
 and cost 256 (limit 4,000) and at most 8,045 cycles at list size 4 and cost
 640 (limit 12,000).
 
-The output DMA's ``rec_addr_q`` and ``data_addr_q`` were 64-bit sums of a
-base and the ring index, at 55 ps and 309 ps of slack in a run of the old
-RTL. The index reaches only 16 bits above the slot or record offset, so
-the base is now added over those bits and the carry goes into the upper bits
-one cycle later. Both halves are ready after the two settle cycles that the
-window test already waits, so no burst is issued later, and the frame
-latency of ``make test SUITE=top`` (``test_line_rate_255_223_depth8``)
-stays at 588 cycles (target 600). The rob test ``test_address_carry`` puts
-both bases just under a 4 GiB line so that the carry is taken.
+The output DMA adds a slot or record base to the ring index over the 16
+index bits above the offset only, because a full 64-bit sum left 55 ps of
+slack. The carry out of those bits selects between the base's upper bits and
+a register that holds them plus one, so the sum takes one stage. A data word
+gets its sum in the test stage in front of the head, and the record sums are
+registered for the DMA's record count and the number after it, so no burst
+waits for its address. The frame latency of ``make test SUITE=top``
+(``test_line_rate_255_223_depth8``) is 570 cycles (target 600). The rob test
+``test_address_carry`` puts both bases just under a 4 GiB line so that the
+carry is taken.
 
 The run with both soft engines in the top level first missed the clock by
 324 ps in the interpolation engine, where the smallest weighted degree was

@@ -3,7 +3,7 @@
 // handed out when a chunk's last symbol is taken orders the chunks of every
 // source, and the head register holds the chunk with the next ticket until the
 // DMA issues its burst. The head's window test and burst address take two
-// stages, as the DMA's data head.
+// stages, and a new head waits for both.
 module cbt_ext_queue
   import cbt_pkg::*;
 #(
@@ -212,7 +212,7 @@ module cbt_ext_queue
   // Window and address of the head chunk
   // A new head waits two cycles for the distance and then its high bits,
   // and the base is added above the slot offset with the carry one cycle
-  // later, as for data
+  // later
   assign slot_index = ext_head_seq[INDEX_W-1:0] & ~outside_mask[INDEX_W-1:0];
 
   always_ff @(posedge clk) begin

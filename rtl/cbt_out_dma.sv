@@ -2,10 +2,10 @@
 // Every source's words are queued whole and its extrinsic symbols in chunks
 // of up to 8 beats, and tickets handed out as words and chunks finish put
 // each class into one production order across sources. At every issue a
-// record goes first, then data, then extrinsic, and a record may pass data
-// or extrinsic that the consumer window still holds, because its own writes
-// are always older. Responses go back to the reorder buffer, and a failed
-// record write halts the output.
+// record goes first, then data, then extrinsic, and the window tests of
+// records and data run ahead of the issue, so both can go out in every
+// cycle. Responses go back to the reorder buffer, and a failed record write
+// halts the output.
 module cbt_out_dma
   import cbt_pkg::*;
 #(
@@ -13,7 +13,7 @@ module cbt_out_dma
     parameter  int unsigned SRC_WORDS       = 4,
     parameter  int unsigned EXT_CHUNKS      = 16,
     parameter  int unsigned HARD_EXT_CHUNKS = 32,
-    parameter  int unsigned MAX_BURSTS      = 8,
+    parameter  int unsigned MAX_BURSTS      = 16,
     localparam int unsigned SLOT_W          = $clog2(SRC_WORDS),
     localparam int unsigned EXT_SLOT_W      =
         $clog2((HARD_EXT_CHUNKS > EXT_CHUNKS) ? HARD_EXT_CHUNKS : EXT_CHUNKS),
@@ -111,17 +111,26 @@ module cbt_out_dma
   localparam int unsigned DATA_HIGH_W = AXI_ADDR_W - DATA_LOW_W;
   localparam int unsigned REC_LOW_W = RECORD_SHIFT + INDEX_W;
   localparam int unsigned REC_HIGH_W = AXI_ADDR_W - REC_LOW_W;
+  localparam int unsigned REC_AHEAD = 2;
   localparam int unsigned REC_QUEUE_DEPTH = 2;
   localparam int unsigned W_QUEUE_DEPTH = 4;
   localparam int unsigned REC_COUNT_W = $clog2(REC_QUEUE_DEPTH + 1);
   localparam int unsigned W_COUNT_W = $clog2(W_QUEUE_DEPTH + 1);
-  localparam int unsigned SETTLE_CYCLES = 2;
   localparam logic [BURST_CNT_W-1:0] BURST_LIMIT = BURST_CNT_W'(MAX_BURSTS);
   localparam logic [BURST_CNT_W-1:0] EXT_BURST_LIMIT = BURST_CNT_W'(MAX_BURSTS - 2);
   localparam logic [LANE_W-1:0] HALF_LAST_LANE = LANE_W'(LANES / 2 - 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE_BUFFERABLE = 4'b0011;
+
+  // Data word on its way to the issue
+  typedef struct packed {
+    logic [SRC_W-1:0]     src;
+    logic [SLOT_W-1:0]    slot;
+    logic [SEQ_W-1:0]     seq;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [SYM_W-1:0]     last_byte;
+  } data_word_t;
 
   // W queue entry, one per burst in AW order
   typedef struct packed {
@@ -171,21 +180,42 @@ module cbt_out_dma
   logic    [   TICKET_W-1:0]                 tail_ticket_q;
   logic    [   TICKET_W-1:0]                 tail_ticket_next;
 
-  // Data head
-  logic    [    NUM_SRC-1:0]                 head_match;
-  logic                                      head_load;
+  // Data stages: take, test and head
+  logic    [    NUM_SRC-1:0]                 take_match;
+  data_word_t                                match_word;
+  logic    [   TICKET_W-1:0]                 take_ticket_q;
+  logic                                      take_load;
+  logic                                      data_take_valid_q;
+  data_word_t                                data_take_q;
+  logic                                      data_take_move;
+  logic                                      data_test_valid_q;
+  data_word_t                                data_test_q;
+  logic                                      data_test_move;
+  logic                                      data_test_fresh_q;
+  logic    [      SEQ_W-1:0]                 data_test_distance_q;
+  logic    [      SEQ_W-1:0]                 data_test_own_distance_q;
+  logic    [      INDEX_W:0]                 data_test_addr_low_q;
+  logic    [      INDEX_W:0]                 data_test_own_addr_low_q;
   logic                                      data_head_valid_q;
-  logic    [      SRC_W-1:0]                 data_head_src_q;
-  logic    [     SLOT_W-1:0]                 data_head_slot_q;
-  logic    [      SEQ_W-1:0]                 data_head_seq_q;
-  logic    [  ROB_IDX_W-1:0]                 data_head_rob_idx_q;
-  logic    [      SYM_W-1:0]                 data_head_last_byte_q;
-  logic    [   TICKET_W-1:0]                 head_ticket_q;
-  logic    [      SRC_W-1:0]                 match_src;
-  logic    [     SLOT_W-1:0]                 match_slot;
-  logic    [      SEQ_W-1:0]                 match_seq;
-  logic    [  ROB_IDX_W-1:0]                 match_rob_idx;
-  logic    [      SYM_W-1:0]                 match_last_byte;
+  data_word_t                                data_head_q;
+  logic                                      data_head_fresh_q;
+  logic    [      SEQ_W-1:0]                 data_head_distance_q;
+  logic    [      SEQ_W-1:0]                 data_head_own_distance_q;
+  logic                                      data_head_in_window_q;
+  logic    [      INDEX_W:0]                 data_head_addr_low_q;
+  logic    [      INDEX_W:0]                 data_head_own_addr_low_q;
+  logic    [      SEQ_W-1:0]                 take_distance;
+  logic    [      SEQ_W-1:0]                 test_distance;
+  logic    [      SEQ_W-1:0]                 head_distance;
+  logic    [      SEQ_W-1:0]                 test_distance_now;
+  logic    [      SEQ_W-1:0]                 head_distance_now;
+  logic    [      INDEX_W:0]                 test_addr_low_now;
+  logic    [      INDEX_W:0]                 head_addr_low_now;
+  logic    [    INDEX_W-1:0]                 index_mask;
+  logic    [    INDEX_W-1:0]                 slot_base_low;
+  logic    [      INDEX_W:0]                 take_addr_low;
+  logic    [      INDEX_W:0]                 test_addr_low;
+  logic    [      INDEX_W:0]                 head_addr_low;
 
   // Extrinsic head
   logic    [    NUM_SRC-1:0]                 ext_chunk_done;
@@ -213,23 +243,20 @@ module cbt_out_dma
 
   // Window and addresses
   logic    [      SEQ_W-1:0]                 outside_mask_q;
-  logic    [      SEQ_W-1:0]                 entry_distance_q;
-  logic                                      entry_in_window_q;
-  logic    [            1:0]                 entry_settle_q;
-  logic    [      SEQ_W-1:0]                 data_distance_q;
-  logic    [      SEQ_W-1:0]                 rec_distance_q;
-  logic                                      data_in_window_q;
-  logic                                      rec_in_window_q;
-  logic    [            1:0]                 data_settle_q;
-  logic    [            1:0]                 rec_settle_q;
-  logic    [      INDEX_W:0]                 data_addr_low_q;
-  logic    [DATA_HIGH_W-1:0]                 data_addr_high_q;
+  logic                                      entry_window_trusted;
+  logic                                      entry_window_in;
+  logic    [      SEQ_W-1:0]                 rec_seq_q;
+  logic                                      rec_step_q;
+  logic                                      rec_window_trusted;
+  logic                                      rec_window_in;
+  logic    [  REC_AHEAD-1:0][   INDEX_W:0]   rec_addr_low_q;
+  logic    [      INDEX_W:0]                 rec_addr_low;
+  logic    [DATA_HIGH_W-1:0]                 slot_high_next_q;
+  logic    [ REC_HIGH_W-1:0]                 ring_high_next_q;
+  logic    [DATA_HIGH_W-1:0]                 data_addr_high;
+  logic    [ REC_HIGH_W-1:0]                 rec_addr_high;
   logic    [ AXI_ADDR_W-1:0]                 data_addr;
-  logic    [      INDEX_W:0]                 rec_addr_low_q;
-  logic    [ REC_HIGH_W-1:0]                 rec_addr_high_q;
   logic    [ AXI_ADDR_W-1:0]                 rec_addr;
-  logic    [    INDEX_W-1:0]                 data_index;
-  logic    [    INDEX_W-1:0]                 rec_index;
 
   // Issue
   logic                                      halted_q;
@@ -360,50 +387,64 @@ module cbt_out_dma
     assign dma_rob_enq_idx[s]   = src_dma_rob_idx[s];
   end
 
-  // Data head, the next word in production order
+  // Data stages
+  // A word is taken from its packer when its ticket comes up, gets its
+  // distance to CONS_IDX and the low address sum in the test stage, and
+  // reaches the head with its window result, so it can be issued in its first
+  // cycle there. Every stage passes one word per cycle.
 
   always_comb begin
-    match_src       = '0;
-    match_slot      = '0;
-    match_seq       = '0;
-    match_rob_idx   = '0;
-    match_last_byte = '0;
+    match_word = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
-      head_match[s] = queued_valid[s] && (queued_ticket[s] == head_ticket_q);
-      if (head_match[s]) begin
-        match_src       = SRC_W'(s);
-        match_slot      = queued_slot[s];
-        match_seq       = queued_seq[s];
-        match_rob_idx   = queued_rob_idx[s];
-        match_last_byte = queued_last_byte[s];
+      take_match[s] = queued_valid[s] && (queued_ticket[s] == take_ticket_q);
+      if (take_match[s]) begin
+        match_word = '{
+            src: SRC_W'(s),
+            slot: queued_slot[s],
+            seq: queued_seq[s],
+            rob_idx: queued_rob_idx[s],
+            last_byte: queued_last_byte[s]
+        };
       end
     end
   end
 
-  assign head_load  = (|head_match) && (!data_head_valid_q || data_issue);
-  assign queued_pop = head_load ? head_match : '0;
+  assign data_test_move = data_test_valid_q && (!data_head_valid_q || data_issue);
+  assign data_take_move = data_take_valid_q && (!data_test_valid_q || data_test_move);
+  assign take_load      = (|take_match) && (!data_take_valid_q || data_take_move);
+  assign queued_pop     = take_load ? take_match : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_ticket_q     <= '0;
+      data_take_valid_q <= 1'b0;
+      data_test_valid_q <= 1'b0;
       data_head_valid_q <= 1'b0;
-      head_ticket_q     <= '0;
     end else begin
-      if (head_load || data_issue) begin
-        data_head_valid_q <= head_load;
+      if (take_load) begin
+        take_ticket_q <= take_ticket_q + 1'b1;
       end
-      if (head_load) begin
-        head_ticket_q <= head_ticket_q + 1'b1;
+      if (take_load || data_take_move) begin
+        data_take_valid_q <= take_load;
+      end
+      if (data_take_move || data_test_move) begin
+        data_test_valid_q <= data_take_move;
+      end
+      if (data_test_move || data_issue) begin
+        data_head_valid_q <= data_test_move;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_load) begin
-      data_head_src_q       <= match_src;
-      data_head_slot_q      <= match_slot;
-      data_head_seq_q       <= match_seq;
-      data_head_rob_idx_q   <= match_rob_idx;
-      data_head_last_byte_q <= match_last_byte;
+    if (take_load) begin
+      data_take_q <= match_word;
+    end
+    if (data_take_move) begin
+      data_test_q <= data_take_q;
+    end
+    if (data_test_move) begin
+      data_head_q <= data_test_q;
     end
   end
 
@@ -451,9 +492,9 @@ module cbt_out_dma
 
   // Consumer window and addresses
 
-  // The window test takes two stages (distance, then its high bits), so a
-  // new head waits SETTLE_CYCLES before it may issue. CONS_IDX only grows,
-  // so a distance from an older CONS_IDX errs on the safe side.
+  // Every window test takes two stages, the distance to CONS_IDX and then its
+  // bits from RING_LOG2 up. CONS_IDX only grows, so a distance from an older
+  // CONS_IDX errs on the safe side.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outside_mask_q <= '1;
@@ -464,89 +505,156 @@ module cbt_out_dma
     end
   end
 
-  assign data_index = data_head_seq_q[INDEX_W-1:0] & ~outside_mask_q[INDEX_W-1:0];
-  assign rec_index  = rob_dma_rec.seq[INDEX_W-1:0] & ~outside_mask_q[INDEX_W-1:0];
+  // Ring addresses
+  // The base is added over the INDEX_W bits above the slot or record offset
+  // only, and the carry picks the base's upper bits or a register holding
+  // them plus one, so an address takes a single stage.
+  function automatic logic [INDEX_W:0] addr_low(logic [INDEX_W-1:0] base_low,
+                                                 logic [INDEX_W-1:0] seq_low,
+                                                 logic [INDEX_W-1:0] inside_low);
+    return {1'b0, base_low} + {1'b0, seq_low & inside_low};
+  endfunction
+
+  assign index_mask = ~outside_mask_q[INDEX_W-1:0];
 
   always_ff @(posedge clk) begin
-    data_distance_q  <= data_head_seq_q - cons_idx;
-    rec_distance_q   <= rob_dma_rec.seq - cons_idx;
-    entry_distance_q <= entry_seq - cons_idx;
+    slot_high_next_q <= slot_base[AXI_ADDR_W-1:DATA_LOW_W] + 1'b1;
+    ring_high_next_q <= ring_base[AXI_ADDR_W-1:REC_LOW_W] + 1'b1;
   end
+
+  // Data window
+  // A word that stays in a stage repeats the test on its own sequence
+  // number, so a CONS_IDX written while it waits reaches it two cycles later,
+  // as for every other burst. A word's first result in a stage is loaded as
+  // it moves in, and the stage's own repeat takes over a cycle later. This
+  // keeps the move, which waits for the issue, on the register enables only.
+  assign take_distance = data_take_q.seq - cons_idx;
+  assign test_distance = data_test_q.seq - cons_idx;
+  assign head_distance = data_head_q.seq - cons_idx;
+  assign slot_base_low = slot_base[DATA_LOW_W-1:SLOT_SHIFT];
+  assign take_addr_low = addr_low(slot_base_low, data_take_q.seq[INDEX_W-1:0], index_mask);
+  assign test_addr_low = addr_low(slot_base_low, data_test_q.seq[INDEX_W-1:0], index_mask);
+  assign head_addr_low = addr_low(slot_base_low, data_head_q.seq[INDEX_W-1:0], index_mask);
+
+  always_ff @(posedge clk) begin
+    if (data_take_move) begin
+      data_test_distance_q <= take_distance;
+      data_test_addr_low_q <= take_addr_low;
+    end
+    if (data_test_move) begin
+      data_head_distance_q <= test_distance;
+      data_head_addr_low_q <= test_addr_low_now;
+    end
+    data_test_own_distance_q <= test_distance;
+    data_test_own_addr_low_q <= test_addr_low;
+    data_head_own_distance_q <= head_distance;
+    data_head_own_addr_low_q <= head_addr_low;
+  end
+
+  assign test_distance_now = data_test_fresh_q ? data_test_distance_q : data_test_own_distance_q;
+  assign test_addr_low_now = data_test_fresh_q ? data_test_addr_low_q : data_test_own_addr_low_q;
+  assign head_distance_now = data_head_fresh_q ? data_head_distance_q : data_head_own_distance_q;
+  assign head_addr_low_now = data_head_fresh_q ? data_head_addr_low_q : data_head_own_addr_low_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_test_fresh_q     <= 1'b0;
+      data_head_fresh_q     <= 1'b0;
+      data_head_in_window_q <= 1'b0;
+    end else begin
+      data_test_fresh_q <= data_take_move;
+      data_head_fresh_q <= data_test_move;
+      if (data_test_move) begin
+        data_head_in_window_q <= !(|(test_distance_now & outside_mask_q));
+      end else begin
+        data_head_in_window_q <= !(|(head_distance_now & outside_mask_q));
+      end
+    end
+  end
+
+  assign data_addr_high = head_addr_low_now[INDEX_W] ? slot_high_next_q :
+      slot_base[AXI_ADDR_W-1:DATA_LOW_W];
+  assign data_addr = {data_addr_high, head_addr_low_now[INDEX_W-1:0], SLOT_SHIFT'(0)};
+
+  // Record window
+  // Records leave in sequence order, so the next one's number is our own
+  // count. It restarts at PROD_IDX with the rewind, which is when the reorder
+  // buffer offers the failed record again.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_seq_q  <= '0;
+      rec_step_q <= 1'b0;
+    end else begin
+      if (rewind_q) begin
+        rec_seq_q <= prod_idx_q;
+      end else if (rec_issue) begin
+        rec_seq_q <= rec_seq_q + 1'b1;
+      end
+      rec_step_q <= rec_issue;
+    end
+  end
+
+  cbt_seq_window u_rec_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq           (rec_seq_q),
+      .seq_step      (rec_issue),
+      .seq_restart   (rewind_q),
+      .cons_idx      (cons_idx),
+      .outside_mask  (outside_mask_q),
+      .window_trusted(rec_window_trusted),
+      .window_open   (rec_window_in)
+  );
+
+  // Address of the count and of the one after it, picked by the last issue
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < REC_AHEAD; k++) begin
+      rec_addr_low_q[k] <= addr_low(ring_base[REC_LOW_W-1:RECORD_SHIFT],
+                                    rec_seq_q[INDEX_W-1:0] + INDEX_W'(k), index_mask);
+    end
+  end
+
+  assign rec_addr_low  = rec_addr_low_q[rec_step_q];
+  assign rec_addr_high = rec_addr_low[INDEX_W] ? ring_high_next_q :
+      ring_base[AXI_ADDR_W-1:REC_LOW_W];
+  assign rec_addr      = {rec_addr_high, rec_addr_low[INDEX_W-1:0], RECORD_SHIFT'(0)};
 
   // Entry window
   // A word takes its sequence number only inside the consumer window. A word
   // outside it would queue writes that wait on the window, and every later
   // write of its class, an escalated word's rewrite among them, would wait
   // behind it while that word's record holds CONS_IDX back.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_in_window_q <= 1'b0;
-      entry_settle_q    <= '0;
-    end else begin
-      entry_in_window_q <= !(|(entry_distance_q & outside_mask_q));
-      if (entry_alloc) begin
-        entry_settle_q <= '0;
-      end else if (entry_settle_q != 2'(SETTLE_CYCLES)) begin
-        entry_settle_q <= entry_settle_q + 1'b1;
-      end
-    end
-  end
+  cbt_seq_window u_entry_window (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq           (entry_seq),
+      .seq_step      (entry_alloc),
+      .seq_restart   (1'b0),
+      .cons_idx      (cons_idx),
+      .outside_mask  (outside_mask_q),
+      .window_trusted(entry_window_trusted),
+      .window_open   (entry_window_in)
+  );
 
-  assign entry_window_open = entry_in_window_q && (entry_settle_q == 2'(SETTLE_CYCLES));
-
-  // The index reaches only the INDEX_W bits above the slot or record offset,
-  // so the base is added there and the carry goes into the upper bits one
-  // cycle later. The address is then ready after the same two settle cycles
-  // as the window test.
-  always_ff @(posedge clk) begin
-    data_addr_low_q <= {1'b0, slot_base[DATA_LOW_W-1:SLOT_SHIFT]} + {1'b0, data_index};
-    data_addr_high_q <= slot_base[AXI_ADDR_W-1:DATA_LOW_W] + DATA_HIGH_W'(data_addr_low_q[INDEX_W]);
-    rec_addr_low_q <= {1'b0, ring_base[REC_LOW_W-1:RECORD_SHIFT]} + {1'b0, rec_index};
-    rec_addr_high_q <= ring_base[AXI_ADDR_W-1:REC_LOW_W] + REC_HIGH_W'(rec_addr_low_q[INDEX_W]);
-  end
-
-  assign data_addr = {data_addr_high_q, data_addr_low_q[INDEX_W-1:0], SLOT_SHIFT'(0)};
-  assign rec_addr  = {rec_addr_high_q, rec_addr_low_q[INDEX_W-1:0], RECORD_SHIFT'(0)};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      data_in_window_q <= 1'b0;
-      rec_in_window_q  <= 1'b0;
-      data_settle_q    <= '0;
-      rec_settle_q     <= '0;
-    end else begin
-      data_in_window_q <= !(|(data_distance_q & outside_mask_q));
-      rec_in_window_q  <= !(|(rec_distance_q & outside_mask_q));
-      if (head_load || !data_head_valid_q) begin
-        data_settle_q <= '0;
-      end else if (data_settle_q != 2'(SETTLE_CYCLES)) begin
-        data_settle_q <= data_settle_q + 1'b1;
-      end
-      if (rec_issue || !rob_dma_rec_valid) begin
-        rec_settle_q <= '0;
-      end else if (rec_settle_q != 2'(SETTLE_CYCLES)) begin
-        rec_settle_q <= rec_settle_q + 1'b1;
-      end
-    end
-  end
+  assign entry_window_open = entry_window_trusted && entry_window_in;
 
   // Burst issue
 
   // Records go first, then data, then extrinsic. A class waiting on the
-  // window never holds a later class back.
-  // Extrinsic also waits while a data word is on its way to the head or
-  // settling there, so data that is about to be ready is never passed, but
-  // not behind a head that the window holds. It
-  // goes out only while no other extrinsic burst still has beats to read,
-  // so a data burst never waits behind more than one of them and the W
-  // buffer. The last two outstanding bursts are kept for data and records.
+  // window never holds a later class back, and a record may pass data or
+  // extrinsic that the window holds, because its own writes are older.
+  // Extrinsic also waits while a data word is on its way to the head, so
+  // data that is about to be ready is never passed, but not behind a head
+  // that the window holds. It goes out only while no other extrinsic burst
+  // still has beats to read, so a data burst never waits behind more than
+  // one of them and the W buffer. The last two outstanding bursts are kept
+  // for data and records.
   assign issue_space = !halted_q && (bursts_q != BURST_LIMIT) && aw_in_ready;
-  assign rec_issue = issue_space && rob_dma_rec_valid && (rec_settle_q == 2'(SETTLE_CYCLES)) &&
-      rec_in_window_q && (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH));
-  assign data_issue = issue_space && !rec_issue && data_head_valid_q &&
-      (data_settle_q == 2'(SETTLE_CYCLES)) && data_in_window_q;
-  assign data_coming = data_head_valid_q ?
-      ((data_settle_q != 2'(SETTLE_CYCLES)) || data_in_window_q) : (|head_match);
+  assign rec_issue = issue_space && rob_dma_rec_valid && rec_window_trusted && rec_window_in &&
+      (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH));
+  assign data_issue = issue_space && !rec_issue && data_head_valid_q && data_head_in_window_q;
+  assign data_coming = data_head_valid_q ? data_head_in_window_q :
+      (data_test_valid_q || data_take_valid_q || (|take_match));
   assign ext_issue = issue_space && !rec_issue && !data_coming && ext_head_ready &&
       (bursts_q < EXT_BURST_LIMIT) && (!ext_open_q || ext_close);
   assign burst_issue = rec_issue || data_issue || ext_issue;
@@ -573,15 +681,15 @@ module cbt_out_dma
           rob_idx: '0
       };
     end else if (data_issue) begin
-      aw_in = '{addr: data_addr, len: data_head_last_byte_q[SYM_W-1:LANE_W]};
+      aw_in = '{addr: data_addr, len: data_head_q.last_byte[SYM_W-1:LANE_W]};
       burst_in = '{
           is_record: 1'b0,
           is_ext: 1'b0,
-          src: data_head_src_q,
-          slot: BURST_SLOT_W'(data_head_slot_q),
-          last_beat: data_head_last_byte_q[SYM_W-1:LANE_W],
-          last_lane: data_head_last_byte_q[LANE_W-1:0],
-          rob_idx: data_head_rob_idx_q
+          src: data_head_q.src,
+          slot: BURST_SLOT_W'(data_head_q.slot),
+          last_beat: data_head_q.last_byte[SYM_W-1:LANE_W],
+          last_lane: data_head_q.last_byte[LANE_W-1:0],
+          rob_idx: data_head_q.rob_idx
       };
     end else begin
       aw_in = '{addr: ext_addr, len: BEAT_W'(ext_head_last_beat)};

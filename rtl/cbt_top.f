@@ -61,6 +61,7 @@ rtl/cbt_tp.sv
 rtl/cbt_dma_pack.sv
 rtl/cbt_ext_pack.sv
 rtl/cbt_ext_queue.sv
+rtl/cbt_seq_window.sv
 rtl/cbt_rob.sv
 rtl/cbt_out_dma.sv
 rtl/cbt_flush.sv

@@ -29,6 +29,7 @@ rtl/sva/cbt_retention_sva.sv
 rtl/sva/cbt_rob_formal_sva.sv
 rtl/sva/cbt_rob_sva.sv
 rtl/sva/cbt_select_sva.sv
+rtl/sva/cbt_seq_window_sva.sv
 rtl/sva/cbt_soft_table_sva.sv
 rtl/sva/cbt_soft_rows_sva.sv
 rtl/sva/cbt_soft_feed_sva.sv

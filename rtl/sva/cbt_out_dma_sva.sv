@@ -6,7 +6,7 @@ module cbt_out_dma_sva
   import cbt_pkg::*;
 #(
     parameter  int unsigned NUM_SRC     = 3,
-    parameter  int unsigned MAX_BURSTS  = 8,
+    parameter  int unsigned MAX_BURSTS  = 16,
     parameter  int unsigned TICKET_W    = 4,
     parameter  int unsigned BEAT_W      = 4,
     parameter  int unsigned CHUNK_W     = 4,
@@ -51,14 +51,24 @@ module cbt_out_dma_sva
     input logic [    NUM_SRC-1:0][SEQ_W-1:0] src_dma_seq,
     // Internal
     input logic [    NUM_SRC-1:0] word_done,
-    input logic [    NUM_SRC-1:0] head_match,
+    input logic [    NUM_SRC-1:0] take_match,
     input logic [   TICKET_W-1:0] tail_ticket_q,
-    input logic [   TICKET_W-1:0] head_ticket_q,
+    input logic [   TICKET_W-1:0] take_ticket_q,
+    input logic                   data_take_valid_q,
+    input logic [      SRC_W-1:0] data_take_src_q,
+    input logic [      SEQ_W-1:0] data_take_seq_q,
+    input logic                   data_test_valid_q,
+    input logic [      SRC_W-1:0] data_test_src_q,
+    input logic [      SEQ_W-1:0] data_test_seq_q,
     input logic                   data_head_valid_q,
     input logic [      SRC_W-1:0] data_head_src_q,
     input logic [      SEQ_W-1:0] data_head_seq_q,
-    input logic [            1:0] data_settle_q,
-    input logic                   data_in_window_q,
+    input logic                   data_head_in_window_q,
+    input logic [      SEQ_W-1:0] outside_mask_q,
+    input logic [      SEQ_W-1:0] rec_seq_q,
+    input logic                   rec_window_trusted,
+    input logic                   entry_window_trusted,
+    input logic                   entry_window_open,
     input logic                   rob_dma_rec_valid,
     input logic [      SEQ_W-1:0] rob_dma_rec_seq,
     input record_t                rob_dma_rec,
@@ -137,6 +147,9 @@ module cbt_out_dma_sva
   logic [ WORD_LOG_W-1:0] word_issue_ptr_q;
   logic [    NUM_SRC-1:0][SYM_W-1:0] data_byte_index;
   logic [    NUM_SRC-1:0] word_end;
+  logic [ WORD_LOG_W-1:0] word_test_ptr;
+  logic [ WORD_LOG_W-1:0] word_take_ptr;
+  logic [   TICKET_W-1:0] words_in_stages;
 
   // Extrinsic chunks in production order, source order within a cycle
   localparam int unsigned CHUNK_LOG_W = 7;
@@ -221,6 +234,12 @@ module cbt_out_dma_sva
   assign ring_size     = (SEQ_W + 1)'(1) << ring_log2;
   assign rec_distance  = rob_dma_rec_seq - cons_idx;
   assign data_distance = data_head_seq_q - cons_idx;
+
+  // Words in the data stages, head first, are the next ones in order
+  assign word_test_ptr   = word_issue_ptr_q + WORD_LOG_W'(data_head_valid_q);
+  assign word_take_ptr   = word_test_ptr + WORD_LOG_W'(data_test_valid_q);
+  assign words_in_stages = TICKET_W'(data_head_valid_q) + TICKET_W'(data_test_valid_q) +
+      TICKET_W'(data_take_valid_q);
   assign ext_distance  = ext_head_seq - cons_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -440,11 +459,34 @@ module cbt_out_dma_sva
   a_issue_aw_room :
   assert property (@(posedge clk) disable iff (!rst_n) burst_issue |-> aw_in_ready);
 
-  // Class order at an issue: data that is settled and inside the window
-  // is never passed by extrinsic
+  // Class order at an issue: extrinsic never passes a data head inside the
+  // window, nor a word on its way to an empty head
   a_data_before_ext :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ext_issue |-> !(data_head_valid_q && (data_settle_q == 2'd2) && data_in_window_q));
+    ext_issue |-> (data_head_valid_q ? !data_head_in_window_q :
+      !(data_test_valid_q || data_take_valid_q || (|take_match))));
+
+  // The head's window result is the test of its own number against CONS_IDX
+  // two cycles back, however long the word stayed in a stage
+  a_data_head_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_head_valid_q |->
+      data_head_in_window_q == !(|((data_head_seq_q - $past(cons_idx, 2)) & $past(outside_mask_q))));
+
+  // Records and word entry use their window results only once trusted, and a
+  // record on offer is the one the DMA counts as next
+  a_rec_trusted :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_issue |-> rec_window_trusted);
+
+  a_entry_trusted :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_window_open |-> entry_window_trusted);
+
+  a_rec_seq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_dma_rec_valid |-> rob_dma_rec_seq == rec_seq_q);
+
+  a_rec_seq_rewind :
+  assert property (@(posedge clk) disable iff (!rst_n) rewind_q |=> rec_seq_q == $past(prod_idx));
 
   a_ext_keeps_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -456,12 +498,28 @@ module cbt_out_dma_sva
     ext_issue |-> (ext_head_seq == chunk_seq_q[chunk_issue_ptr_q]) &&
       (ext_head_index == chunk_index_q[chunk_issue_ptr_q]) && (chunk_issue_ptr_q != chunk_done_ptr_q));
 
-  // Data words issue in the order their last byte was taken (p_data_order)
+  // Data words issue in the order their last byte was taken (p_data_order),
+  // and a word in a stage is the next one after those ahead of it
   a_data_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     data_issue |-> (word_issue_ptr_q != word_done_ptr_q) &&
       (data_head_src_q == word_src_q[word_issue_ptr_q]) &&
       (data_head_seq_q == word_seq_q[word_issue_ptr_q]));
+
+  a_data_head_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_head_valid_q |-> (data_head_src_q == word_src_q[word_issue_ptr_q]) &&
+      (data_head_seq_q == word_seq_q[word_issue_ptr_q]));
+
+  a_data_test_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_test_valid_q |-> (data_test_src_q == word_src_q[word_test_ptr]) &&
+      (data_test_seq_q == word_seq_q[word_test_ptr]));
+
+  a_data_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_take_valid_q |-> (data_take_src_q == word_src_q[word_take_ptr]) &&
+      (data_take_seq_q == word_seq_q[word_take_ptr]));
 
   // Every AW carries the next burst issued, at the address and length of its
   // word, chunk or record (p_aw_order)
@@ -514,11 +572,11 @@ module cbt_out_dma_sva
   // Every word queued is issued once: one head per ticket, and the words
   // done less the words issued are those waiting
   a_one_head :
-  assert property (@(posedge clk) disable iff (!rst_n) (head_match & (head_match - 1'b1)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (take_match & (take_match - 1'b1)) == '0);
 
   a_words_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    words_done_q - words_issued_q == tail_ticket_q - head_ticket_q + TICKET_W'(data_head_valid_q));
+    words_done_q - words_issued_q == tail_ticket_q - take_ticket_q + words_in_stages);
 
   // Output state
   a_prod_step :
@@ -541,6 +599,16 @@ module cbt_out_dma_sva
   c_record_passes_data :
   cover property (@(posedge clk) disable iff (!rst_n) rec_issue && data_head_valid_q);
 
+  c_data_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) data_issue ##1 data_issue);
+
+  c_records_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_issue ##1 rec_issue);
+
+  c_stages_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    data_head_valid_q && data_test_valid_q && data_take_valid_q);
+
   c_burst_limit :
   cover property (@(posedge clk) disable iff (!rst_n) bursts_q == BURST_CNT_W'(MAX_BURSTS));
 
@@ -553,75 +621,85 @@ bind cbt_out_dma cbt_out_dma_sva #(
     .BEAT_W    (BEAT_W),
     .CHUNK_W   (CHUNK_W)
 ) u_cbt_out_dma_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .slot_base         (slot_base),
-    .ring_base         (ring_base),
-    .ext_base          (ext_base),
-    .ring_log2         (ring_log2),
-    .cons_idx          (cons_idx),
-    .prod_idx          (prod_idx),
-    .dma_halted        (dma_halted),
-    .irq_dma_error     (irq_dma_error),
-    .rewind_q          (rewind_q),
-    .m_axi_awid        (m_axi_awid),
-    .m_axi_awaddr      (m_axi_awaddr),
-    .m_axi_awlen       (m_axi_awlen),
-    .m_axi_awsize      (m_axi_awsize),
-    .m_axi_awburst     (m_axi_awburst),
-    .m_axi_awlock      (m_axi_awlock),
-    .m_axi_awcache     (m_axi_awcache),
-    .m_axi_awprot      (m_axi_awprot),
-    .m_axi_awqos       (m_axi_awqos),
-    .m_axi_awvalid     (m_axi_awvalid),
-    .m_axi_awready     (m_axi_awready),
-    .m_axi_wdata       (m_axi_wdata),
-    .m_axi_wstrb       (m_axi_wstrb),
-    .m_axi_wlast       (m_axi_wlast),
-    .m_axi_wvalid      (m_axi_wvalid),
-    .m_axi_wready      (m_axi_wready),
-    .m_axi_bvalid      (m_axi_bvalid),
-    .m_axi_bready      (m_axi_bready),
-    .src_dma_valid     (src_dma_valid),
-    .src_dma_ready     (src_dma_ready),
-    .src_dma_last      (src_dma_last),
-    .src_dma_seq       (src_dma_seq),
-    .word_done         (word_done),
-    .head_match        (head_match),
-    .tail_ticket_q     (tail_ticket_q),
-    .head_ticket_q     (head_ticket_q),
-    .data_head_valid_q (data_head_valid_q),
-    .data_head_src_q   (data_head_src_q),
-    .data_head_seq_q   (data_head_seq_q),
-    .data_settle_q     (data_settle_q),
-    .data_in_window_q  (data_in_window_q),
-    .rob_dma_rec_valid (rob_dma_rec_valid),
-    .rob_dma_rec_seq   (rob_dma_rec.seq),
-    .rob_dma_rec       (rob_dma_rec),
-    .rec_issue         (rec_issue),
-    .data_issue        (data_issue),
-    .halted_q          (halted_q),
-    .bursts_q          (bursts_q),
-    .burst_in_ready    (burst_in_ready),
-    .rec_queue_in_ready(rec_queue_in_ready),
-    .stage_valid_q     (stage_valid_q),
-    .w_in_ready        (w_in_ready),
-    .resp_push         (resp_push),
-    .resp_in_ready     (resp_in_ready),
-    .resp_valid        (resp_valid),
-    .b_fire            (b_fire),
-    .aw_in_len         (aw_in.len),
-    .aw_in_ready       (aw_in_ready),
-    .ext_chunk_done    (ext_chunk_done),
-    .src_ext_seq       (src_ext_seq),
-    .src_ext_valid     (src_ext_valid),
-    .src_ext_ready     (src_ext_ready),
-    .src_ext_last      (src_ext_last),
-    .ext_issue         (ext_issue),
-    .ext_head_valid    (ext_head_valid),
-    .ext_head_seq      (ext_head_seq),
-    .ext_head_index    (ext_head_index),
-    .ext_close         (ext_close)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .slot_base            (slot_base),
+    .ring_base            (ring_base),
+    .ext_base             (ext_base),
+    .ring_log2            (ring_log2),
+    .cons_idx             (cons_idx),
+    .prod_idx             (prod_idx),
+    .dma_halted           (dma_halted),
+    .irq_dma_error        (irq_dma_error),
+    .rewind_q             (rewind_q),
+    .m_axi_awid           (m_axi_awid),
+    .m_axi_awaddr         (m_axi_awaddr),
+    .m_axi_awlen          (m_axi_awlen),
+    .m_axi_awsize         (m_axi_awsize),
+    .m_axi_awburst        (m_axi_awburst),
+    .m_axi_awlock         (m_axi_awlock),
+    .m_axi_awcache        (m_axi_awcache),
+    .m_axi_awprot         (m_axi_awprot),
+    .m_axi_awqos          (m_axi_awqos),
+    .m_axi_awvalid        (m_axi_awvalid),
+    .m_axi_awready        (m_axi_awready),
+    .m_axi_wdata          (m_axi_wdata),
+    .m_axi_wstrb          (m_axi_wstrb),
+    .m_axi_wlast          (m_axi_wlast),
+    .m_axi_wvalid         (m_axi_wvalid),
+    .m_axi_wready         (m_axi_wready),
+    .m_axi_bvalid         (m_axi_bvalid),
+    .m_axi_bready         (m_axi_bready),
+    .src_dma_valid        (src_dma_valid),
+    .src_dma_ready        (src_dma_ready),
+    .src_dma_last         (src_dma_last),
+    .src_dma_seq          (src_dma_seq),
+    .word_done            (word_done),
+    .take_match           (take_match),
+    .tail_ticket_q        (tail_ticket_q),
+    .take_ticket_q        (take_ticket_q),
+    .data_take_valid_q    (data_take_valid_q),
+    .data_take_src_q      (data_take_q.src),
+    .data_take_seq_q      (data_take_q.seq),
+    .data_test_valid_q    (data_test_valid_q),
+    .data_test_src_q      (data_test_q.src),
+    .data_test_seq_q      (data_test_q.seq),
+    .data_head_valid_q    (data_head_valid_q),
+    .data_head_src_q      (data_head_q.src),
+    .data_head_seq_q      (data_head_q.seq),
+    .data_head_in_window_q(data_head_in_window_q),
+    .outside_mask_q       (outside_mask_q),
+    .rec_seq_q            (rec_seq_q),
+    .rec_window_trusted   (rec_window_trusted),
+    .entry_window_trusted (entry_window_trusted),
+    .entry_window_open    (entry_window_open),
+    .rob_dma_rec_valid    (rob_dma_rec_valid),
+    .rob_dma_rec_seq      (rob_dma_rec.seq),
+    .rob_dma_rec          (rob_dma_rec),
+    .rec_issue            (rec_issue),
+    .data_issue           (data_issue),
+    .halted_q             (halted_q),
+    .bursts_q             (bursts_q),
+    .burst_in_ready       (burst_in_ready),
+    .rec_queue_in_ready   (rec_queue_in_ready),
+    .stage_valid_q        (stage_valid_q),
+    .w_in_ready           (w_in_ready),
+    .resp_push            (resp_push),
+    .resp_in_ready        (resp_in_ready),
+    .resp_valid           (resp_valid),
+    .b_fire               (b_fire),
+    .aw_in_len            (aw_in.len),
+    .aw_in_ready          (aw_in_ready),
+    .ext_chunk_done       (ext_chunk_done),
+    .src_ext_seq          (src_ext_seq),
+    .src_ext_valid        (src_ext_valid),
+    .src_ext_ready        (src_ext_ready),
+    .src_ext_last         (src_ext_last),
+    .ext_issue            (ext_issue),
+    .ext_head_valid       (ext_head_valid),
+    .ext_head_seq         (ext_head_seq),
+    .ext_head_index       (ext_head_index),
+    .ext_close            (ext_close)
 );
 
 /* verilator lint_on SYNCASYNCNET */
