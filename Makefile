@@ -266,7 +266,7 @@ FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_tp_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_pkg.sv \
   rtl/cbt_mult_queue.sv rtl/cbt_mult_limit.sv rtl/cbt_mult_assign.sv \
   rtl/cbt_fifo.sv rtl/cbt_reg_slice.sv rtl/cbt_ram_1r1w.sv rtl/cbt_dma_pack.sv \
-  rtl/cbt_ext_pack.sv rtl/cbt_ext_queue.sv rtl/cbt_out_dma.sv \
+  rtl/cbt_ext_pack.sv rtl/cbt_ext_queue.sv rtl/cbt_seq_window.sv rtl/cbt_out_dma.sv \
   rtl/cbt_gf_pkg.sv rtl/cbt_gf_mul.sv rtl/cbt_ram_sp.sv rtl/cbt_hard_buf.sv rtl/cbt_extrinsic.sv \
   rtl/cbt_correct_decide.sv rtl/cbt_correct.sv rtl/cbt_gf_inv.sv rtl/cbt_chien.sv \
   dv/formal/cbt_rob_formal.sv dv/formal/cbt_esc_sched_formal.sv dv/formal/cbt_mult_assign_formal.sv \

@@ -26,13 +26,13 @@ cover: smtbmc bitwuzla
 faults: smtbmc bitwuzla
 
 [script]
-buffer: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
-order_only: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
-whole: read_slang --no-implicit-memories --top cbt_out_dma_formal cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
-bmc: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
-cover: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
-full_faults: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
-buffer_faults: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+buffer: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+order_only: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+whole: read_slang --no-implicit-memories --top cbt_out_dma_formal cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+bmc: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+cover: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+full_faults: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+buffer_faults: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
 prep -top cbt_out_dma_formal
 
 [files]
@@ -43,5 +43,6 @@ src/cbt_ram_1r1w.sv
 src/cbt_dma_pack.sv
 src/cbt_ext_pack.sv
 src/cbt_ext_queue.sv
+src/cbt_seq_window.sv
 src/cbt_out_dma.sv
 src/cbt_out_dma_formal.sv
