@@ -316,6 +316,8 @@ class Env:
         self.alloc_k = Port(dut.entry_rob_k)
         self.alloc_flags = Port(dut.entry_rob_flags)
         self.alloc_copies = Port(dut.entry_rob_copies)
+        # Low unless a test sets it, and allocation then ignores the DMA's entry window
+        self.entry_window_en = Port(dut.entry_window_en)
         self.result_ports = {}
         for name in ("hard", "soft"):
             self.result_ports[name] = {

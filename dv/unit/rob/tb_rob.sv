@@ -6,8 +6,10 @@ module tb_rob
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    // Word entry
+    // Word entry, and the DMA's window for it when entry_window_en is set
     output logic                         rob_entry_alloc_ready,
+    input  logic                         entry_window_en,
+    output logic                         dma_entry_window_open,
     input  logic                         entry_rob_alloc_valid,
     output logic [            SEQ_W-1:0] rob_entry_seq,
     output logic [        ROB_IDX_W-1:0] rob_entry_idx,
@@ -128,6 +130,8 @@ module tb_rob
   record_t                                     rob_dma_rec;
   logic                                        dma_rob_rec_done;
   logic                                        dma_rob_rewind;
+  logic                                        rob_alloc_ready;
+  logic                                        entry_alloc_valid;
 
   assign hard_result = '{
           tp_route: tp_route_e'(hard_rob_tp_route),
@@ -159,6 +163,10 @@ module tb_rob
           erase_limit: soft_rob_erase_limit
       };
 
+  // Word entry takes a sequence number only inside the window
+  assign entry_alloc_valid = entry_rob_alloc_valid && (dma_entry_window_open || !entry_window_en);
+  assign rob_entry_alloc_ready = rob_alloc_ready && (dma_entry_window_open || !entry_window_en);
+
   assign src_byte = src_dma_byte;
   assign src_seq = src_dma_seq;
   assign src_rob_idx = src_dma_rob_idx;
@@ -171,8 +179,8 @@ module tb_rob
   ) u_rob (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .rob_entry_alloc_ready (rob_entry_alloc_ready),
-      .entry_rob_alloc_valid (entry_rob_alloc_valid),
+      .rob_entry_alloc_ready (rob_alloc_ready),
+      .entry_rob_alloc_valid (entry_alloc_valid),
       .rob_entry_seq         (rob_entry_seq),
       .rob_entry_idx         (rob_entry_idx),
       .entry_rob_tag         (entry_rob_tag),
@@ -233,7 +241,7 @@ module tb_rob
       .cons_idx              (cons_idx),
       .entry_seq             (rob_entry_seq),
       .entry_alloc           (entry_rob_alloc_valid && rob_entry_alloc_ready),
-      .entry_window_open     (),
+      .entry_window_open     (dma_entry_window_open),
       .prod_idx              (prod_idx),
       .dma_halted            (dma_halted),
       .dma_err_seq           (dma_err_seq),
