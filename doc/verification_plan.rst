@@ -888,6 +888,80 @@ through the whole block. ``top_parity`` flips no bit of the Chien header
 RAM or of the ring, so the header's read again, the ring's retry and the
 header's count in ``PARITY_ERRORS`` are tested on the unit bench only.
 
+Issue rate of the output DMA
+----------------------------
+
+At RS(3,1) a word brings a data burst and a record every three cycles, and
+the DMA must issue each kind in every cycle and hold 16 bursts outstanding
+(``doc/design.rst``, Output queues and issue order). The tests of
+``dv/unit/rob/test_rob_rate.py`` run in the ``rob`` suite on the reorder
+buffer and DMA bench (``make test SUITE=rob TESTS=test_rob_rate``).
+
+Their word entry offers a word a fixed number of cycles after it took the
+previous one and takes it only while the DMA's ``entry_window_open`` is
+high, as word entry does. The bench gates its allocation with that signal
+only when its ``entry_window_en`` input is set, which these tests alone do.
+Every word has k = 1, sends its byte from source 0 in the cycle after its
+allocation, and gets a hard OK result in the cycle after that. AWREADY and
+WREADY are high, software reads every record as soon as ``PROD_IDX`` shows
+it, and the subordinate answers each burst a fixed number of cycles after
+its last W beat.
+
+The subordinate completes a burst in the cycle of its last W handshake, or
+of its AW handshake if that comes later, and queues the response for that
+cycle plus the delay. It raises ``bvalid`` in the first cycle after the
+completion in which the queued time has come and no earlier response is
+still waiting for ``bready``. A delay of 0 and a delay of 1 therefore both
+answer in the cycle after the last W beat, which is the earliest that AXI
+allows. The tests check this timing on every burst and log how many bursts
+had their W beat first.
+
+The reference for a record's issue time is a word that has the block to
+itself. Each run starts with three such words, and its latency from
+allocation to the record's AW handshake is the largest of the three. The
+margins below cover the wait of a data burst behind a record of another
+word in the same cycle and the response of that burst coming a cycle later,
+which is what the specification's issue order allows when the DMA is not
+behind. The word counts below are those of the CI size (see Test sizes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it does
+     - checks
+   * - ``test_issue_rate_short_words``
+     - 300 words offered every 3 cycles, then 300 every 2 cycles, each
+       answered in the cycle after its last W beat
+     - after the first 16 words no offered word is refused, and every
+       record is issued within the lone word's latency plus two word
+       periods of its allocation
+   * - ``test_issue_catch_up``
+     - 300 words every 3 cycles with AWREADY low in every seventh cycle,
+       which falls on each phase of a word in turn
+     - the same, with three word periods of margin
+   * - ``test_outstanding_bursts_limit``
+     - responses held for 600 cycles while 40 words of 1 to 16 bytes come
+       one a cycle, then held again under a word with 16 extrinsic chunks
+       and a data word that comes after the chunks are issued
+     - exactly 16 bursts outstanding (AW handshakes less B handshakes) while
+       held, no AW handshake beyond them, never more than 16, at most 14
+       extrinsic chunks outstanding, and the later data burst issued while
+       the responses are held
+   * - ``test_response_delay_sweep``
+     - 200 words every 3 cycles at each response delay from 1 to 20 cycles
+       after the last W beat
+     - after the first 16 words, word entry takes the word in at least 98%
+       of the cycles it is offered, and the mean spacing of the records is
+       at most 3 / 0.98 cycles
+
+The lone word's latency is a measurement of the design, not a figure of
+the specification, so the latency bounds check that the DMA does not fall
+behind, not how fast it is. The sweep's 98% is the pace target of the
+line-rate tests. At a delay of 20 cycles the spec's estimate leaves no
+margin, because 16 bursts of about 24 cycles each carry exactly the two
+bursts of a word every three cycles.
+
 Cover points
 ------------
 
@@ -2124,6 +2198,11 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - 400, 300 + 700, 600, 500, 300, 200, 200 and 150 words
      - 200, 150 + 530 (both rings still wrap), 300, 250, 150, 100, 100 and
        60, with the stimulus thresholds halved
+   * - ``rob``
+     - ``test_issue_rate_short_words``, ``test_issue_catch_up``,
+       ``test_response_delay_sweep``
+     - 1,000 words a run, 1,000, and 500 words a delay
+     - 300, 300 and 200
    * - ``rob_ext``
      - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
        ``test_ext_record_slverr_restart``, ``test_ext_backpressure``
@@ -2360,7 +2439,8 @@ own in ``dv/top_soft_corners``:
    * - ``rob``
      - every test of ``dv/unit/rob/test_rob.py`` except those of
        ``rob_ext`` and ``rob_flush``, so ``test_ext_class_order`` stays here
-       with its mutant rows. Among them ``test_pack_zeroed_lanes`` sends a
+       with its mutant rows, and the issue rate tests of
+       ``dv/unit/rob/test_rob_rate.py``. Among them ``test_pack_zeroed_lanes`` sends a
        12-byte word after a 32-byte word from one source and reads the
        packer's queue RAM by hierarchy to check that lanes 12 to 15 of the
        stored last beat are zero and that the packer's parity error stays low
