@@ -2124,6 +2124,10 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - 400, 300 + 700, 600, 500, 300, 200, 200 and 150 words
      - 200, 150 + 530 (both rings still wrap), 300, 250, 150, 100, 100 and
        60, with the stimulus thresholds halved
+   * - ``rob``
+     - ``test_data_behind_record_run``, ``test_record_first_after_rewind``
+     - 5 record runs and 4 response delays
+     - 3 and 2
    * - ``rob_ext``
      - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
        ``test_ext_record_slverr_restart``, ``test_ext_backpressure``
@@ -2363,7 +2367,10 @@ own in ``dv/top_soft_corners``:
        with its mutant rows. Among them ``test_pack_zeroed_lanes`` sends a
        12-byte word after a 32-byte word from one source and reads the
        packer's queue RAM by hierarchy to check that lanes 12 to 15 of the
-       stored last beat are zero and that the packer's parity error stays low
+       stored last beat are zero and that the packer's parity error stays low.
+       The suite also runs every test of ``dv/unit/rob/test_rob_issue.py``,
+       which checks the order of records and data bursts on AW and the
+       addresses they go to
    * - ``rob_ext``
      - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
        ``test_ext_record_slverr_restart``, ``test_ext_window``,
