@@ -2200,9 +2200,11 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
        60, with the stimulus thresholds halved
    * - ``rob``
      - ``test_issue_rate_short_words``, ``test_issue_catch_up``,
-       ``test_response_delay_sweep``
-     - 1,000 words a run, 1,000, and 500 words a delay
-     - 300, 300 and 200
+       ``test_response_delay_sweep``, ``test_data_behind_record_run``,
+       ``test_record_first_after_rewind``
+     - 1,000 words a run, 1,000, 500 words a delay, 5 record runs and 4
+       response delays
+     - 300, 300, 200, 3 and 2
    * - ``rob_ext``
      - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
        ``test_ext_record_slverr_restart``, ``test_ext_backpressure``
@@ -2443,7 +2445,10 @@ own in ``dv/top_soft_corners``:
        ``dv/unit/rob/test_rob_rate.py``. Among them ``test_pack_zeroed_lanes`` sends a
        12-byte word after a 32-byte word from one source and reads the
        packer's queue RAM by hierarchy to check that lanes 12 to 15 of the
-       stored last beat are zero and that the packer's parity error stays low
+       stored last beat are zero and that the packer's parity error stays low.
+       The suite also runs every test of ``dv/unit/rob/test_rob_issue.py``,
+       which checks the order of records and data bursts on AW and the
+       addresses they go to
    * - ``rob_ext``
      - ``test_ext_random``, ``test_ext_address_carry``, ``test_ext_slverr``,
        ``test_ext_record_slverr_restart``, ``test_ext_window``,
