@@ -1194,8 +1194,8 @@ data burst by at most one record, and the frame latency does not grow with
 the run. Extrinsic also waits while a data word is on its way to the data
 head (its ticket is up, or it is in one of the two stages in front of the
 head), so a data word that is about to be ready is never passed. A data
-head that the consumer window holds does not block extrinsic, but words
-queued behind it in the two stages do. An extrinsic burst is issued only once the previous one has
+head that the consumer window holds does not block extrinsic, and neither
+do the words queued behind it, which cannot pass it. An extrinsic burst is issued only once the previous one has
 had its last beat read into the 4-beat W buffer (the stage register counts
 as part of that buffer). A data burst that is ready therefore waits only
 for the records and earlier data bursts that are ready with it, the rest of
