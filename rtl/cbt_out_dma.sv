@@ -264,6 +264,7 @@ module cbt_out_dma
   logic    [BURST_CNT_W-1:0]                 bursts_q;
   logic                                      issue_space;
   logic                                      rec_issue;
+  logic                                      data_ready;
   logic                                      data_issue;
   logic                                      ext_issue;
   logic                                      data_coming;
@@ -643,6 +644,8 @@ module cbt_out_dma
   // Records go first, then data, then extrinsic. A class waiting on the
   // window never holds a later class back, and a record may pass data or
   // extrinsic that the window holds, because its own writes are older.
+  // Right after a record a ready data burst goes first, so a run of records
+  // released by an escalated word delays a frame's data by one record only.
   // Extrinsic also waits while a data word is on its way to the head, so
   // data that is about to be ready is never passed, but not behind a head
   // that the window holds. It goes out only while no other extrinsic burst
@@ -650,9 +653,10 @@ module cbt_out_dma
   // one of them and the W buffer. The last two outstanding bursts are kept
   // for data and records.
   assign issue_space = !halted_q && (bursts_q != BURST_LIMIT) && aw_in_ready;
+  assign data_ready = data_head_valid_q && data_head_in_window_q;
   assign rec_issue = issue_space && rob_dma_rec_valid && rec_window_trusted && rec_window_in &&
-      (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH));
-  assign data_issue = issue_space && !rec_issue && data_head_valid_q && data_head_in_window_q;
+      (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH)) && !(rec_step_q && data_ready);
+  assign data_issue = issue_space && !rec_issue && data_ready;
   assign data_coming = data_head_valid_q ? data_head_in_window_q :
       (data_test_valid_q || data_take_valid_q || (|take_match));
   assign ext_issue = issue_space && !rec_issue && !data_coming && ext_head_ready &&

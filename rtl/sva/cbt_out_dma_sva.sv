@@ -439,6 +439,11 @@ module cbt_out_dma_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     data_issue |-> (SEQ_W + 1)'(data_distance) < ring_size);
 
+  // A ready data burst goes before the record that would follow a record
+  a_data_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rec_issue) && data_head_valid_q && data_head_in_window_q |-> !rec_issue);
+
   a_rec_issue_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rec_issue |-> rob_dma_rec_valid);
 
