@@ -120,6 +120,8 @@ class Burst:
     beats: list = field(default_factory=list)
     w_cycles: list = field(default_factory=list)
     b_cycle: int = -1
+    # cycle after whose rising edge the subordinate raised bvalid for this burst
+    b_raised: int = -1
     response: int = AXI_OKAY
     cons_at_issue: int = 0
     # address of the burst before it on AW when that one still had W beats to send
@@ -259,6 +261,7 @@ class PortMonitor:
             if self.b_busy is None and self.b_queue and self.b_queue[0][0] <= cycle and not held \
                     and not self.b_stall.stalled(cycle):
                 self.b_busy = self.b_queue.pop(0)[1]
+                self.b_busy.b_raised = cycle
                 self._drive("bresp", self.b_busy.response)
             self.b_valid = 1 if self.b_busy is not None else 0
         self._drive("awready", self.aw_ready)
