@@ -443,10 +443,24 @@ latency from the ports in two shapes that the line-rate tests above do not
 reach: long runs of combined copies, and short codes at one symbol per
 cycle. It runs on the shared ``cbt_top`` build and the bench of ``dv/top``,
 so every record, data slot, extrinsic slot and counter is compared with the
-model. AW, W and B are always ready (B one cycle after the last W beat), and
-``CONS_IDX`` follows the answered records. Every frame is queued before the
-first beat, so the source never leaves a cycle idle. Run it with ``make test
-SUITE=top_line_rate`` (``SIZE=full`` for the full counts).
+model. AW and W are always ready, and ``CONS_IDX`` follows the answered
+records. Every frame is queued before the first beat, so the source never
+leaves a cycle idle. Run it with ``make test SUITE=top_line_rate``
+(``SIZE=full`` for the full counts).
+
+The bench's AXI subordinate raises ``bvalid`` ``b_latency`` cycles after the
+cycle that follows the rising edge taking a burst's last W beat. With
+``b_latency`` 0 it is high in that very cycle and the next edge takes it,
+which is the earliest a response can come. We call that the immediate
+response and count a response delay from it. The copies tests use
+``b_latency`` 1 (one cycle late). The short-code and response-delay tests
+use the immediate response and the delays listed below.
+``test_response_timing_immediate`` and ``test_response_timing_three_late``
+confirm this on the pins. They read ``wvalid``, ``wready``, ``wlast``,
+``bvalid`` and ``bready`` at the falling edge, independently of the
+monitor, and check for every burst of 24 RS(3,1) frames that ``bvalid``
+rises exactly ``b_latency + 1`` edges after the last W beat and is taken at
+once, and that the monitor saw the same edges.
 
 Copies per tag
 ~~~~~~~~~~~~~~
@@ -519,7 +533,8 @@ Short codes
 ``test_short_codes_rate.py`` holds one test per code, named
 ``test_short_rsN_K_depthD``. Each sends single copies (COPY 0, LAST_COPY 1)
 of profile 0 back to back, with POLY 0x1D, FCR 1, EXT_EN 0, MAX_LIST 0 and
-TP_ETA 0, and 0 to t weak errors in every word. The first two frames fill
+TP_ETA 0, and 0 to t weak errors in every word. Every write response is
+immediate. The first two frames fill
 the two frame buffer banks without a stall, so the test sends two frames
 more than it measures: at least 24 measured frames and at least 2,000 input
 cycles (48 frames and 8,000 cycles at the full size). RS(40,8) at depth 8
@@ -556,12 +571,40 @@ Lines that begin with ``SHORT_RATE`` give the fractions, the fraction in each
 quarter of the measured beats, the cycles without a beat and the ring use of
 each code.
 
+Response delay
+~~~~~~~~~~~~~~
+
+The output DMA has to keep up with a data burst and a record every three
+cycles at RS(3,1) while each burst waits for its response.
+``test_response_delay_rate.py`` sends the short-code tests' traffic with the
+write responses delayed. Its tests are named
+``test_response_rsN_K_depthD_delayNN``, where NN is the delay in cycles
+after the immediate response:
+
+* RS(3,1) at depth 1 and at depth 8, at every delay from 0 to 20,
+* RS(4,2) at depth 1, RS(9,1) at depth 1 and RS(8,4) at depth 2, at 0 and
+  20.
+
+A run is 1,000 frames at the full size. At the CI size it is 300 frames at
+depth 1, 150 at depth 2 and 100 at depth 8. That is long enough for the
+rate to settle, and at seed 1 the CI size fails the same tests as the full
+size. Each test checks the same three
+fractions against 98% and the same stimulus and ring checks as the
+short-code tests, and the bench checks every record and data slot against
+the model. A bench check also confirms that every response was raised at
+its planned delay, or as soon as the response before it was taken. Lines
+that begin with ``RESPONSE_RATE`` give the fractions and the range of
+response delays seen, and a line after each run gives the worst run so far
+in the simulation.
+
 Figures
 ~~~~~~~
 
 At seed 1 and the CI size, ``make test SUITE=top_line_rate`` gives the
-figures below on the current RTL. Every test meets its target, so the
-suite's ``KNOWN_FAIL`` is empty.
+figures below on the current RTL. RS(3,1) misses the target at both depths
+with the immediate response, and at most delays, and RS(4,2) misses it with
+responses 20 cycles late. These tests are in the suite's ``KNOWN_FAIL``
+(README, known issues). Every other test meets its target.
 
 .. list-table::
    :header-rows: 1
@@ -579,16 +622,106 @@ suite's ``KNOWN_FAIL`` is empty.
 
    * - codes
      - input cycles that accept a beat
-   * - RS(3,1) at depth 1 and 8, RS(4,2) at depth 1 and RS(8,4) at depth 2
+   * - RS(3,1) at depth 1
+     - 0.9133 after the first two frames, 0.9135 over every frame, 0.8977 in
+       the last quarter (0.9034, 0.9034 and 0.9001 at the full size)
+   * - RS(3,1) at depth 8
+     - 0.9421, 0.9433 and 0.8984 (0.9103, 0.9108 and 0.8991 at the full
+       size)
+   * - RS(4,2) at depth 1 and RS(8,4) at depth 2
      - 1.0000 after the first two frames, over every frame and in the last
        quarter, at the CI and the full size
    * - RS(9,1) at depth 1
-     - 0.9980 after the first two frames, 0.9921 in the last quarter
+     - 0.9980 after the first two frames, 0.9921 in the last quarter (0.9899
+       and 0.9881 at the full size)
    * - RS(9,1) at depth 8, and the other seven codes of n = 9 to 16 at depth
        1 and 8
      - 1.0000
    * - the ten codes of n = 16 to 255
      - 1.0000
+
+The response-delay tests give the figures below for RS(3,1) at the full
+size, over every frame and in the last quarter (``make test
+SUITE=top_line_rate SIZE=full TESTS=test_response``). The CI size fails the
+same tests, with fractions within about 0.04 of these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - response delay (cycles)
+     - RS(3,1), depth 1
+     - RS(3,1), depth 8
+   * - 0
+     - 0.9088, 0.8990
+     - 0.9036, 0.8999
+   * - 1
+     - 0.8290, 0.8193
+     - 1.0000, 1.0000
+   * - 2
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+   * - 3
+     - 0.9317, 0.9223
+     - 0.9266, 0.9228
+   * - 4
+     - 1.0000, 1.0000
+     - 0.8607, 0.8567
+   * - 5
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+   * - 6
+     - 0.9467, 0.9397
+     - 0.9411, 0.9375
+   * - 7
+     - 1.0000, 1.0000
+     - 1.0000, 1.0000
+   * - 8
+     - 0.9325, 0.9223
+     - 0.9267, 0.9232
+   * - 9
+     - 0.8671, 0.8558
+     - 0.8608, 0.8570
+   * - 10
+     - 0.8115, 0.8009
+     - 0.7987, 0.7949
+   * - 11
+     - 0.7612, 0.7495
+     - 0.7535, 0.7496
+   * - 12
+     - 0.7170, 0.7063
+     - 0.7093, 0.7055
+   * - 13
+     - 0.6778, 0.6709
+     - 0.6700, 0.6664
+   * - 14
+     - 0.6427, 0.6307
+     - 0.6349, 0.6311
+   * - 15
+     - 0.6115, 0.6013
+     - 0.6033, 0.6002
+   * - 16
+     - 0.5825, 0.5714
+     - 0.5745, 0.5708
+   * - 17
+     - 0.5561, 0.5464
+     - 0.5477, 0.5440
+   * - 18
+     - 0.5316, 0.5209
+     - 0.5236, 0.5197
+   * - 19
+     - 0.5118, 0.4993
+     - 0.5030, 0.4995
+   * - 20
+     - 0.4919, 0.4792
+     - 0.4827, 0.4795
+
+RS(4,2) at depth 1 keeps 1.0000 with the immediate response and gives
+0.6539 over every frame and 0.6389 in the last quarter at 20 cycles. RS(8,4)
+at depth 2 keeps 1.0000 at both delays. RS(9,1) at depth 1 gives 0.9886 and
+0.9851 with the immediate response and 0.9884 and 0.9868 at 20 cycles. At
+seed 1 RS(3,1) at depth 1 fails at one cycle, but seeds 2 and 3 and the
+short-code test's earlier stimulus at that delay gave 1.0000, so a pass at
+one of these delays can depend on the stimulus.
 
 RS(9,1) at depth 1 is the closest to the target. Its words hold a hard slot
 for up to 73 cycles on the unit testbench, about eight slots' worth
@@ -2087,6 +2220,12 @@ there. ``make gls`` and ``make rescue-block`` run at the full size.
      - the short-code tests
      - two frames and then at least 48 frames and 8,000 input cycles
      - two frames and then at least 24 frames and 2,000 input cycles
+   * - ``top_line_rate``
+     - the response-delay tests
+     - 1,000 frames a run
+     - 300 frames at depth 1, 150 at depth 2 and 100 at depth 8. The whole
+       file took 136 s and 147 s of simulation on one core in two runs at
+       seed 1 (1,183 s at the full size)
    * - ``top_short_mixed``
      - ``test_mixed_backpressure``, ``test_mixed_always_ready``,
        ``test_mixed_erasures``, ``test_mixed_flush``
