@@ -35,7 +35,9 @@ module cbt_out_dma_lockstep
     input logic                                    m_axi_bvalid
 );
 
-  localparam int unsigned BURSTS = 8;
+  // The DMA's MAX_BURSTS, the depth of its burst FIFO. A deeper FIFO would
+  // leave entries without an invariant below and fail the induction step.
+  localparam int unsigned BURSTS = 16;
   localparam int unsigned BEAT_W = $clog2(SLOT_BYTES / AXI_STRB_W);
   localparam int unsigned LANE_W = $clog2(AXI_STRB_W);
   localparam int unsigned SLOT_W = 5;
