@@ -690,14 +690,28 @@ too.
        ``test_mixed_always_ready`` (short frames right after RS(255,223) at
        depth 8, every record and slot against the model).
    * - A-10
-     - At RS(3,1) a word completes every three cycles and takes two of the
-       output DMA's eight outstanding bursts (data and record), so a write
-       response slower than about 12 cycles holds the input back. With
-       EXT_EN a short word needs more W beats than it takes input cycles.
-     - minor
-     - No change. A limit of the output bus, stated in the README's known
-       issues. The line-rate tests answer within one or two cycles.
-     - Not measured.
+     - At RS(3,1) a word completes every three cycles and brings the output
+       DMA a data burst and a record. A new data head, a new record and a
+       new word at word entry each waited two cycles for the window test, so
+       every class went out at most every third cycle, the word pace itself,
+       and a cycle lost on the bus was never made up. With the write
+       response in the cycle after the last W beat the input took a beat in
+       about 0.91 of input cycles at depth 1 and depth 8, and with eight
+       outstanding bursts a response more than about 7 cycles after the last
+       W beat held the input back further (0.49 at 20 cycles). With EXT_EN a
+       short word needs more W beats than it takes input cycles.
+     - major
+     - The window test runs ahead of the issue (two stages in front of the
+       data head, and a test of the next three sequence numbers for records
+       and word entry), addresses take one stage with a carry select, and 16
+       bursts can be outstanding. EXT_EN on short codes is left as a limit
+       of the W channel (README known issues).
+     - ``top_line_rate::test_short_rs3_1_depth1`` and ``_depth8`` with the
+       immediate response, ``top_line_rate::test_response_*`` (RS(3,1) at
+       depths 1 and 8 with responses 0 to 20 cycles later, RS(4,2), RS(9,1)
+       and RS(8,4) at 0 and 20), ``rob::test_issue_rate_short_words``,
+       ``test_issue_catch_up``, ``test_response_delay_sweep`` and
+       ``test_outstanding_bursts_limit``.
    * - A-11
      - After a long frame the first short words wait for the solver and the
        Chien stage to finish the long word, which costs a switch from long
@@ -706,3 +720,47 @@ too.
      - No change. The specification sets no rate for mixed traffic.
      - ``top_short_mixed::test_mixed_always_ready`` reports the input
        fractions and the longest wait at a frame's first beat.
+   * - A-12
+     - With records free to go out in every cycle, a word held in an engine
+       for thousands of cycles releases a run of some 20 ready records when
+       it completes. A record won over data, so codeword 0's data word of a
+       frame waited for the whole run, which by reasoning takes the frame
+       latency to 589 to 625 cycles against 600.
+     - major
+     - In the cycle right after a record issue a ready data burst goes
+       before the next record, so a ready data burst waits behind at most
+       one record.
+     - ``rob::test_data_behind_record_run`` (a run of 22 held records
+       released while a data word becomes ready after 1, 4 or 9 of them).
+   * - A-13
+     - The record's window test looks ahead, but a record address formed
+       once from the counter would give a record issued in the cycle after
+       another its predecessor's entry, overwriting it.
+     - major
+     - The record address is formed for the counter and the counter plus
+       one and picked by whether a record was issued in the previous cycle.
+     - ``rob::test_back_to_back_record_addresses`` (runs after a held word,
+       after a restart and after a response stall, across the ring's wrap
+       and an address carry).
+   * - A-14
+     - A base or RING_LOG2 written while a word waits in a stage would go
+       out at an address formed before the write, and a carry select whose
+       plus-one register follows the base a cycle later could mix old and
+       new upper bits. The interface gave no cycle bound.
+     - minor
+     - Every stage forms its address again in every cycle from the current
+       bases, and the interface bounds the change to bursts issued from the
+       fourth cycle after the APB write.
+     - ``rob::test_base_change_timing`` (bases moved three cycles before a
+       held record and data word go out).
+   * - A-15
+     - While short-code data streams (a data word on its way to the head in
+       nearly every cycle at RS(3,1)), extrinsic is never issued, so an
+       engine's extrinsic word from an earlier frame waits and its record
+       holds the reorder buffer. A new extrinsic chunk also waits two cycles
+       at its head, which limits chunks of one or two beats.
+     - minor
+     - No change. The specification sets no rate for mixed traffic, and
+       short codes with EXT_EN are limited by the W channel anyway (README
+       known issues).
+     - Not measured.
