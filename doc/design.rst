@@ -1200,7 +1200,7 @@ had its last beat read into the 4-beat W buffer (the stage register counts
 as part of that buffer). A data burst that is ready therefore waits only
 for the records and earlier data bursts that are ready with it, the rest of
 one extrinsic burst and the W buffer, and back-to-back chunks still leave
-without a gap. Extrinsic bursts use at most 14 of the 16 outstanding
+without a gap. Extrinsic bursts use at most 30 of the 32 outstanding
 bursts, so two outstanding bursts are always left for data and records
 (shared between them).
 
@@ -1241,12 +1241,14 @@ for the counter and the counter plus one and picked by whether a record was
 issued in the previous cycle, so back-to-back records get consecutive
 entries.
 
-Up to 16 bursts can be outstanding. A one-beat burst counts from its issue
-to its response, about four cycles plus the response's delay after its W
-beat when the W buffer is empty, so at RS(3,1), with two one-beat bursts
-every three cycles, 16 bursts keep the pace with a response up to about 20
-cycles after the last W beat. The figure is for RS(3,1). Longer bursts
-take their beats and the W buffer's time on top, but come less often.
+Up to 32 bursts can be outstanding. A one-beat burst counts from its issue
+to its response, four cycles plus the response's delay after the cycle
+that follows its W beat when the W buffer is empty. At RS(3,1), with two
+one-beat bursts every three cycles, 32 bursts keep the pace with a
+response up to about 44 cycles later than that. Sixteen would cover 20
+cycles with nothing to spare, and a run at that delay fell behind in its
+last quarter. The figure is for RS(3,1). Longer bursts take their beats
+and the W buffer's time on top, but come less often.
 
 Sizing. At RS(255,223) with extrinsic on every word, the correction stream
 produces 128 extrinsic beats, 14 data beats and a record every 255 cycles.

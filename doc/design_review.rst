@@ -703,12 +703,12 @@ too.
      - major
      - The window test runs ahead of the issue (two stages in front of the
        data head, and a test of the next three sequence numbers for records
-       and word entry), addresses take one stage with a carry select, and 16
+       and word entry), addresses take one stage with a carry select, and 32
        bursts can be outstanding. EXT_EN on short codes is left as a limit
        of the W channel (README known issues).
      - ``top_line_rate::test_short_rs3_1_depth1`` and ``_depth8`` with the
        immediate response, ``top_line_rate::test_response_*`` (RS(3,1) at
-       depths 1 and 8 with responses 0 to 20 cycles later, RS(4,2), RS(9,1)
+       depths 1 and 8 with responses 0 to 20, 30 and 40 cycles later, RS(4,2), RS(9,1)
        and RS(8,4) at 0 and 20), ``rob::test_issue_rate_short_words``,
        ``test_issue_catch_up``, ``test_response_delay_sweep`` and
        ``test_outstanding_bursts_limit``.

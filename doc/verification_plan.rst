@@ -1025,7 +1025,7 @@ Issue rate of the output DMA
 ----------------------------
 
 At RS(3,1) a word brings a data burst and a record every three cycles, and
-the DMA must issue each kind in every cycle and hold 16 bursts outstanding
+the DMA must issue each kind in every cycle and hold 32 bursts outstanding
 (``doc/design.rst``, Output queues and issue order). The tests of
 ``dv/unit/rob/test_rob_rate.py`` run in the ``rob`` suite on the reorder
 buffer and DMA bench (``make test SUITE=rob TESTS=test_rob_rate``).
@@ -1077,8 +1077,8 @@ behind. The word counts below are those of the CI size (see Test sizes).
      - responses held for 600 cycles while 40 words of 1 to 16 bytes come
        one a cycle, then held again under a word with 16 extrinsic chunks
        and a data word that comes after the chunks are issued
-     - exactly 16 bursts outstanding (AW handshakes less B handshakes) while
-       held, no AW handshake beyond them, never more than 16, at most 14
+     - exactly 32 bursts outstanding (AW handshakes less B handshakes) while
+       held, no AW handshake beyond them, never more than 32, at most 30
        extrinsic chunks outstanding, and the later data burst issued while
        the responses are held
    * - ``test_response_delay_sweep``
@@ -1091,9 +1091,9 @@ behind. The word counts below are those of the CI size (see Test sizes).
 The lone word's latency is a measurement of the design, not a figure of
 the specification, so the latency bounds check that the DMA does not fall
 behind, not how fast it is. The sweep's 98% is the pace target of the
-line-rate tests. At a delay of 20 cycles the spec's estimate leaves no
-margin, because 16 bursts of about 24 cycles each carry exactly the two
-bursts of a word every three cycles.
+line-rate tests. At a delay of 20 cycles a burst counts for about 24
+cycles, so 16 bursts would be needed for the two bursts of a word every
+three cycles, and the DMA's 32 leave room to spare.
 
 Cover points
 ------------

@@ -13,7 +13,7 @@ module cbt_out_dma
     parameter  int unsigned SRC_WORDS       = 4,
     parameter  int unsigned EXT_CHUNKS      = 16,
     parameter  int unsigned HARD_EXT_CHUNKS = 32,
-    parameter  int unsigned MAX_BURSTS      = 16,
+    parameter  int unsigned MAX_BURSTS      = 32,
     localparam int unsigned SLOT_W          = $clog2(SRC_WORDS),
     localparam int unsigned EXT_SLOT_W      =
         $clog2((HARD_EXT_CHUNKS > EXT_CHUNKS) ? HARD_EXT_CHUNKS : EXT_CHUNKS),

@@ -1,4 +1,4 @@
-"""Input rate of short codes with the write responses up to 20 cycles after the immediate one."""
+"""Input rate of short codes with the write responses up to 40 cycles after the immediate one."""
 
 import cocotb
 from cocotb.triggers import FallingEdge
@@ -16,8 +16,8 @@ PROBE_FRAMES = 24
 
 # (n, k, depth) and the response delays, in cycles after the immediate response
 SWEEPS = [
-    ((3, 1, 1), range(LATEST + 1)),
-    ((3, 1, 8), range(LATEST + 1)),
+    ((3, 1, 1), (*range(LATEST + 1), 30, 40)),
+    ((3, 1, 8), (*range(LATEST + 1), 30, 40)),
     ((4, 2, 1), (0, LATEST)),
     ((9, 1, 1), (0, LATEST)),
     ((8, 4, 2), (0, LATEST)),

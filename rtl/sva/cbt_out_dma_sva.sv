@@ -6,7 +6,7 @@ module cbt_out_dma_sva
   import cbt_pkg::*;
 #(
     parameter  int unsigned NUM_SRC     = 3,
-    parameter  int unsigned MAX_BURSTS  = 16,
+    parameter  int unsigned MAX_BURSTS  = 32,
     parameter  int unsigned TICKET_W    = 4,
     parameter  int unsigned BEAT_W      = 4,
     parameter  int unsigned CHUNK_W     = 4,

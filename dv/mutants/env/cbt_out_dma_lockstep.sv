@@ -37,7 +37,7 @@ module cbt_out_dma_lockstep
 
   // The DMA's MAX_BURSTS, the depth of its burst FIFO. A deeper FIFO would
   // leave entries without an invariant below and fail the induction step.
-  localparam int unsigned BURSTS = 16;
+  localparam int unsigned BURSTS = 32;
   localparam int unsigned BEAT_W = $clog2(SLOT_BYTES / AXI_STRB_W);
   localparam int unsigned LANE_W = $clog2(AXI_STRB_W);
   localparam int unsigned SLOT_W = 5;

@@ -348,7 +348,8 @@ async def test_latency_and_outstanding(dut):
     env.add_words(60, soft_rate=0.0, aborted_rate=0.0)
     await env.run_to_end()
     dut._log.info(f"at most {env.max_outstanding} bursts outstanding")
-    check(env.max_outstanding == 16, f"at most {env.max_outstanding} bursts outstanding, expected 16")
+    # test_outstanding_bursts_limit of test_rob_rate checks that the limit is reached
+    check(env.max_outstanding <= 32, f"at most {env.max_outstanding} bursts outstanding, limit 32")
 
 
 @cocotb.test()
@@ -654,7 +655,8 @@ async def test_ext_backpressure(dut):
     env.add_words(scaled(200, 100), soft_rate=0.3)
     await env.run_to_end(limit=800000)
     dut._log.info(f"{ext_summary(env)}, at most {env.max_outstanding} bursts outstanding")
-    check(env.max_outstanding == 16, f"at most {env.max_outstanding} bursts outstanding, expected 16")
+    # test_outstanding_bursts_limit of test_rob_rate checks that the limit is reached
+    check(env.max_outstanding <= 32, f"at most {env.max_outstanding} bursts outstanding, limit 32")
 
 
 @cocotb.test()

@@ -7,8 +7,8 @@ import cocotb
 from rob_env import NUM_SRC, OK, PATH_HARD, Env, Result, add_extrinsic, check, make_word
 from sizes import scaled
 
-OUTSTANDING_LIMIT = 16
-EXT_OUTSTANDING_LIMIT = 14
+OUTSTANDING_LIMIT = 32
+EXT_OUTSTANDING_LIMIT = 30
 # Words left out of the rate figures while the pipeline fills
 WARM_UP = 16
 PACE_FRACTION = 0.98
@@ -240,8 +240,8 @@ async def test_issue_catch_up(dut):
 @cocotb.test()
 async def test_outstanding_bursts_limit(dut):
     """With every response held for hundreds of cycles and more data queued than can be issued, the
-    outstanding bursts (AW handshakes less B handshakes) reach exactly 16 and no burst is issued
-    beyond them. With extrinsic chunks held the same way, they take at most 14, and a data burst
+    outstanding bursts (AW handshakes less B handshakes) reach exactly 32 and no burst is issued
+    beyond them. With extrinsic chunks held the same way, they take at most 30, and a data burst
     that comes later is still issued."""
     env = await started(dut, period=1, start_clock=True)
     hold = 600
@@ -279,7 +279,7 @@ async def test_outstanding_bursts_limit(dut):
     await env.run(until=lambda: env.cycle >= env.b_stall_until - 20, limit=2 * hold)
     later_issued = later.bursts_issued
     await env.run_to_end()
-    dut._log.info(f"extrinsic held: {ext_held} chunks outstanding of 16, at most {env.kind_peak['ext']} "
+    dut._log.info(f"extrinsic held: {ext_held} chunks outstanding of the word's 16, at most {env.kind_peak['ext']} "
                   f"extrinsic and {env.max_outstanding} in all; the later data burst "
                   f"{'was' if later_issued else 'was not'} issued while held")
     if env.kind_peak["ext"] > EXT_OUTSTANDING_LIMIT or env.max_outstanding > OUTSTANDING_LIMIT:
