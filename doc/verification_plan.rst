@@ -581,14 +581,16 @@ write responses delayed. Its tests are named
 ``test_response_rsN_K_depthD_delayNN``, where NN is the delay in cycles
 after the immediate response:
 
-* RS(3,1) at depth 1 and at depth 8, at every delay from 0 to 20,
+* RS(3,1) at depth 1 and at depth 8, at every delay from 0 to 20 and at
+  30 and 40,
 * RS(4,2) at depth 1, RS(9,1) at depth 1 and RS(8,4) at depth 2, at 0 and
   20.
 
 A run is 1,000 frames at the full size. At the CI size it is 300 frames at
 depth 1, 150 at depth 2 and 100 at depth 8. That is long enough for the
-rate to settle, and at seed 1 the CI size fails the same tests as the full
-size. Each test checks the same three
+rate to settle: on the RTL whose DMA issued each class at most every third
+cycle, the CI size failed the same tests as the full size at seed 1. Each
+test checks the same three
 fractions against 98% and the same stimulus and ring checks as the
 short-code tests, and the bench checks every record and data slot against
 the model. A bench check also confirms that every response was raised at
@@ -601,10 +603,7 @@ Figures
 ~~~~~~~
 
 At seed 1 and the CI size, ``make test SUITE=top_line_rate`` gives the
-figures below on the current RTL. RS(3,1) misses the target at both depths
-with the immediate response, and at most delays, and RS(4,2) misses it with
-responses 20 cycles late. These tests are in the suite's ``KNOWN_FAIL``
-(README, known issues). Every other test meets its target.
+figures below. Every test meets its target.
 
 .. list-table::
    :header-rows: 1
@@ -620,108 +619,30 @@ responses 20 cycles late. These tests are in the suite's ``KNOWN_FAIL``
 .. list-table::
    :header-rows: 1
 
-   * - codes
+   * - codes, with the immediate response
      - input cycles that accept a beat
-   * - RS(3,1) at depth 1
-     - 0.9133 after the first two frames, 0.9135 over every frame, 0.8977 in
-       the last quarter (0.9034, 0.9034 and 0.9001 at the full size)
-   * - RS(3,1) at depth 8
-     - 0.9421, 0.9433 and 0.8984 (0.9103, 0.9108 and 0.8991 at the full
-       size)
-   * - RS(4,2) at depth 1 and RS(8,4) at depth 2
-     - 1.0000 after the first two frames, over every frame and in the last
-       quarter, at the CI and the full size
+   * - RS(3,1) at depths 1 and 8, RS(4,2) at depth 1 and RS(8,4) at depth 2
+     - 1.0000 after the first two frames, over every frame and in every
+       quarter
    * - RS(9,1) at depth 1
-     - 0.9980 after the first two frames, 0.9921 in the last quarter (0.9899
-       and 0.9881 at the full size)
+     - 0.9980 after the first two frames, 0.9926 in the last quarter
    * - RS(9,1) at depth 8, and the other seven codes of n = 9 to 16 at depth
        1 and 8
      - 1.0000
    * - the ten codes of n = 16 to 255
      - 1.0000
 
-The response-delay tests give the figures below for RS(3,1) at the full
-size, over every frame and in the last quarter (``make test
-SUITE=top_line_rate SIZE=full TESTS=test_response``). The CI size fails the
-same tests, with fractions within about 0.04 of these.
+With the responses delayed, RS(3,1) at depths 1 and 8 takes a beat in
+1.0000 of input cycles after the first two frames, over every frame and in
+every quarter at every delay from 0 to 20 cycles and at 30 and 40 cycles.
+RS(4,2) at depth 1 and RS(8,4) at depth 2 give 1.0000 at 0 and 20 cycles.
+RS(9,1) at depth 1 gives 0.9941 over every frame and 0.9867 in the last
+quarter at 20 cycles, the worst of the 52 runs.
 
-.. list-table::
-   :header-rows: 1
-
-   * - response delay (cycles)
-     - RS(3,1), depth 1
-     - RS(3,1), depth 8
-   * - 0
-     - 0.9088, 0.8990
-     - 0.9036, 0.8999
-   * - 1
-     - 0.8290, 0.8193
-     - 1.0000, 1.0000
-   * - 2
-     - 1.0000, 1.0000
-     - 1.0000, 1.0000
-   * - 3
-     - 0.9317, 0.9223
-     - 0.9266, 0.9228
-   * - 4
-     - 1.0000, 1.0000
-     - 0.8607, 0.8567
-   * - 5
-     - 1.0000, 1.0000
-     - 1.0000, 1.0000
-   * - 6
-     - 0.9467, 0.9397
-     - 0.9411, 0.9375
-   * - 7
-     - 1.0000, 1.0000
-     - 1.0000, 1.0000
-   * - 8
-     - 0.9325, 0.9223
-     - 0.9267, 0.9232
-   * - 9
-     - 0.8671, 0.8558
-     - 0.8608, 0.8570
-   * - 10
-     - 0.8115, 0.8009
-     - 0.7987, 0.7949
-   * - 11
-     - 0.7612, 0.7495
-     - 0.7535, 0.7496
-   * - 12
-     - 0.7170, 0.7063
-     - 0.7093, 0.7055
-   * - 13
-     - 0.6778, 0.6709
-     - 0.6700, 0.6664
-   * - 14
-     - 0.6427, 0.6307
-     - 0.6349, 0.6311
-   * - 15
-     - 0.6115, 0.6013
-     - 0.6033, 0.6002
-   * - 16
-     - 0.5825, 0.5714
-     - 0.5745, 0.5708
-   * - 17
-     - 0.5561, 0.5464
-     - 0.5477, 0.5440
-   * - 18
-     - 0.5316, 0.5209
-     - 0.5236, 0.5197
-   * - 19
-     - 0.5118, 0.4993
-     - 0.5030, 0.4995
-   * - 20
-     - 0.4919, 0.4792
-     - 0.4827, 0.4795
-
-RS(4,2) at depth 1 keeps 1.0000 with the immediate response and gives
-0.6539 over every frame and 0.6389 in the last quarter at 20 cycles. RS(8,4)
-at depth 2 keeps 1.0000 at both delays. RS(9,1) at depth 1 gives 0.9886 and
-0.9851 with the immediate response and 0.9884 and 0.9868 at 20 cycles. At
-seed 1 RS(3,1) at depth 1 fails at one cycle, but seeds 2 and 3 and the
-short-code test's earlier stimulus at that delay gave 1.0000, so a pass at
-one of these delays can depend on the stimulus.
+On the RTL whose DMA issued a record and a data burst at most every third
+cycle each and held at most eight bursts, RS(3,1) took a beat in 0.9088 of
+input cycles at depth 1 and 0.9036 at depth 8 with the immediate response,
+1.0000 at only a few delays, and 0.4919 at 20 cycles (full size).
 
 RS(9,1) at depth 1 is the closest to the target. Its words hold a hard slot
 for up to 73 cycles on the unit testbench, about eight slots' worth
