@@ -25,6 +25,18 @@ export MACRO_PLACE_HALO = 2 2
 # a track pitch so that its pin column sits between those tracks.
 export POST_MACRO_PLACE_TCL = $(PNR_CONFIG_DIR)/macro_pin_tracks.tcl
 
+# Tracks behind the pin edge
+# A pin column halfway between the tracks still has a track of the layer
+# above 12 nm behind its inner edge. Where the tracks outside the edge are
+# taken, the router drops its via on that track, and in fakeregfile_128x64
+# the landing shorts the supply strap. The units that list the macro in
+# UNIT_PIN_KEEPOUT (macros.mk) get such tracks closed by obstructions before
+# the detailed route. Every other unit routes as before.
+export MACRO_PIN_KEEPOUT = $(UNIT_PIN_KEEPOUT)
+ifneq ($(strip $(MACRO_PIN_KEEPOUT)),)
+export PRE_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)/macro_pin_keepout.tcl
+endif
+
 # Corners
 # Setup and hold are repaired and reported at both. CORNER picks the slow one
 # for the platform's settings of a single corner.

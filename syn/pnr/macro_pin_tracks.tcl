@@ -7,9 +7,11 @@
 # comes within spacing of the strap beside each such pin, and the router
 # cannot mend it. We move each macro by less than half a pitch so that the
 # centre of its pin column sits halfway between two tracks of the layer
-# above. The router then leaves every pin sideways on the pin layer and
-# puts its via outside the macro, as it already did wherever a macro had
-# landed off the tracks.
+# above. The router then leaves a pin sideways on the pin layer and puts
+# its via outside the macro, as it already did wherever a macro had landed
+# off the tracks. Where the tracks outside are taken it can still use the
+# first track behind the pin edge, which macro_pin_keepout.tcl closes in
+# the units that list the macro.
 
 set block [ord::get_db_block]
 
