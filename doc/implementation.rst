@@ -1065,9 +1065,10 @@ stage, which fills the rows, writes the final reports and merges the GDS
 with KLayout. It then checks the reports and proves the final netlist equal
 to the unit's RTL. Every unit uses the same flow settings
 (``syn/pnr/config.mk``) and the same constraints (``syn/pnr/cbt_unit.sdc``).
-A unit differs only in its top name, in the macros that it holds
-(``syn/pnr/macros.mk``) and, where the top overrides a unit's defaults, in
-its parameters (``syn/pnr/parameters.mk``). All units are read from
+A unit differs only in its top name, in the macros that it holds and the
+macros whose pin edge it closes to the router (``syn/pnr/macros.mk``) and,
+where the top overrides a unit's defaults, in its parameters
+(``syn/pnr/parameters.mk``). All units are read from
 ``rtl/cbt_top.f``. The results go to ``build/pnr/UNIT``, and
 ``pnr_summary.txt`` there holds the figures below. ``tools/README.rst`` says
 which tool runs each step.
@@ -1084,6 +1085,9 @@ Pins                        M4 and M5, two tracks apart, die enlarged
 Macro halo                  2 um on each side (``MACRO_PLACE_HALO``)
 Macro pins                  pin column halfway between the tracks of
                             the layer above (``POST_MACRO_PLACE_TCL``)
+Tracks behind macro pins    closed before the detailed route in the
+                            units that list the macro in
+                            ``UNIT_PIN_KEEPOUT`` (``PRE_DETAIL_ROUTE_TCL``)
 Hold repair margin          20 ps at both corners (``HOLD_SLACK_MARGIN``)
 Last stage                  ``finish`` (fill, final report, GDS merge)
 Threads                     ``PNR_CORES``, 4 unless given
@@ -1491,6 +1495,97 @@ with macros. Every unit with macros in the tables above ran with it.
 Neither bank's write mask is used (``wmask_in`` is tied high), and each
 bank stores 17 of its 64 bits, so 111 of the pins on each edge are tie-offs
 that still need wires.
+
+Tracks behind the pin edge in ``cbt_out_dma``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With its pin column halfway between two M5 tracks, a ``fakeregfile_128x64``
+still has one M5 track over the macro 12 nm behind the inner edge of its
+pins. A via on that track lays its 46 nm M4 landing across the inner edge,
+and wherever the pin lies in line with a supply strap, as two pins in every
+eight do, the landing runs onto the strap that begins 24 nm behind the
+pins. No position of the macro avoids this, because with a pitch of 48 nm
+there is always a track less than one pitch behind the pins. The router
+normally takes every pin outwards, on the tracks 12, 60 and 108 nm beyond
+the outer pin edge, and leaves that track alone.
+
+The output DMA with its burst and response FIFOs of 16 (38,042 cells and 27
+macros in synthesis) ended its detailed route with six violations at two
+such pins, ``rdata_out[32]`` of
+``u_ext_queue/g_src[3].u_pack.u_queue_ram/g_sram.g_slice[1]`` (net
+``_05270_``) and ``rdata_out[8]`` of ``g_src[2]`` ``g_slice[0]`` in the same
+queue (net ``_04926_``). Both nets run from the pin along the macro and
+past its end, to cells about 49 um and 5 um north of the pin. The tracks
+outside the pins were taken there by the wires of neighbouring pins, so the
+router put the via on the track behind the pin and ran M5 over the macro.
+Each landing, with a patch of M4 beside it, shorted the strap (``VSS`` and
+``VDD``) and came within 16 nm of the macro's M4 obstruction, which the
+router reports as a metal and an end-of-line spacing fault, and the
+extraction after the route stopped at the shorts (RCX-0577).
+
+``syn/pnr/macro_pin_keepout.tcl`` runs before the detailed route
+(``PRE_DETAIL_ROUTE_TCL``) in every unit that names macros in
+``UNIT_PIN_KEEPOUT`` of ``syn/pnr/macros.mk``. At each such macro it covers
+every track of the layer above between the pin column and the macro's own
+obstruction on the pin layer with an obstruction one wire (24 nm) wide over
+the height of the macro, so the router must take the pins outwards. The
+obstruction keeps the wire spacing of 24 nm to the first track outside,
+which stays open. It is left out where a supply stripe already lies on the
+track, and the hook writes a line starting with ``macro_pin_keepout:`` for
+each macro to the route log. Only ``cbt_out_dma`` lists a macro
+(``fakeregfile_128x64``), and the hook closes two tracks at each of its 15
+such macros, three of which have a stripe on both. In every other unit
+``PRE_DETAIL_ROUTE_TCL`` is empty, so their layouts stay as they were.
+
+We laid out both units with ``make pnr UNIT=name SYNTH_THREADS=3
+PNR_CORES=3`` on commit ``6229799``, one after the other, with other work
+on the machine. In ``cbt_out_dma`` every stage up to the global route wrote
+the same database as the failing run (the flow's checksums of the ``.odb``
+files match), so the obstructions are the only change, and both nets now
+leave their pins on the first track outside. ``cbt_rel_sort`` holds two
+``fakeregfile_128x64`` banks, lists neither and runs without the hook. Its
+figures equal its row under Layout after the extrinsic output in every
+column but the time. Both units pass every check of ``make pnr``.
+
+=================================  =========================  =========================
+Figure                             ``cbt_out_dma``            ``cbt_rel_sort``
+=================================  =========================  =========================
+Cells (netlist)                    38,042                     10,454
+Cells (routed)                     49,070                     12,161
+Flops (netlist)                    9,398                      2,675
+Macros                             27                         2
+Area                               13,238.5 um\ :sup:`2`      2,180.2 um\ :sup:`2`
+Nets routed and open               46,685 and 0               11,273 and 0
+Setup, WC                          +311.9 ps                  +1,349.9 ps
+Hold, WC                           +21.1 ps                   +35.0 ps
+Setup, BC                          +968.6 ps                  +1,750.4 ps
+Hold, BC                           +17.9 ps                   +19.9 ps
+Clock latency, BC                  105.0 to 240.4 ps          66.9 to 154.4 ps
+Clock latency, WC                  188.5 to 436.2 ps          119.8 to 284.5 ps
+Hold buffers, CTS and GRT          338 and 104                141 and 1
+DRC violations                     0                          0
+Antenna violations                 0 (no rules in the PDK)    0 (no rules in the PDK)
+Equivalence                        proven (exit 0)            proven (exit 0)
+Flow time                          121 s                      51 s
+Wall time of ``make pnr``          149 s                      56 s
+Memory                             1,116 MiB                  429 MiB
+=================================  =========================  =========================
+
+Each slack is the worst of its check over the ``clk`` and ``asynchronous``
+groups, and the memory is the largest resident size of any process of the
+whole ``make pnr``, as under Layout at both corners. In ``cbt_out_dma`` the
+worst setup path at ``WC`` runs from ``cons_idx[0]`` to
+``data_head_distance_q[31]``, and the worst hold path at ``BC`` from
+``u_aw_slice.skid_data_q[63]`` to ``u_aw_slice.main_data_q[63]``. The unit's
+own synthesis gave +76.7 ps and left 27 endpoints in seven groups below the
+312 ps aim, all from ``cons_idx`` to the distance registers, timed from the
+ideal clock with the whole 940 ps input budget.
+
+The other units with ``fakeregfile_128x64`` (``cbt_rel_sort``,
+``cbt_soft_rows`` and ``cbt_soft_engine``) do not list it. They passed in
+their last runs, but a placement that crowds the outside tracks at a pin
+edge can end their route in the same way, and listing the macro for them
+would change their layouts.
 
 Coverage of the block
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2359,6 +2454,10 @@ Not run
 * Hold repair after the detailed route. The flow repairs hold on the global
   route's estimates only, so the routed slack is what is left of the 20 ps
   margin.
+* The closed tracks behind the pin edge in ``cbt_rel_sort``,
+  ``cbt_soft_rows`` and ``cbt_soft_engine``, whose ``fakeregfile_128x64``
+  pins can meet the same fault as ``cbt_out_dma`` (see Tracks behind the
+  pin edge in ``cbt_out_dma``). Their layouts were not run with it.
 * Hold at the slow corner and setup at the fast corner in the units that
   are not in the table under Layout at both corners. Their tables above
   judge setup at ``WC`` and hold at ``BC`` only, on the RTL of their own
