@@ -1581,6 +1581,17 @@ own synthesis gave +76.7 ps and left 27 endpoints in seven groups below the
 312 ps aim, all from ``cons_idx`` to the distance registers, timed from the
 ideal clock with the whole 940 ps input budget.
 
+The DMA of release 1.3.2 holds 32 outstanding bursts. We laid it out again
+on that RTL (commit ``8042a8b``, with the hook above) with the same command,
+and it passes every check of ``make pnr``: 41,806 cells and 10,413 flops in
+its own synthesis (+124.6 ps, 24 endpoints below the aim, all from the
+input ports), 54,807 cells and 13,914.5 um\ :sup:`2` routed, 27 macros,
+52,069 nets routed and none open, setup +340.2 ps at ``WC`` and +962.4 ps
+at ``BC``, hold +29.9 ps at ``WC`` and +18.7 ps at ``BC``, removal +36.1 ps
+and +25.4 ps, no DRC violation, and the final netlist proven equal to the
+RTL (exit 0). The flow took 116 s and the whole ``make pnr`` 142 s, at
+most 1,132 MiB.
+
 The other units with ``fakeregfile_128x64`` (``cbt_rel_sort``,
 ``cbt_soft_rows`` and ``cbt_soft_engine``) do not list it. They passed in
 their last runs, but a placement that crowds the outside tracks at a pin
