@@ -1582,7 +1582,7 @@ own synthesis gave +76.7 ps and left 27 endpoints in seven groups below the
 ideal clock with the whole 940 ps input budget.
 
 The DMA of release 1.3.2 holds 32 outstanding bursts. We laid it out again
-on that RTL (commit ``8042a8b``, with the hook above) with the same command,
+on that RTL (commit ``39f02d1``, with the hook above) with the same command,
 and it passes every check of ``make pnr``: 41,806 cells and 10,413 flops in
 its own synthesis (+124.6 ps, 24 endpoints below the aim, all from the
 input ports), 54,807 cells and 13,914.5 um\ :sup:`2` routed, 27 macros,
