@@ -6,6 +6,7 @@ bmc
 cover cover
 faults faults full_faults
 faults_buffer faults buffer_faults
+one_record one_record
 
 [options]
 prove: mode prove
@@ -18,12 +19,15 @@ faults: mode bmc
 faults: depth 16
 faults: vcd off
 buffer_faults: depth 20
+one_record: mode bmc
+one_record: depth 12
 
 [engines]
 prove: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 faults: smtbmc bitwuzla
+one_record: smtbmc bitwuzla
 
 [script]
 buffer: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
@@ -33,6 +37,7 @@ bmc: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO
 cover: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
 full_faults: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
 buffer_faults: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
+one_record: read_slang --no-implicit-memories --top cbt_out_dma_formal -D CBT_FORMAL_NO_HELPERS -D CBT_FORMAL_NO_ORDER -D CBT_FORMAL_NO_OUTPUT -D CBT_FORMAL_NO_RECORD_DATA -D CBT_FORMAL_ONE_RECORD cbt_pkg.sv cbt_fifo.sv cbt_reg_slice.sv cbt_ram_1r1w.sv cbt_dma_pack.sv cbt_ext_pack.sv cbt_ext_queue.sv cbt_seq_window.sv cbt_out_dma.sv cbt_out_dma_formal.sv
 prep -top cbt_out_dma_formal
 
 [files]

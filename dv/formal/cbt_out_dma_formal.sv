@@ -28,6 +28,9 @@ module cbt_out_dma_formal
     input logic    [            4:0]              ring_log2,
     input logic    [      SEQ_W-1:0]              cons_idx,
     input logic                                   flush_restart,
+    // Word entry
+    input logic    [      SEQ_W-1:0]              entry_seq,
+    input logic                                   entry_alloc,
     // Reorder buffer records
     input logic                                   rob_dma_rec_valid,
     input record_t                                rob_dma_rec,
@@ -44,6 +47,7 @@ module cbt_out_dma_formal
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned INDEX_W = RING_LOG2_MAX;
   localparam int unsigned BEAT_W = $clog2(SLOT_BYTES / AXI_STRB_W);
+  localparam int unsigned LANE_W = $clog2(AXI_STRB_W);
   localparam logic [1:0] CLASS_RECORD = 2'd0;
   localparam logic [1:0] CLASS_DATA = 2'd1;
   localparam logic [1:0] CLASS_EXT = 2'd2;
@@ -67,6 +71,7 @@ module cbt_out_dma_formal
   logic [     SEQ_W-1:0]                dma_err_seq;
   logic                                 irq_dma_error;
   logic                                 parity_error;
+  logic                                 entry_window_open;
   logic [   NUM_SRC-1:0]                dma_rob_enq_valid;
   logic [   NUM_SRC-1:0][ROB_IDX_W-1:0] dma_rob_enq_idx;
   logic [   NUM_SRC-1:0]                dma_rob_ext_enq_valid;
@@ -127,6 +132,9 @@ module cbt_out_dma_formal
       .irq_dma_error         (irq_dma_error),
       .parity_error          (parity_error),
       .flush_restart         (flush_restart),
+      .entry_seq             (entry_seq),
+      .entry_alloc           (entry_alloc),
+      .entry_window_open     (entry_window_open),
       .dma_rob_enq_valid     (dma_rob_enq_valid),
       .dma_rob_enq_idx       (dma_rob_enq_idx),
       .dma_rob_ext_enq_valid (dma_rob_ext_enq_valid),
@@ -235,6 +243,24 @@ module cbt_out_dma_formal
     return ring_base + (AXI_ADDR_W'(ring_index(seq)) << $clog2(RECORD_BYTES));
   endfunction
 
+  // Consumer window
+  // The test is the spec's two register stages, so a burst issued in a
+  // cycle is judged against CONS_IDX of two cycles before
+  logic [SEQ_W-1:0] outside_mask;
+  logic [SEQ_W-1:0] cons_prev_q;
+  logic [SEQ_W-1:0] cons_prev2_q;
+
+  assign outside_mask = ~((SEQ_W'(1) << ring_log2) - 1'b1);
+
+  always_ff @(posedge clk) begin
+    cons_prev_q  <= cons_idx;
+    cons_prev2_q <= cons_prev_q;
+  end
+
+  function automatic logic in_window(logic [SEQ_W-1:0] seq, logic [SEQ_W-1:0] cons);
+    return !(|((seq - cons) & outside_mask));
+  endfunction
+
   // Production order logs
   // Data words in the order their last byte was taken, and extrinsic chunks
   // in the order their last symbol was taken, source order within a cycle
@@ -263,7 +289,7 @@ module cbt_out_dma_formal
         if (word_end[s]) begin
           data_src_q[data_ptr]  <= SRC_W'(s);
           data_seq_q[data_ptr]  <= src_dma_seq[s];
-          data_len_q[data_ptr]  <= byte_index_q[s][SYM_W-1:$clog2(AXI_STRB_W)];
+          data_len_q[data_ptr]  <= byte_index_q[s][SYM_W-1:LANE_W];
           data_ptr = data_ptr + 1'b1;
         end
         if (chunk_end[s]) begin
@@ -282,6 +308,64 @@ module cbt_out_dma_formal
       if (ext_issue) begin
         ext_issue_ptr_q <= ext_issue_ptr_q + 1'b1;
       end
+    end
+  end
+
+  // A data burst is ready when the oldest word not yet issued is at the
+  // head and inside the window
+  logic data_ready;
+
+  assign data_ready = u_dma.data_head_valid_q && in_window(data_seq_q[data_issue_ptr_q], cons_prev2_q);
+
+  // Records
+  // The reorder buffer offers records in sequence order and after a rewind
+  // starts again at PROD_IDX, the oldest record not answered OKAY. We keep
+  // that number and its values of the last two cycles for the helpers.
+  logic [SEQ_W-1:0] rec_next_q;
+  logic [SEQ_W-1:0] rec_prev_q;
+  logic [SEQ_W-1:0] rec_prev2_q;
+  logic             rec_took_q;
+  logic             rec_took2_q;
+  logic             rewind_prev_q;
+  logic             rewind_prev2_q;
+
+  always_ff @(posedge clk) begin
+    rec_prev_q  <= rec_next_q;
+    rec_prev2_q <= rec_prev_q;
+    if (!rst_n) begin
+      rec_next_q     <= '0;
+      rec_took_q     <= 1'b0;
+      rec_took2_q    <= 1'b0;
+      rewind_prev_q  <= 1'b0;
+      rewind_prev2_q <= 1'b0;
+    end else begin
+      if (dma_rob_rewind) begin
+        rec_next_q <= prod_idx;
+      end else if (rec_take) begin
+        rec_next_q <= rec_next_q + 1'b1;
+      end
+      rec_took_q     <= rec_take;
+      rec_took2_q    <= rec_took_q;
+      rewind_prev_q  <= dma_rob_rewind;
+      rewind_prev2_q <= rewind_prev_q;
+    end
+  end
+
+  // Word entry numbers of the last two cycles
+  logic [SEQ_W-1:0] entry_prev_q;
+  logic [SEQ_W-1:0] entry_prev2_q;
+  logic             entry_alloc_prev_q;
+  logic             entry_alloc_prev2_q;
+
+  always_ff @(posedge clk) begin
+    entry_prev_q  <= entry_seq;
+    entry_prev2_q <= entry_prev_q;
+    if (!rst_n) begin
+      entry_alloc_prev_q  <= 1'b0;
+      entry_alloc_prev2_q <= 1'b0;
+    end else begin
+      entry_alloc_prev_q  <= entry_alloc;
+      entry_alloc_prev2_q <= entry_alloc_prev_q;
     end
   end
 
@@ -408,8 +492,8 @@ module cbt_out_dma_formal
     (ring_log2 >= 5'(RING_LOG2_MIN)) && (ring_log2 <= 5'(RING_LOG2_MAX)));
 
   // Nothing is offered until the ring mask has left its reset value. The
-  // mask register follows RING_LOG2 one cycle after reset, and a head that
-  // settled over that cycle would carry a stale address carry.
+  // mask register follows RING_LOG2 one cycle after reset, and a word that
+  // got its address over that cycle would carry the reset mask's carry.
   a_quiet_start :
   assume property (@(posedge clk) (awake_q == 2'd3) ||
     ((src_dma_valid == '0) && (src_ext_valid == '0) && !rob_dma_rec_valid));
@@ -418,6 +502,15 @@ module cbt_out_dma_formal
   a_rec_stable :
   assume property (@(posedge clk) !rst_n || !rec_held_q || !rob_dma_rec_valid ||
     (rob_dma_rec == rec_q));
+
+  // The record on offer is the next in sequence order
+  a_rec_seq :
+  assume property (@(posedge clk) !rst_n || !rob_dma_rec_valid || (rob_dma_rec.seq == rec_next_q));
+
+  // Word entry hands out consecutive sequence numbers
+  a_entry_step :
+  assume property (@(posedge clk) !rst_n || (awake_q == '0) ||
+    (entry_seq == entry_prev_q + SEQ_W'(entry_alloc_prev_q)));
 
   // A response only for a burst whose last beat has gone. Leaving out the
   // address handshake only widens what the slave may do.
@@ -431,8 +524,8 @@ module cbt_out_dma_formal
   p_data_order :
   assert property (@(posedge clk) !rst_n || !data_issue ||
     ((data_issue_ptr_q != data_done_ptr_q) &&
-     (u_dma.data_head_src_q == data_src_q[data_issue_ptr_q]) &&
-     (u_dma.data_head_seq_q == data_seq_q[data_issue_ptr_q])));
+     (u_dma.data_head_q.src == data_src_q[data_issue_ptr_q]) &&
+     (u_dma.data_head_q.seq == data_seq_q[data_issue_ptr_q])));
 
   // Extrinsic chunks issue in production order
   p_ext_order :
@@ -464,16 +557,40 @@ module cbt_out_dma_formal
   p_ext_unbuffered :
   assert property (@(posedge clk) !rst_n || (ext_unread_q <= COUNT_W'(1)));
 
-  // A data burst that is ready goes before any extrinsic burst
+  // Extrinsic never passes a ready data burst, nor a word on its way to an
+  // empty data head. A head that the window holds does not hold it back.
   p_data_first :
   assert property (@(posedge clk) !rst_n || !ext_issue ||
-    !(u_dma.data_head_valid_q && (u_dma.data_settle_q == 2'd2) && u_dma.data_in_window_q));
+    (!data_ready && (u_dma.data_head_valid_q || (data_issue_ptr_q == data_done_ptr_q))));
+
+  // Right after a record, a ready data burst goes before the next record
+  p_data_after_record :
+  assert property (@(posedge clk) !rst_n || !(rec_took_q && data_ready && rec_take));
+
+`ifdef CBT_FORMAL_ONE_RECORD
+  // A ready data burst goes out behind at most one record. This fails on
+  // the present RTL when a cycle without issue falls between two records,
+  // so it runs only in its own task.
+  logic rec_passed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_passed_q <= 1'b0;
+    end else begin
+      rec_passed_q <= data_ready && !data_issue && (rec_passed_q || rec_take);
+    end
+  end
+
+  p_data_behind_one_record :
+  assert property (@(posedge clk) !rst_n || !(rec_passed_q && data_ready && rec_take));
+`endif
 
 `ifndef CBT_FORMAL_NO_HELPERS
   // Helpers
 
   localparam int unsigned W_DEPTH = 4;
   localparam int unsigned BURST_DEPTH = MAX_BURSTS;
+  localparam int unsigned TICKET_W = $clog2(NUM_SRC * SRC_WORDS) + 1;
 
   // Same layout as the DMA's burst queue entry
   typedef struct packed {
@@ -482,17 +599,24 @@ module cbt_out_dma_formal
     logic [SRC_W-1:0]     src;
     logic [$clog2((EXT_CHUNKS > SRC_WORDS) ? EXT_CHUNKS : SRC_WORDS)-1:0] slot;
     logic [BEAT_W-1:0]    last_beat;
-    logic [$clog2(AXI_STRB_W)-1:0] last_lane;
+    logic [LANE_W-1:0]    last_lane;
     logic [ROB_IDX_W-1:0] rob_idx;
   } burst_row_t;
 
-  logic [LOG_W-1:0] in_queue;
-  logic [3:0]       data_total;
-  logic [3:0]       ext_total;
-  burst_row_t       queue_entry[BURST_DEPTH];
-  logic [LOG_W-1:0] in_w_side;
-  logic [LOG_W-1:0] awaiting_b;
-  logic [LOG_W-1:0] w_lasts;
+  // Same layout as the packer's word queue entry
+  typedef struct packed {
+    logic [TICKET_W-1:0]  ticket;
+    logic [$clog2(SRC_WORDS)-1:0] slot;
+    logic [SEQ_W-1:0]     seq;
+    logic [ROB_IDX_W-1:0] rob_idx;
+    logic [SYM_W-1:0]     last_byte;
+  } word_row_t;
+
+  logic [LOG_W-1:0]   in_queue;
+  burst_row_t         queue_entry[BURST_DEPTH];
+  logic [LOG_W-1:0]   in_w_side;
+  logic [LOG_W-1:0]   awaiting_b;
+  logic [LOG_W-1:0]   w_lasts;
   logic [COUNT_W-1:0] ext_rows;
 
   assign in_queue   = issue_ptr_q - read_ptr_q;
@@ -549,22 +673,165 @@ module cbt_out_dma_formal
   assert property (@(posedge clk) !rst_n || ((ext_unread_q == COUNT_W'(u_dma.ext_open_q)) &&
     (ext_unread_q == ext_rows)));
 
-`ifndef CBT_FORMAL_NO_ORDER
-  // Queued words and chunks
-  // The words waiting in the packers and the data head are the rows of the
-  // data log from the issue pointer on, in ticket order, and likewise for
-  // chunks. Every packer's slot count covers its queued words, the head and
-  // the bursts of its source not yet read.
-  localparam int unsigned TICKET_W = $clog2(NUM_SRC * SRC_WORDS) + 1;
-  localparam int unsigned EXT_TICKET_W = $clog2(NUM_SRC * EXT_CHUNKS) + 1;
+  // Start-up
+  // Nothing is queued or issued before the ring mask is valid
+  h_quiet :
+  assert property (@(posedge clk) !rst_n || (awake_q == 2'd3) ||
+    (!u_dma.data_take_valid_q && !u_dma.data_test_valid_q && !u_dma.data_head_valid_q &&
+     !u_dma.u_ext_queue.head_valid_q && (issue_ptr_q == aw_ptr_q) &&
+     (data_issue_ptr_q == data_done_ptr_q) && (ext_issue_ptr_q == ext_done_ptr_q)));
 
-  typedef struct packed {
-    logic [TICKET_W-1:0]  ticket;
-    logic [$clog2(SRC_WORDS)-1:0] slot;
-    logic [SEQ_W-1:0]     seq;
-    logic [ROB_IDX_W-1:0] rob_idx;
-    logic [SYM_W-1:0]     last_byte;
-  } word_row_t;
+  h_mask :
+  assert property (@(posedge clk) !rst_n || (awake_q == '0) ||
+    ((u_dma.outside_mask_q == outside_mask) &&
+     (ring_log2 >= 5'(RING_LOG2_MIN)) && (ring_log2 <= 5'(RING_LOG2_MAX))));
+
+  // Data stages
+  // The take, test and head stages hold the oldest words not yet issued,
+  // head first, and the words waiting in the packers follow them in ticket
+  // order. A word in the test stage has its distance to CONS_IDX of the
+  // cycle before, and the head has that distance and its window result.
+  logic [TICKET_W-1:0] data_waiting;
+  logic [LOG_W-1:0]    test_row;
+  logic [LOG_W-1:0]    take_row;
+  logic [LOG_W-1:0]    data_first;
+  logic [3:0]          data_total;
+
+  assign data_waiting = u_dma.tail_ticket_q - u_dma.take_ticket_q;
+  assign test_row     = data_issue_ptr_q + LOG_W'(u_dma.data_head_valid_q);
+  assign take_row     = test_row + LOG_W'(u_dma.data_test_valid_q);
+  assign data_first   = take_row + LOG_W'(u_dma.data_take_valid_q);
+
+  function automatic logic word_at(logic [LOG_W-1:0] row, logic [SRC_W-1:0] src,
+                                   logic [SEQ_W-1:0] seq, logic [SYM_W-1:0] last_byte);
+    return (data_src_q[row] == src) && (data_seq_q[row] == seq) &&
+        (data_len_q[row] == last_byte[SYM_W-1:LANE_W]);
+  endfunction
+
+  h_data_rows :
+  assert property (@(posedge clk) !rst_n ||
+    ((LOG_W'(data_done_ptr_q - data_first) == LOG_W'(data_waiting)) &&
+     (32'(data_waiting) <= NUM_SRC * SRC_WORDS)));
+
+  h_data_stages :
+  assert property (@(posedge clk) !rst_n ||
+    ((!u_dma.data_head_valid_q || word_at(data_issue_ptr_q, u_dma.data_head_q.src,
+                                          u_dma.data_head_q.seq, u_dma.data_head_q.last_byte)) &&
+     (!u_dma.data_test_valid_q || word_at(test_row, u_dma.data_test_q.src,
+                                          u_dma.data_test_q.seq, u_dma.data_test_q.last_byte)) &&
+     (!u_dma.data_take_valid_q || word_at(take_row, u_dma.data_take_q.src,
+                                          u_dma.data_take_q.seq, u_dma.data_take_q.last_byte))));
+
+  h_data_test_window :
+  assert property (@(posedge clk) !rst_n || !u_dma.data_test_valid_q ||
+    (u_dma.test_distance_now == u_dma.data_test_q.seq - cons_prev_q));
+
+  h_data_head_window :
+  assert property (@(posedge clk) !rst_n || !u_dma.data_head_valid_q ||
+    ((u_dma.head_distance_now == u_dma.data_head_q.seq - cons_prev_q) &&
+     (u_dma.data_head_in_window_q == in_window(u_dma.data_head_q.seq, cons_prev2_q))));
+
+  logic [NUM_SRC-1:0][2:0] data_meta_count;
+
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_src_words
+    word_row_t           word_row[SRC_WORDS];
+    logic [TICKET_W-1:0] word_age[SRC_WORDS];
+    logic [3:0]          data_slots;
+
+    assign data_meta_count[src] = 3'(u_dma.g_src[src].u_pack.u_meta_fifo.count_q);
+
+    for (genvar k = 0; k < SRC_WORDS; k++) begin : g_word
+      assign word_row[k] = u_dma.g_src[src].u_pack.u_meta_fifo.entry_q[
+          $clog2(SRC_WORDS)'(u_dma.g_src[src].u_pack.u_meta_fifo.read_ptr_q + k)];
+      assign word_age[k] = word_row[k].ticket - u_dma.take_ticket_q;
+
+      h_word_row :
+      assert property (@(posedge clk) !rst_n || (k >= int'(data_meta_count[src])) ||
+        ((word_age[k] < data_waiting) &&
+         (data_src_q[data_first + LOG_W'(word_age[k])] == SRC_W'(src)) &&
+         (data_seq_q[data_first + LOG_W'(word_age[k])] == word_row[k].seq) &&
+         (data_len_q[data_first + LOG_W'(word_age[k])] ==
+          word_row[k].last_byte[SYM_W-1:LANE_W]) &&
+         ((k == 0) || (word_age[k] > word_age[(k == 0) ? 0 : k - 1]))));
+    end
+
+    // Slots held: queued, in a stage, or in a burst not yet read
+    always_comb begin
+      data_slots = 4'(data_meta_count[src]) +
+          4'(u_dma.data_head_valid_q && (u_dma.data_head_q.src == SRC_W'(src))) +
+          4'(u_dma.data_test_valid_q && (u_dma.data_test_q.src == SRC_W'(src))) +
+          4'(u_dma.data_take_valid_q && (u_dma.data_take_q.src == SRC_W'(src)));
+      for (int i = 0; i < BURST_DEPTH; i++) begin
+        if ((LOG_W'(i) < in_queue) && !queue_entry[i].is_record && !queue_entry[i].is_ext &&
+            (queue_entry[i].src == SRC_W'(src))) begin
+          data_slots = data_slots + 1'b1;
+        end
+      end
+    end
+
+    h_data_slots :
+    assert property (@(posedge clk) !rst_n ||
+      ((32'(data_meta_count[src]) <= SRC_WORDS) && (32'(data_slots) <= SRC_WORDS) &&
+       (32'(u_dma.g_src[src].u_pack.queued_q) == 32'(data_slots)) &&
+       (u_dma.g_src[src].u_pack.u_meta_fifo.write_ptr_q ==
+        $clog2(SRC_WORDS)'(u_dma.g_src[src].u_pack.u_meta_fifo.read_ptr_q + data_meta_count[src])) &&
+       (u_dma.g_src[src].u_pack.byte_index_q == byte_index_q[src])));
+  end
+
+  always_comb begin
+    data_total = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      data_total = data_total + 4'(data_meta_count[s]);
+    end
+  end
+
+  h_data_queued :
+  assert property (@(posedge clk) !rst_n || (32'(data_total) == 32'(data_waiting)));
+
+  // Record count and windows
+  // The DMA's record count is the next record in order, and each window
+  // test keeps the number two cycles back, its steps since and the distance
+  // to CONS_IDX one and two cycles back. Its result is trusted from the
+  // third cycle after reset or a rewind, and then is the test of the
+  // current number.
+  h_rec_seq :
+  assert property (@(posedge clk) !rst_n ||
+    ((u_dma.rec_seq_q == rec_next_q) && (u_dma.rec_step_q == rec_took_q)));
+
+  h_rec_window :
+  assert property (@(posedge clk) !rst_n ||
+    ((u_dma.u_rec_window.step_q == {rec_took2_q, rec_took_q}) &&
+     (u_dma.u_rec_window.trusted_q ==
+      {(awake_q >= 2'd2) && !rewind_prev_q && !rewind_prev2_q, (awake_q != '0) && !rewind_prev_q}) &&
+     (!u_dma.u_rec_window.trusted_q[0] || (rec_next_q == rec_prev_q + SEQ_W'(rec_took_q))) &&
+     (!u_dma.u_rec_window.trusted_q[1] || (rec_prev_q == rec_prev2_q + SEQ_W'(rec_took2_q))) &&
+     ((awake_q == '0) || (u_dma.u_rec_window.distance_q == rec_prev_q - cons_prev_q)) &&
+     ((awake_q < 2'd2) ||
+      ((u_dma.u_rec_window.in_window_q[0] == in_window(rec_prev2_q, cons_prev2_q)) &&
+       (u_dma.u_rec_window.in_window_q[1] == in_window(rec_prev2_q + 1'b1, cons_prev2_q)) &&
+       (u_dma.u_rec_window.in_window_q[2] == in_window(rec_prev2_q + 2'd2, cons_prev2_q)))) &&
+     (!u_dma.rec_window_trusted || (u_dma.rec_window_in == in_window(rec_next_q, cons_prev2_q)))));
+
+  h_entry_window :
+  assert property (@(posedge clk) !rst_n ||
+    ((u_dma.u_entry_window.step_q == {entry_alloc_prev2_q, entry_alloc_prev_q}) &&
+     (u_dma.u_entry_window.trusted_q == {awake_q >= 2'd2, awake_q != '0}) &&
+     ((awake_q < 2'd2) || (entry_prev_q == entry_prev2_q + SEQ_W'(entry_alloc_prev2_q))) &&
+     ((awake_q == '0) || (u_dma.u_entry_window.distance_q == entry_prev_q - cons_prev_q)) &&
+     ((awake_q < 2'd2) ||
+      ((u_dma.u_entry_window.in_window_q[0] == in_window(entry_prev2_q, cons_prev2_q)) &&
+       (u_dma.u_entry_window.in_window_q[1] == in_window(entry_prev2_q + 1'b1, cons_prev2_q)) &&
+       (u_dma.u_entry_window.in_window_q[2] == in_window(entry_prev2_q + 2'd2, cons_prev2_q)))) &&
+     (!u_dma.entry_window_trusted ||
+      (u_dma.entry_window_in == in_window(entry_seq, cons_prev2_q)))));
+
+`ifndef CBT_FORMAL_NO_ORDER
+  // Queued chunks
+  // The chunks waiting in the packers and the extrinsic head are the rows
+  // of the extrinsic log from the issue pointer on, in ticket order. Every
+  // packer's slot count covers its queued chunks, the head and the bursts
+  // of its source not yet read.
+  localparam int unsigned EXT_TICKET_W = $clog2(NUM_SRC * EXT_CHUNKS) + 1;
 
   typedef struct packed {
     logic [EXT_TICKET_W-1:0] ticket;
@@ -576,31 +843,17 @@ module cbt_out_dma_formal
     logic                 half;
   } chunk_row_t;
 
-  logic [TICKET_W-1:0]     data_waiting;
   logic [EXT_TICKET_W-1:0] ext_waiting;
-  logic [LOG_W-1:0]        data_first;
   logic [LOG_W-1:0]        ext_first;
+  logic [3:0]              ext_total;
 
-  assign data_waiting = u_dma.tail_ticket_q - u_dma.head_ticket_q;
-  assign ext_waiting  = u_dma.u_ext_queue.tail_ticket_q - u_dma.u_ext_queue.head_ticket_q;
-  assign data_first   = data_issue_ptr_q + LOG_W'(u_dma.data_head_valid_q);
-  assign ext_first    = ext_issue_ptr_q + LOG_W'(u_dma.u_ext_queue.head_valid_q);
-
-  h_data_rows :
-  assert property (@(posedge clk) !rst_n ||
-    ((LOG_W'(data_done_ptr_q - data_first) == LOG_W'(data_waiting)) &&
-     (32'(data_waiting) <= NUM_SRC * SRC_WORDS)));
+  assign ext_waiting = u_dma.u_ext_queue.tail_ticket_q - u_dma.u_ext_queue.head_ticket_q;
+  assign ext_first   = ext_issue_ptr_q + LOG_W'(u_dma.u_ext_queue.head_valid_q);
 
   h_ext_rows :
   assert property (@(posedge clk) !rst_n ||
     ((LOG_W'(ext_done_ptr_q - ext_first) == LOG_W'(ext_waiting)) &&
      (32'(ext_waiting) <= NUM_SRC * EXT_CHUNKS)));
-
-  h_data_head :
-  assert property (@(posedge clk) !rst_n || !u_dma.data_head_valid_q ||
-    ((u_dma.data_head_src_q == data_src_q[data_issue_ptr_q]) &&
-     (u_dma.data_head_seq_q == data_seq_q[data_issue_ptr_q]) &&
-     (u_dma.data_head_last_byte_q[SYM_W-1:$clog2(AXI_STRB_W)] == data_len_q[data_issue_ptr_q])));
 
   h_ext_head :
   assert property (@(posedge clk) !rst_n || !u_dma.u_ext_queue.head_valid_q ||
@@ -609,34 +862,14 @@ module cbt_out_dma_formal
      (u_dma.ext_head_index == ext_chunk_q[ext_issue_ptr_q]) &&
      (BEAT_W'(u_dma.ext_head_last_beat) == ext_len_q[ext_issue_ptr_q])));
 
-  logic [NUM_SRC-1:0][2:0] data_meta_count;
   logic [NUM_SRC-1:0][2:0] ext_meta_count;
 
-  for (genvar src = 0; src < NUM_SRC; src++) begin : g_src_rows
-    word_row_t  word_row [SRC_WORDS];
-    chunk_row_t chunk_row[EXT_CHUNKS];
-    logic [TICKET_W-1:0]     word_age [SRC_WORDS];
+  for (genvar src = 0; src < NUM_SRC; src++) begin : g_src_chunks
+    chunk_row_t              chunk_row[EXT_CHUNKS];
     logic [EXT_TICKET_W-1:0] chunk_age[EXT_CHUNKS];
-    logic [3:0] data_slots;
-    logic [3:0] ext_slots;
+    logic [3:0]              ext_slots;
 
-    assign data_meta_count[src] = 3'(u_dma.g_src[src].u_pack.u_meta_fifo.count_q);
-    assign ext_meta_count[src]  = 3'(u_dma.u_ext_queue.g_src[src].u_pack.u_meta_fifo.count_q);
-
-    for (genvar k = 0; k < SRC_WORDS; k++) begin : g_word
-      assign word_row[k] = u_dma.g_src[src].u_pack.u_meta_fifo.entry_q[
-          $clog2(SRC_WORDS)'(u_dma.g_src[src].u_pack.u_meta_fifo.read_ptr_q + k)];
-      assign word_age[k] = word_row[k].ticket - u_dma.head_ticket_q;
-
-      h_word_row :
-      assert property (@(posedge clk) !rst_n || (k >= int'(data_meta_count[src])) ||
-        ((word_age[k] < data_waiting) &&
-         (data_src_q[data_first + LOG_W'(word_age[k])] == SRC_W'(src)) &&
-         (data_seq_q[data_first + LOG_W'(word_age[k])] == word_row[k].seq) &&
-         (data_len_q[data_first + LOG_W'(word_age[k])] ==
-          word_row[k].last_byte[SYM_W-1:$clog2(AXI_STRB_W)]) &&
-         ((k == 0) || (word_age[k] > word_age[(k == 0) ? 0 : k - 1]))));
-    end
+    assign ext_meta_count[src] = 3'(u_dma.u_ext_queue.g_src[src].u_pack.u_meta_fifo.count_q);
 
     for (genvar k = 0; k < EXT_CHUNKS; k++) begin : g_chunk
       assign chunk_row[k] = u_dma.u_ext_queue.g_src[src].u_pack.u_meta_fifo.entry_q[
@@ -655,55 +888,40 @@ module cbt_out_dma_formal
 
     // Slots held: queued, at the head, or in a burst not yet read
     always_comb begin
-      data_slots = 4'(data_meta_count[src]) +
-          4'(u_dma.data_head_valid_q && (u_dma.data_head_src_q == SRC_W'(src)));
       ext_slots = 4'(ext_meta_count[src]) +
           4'(u_dma.u_ext_queue.head_valid_q && (u_dma.ext_head_src == SRC_W'(src)));
       for (int i = 0; i < BURST_DEPTH; i++) begin
-        if (LOG_W'(i) < in_queue) begin
-          if (!queue_entry[i].is_record && !queue_entry[i].is_ext &&
-              (queue_entry[i].src == SRC_W'(src))) begin
-            data_slots = data_slots + 1'b1;
-          end
-          if (queue_entry[i].is_ext && (queue_entry[i].src == SRC_W'(src))) begin
-            ext_slots = ext_slots + 1'b1;
-          end
+        if ((LOG_W'(i) < in_queue) && queue_entry[i].is_ext && (queue_entry[i].src == SRC_W'(src))) begin
+          ext_slots = ext_slots + 1'b1;
         end
       end
     end
 
-    h_slots :
+    h_ext_slots :
     assert property (@(posedge clk) !rst_n ||
-      ((32'(data_meta_count[src]) <= SRC_WORDS) && (32'(ext_meta_count[src]) <= EXT_CHUNKS) &&
-       (32'(data_slots) <= SRC_WORDS) && (32'(ext_slots) <= EXT_CHUNKS) &&
-       ((32'(u_dma.g_src[src].u_pack.queued_q) == 32'(data_slots)) &&
+      ((32'(ext_meta_count[src]) <= EXT_CHUNKS) && (32'(ext_slots) <= EXT_CHUNKS) &&
        (32'(u_dma.u_ext_queue.g_src[src].u_pack.queued_q) == 32'(ext_slots)) &&
-       (u_dma.g_src[src].u_pack.u_meta_fifo.write_ptr_q ==
-        $clog2(SRC_WORDS)'(u_dma.g_src[src].u_pack.u_meta_fifo.read_ptr_q + data_meta_count[src])) &&
        (u_dma.u_ext_queue.g_src[src].u_pack.u_meta_fifo.write_ptr_q ==
         $clog2(EXT_CHUNKS)'(u_dma.u_ext_queue.g_src[src].u_pack.u_meta_fifo.read_ptr_q + ext_meta_count[src])) &&
-       (u_dma.u_ext_queue.g_src[src].u_pack.symbol_index_q == symbol_index_q[src]) &&
-       (u_dma.g_src[src].u_pack.byte_index_q == byte_index_q[src]))));
+       (u_dma.u_ext_queue.g_src[src].u_pack.symbol_index_q == symbol_index_q[src])));
   end
 
   always_comb begin
-    data_total = '0;
-    ext_total  = '0;
+    ext_total = '0;
     for (int s = 0; s < NUM_SRC; s++) begin
-      data_total = data_total + 4'(data_meta_count[s]);
-      ext_total  = ext_total + 4'(ext_meta_count[s]);
+      ext_total = ext_total + 4'(ext_meta_count[s]);
     end
   end
 
-  h_queued_total :
-  assert property (@(posedge clk) !rst_n ||
-    ((32'(data_total) == 32'(data_waiting)) && (32'(ext_total) == 32'(ext_waiting))));
+  h_ext_queued :
+  assert property (@(posedge clk) !rst_n || (32'(ext_total) == 32'(ext_waiting)));
 `endif
 
 `ifndef CBT_FORMAL_NO_OUTPUT
   // Addresses and the AW slice
-  // Nothing is offered before the ring mask is valid, and from then on each
-  // address stage holds the sum for the head it was computed from
+  // Every data stage holds the low sum of its own word, and the record sums
+  // are those of the count one cycle back and the number after it. The
+  // registers of the upper bits plus one follow their base.
   localparam int unsigned DATA_LOW_W = $clog2(SLOT_BYTES) + INDEX_W;
   localparam int unsigned REC_LOW_W = $clog2(RECORD_BYTES) + INDEX_W;
   localparam int unsigned EXT_LOW_W = EXT_SLOT_SHIFT + INDEX_W;
@@ -723,29 +941,20 @@ module cbt_out_dma_formal
     return {1'b0, base} + {1'b0, ring_index(seq)};
   endfunction
 
-  h_quiet :
-  assert property (@(posedge clk) !rst_n || (awake_q == 2'd3) ||
-    (!u_dma.data_head_valid_q && !u_dma.u_ext_queue.head_valid_q && (u_dma.rec_settle_q == '0) &&
-     (issue_ptr_q == aw_ptr_q) && (data_issue_ptr_q == data_done_ptr_q) &&
-     (ext_issue_ptr_q == ext_done_ptr_q)));
-
-  h_mask :
-  assert property (@(posedge clk) !rst_n || (awake_q == '0) ||
-    ((u_dma.outside_mask_q == ~((SEQ_W'(1) << ring_log2) - 1'b1)) &&
-     (ring_log2 >= 5'(RING_LOG2_MIN)) && (ring_log2 <= 5'(RING_LOG2_MAX))));
-
   h_rec_addr :
   assert property (@(posedge clk) !rst_n || (awake_q < 2'd2) ||
-    ((u_dma.rec_addr_low_q == low_sum(ring_base[REC_LOW_W-1:$clog2(RECORD_BYTES)], rec_q.seq)) &&
-     ((u_dma.rec_settle_q == '0) || rec_held_q) &&
-     ((u_dma.rec_settle_q != 2'd2) || (u_dma.rec_addr_high_q ==
-       ring_base[AXI_ADDR_W-1:REC_LOW_W] + (AXI_ADDR_W - REC_LOW_W)'(u_dma.rec_addr_low_q[INDEX_W])))));
+    ((u_dma.rec_addr_low_q[0] == low_sum(ring_base[REC_LOW_W-1:$clog2(RECORD_BYTES)], rec_prev_q)) &&
+     (u_dma.rec_addr_low_q[1] ==
+      low_sum(ring_base[REC_LOW_W-1:$clog2(RECORD_BYTES)], rec_prev_q + 1'b1)) &&
+     (u_dma.ring_high_next_q == ring_base[AXI_ADDR_W-1:REC_LOW_W] + 1'b1)));
 
   h_data_addr :
-  assert property (@(posedge clk) !rst_n || !u_dma.data_head_valid_q || (u_dma.data_settle_q == '0) ||
-    ((u_dma.data_addr_low_q == low_sum(slot_base[DATA_LOW_W-1:$clog2(SLOT_BYTES)], u_dma.data_head_seq_q)) &&
-     ((u_dma.data_settle_q != 2'd2) || (u_dma.data_addr_high_q ==
-       slot_base[AXI_ADDR_W-1:DATA_LOW_W] + (AXI_ADDR_W - DATA_LOW_W)'(u_dma.data_addr_low_q[INDEX_W])))));
+  assert property (@(posedge clk) !rst_n ||
+    (((awake_q == '0) || (u_dma.slot_high_next_q == slot_base[AXI_ADDR_W-1:DATA_LOW_W] + 1'b1)) &&
+     (!u_dma.data_test_valid_q || (u_dma.test_addr_low_now ==
+       low_sum(slot_base[DATA_LOW_W-1:$clog2(SLOT_BYTES)], u_dma.data_test_q.seq))) &&
+     (!u_dma.data_head_valid_q || (u_dma.head_addr_low_now ==
+       low_sum(slot_base[DATA_LOW_W-1:$clog2(SLOT_BYTES)], u_dma.data_head_q.seq)))));
 
   h_ext_addr :
   assert property (@(posedge clk) !rst_n || !u_dma.u_ext_queue.head_valid_q ||
@@ -869,5 +1078,14 @@ module cbt_out_dma_formal
 
   c_two_sources_ext :
   cover property (@(posedge clk) rst_n && (chunk_end == {NUM_SRC{1'b1}}));
+
+  c_records_back_to_back :
+  cover property (@(posedge clk) rst_n && rec_took_q && rec_take);
+
+  c_data_before_record :
+  cover property (@(posedge clk) rst_n && rec_took_q && data_issue && rob_dma_rec_valid);
+
+  c_rewind_twice :
+  cover property (@(posedge clk) rst_n && dma_rob_rewind && rewind_prev2_q);
 
 endmodule
