@@ -437,13 +437,17 @@ Findings
 --------
 
 The proofs found no fault in ``cbt_rob``. Two weaknesses were found by
-reading while the harness was written, and neither was run:
+reading while the harness was written:
 
 * ``cbt_out_dma`` sets ``restart_pending_q`` again when ``flush_restart`` is
   still high in its rewind cycle, so it rewinds a second time one cycle
-  after the halt ends. This is harmless because a record must be on offer for
-  ``SETTLE_CYCLES`` before the DMA takes it, so none can be taken between the
-  two rewinds. ``cbt_top`` ties ``flush_restart`` to 0 today.
+  after the halt ends. This is harmless because the DMA's record window is
+  not trusted in the two cycles after a rewind, so no record can be taken
+  between the two rewinds. The output DMA proof holds that window to its
+  rewinds (``h_rec_window``) and reaches two rewinds two cycles apart
+  (``c_rewind_twice``). ``cbt_top`` drives ``flush_restart`` with the
+  one-cycle pulse of a ``CTRL.FLUSH`` write, so the second rewind needs a
+  second write that lands in the rewind cycle.
 * ``a_enq_no_overflow`` in ``cbt_rob_sva`` checks each source on its own, so
   two sources queueing writes for one entry in the same cycle could wrap its
   2-bit counter unnoticed. ``a_enq_capacity`` checks the sum.
@@ -912,10 +916,11 @@ Output DMA write order
 
 The harness ``dv/formal/cbt_out_dma_formal.sv`` instantiates ``cbt_out_dma``
 with two sources, two word slots and two extrinsic chunk slots per source,
-and at most four bursts outstanding. Every input is free under the
-assumptions below, including the bytes, symbols, sequence numbers, the
-offered records and the AXI ready and response signals. The design starts
-in reset for the first cycle and never resets again.
+and at most four bursts outstanding, where the product has 16. Every input
+is free under the assumptions below, including the bytes, symbols, sequence
+numbers, ``CONS_IDX``, word entry, the offered records and the AXI ready
+and response signals. The design starts in reset for the first cycle and
+never resets again.
 
 The harness keeps three logs of its own. The data log takes a word when the
 source handshake of its last byte fires, and the extrinsic log takes a chunk
@@ -924,6 +929,15 @@ order within a cycle. The issue log takes every burst the DMA issues, with
 its class, its length and the address it must carry, which the harness
 works out from the sequence number and chunk index in its own log and the
 ring set-up. For a record it also keeps the record taken.
+
+Beside the logs, the harness follows the reorder buffer's next record
+number. It starts at 0, steps with every record taken and goes back to
+``PROD_IDX`` at a rewind. The harness also keeps ``CONS_IDX`` of the last
+two cycles and does the window test itself. A data burst counts as ready
+when the oldest word of the data log not yet issued is at the data head and
+inside the window taken against ``CONS_IDX`` of two cycles before, which is
+when the two-stage test of ``doc/design.rst`` (Output queues and issue
+order) lets it go.
 
 Assumptions
 ~~~~~~~~~~~
@@ -945,14 +959,26 @@ Assumptions
    * - ``a_rec_stable``
      - an offered record stays the same until the DMA takes it or the offer
        is withdrawn
+   * - ``a_rec_seq``
+     - an offered record carries the reorder buffer's next record number
+   * - ``a_entry_step``
+     - word entry's sequence number steps by one in the cycle after an
+       allocation and holds otherwise
    * - ``a_resp_owed``
      - a write response comes only for a burst whose last W beat has been
        sent
 
 ``a_quiet_start`` is needed because the ring mask register follows
-``RING_LOG2`` one cycle after reset. A head that settled over that cycle
-would go out with the address carry of the reset mask. In the chip no word
-or record reaches the DMA that early.
+``RING_LOG2`` one cycle after reset. A word that got its address over that
+cycle would go out with the address carry of the reset mask. In the chip no
+word or record reaches the DMA that early.
+
+The DMA forms a record's address from its own record count, not from the
+record's SEQ field, so ``a_rec_seq`` is what makes the two agree. It is
+what ``cbt_rob`` is proved to do (``p_rec_order`` above), and the checker
+``rtl/sva/cbt_out_dma_sva.sv`` asserts it in simulation as ``a_rec_seq``.
+``a_entry_step`` is how ``cbt_rob`` hands out its numbers to word entry,
+and only the helpers of the entry window rest on it.
 
 Properties
 ~~~~~~~~~~
@@ -978,21 +1004,100 @@ Properties
      - at most one extrinsic burst has beats that have not yet been read
        into the W buffer
    * - ``p_data_first``
-     - no extrinsic burst is issued while the data head is settled and
-       inside the window
+     - no extrinsic burst is issued while a data burst is ready, nor while
+       the data head is empty and a word of the data log is not yet issued
+   * - ``p_data_after_record``
+     - in the cycle after a record is taken, no record is taken while a
+       data burst is ready
 
 A beat counts as in the W buffer once it has been read from its queue under
 a W buffer credit, so the stage register counts as part of the 4-beat
 buffer. With ``p_data_first``, ``p_ext_unbuffered`` says that a ready data
 burst waits behind at most one extrinsic burst that is not yet fully in the
-W buffer, as ``doc/interface.rst`` requires. For example, if chunk 3 has
-issued and two of its eight beats are read when data word 12 settles, word
-12 is issued before chunk 4, and chunk 4 could not have issued before chunk
-3 was fully read.
+W buffer, as ``doc/interface.rst`` (Write order) requires. For example, if
+chunk 3 has issued and two of its eight beats are read when data word 12
+becomes ready at the head, word 12 is issued before chunk 4, and chunk 4
+could not have issued before chunk 3 was fully read. ``p_data_first`` also
+covers a word on its way. When the head is empty, every word not yet issued
+is in the take or test stage or waits in a packer for its ticket, and
+extrinsic must wait for it. A head that the window holds lets extrinsic go,
+and so do the words behind it.
 
-The induction closes with helper assertions that tie the DMA's burst queue,
-W queue, stage register, record queue, AW slice, packer queues, tickets,
-heads and address stages to the logs. They are proved in the same run.
+``p_data_after_record`` is the exception to the class order. If record 7
+is taken in cycle 20 and word 12 is ready in cycle 21, record 8 is not
+taken in cycle 21, and with room on AW word 12 goes out in that cycle.
+
+Known issue
+~~~~~~~~~~~
+
+``doc/interface.rst`` (Write order) also says that a ready data burst goes
+out behind at most one record. ``p_data_behind_one_record`` states that,
+counting the records taken while the same data burst is ready, and it fails
+on the present RTL. The rule gives data only the cycle right after a record
+issue, so when nothing can be issued in that cycle (the AW register slice is
+full, or all outstanding bursts are in use), the next record takes the
+cycle after it and passes the ready data burst as well. In the trace of
+``make formal FORMAL_TASKS=cbt_out_dma:one_record``, a record is taken in
+the cycle a data burst becomes ready, nothing is issued in the next cycle
+because the AW slice is full after ``awready`` was low, and in the cycle
+after that the next record is taken ahead of the data burst (step 11). The
+property has its own bounded task, ``one_record`` (12 steps, no helpers),
+which is not in the default list and ends FAIL. The ``rob`` bench's
+``test_data_behind_record_run`` checks the same rule with the AW channel
+always ready and passes.
+
+Helpers
+~~~~~~~
+
+The induction closes with helper assertions, proved in the same run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - helpers
+     - hold
+   * - ``h_chain``, ``h_bursts``, ``h_burst_count``, ``h_burst_row``,
+       ``h_fifo_pointers``, ``h_w_room``, ``h_w_lasts``, ``h_read_beat``,
+       ``h_ext_open``
+     - the burst queue, W queue and stage register hold the issue log's
+       rows between issue, beat read, last W beat and response, and the
+       outstanding count and the open extrinsic burst follow the log
+   * - ``h_quiet``, ``h_mask``
+     - nothing is queued or issued before the ring mask is valid, and the
+       mask then follows ``RING_LOG2``
+   * - ``h_data_stages``, ``h_data_rows``, ``h_word_row``,
+       ``h_data_queued``, ``h_data_slots``
+     - the head, test and take stages hold the oldest words of the data log
+       not yet issued, head first, the words queued in the packers follow
+       them in ticket order, and every packer's slot count covers its queued
+       words, its words in the stages and its bursts not yet read
+   * - ``h_data_test_window``, ``h_data_head_window``
+     - a word in the test stage or at the head has its distance to
+       ``CONS_IDX`` of the cycle before, and the head's window result is the
+       test against ``CONS_IDX`` of two cycles before
+   * - ``h_rec_seq``
+     - the DMA's record count is the reorder buffer's next record number,
+       and its last step is the last record taken
+   * - ``h_rec_window``, ``h_entry_window``
+     - each ``cbt_seq_window`` holds the steps of the last two cycles, the
+       distance from its number one cycle back and the three results from
+       the number two cycles back, and is trusted from the third cycle after
+       reset or a rewind, when its result is the test of its current number
+   * - ``h_ext_rows``, ``h_ext_head``, ``h_chunk_row``, ``h_ext_queued``,
+       ``h_ext_slots``
+     - the extrinsic head and queued chunks are the extrinsic log's rows
+       not yet issued, in ticket order, with their slots counted
+   * - ``h_data_addr``, ``h_rec_addr``, ``h_ext_addr``, ``h_aw_slice``
+     - every data stage holds the low address sum of its own word, the two
+       record sums are those of the record count one cycle back and the
+       number after it, the registers of the upper base bits plus one follow
+       their bases, and the AW slice holds the issue log's next addresses
+   * - ``h_stage``, ``h_rec_queue``, ``h_rec_row``, ``h_w_row``
+     - a record waits in the record queue from its issue until its beat is
+       staged, and the beats in the W queue carry the records of their rows
+
+Tasks
+~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -1000,89 +1105,169 @@ heads and address stages to the logs. They are proved in the same run.
    * - task
      - what it proves
      - engine
-   * - ``cbt_out_dma:prove``
-     - all six properties, unbounded
-     - smtbmc bitwuzla, k-induction depth 4
+     - result
+     - run time
    * - ``cbt_out_dma:prove_order``
      - all but ``p_rec_order``, unbounded
      - smtbmc bitwuzla, k-induction depth 4
+     - PASS
+     - 31 s
    * - ``cbt_out_dma:prove_buffer``
-     - ``p_ext_unbuffered`` and ``p_data_first``, unbounded
+     - ``p_ext_unbuffered``, ``p_data_first`` and ``p_data_after_record``,
+       unbounded
      - smtbmc bitwuzla, k-induction depth 4
+     - PASS
+     - 48 s
+   * - ``cbt_out_dma:prove``
+     - all seven properties, unbounded
+     - smtbmc bitwuzla, k-induction depth 4
+     - PASS
+     - 157 s
    * - ``cbt_out_dma:bmc``
-     - ``p_rec_order``, ``p_ext_unbuffered`` and ``p_data_first`` without
-       helpers
+     - ``p_rec_order``, ``p_ext_unbuffered``, ``p_data_first`` and
+       ``p_data_after_record`` without helpers
      - smtbmc bitwuzla, 16 steps
+     - PASS
+     - 176 s
    * - ``cbt_out_dma:cover``
-     - the four covers below
+     - the seven covers below
      - smtbmc bitwuzla, 18 steps
+     - PASS, all reached
+     - 630 s
+   * - ``cbt_out_dma:one_record``
+     - ``p_data_behind_one_record`` without helpers
+     - smtbmc bitwuzla, 12 steps
+     - FAIL at step 11 (known issue)
+     - 100 s
 
-The covers show an extrinsic burst issued in the cycle the previous one is
-fully read (reached in step 16), a data burst issued behind one unbuffered
-extrinsic burst, a record issued right behind a data burst, and chunks of
-both sources finishing in the same cycle.
+The times of the first five tasks are from one ``make formal`` run of them
+one after the other (``prove_order``, ``prove_buffer``, ``bmc``, ``cover``
+and ``prove``), which took 1,042 s on the shared 8-core machine at a load
+average of 1 to 5. ``one_record`` ran on its own afterwards. Only
+``cbt_out_dma:prove_order`` is in the default list of ``make formal``.
+``prove_buffer`` leaves out the extrinsic order, address and record data
+helpers, and ``prove`` adds ``p_rec_order`` and its helpers to
+``prove_order``.
 
-The planted faults of the DMA run a bounded check of 16 steps without the
-helpers (task ``faults``), except ``ext_behind_open_ext``, which needs a
-first chunk of at least five beats held by a stalled W channel and is only
-reached at step 19. It runs 20 steps with the two buffer properties alone
-(task ``faults_buffer``, named in its row as ``cbt_out_dma:faults_buffer``).
-Both tasks write no VCD trace, because dumping the queue RAMs took minutes
-per fault. The Yosys witness of each failure is still written.
+The covers show records taken in consecutive cycles (reached in step 6),
+chunks of both sources finishing in the same cycle (step 5), a data burst
+issued right after a record while the next record waits (step 9), a record
+issued right behind a data burst (step 10), a data burst issued behind one
+unbuffered extrinsic burst (step 10), two rewinds two cycles apart (step
+14), and an extrinsic burst issued in the cycle the previous one is fully
+read (step 16).
 
-Only ``cbt_out_dma:prove_order`` is in the default list of ``make formal``.
-It took 107 s in ``make formal FORMAL_TASKS=cbt_out_dma:prove_order`` on the
-shared machine at a load average of about 25, and 22 s in an earlier run of
-the same proof by sby at a lighter load. ``cbt_out_dma:prove`` adds
-``p_rec_order`` and its helpers. It passed in 142 s, run by sby beside
-one other proof, but had no result after six minutes at a load average of
-27, so it runs only when ``FORMAL_TASKS`` names it.
+Planted faults
+~~~~~~~~~~~~~~
 
-In simulation, every one of the six properties runs as a concurrent
-assertion of ``rtl/sva/cbt_out_dma_sva.sv``. ``p_ext_order``,
-``p_data_first`` and ``p_ext_unbuffered`` are ``a_ext_order``,
-``a_data_before_ext``, ``a_ext_unbuffered`` and ``a_data_behind_one_ext``.
-``p_data_order``, ``p_aw_order`` and ``p_rec_order`` are ``a_data_order``,
-``a_aw_order`` and ``a_rec_order``. The checker keeps its own logs for them,
-like the harness. Data words enter a log when the source handshake of their
-last byte fires (``a_word_done`` ties this to the DMA's own word count),
-and every issued burst records the address and length that its word, chunk
-or record needs, computed from the ring set-up at issue, with the record
-itself for a record burst. The assertions use only implications, because
-Verilator does not check the sequence operators ``or``, ``within`` and
-``[->N]``. The ``rob`` unit bench still checks data order, every address
-and every record beat on its own.
-
-Each of the three was seen to fire on a copy of ``cbt_out_dma.sv`` with the
-planted fault of its row in ``dv/formal/faults.csv``, in one ``rob`` test on
-the simulator. These are deliberate test bugs in a copy, never in the
-product.
+The planted faults of the DMA are deliberate test bugs in a copy of the
+RTL. They run a bounded check of 16 steps without the helpers (task
+``faults``), except ``ext_behind_open_ext``, which needs a first chunk of
+at least five beats held by a stalled W channel and is only reached at step
+19. It runs 20 steps with ``p_ext_unbuffered``, ``p_data_first`` and
+``p_data_after_record`` alone (task ``faults_buffer``, named in its row as
+``cbt_out_dma:faults_buffer``). Both tasks write no VCD trace, because
+dumping the queue RAMs took minutes per fault. The Yosys witness of each
+failure is still written. ``make formal-faults FAULT_UNITS="cbt_out_dma
+cbt_ext_queue"`` caught all seven,
+each on the property of its row, in 1,218 s of wall time on the shared
+machine. The solver took about 18 minutes of that on
+``ext_behind_open_ext`` and at most a minute on each of the others.
 
 .. list-table::
    :header-rows: 1
 
    * - fault
-     - test
-     - what fired
+     - line changed
+     - failed
+     - step
    * - ``data_ticket_ignored``
-     - ``test_ext_backpressure``, seed 1
-     - ``a_one_head``, then ``a_data_order`` and ``a_aw_order``, before the
-       bench's own check
+     - a queued word is taken whatever its ticket (``take_match``)
+     - ``p_data_order``
+     - 9
+   * - ``chunk_ticket_ignored``
+     - a queued chunk goes to the extrinsic head whatever its ticket
+       (``cbt_ext_queue``)
+     - ``p_ext_order``
+     - 9
+   * - ``ext_passes_ready_data``
+     - extrinsic no longer waits for data that is ready or on its way
+     - ``p_data_first``
+     - 9
+   * - ``ext_behind_open_ext``
+     - extrinsic no longer waits for the open extrinsic burst's last read
+     - ``p_ext_unbuffered``
+     - 19
    * - ``record_carry_dropped``
-     - ``test_address_carry``, seed 4
-     - ``a_aw_order``, two cycles before the bench's own check
+     - the record address always takes the base's upper bits, without the
+       carry
+     - ``p_aw_order``
+     - 7
    * - ``record_popped_by_data``
-     - ``test_ext_backpressure``, seed 1
-     - ``a_rec_order``, before the bench's own check
+     - the record queue pops at every staged beat
+     - ``p_rec_order``
+     - 13
+   * - ``record_before_ready_data``
+     - the record issue no longer gives way to a ready data burst after a
+       record
+     - ``p_data_after_record``
+     - 9
 
-The ``rob`` bench checks every AW address and record beat itself and stops
-the test at the first wrong one. With ``record_carry_dropped`` at seeds 1 to
-3 on the simulator, and at seed 1 under Verilator, it stopped the test before
-the simulator printed any assertion failure. At seed 4 ``a_aw_order`` failed
-in two cycles before the bench's check, which fits an AW that waited on
-``awready``. ``test_random_out_of_order`` passed with
-``data_ticket_ignored`` and fired nothing, so its traffic does not expose
-that fault.
+Simulation
+~~~~~~~~~~
+
+In simulation, every property but ``p_data_behind_one_record`` runs as a
+concurrent assertion of ``rtl/sva/cbt_out_dma_sva.sv``. ``p_ext_order``,
+``p_ext_unbuffered``, ``p_data_first`` and ``p_data_after_record`` are
+``a_ext_order``, ``a_ext_unbuffered`` with ``a_data_behind_one_ext``,
+``a_data_before_ext`` and ``a_data_after_record``. The last two state the
+rules on the DMA's own head, stages and window result, and
+``a_data_head_window`` checks that result against ``CONS_IDX`` of two
+cycles before. ``p_data_order``, ``p_aw_order`` and ``p_rec_order`` are
+``a_data_order``, ``a_aw_order`` and ``a_rec_order``. The checker keeps its
+own logs for them, like the harness. Data words enter a log when the source
+handshake of their last byte fires (``a_word_done`` ties this to the DMA's
+own word count), and every issued burst records the address and length that
+its word, chunk or record needs, computed from the ring set-up at issue,
+with the record itself for a record burst. The assertions use only
+implications, because Verilator does not check the sequence operators
+``or``, ``within`` and ``[->N]``. The ``rob`` unit bench still checks data
+order, every address and every record beat on its own.
+
+Four of the planted faults were run in copies of the repository through
+``make test SUITE=rob,rob_ext SEED=1`` on the simulator, whose 34 tests all
+pass without a fault. The table gives one test for each and what fired
+first in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - failed tests
+     - example and what fired
+   * - ``data_ticket_ignored``
+     - 8
+     - ``test_ring_sizes_wrap``: ``a_one_head``, then
+       ``a_data_take_order``, ``a_data_test_order`` and ``a_data_order``
+   * - ``record_carry_dropped``
+     - 2
+     - ``test_address_carry``: ``a_aw_order``, then the bench's address
+       check
+   * - ``record_popped_by_data``
+     - 32
+     - ``test_ext_backpressure``: ``a_rec_order``, then the bench's record
+       check
+   * - ``record_before_ready_data``
+     - 17
+     - ``test_data_behind_record_run``: ``a_data_after_record``, then the
+       bench's check of records ahead of the data burst
+
+The bench's own checks stop a test at the first wrong address or record
+beat, and in most tests with ``record_popped_by_data``, and in
+``test_back_to_back_record_addresses`` with ``record_carry_dropped``, they
+stopped it before any assertion failed. ``test_ext_backpressure`` passed
+with ``data_ticket_ignored`` and fired nothing, so its traffic does not
+expose that fault.
 
 Decoding bound and erasure limit
 --------------------------------
@@ -1417,3 +1602,13 @@ Not proved
 * The correction harness runs at the product's sizes (n - k up to 32, a
   word queue of two), with n, k and every profile field free. Neither
   harness bounds how long a word takes to decide.
+* The output DMA is proved with two sources, two word and two chunk slots
+  and four bursts outstanding, with the ring set-up held still. Base
+  changes with words in flight, which ``doc/interface.rst`` lets apply from
+  the fourth cycle after the APB write, are left out of the harness. The
+  ``rob`` bench's ``test_base_change_timing`` checks them in simulation.
+  Of the beats on W, only record beats are compared with what was taken,
+  not the data and extrinsic bytes.
+* That a ready data burst goes out behind at most one record does not hold
+  on the present RTL (``p_data_behind_one_record``, see Output DMA write
+  order).
