@@ -247,6 +247,7 @@ module cbt_out_dma
   logic                                      entry_window_in;
   logic    [      SEQ_W-1:0]                 rec_seq_q;
   logic                                      rec_step_q;
+  logic                                      rec_last_q;
   logic                                      rec_window_trusted;
   logic                                      rec_window_in;
   logic    [  REC_AHEAD-1:0][   INDEX_W:0]   rec_addr_low_q;
@@ -644,8 +645,9 @@ module cbt_out_dma
   // Records go first, then data, then extrinsic. A class waiting on the
   // window never holds a later class back, and a record may pass data or
   // extrinsic that the window holds, because its own writes are older.
-  // Right after a record a ready data burst goes first, so a run of records
-  // released by an escalated word delays a frame's data by one record only.
+  // When the last burst issued was a record, a ready data burst goes first,
+  // so a run of records released by an escalated word delays a frame's data
+  // by one record only, also when the AW channel stalls between them.
   // Extrinsic also waits while a data word is on its way to the head, so
   // data that is about to be ready is never passed, but not behind a head
   // that the window holds. It goes out only while no other extrinsic burst
@@ -655,7 +657,7 @@ module cbt_out_dma
   assign issue_space = !halted_q && (bursts_q != BURST_LIMIT) && aw_in_ready;
   assign data_ready = data_head_valid_q && data_head_in_window_q;
   assign rec_issue = issue_space && rob_dma_rec_valid && rec_window_trusted && rec_window_in &&
-      (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH)) && !(rec_step_q && data_ready);
+      (rec_queue_count != REC_COUNT_W'(REC_QUEUE_DEPTH)) && !(rec_last_q && data_ready);
   assign data_issue = issue_space && !rec_issue && data_ready;
   assign data_coming = data_head_valid_q ? data_head_in_window_q :
       (data_test_valid_q || data_take_valid_q || (|take_match));
@@ -669,6 +671,14 @@ module cbt_out_dma
       ext_open_q <= 1'b0;
     end else if (ext_issue || ext_close) begin
       ext_open_q <= ext_issue;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_last_q <= 1'b0;
+    end else if (burst_issue) begin
+      rec_last_q <= rec_issue;
     end
   end
 
