@@ -261,7 +261,7 @@ coverage: venv
 FORMAL_DIR   ?= build/formal
 FORMAL_TASKS ?= cbt_rob:prove_depth2 cbt_rob:prove_depth4 cbt_rob:cover_depth4 \
   cbt_esc_sched:prove cbt_esc_sched:cover cbt_mult_assign:prove_capacity cbt_out_dma:prove_order \
-  cbt_chien:prove cbt_correct:prove
+  cbt_out_dma:one_record cbt_chien:prove cbt_correct:prove
 FORMAL_TOOLS := sby yosys yices-smt2 bitwuzla
 FORMAL_SRC   := rtl/cbt_pkg.sv rtl/cbt_tp_pkg.sv rtl/cbt_rob.sv rtl/cbt_esc_sched.sv rtl/cbt_soft_pkg.sv \
   rtl/cbt_mult_queue.sv rtl/cbt_mult_limit.sv rtl/cbt_mult_assign.sv \

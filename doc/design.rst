@@ -1187,8 +1187,8 @@ RS(4,2)), and on the codes made of such chunks the W channel is the tighter
 limit.
 
 The DMA issues at most one burst per cycle, from any class. A record wins
-over data, which wins over extrinsic, except in the cycle right after a
-record issue, when a data burst that is ready goes before the next record.
+over data, which wins over extrinsic, except when the last burst issued was a
+record, when a data burst that is ready goes before the next record.
 A run of records that an escalated word held back therefore delays a ready
 data burst by at most one record, and the frame latency does not grow with
 the run. Extrinsic also waits while a data word is on its way to the data
@@ -1228,8 +1228,8 @@ issue:
   takes ``PROD_IDX``, and its test is trusted from the third cycle on (a
   record can be issued no earlier than two cycles after the reset or rewind
   cycle). The reorder buffer offers the next record in the cycle after the
-  DMA takes one, when that record is ready, and the DMA checks that an
-  offered record's sequence number equals its counter.
+  DMA takes one, when that record is ready, and a bound checker asserts
+  that an offered record's sequence number equals the DMA's counter.
 
 The slot and record addresses are the base plus the ring index over the 16
 index bits above the slot or record offset. The carry into the upper bits

@@ -727,11 +727,13 @@ too.
        frame waited for the whole run, which by reasoning takes the frame
        latency to 589 to 625 cycles against 600.
      - major
-     - In the cycle right after a record issue a ready data burst goes
+     - When the last burst issued was a record, a ready data burst goes
        before the next record, so a ready data burst waits behind at most
-       one record.
+       one record, also when AW stalls between them.
      - ``rob::test_data_behind_record_run`` (a run of 22 held records
-       released while a data word becomes ready after 1, 4 or 9 of them).
+       released while a data word becomes ready after 1, 4 or 9 of them)
+       and the formal task ``cbt_out_dma:one_record`` (12 steps, with AW
+       stalls), which found the AW stall case in a first version.
    * - A-13
      - The record's window test looks ahead, but a record address formed
        once from the counter would give a record issued in the cycle after

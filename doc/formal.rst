@@ -1025,26 +1025,25 @@ and so do the words behind it.
 
 ``p_data_after_record`` is the exception to the class order. If record 7
 is taken in cycle 20 and word 12 is ready in cycle 21, record 8 is not
-taken in cycle 21, and with room on AW word 12 goes out in that cycle.
+taken in cycle 21, and with room on AW word 12 goes out in that cycle. The
+DMA keeps that priority until the next burst issues, so a cycle with no
+room on AW between the two does not let record 8 pass.
 
-Known issue
-~~~~~~~~~~~
+At most one record ahead of data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``doc/interface.rst`` (Write order) also says that a ready data burst goes
 out behind at most one record. ``p_data_behind_one_record`` states that,
-counting the records taken while the same data burst is ready, and it fails
-on the present RTL. The rule gives data only the cycle right after a record
-issue, so when nothing can be issued in that cycle (the AW register slice is
-full, or all outstanding bursts are in use), the next record takes the
-cycle after it and passes the ready data burst as well. In the trace of
-``make formal FORMAL_TASKS=cbt_out_dma:one_record``, a record is taken in
-the cycle a data burst becomes ready, nothing is issued in the next cycle
-because the AW slice is full after ``awready`` was low, and in the cycle
-after that the next record is taken ahead of the data burst (step 11). The
-property has its own bounded task, ``one_record`` (12 steps, no helpers),
-which is not in the default list and ends FAIL. The ``rob`` bench's
-``test_data_behind_record_run`` checks the same rule with the AW channel
-always ready and passes.
+counting the records taken while the same data burst is ready. It has its
+own bounded task, ``one_record`` (12 steps, no helpers), in the default
+list. On an earlier RTL that gave data only the cycle right after a record
+issue, it failed at step 11: a record was taken in the cycle a data burst
+became ready, nothing could be issued in the next cycle because the AW
+slice was full after ``awready`` was low, and the next record was taken
+ahead of the data burst in the cycle after that. The DMA now keeps the
+priority until the next burst issues, and the task passes in 21 s. The
+``rob`` bench's ``test_data_behind_record_run`` checks the same rule with
+the AW channel always ready.
 
 Helpers
 ~~~~~~~
@@ -1137,8 +1136,8 @@ Tasks
    * - ``cbt_out_dma:one_record``
      - ``p_data_behind_one_record`` without helpers
      - smtbmc bitwuzla, 12 steps
-     - FAIL at step 11 (known issue)
-     - 100 s
+     - PASS
+     - 21 s
 
 The times of the first five tasks are from one ``make formal`` run of them
 one after the other (``prove_order``, ``prove_buffer``, ``bmc``, ``cover``

@@ -1063,9 +1063,9 @@ The block issues three classes of bursts on its one write ID: records, data
 and extrinsic chunks. Each class is issued in its production order (records
 in sequence order, data words in the order their last byte was produced,
 extrinsic chunks in the order their last symbol was produced). At every
-burst issue a record goes first, then data, then extrinsic, except right
-after a record issue, when a data burst that is ready goes before the next
-record. An extrinsic
+burst issue a record goes first, then data, then extrinsic, except when
+the last burst issued was a record, when a data burst that is ready goes
+before the next record. An extrinsic
 chunk is issued only once all its symbols are held inside the block, so a
 burst never waits on the W channel for a source.
 
