@@ -502,20 +502,22 @@ class Env:
     # ------------------------------------------------------------------
     # Drive phase, just after the falling edge
 
+    def offer_allocation(self, word):
+        self.alloc_valid.set(1)
+        self.alloc_tag.set(word.tag)
+        self.alloc_cw.set(word.cw_index)
+        self.alloc_profile.set(word.profile)
+        self.alloc_k.set(word.k)
+        self.alloc_flags.set(word.entry_flags)
+        self.alloc_copies.set(word.copies)
+        self.entry_ext_en.set(int(word.ext_en))
+
     def drive(self):
         rng = self.rng
 
         # Allocation
         if self.to_allocate and rng.random() < self.alloc_rate:
-            word = self.to_allocate[0]
-            self.alloc_valid.set(1)
-            self.alloc_tag.set(word.tag)
-            self.alloc_cw.set(word.cw_index)
-            self.alloc_profile.set(word.profile)
-            self.alloc_k.set(word.k)
-            self.alloc_flags.set(word.entry_flags)
-            self.alloc_copies.set(word.copies)
-            self.entry_ext_en.set(int(word.ext_en))
+            self.offer_allocation(self.to_allocate[0])
         else:
             self.alloc_valid.set(0)
 

@@ -45,15 +45,7 @@ class PacedEnv(Env):
         super().drive()
         self.offering = bool(self.to_allocate) and self.cycle >= self.next_offer
         if self.offering:
-            word = self.to_allocate[0]
-            self.alloc_valid.set(1)
-            self.alloc_tag.set(word.tag)
-            self.alloc_cw.set(word.cw_index)
-            self.alloc_profile.set(word.profile)
-            self.alloc_k.set(word.k)
-            self.alloc_flags.set(word.entry_flags)
-            self.alloc_copies.set(word.copies)
-            self.entry_ext_en.set(int(word.ext_en))
+            self.offer_allocation(self.to_allocate[0])
         if self.aw_drop is not None and self.aw_drop(self.cycle):
             self.aw_ready.set(0)
             self.aw_dropped += 1
