@@ -733,6 +733,22 @@ from the correction stream's item FIFO to its corrected-symbol register
 earlier run on unchanged RTL of its own, so the margin there rests on this
 one run, as for paths near the aim in general.
 
+Release 1.3.2 changed only the output DMA (32 outstanding bursts, the
+window test ahead of the issue, ``cbt_seq_window``). One run of ``make
+synth SYNTH_THREADS=4`` on commit ``5da4ba8`` took 280 s of wall time and
+met the clock with +400.3 ps and no endpoint below the aim, with 1,652,381
+cells, 268,130 flops, 299,892.6 um\ :sup:`2` and 237 macros. The DMA grew
+from 32,739 to 39,343 cells, most of it the burst and response FIFOs of 32.
+Two earlier versions of the same change show how far paths in units that
+did not change can move: with 16 outstanding bursts the run gave +129.3 ps
+and 1,303 endpoints below the aim, from the combining store's descriptor
+FIFO to its stream reader and from word entry into the hard word buffer's
+ring, and with 32 and the one-cycle data priority +213.7 ps and six, from
+``s_axis_soft_tuser`` to ``u_deinterleave/free_q``. The release 1.3.1 RTL,
+synthesized again on the same machine, gave +426.3 ps and 1,651,404 cells
+exactly as released, so the tool is repeatable and the movement comes from
+the whole block's netlist.
+
 Gate-level simulation
 ---------------------
 
@@ -1053,6 +1069,18 @@ refused the other. The six tests are those of the release 1.3 table, with
 the same checks, so the new hard-path and combining logic runs there at
 RS(40,32) and RS(24,16) only, and no short code, ring word or copy stream
 runs on the netlist.
+
+Netlist of release 1.3.2
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the netlist of release 1.3.2 (1,652,381 cells, commit ``5da4ba8``)
+with ``make gls GLS_THREADS=2``. All six tests passed with seed 1 in 2,178 s
+of wall time, beside ``.ci/run``, and the simulator held up to 14.8 GiB.
+Reset from X left every control output known from the first cycle after
+``rst_n`` rises. The netlist of the version before the last priority mend
+(commit ``511bb4f``) passed the same six tests in 2,110 s. The tests run
+RS(40,32) and RS(24,16), so the DMA's back-to-back issue of short codes
+does not run on the netlist.
 
 Layout
 ------
@@ -1581,16 +1609,20 @@ own synthesis gave +76.7 ps and left 27 endpoints in seven groups below the
 312 ps aim, all from ``cons_idx`` to the distance registers, timed from the
 ideal clock with the whole 940 ps input budget.
 
-The DMA of release 1.3.2 holds 32 outstanding bursts. We laid it out again
-on that RTL (commit ``39f02d1``, with the hook above) with the same command,
-and it passes every check of ``make pnr``: 41,806 cells and 10,413 flops in
-its own synthesis (+124.6 ps, 24 endpoints below the aim, all from the
-input ports), 54,807 cells and 13,914.5 um\ :sup:`2` routed, 27 macros,
-52,069 nets routed and none open, setup +340.2 ps at ``WC`` and +962.4 ps
-at ``BC``, hold +29.9 ps at ``WC`` and +18.7 ps at ``BC``, removal +36.1 ps
-and +25.4 ps, no DRC violation, and the final netlist proven equal to the
-RTL (exit 0). The flow took 116 s and the whole ``make pnr`` 142 s, at
-most 1,132 MiB.
+The DMA of release 1.3.2 holds 32 outstanding bursts and keeps data first
+after a record until the next burst issues. We laid it out again on that
+RTL (commit ``5da4ba8``, with the hook above) with the same command, and it
+passes every check of ``make pnr``: 41,784 cells and 10,414 flops in its
+own synthesis (+78.1 ps, 26 endpoints below the aim, all from the input
+ports), 54,526 cells and 13,872.2 um\ :sup:`2` routed, 27 macros, 51,246
+nets routed and none open, setup +344.6 ps at ``WC`` and +955.3 ps at
+``BC``, hold +24.6 ps at ``WC`` and +19.1 ps at ``BC``, removal +46.8 ps
+and +33.9 ps, no DRC violation, and the final netlist proven equal to the
+RTL (exit 0). The flow took 115 s and the whole ``make pnr`` 140 s, at
+most 1,191 MiB, beside the gate-level run and ``.ci/run``. A run of the
+version just before, with the priority given for one cycle only (commit
+``39f02d1``), passed as well, with +340.2 ps and +18.7 ps as its worst
+setup and hold.
 
 The other units with ``fakeregfile_128x64`` (``cbt_rel_sort``,
 ``cbt_soft_rows`` and ``cbt_soft_engine``) do not list it. They passed in

@@ -1968,7 +1968,7 @@ ran up to a third longer than in the release 1.3.1 run, and
 ``top_line_rate``, which now starts first, took 1,196 s beside the
 coverage run's ``cbt_top`` build instead of 604 s at the end.
 
-CI is still over both aims, and the README lists that as a known issue.
+CI was then still over both aims. Release 1.3.2's run (table below) kept within both.
 The two sides end close together, ``make test`` with ``make mutants`` after
 2,329 s and the coverage run after 2,290 s. On the coverage side the
 ``cbt_top`` build under Verilator took 16 minutes beside the other work,
@@ -2427,6 +2427,14 @@ and both count their time, so the same targets gave 6,800 s in one run and
      - 997 passed, 1 skipped, one known issue
      - ``make regress`` on three slots and the rescue runs, load average
        9 to 20
+   * - release 1.3.2, with the output DMA's rate, order and response-delay
+       tests
+     - 8
+     - 1,148 s (19.1 minutes): test 789 s, coverage 1,125 s, mutants
+       239 s, formal 503 s, lint 145 s
+     - 7,225 s
+     - 1,059 passed, 1 skipped, one known issue
+     - the gate-level run (two threads) and one layout
 
 ``make regress`` on the second run's commit took 20.6 minutes on six cores
 beside the two-core run (5,499 s of CPU time): 746 passed, 0 failed, and the
