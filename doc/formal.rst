@@ -203,10 +203,14 @@ Runs
      - 177 s
 
 The first six tasks are in the default list of ``make formal`` with
-``cbt_out_dma:prove_order``, ``cbt_chien:prove`` and ``cbt_correct:prove``
-(see their sections), and their times above are from one run of that list
-with the fallback routes in the scheduler proof. ``make formal`` passed
-all nine tasks in 416 s of wall time, one task after the other on the
+``cbt_out_dma:prove_order``, ``cbt_out_dma:one_record``,
+``cbt_chien:prove`` and ``cbt_correct:prove`` (see their sections). In
+release 1.3.2's ``.ci/run`` the list of ten passed in 503 s beside the test
+suites (``cbt_rob`` 3, 16 and 5 s, ``cbt_esc_sched`` 155 and 44 s,
+``cbt_mult_assign`` 55 s, ``cbt_out_dma`` 59 and 25 s, ``cbt_chien`` 79 s
+and ``cbt_correct`` 62 s). The times in the table above are from an earlier
+run of the list with the fallback routes in the scheduler proof, in which
+``make formal`` passed the nine tasks of the list then in 416 s of wall time, one task after the other on the
 8-core machine shared with other jobs (load average about 15).
 ``/usr/bin/time`` counted 243 s of user and 7 s of system time, which
 leaves out solver processes that the tools do not wait for, so the CPU
